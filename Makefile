@@ -1,0 +1,63 @@
+# Sundowner-AOA build and test
+
+SHELL := /bin/bash
+ROOT := $(abspath .)
+BUILD ?= $(ROOT)/build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+export TMPDIR := /tmp
+
+# Shipped builds: file list, top module
+BUILDS := sdw:sdw_top sdw_jac8:sdw_jac8_top
+LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
+SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
+
+.PHONY: all lint test test-model test-sim elab model formal mutants synth pnr clean ci
+
+all: lint test elab
+
+ci: lint test elab mutants
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  f=$${b%%:*}; t=$${b##*:}; \
+	  echo "lint: verilator -Wall $$f ($$t)"; \
+	  verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$f.f --top-module $$t; \
+	  echo "lint: slang $$f ($$t)"; \
+	  slang -q -f rtl/$$f.f --top $$t; \
+	done; echo "lint: clean"
+
+test: test-model test-sim
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model/tests
+
+test-sim:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
+
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  f=$${b%%:*}; t=$${b##*:}; \
+	  echo "elab: yosys read_slang $$f ($$t)"; \
+	  ELAB_FILELIST=rtl/$$f.f ELAB_TOP=$$t yosys -q -l $(BUILD)/elab_$$f.log -c syn/elab.tcl; \
+	  echo "elab: slang undriven and multiple-driver analysis $$f"; \
+	  slang -q $(SLANG_ERRORS) -f rtl/$$f.f --top $$t; \
+	done; echo "elab: clean"
+
+model:
+	bash formal/murphi/run.sh
+
+formal:
+	bash formal/run.sh
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+synth:
+	$(MAKE) -C syn synth BUILD=$(BUILD)/synth
+
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(BUILD)/pnr
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,109 @@
+Design review
+=============
+
+The plan was reviewed before any design work by readers who had only the
+requirements and the plan. Each row below is a fault they showed with a
+concrete case, the change made, and the test or run that covers it. A row whose
+covering test has not been written or does not pass yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The diagonal PE always turned (x, y) onto the +x axis. Where a < d this
+       is a rotation near 90 degrees that swaps the pair, and with the fixed
+       Brent-Luk movement some index pairs stop meeting. At N = 16, 58% of the
+       off-diagonal norm remained after 8 sweeps.
+     - wrong result on every solve
+     - Sign g = -sign(x*y) turns onto the nearer x axis, so abs(2 theta) is at
+       most 90 degrees. Iterations 1 to 22 cover 109.8 degrees.
+     - jac unit test against the bit-true model; the model's self-test checks
+       that the off-diagonal norm falls every sweep.
+   * - The four ways of a set share one tag word with no write mask. Writing the
+       exponent at lookup and again at write-back made job n's write-back
+       restore the set word it had read, erasing job n+1's allocation in the
+       same set.
+     - data corruption
+     - The exponent is kept in spare bits of the context's matrix words. The
+       tag word is written only at lookup.
+     - ctx unit test with two tags of one set back to back; the merge
+       comparison against the model's sequential merge.
+   * - A matrix from c snapshots has rank at most 2c. MDL over all 16
+       eigenvalues with T = count chose D = 2 for every one-snapshot packet of
+       one source.
+     - wrong result
+     - N_eff = min(16, 2 floor(count)) eigenvalues, sample size 2 count,
+       D at most N_eff - 1.
+     - order unit test at 1 to 4 snapshots.
+   * - Four packets back to back from idle gave the last one about 17,300
+       cycles of latency against the 14,000-cycle limit.
+     - missed target
+     - Jacobi steps of at most 24 cycles with no per-step multiplier, search at
+       two azimuth pairs a cycle, budget recomputed with a full job table.
+     - top-level latency test (not yet written).
+   * - K squared was given as 2.7165 where the product is 2.7118, which shrinks
+       the matrix by 0.17% a step.
+     - missed invariant
+     - A fixed shift schedule and one residual constant per sweep count, all
+       derived from the exact product.
+     - jac invariant test at 4 and 8 sweeps; the model's self-test compares the
+       constants with the exact product.
+   * - Tag X misses and takes tag Y's way at lookup, then ABORT arrives before
+       write-back. The way says X but holds Y's matrix.
+     - data corruption
+     - On abort a started write-back finishes and every pinned way not yet
+       written is invalidated.
+     - ctx unit test with abort at each stage followed by the same tag's next
+       packet.
+   * - ABORT during a record burst either hangs the AXI4 channel or gives the
+       job a second record. A result left in the search-to-wr FIFO was paired
+       with a later job after ENABLE.
+     - hang, duplicate record, wrong result
+     - A record whose address was issued completes normally. Abort clears every
+       buffer between units. Wr checks the result's table index and sequence
+       bits against the table head.
+     - control unit test with abort during a record burst.
+   * - A diagonal of 2^24 - 1 normalized to bit 22 rounds to 2^23, which wraps
+       to a negative value.
+     - wrong result, persisted
+     - The largest diagonal is normalized to bit 21, so the rounding carry
+       lands in a spare bit.
+     - cov unit test with the largest diagonal just below a power of two.
+   * - A source 1.2 degrees from zenith: the elevation-0 row was 120 copies of
+       one point and the zoom stayed on the 0/180 line.
+     - wrong result on a named corner case
+     - Elevation 0 is one point. When it wins, the first zoom centres on
+       elevation 1.5 at the best azimuth of the 3-degree row. Azimuth error is
+       measured along the sphere.
+     - search unit test sweeping elevations 0 to 3 degrees at many azimuths.
+   * - Head as a slot number never makes head - tail equal the size, so a full
+       ring looks empty and overwrites unread records.
+     - data loss
+     - Free-running 32-bit HEAD and TAIL, full when head - tail equals the
+       size, TAIL writes past HEAD refused.
+     - control unit test with a full ring and slow software.
+   * - A grid limit of 3,720 points allowed a grid with no azimuth pairs and
+       doubled the search time.
+     - missed target
+     - Steps fixed at 3, 0.5 and 0.1 degrees, azimuth always the full circle,
+       the bank holds only the elevation field of view.
+     - search cycle count with the full field of view.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by

@@ -1,0 +1,180 @@
+Unit connections
+================
+
+The twelve units are joined in ``sdw_top`` by the signals below. Every payload
+is a packed struct of ``sdw_pkg``. A stream moves one payload when its valid
+and ready are both high on a rising clock edge. A valid, once high, stays high
+with a stable payload until it is accepted, except in the cycle after
+``sched_all_abort``, when every stream is cleared. An event port has no ready:
+its receiver always takes it in the cycle it is valid.
+
+Every unit has ``clk``, ``rst_n`` (the synchronized active-low reset) and
+``sched_all_abort`` (a one-cycle pulse). On the abort pulse a unit drops the
+job it holds and clears its buffers, except where the unit's own section says
+otherwise (ctx finishes a write-back that has started).
+
+Signal names read source, destination, meaning. ``all`` as a destination marks
+a broadcast.
+
+Streams
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Valid, ready, payload
+     - Payload type
+     - Beats a job
+   * - IQ port
+     - ingest
+     - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tdata``, ``s_axis_tuser``, ``s_axis_tlast``
+     - AXI4-Stream
+     - one packet
+   * - ingest
+     - drift
+     - ``ingest_drift_valid``, ``drift_ingest_ready``, ``ingest_drift_smp``
+     - ``sdw_ing_smp_t``
+     - reference and switched samples, then one end-of-packet marker
+   * - drift
+     - cov
+     - ``drift_cov_valid``, ``cov_drift_ready``, ``drift_cov_smp``
+     - ``sdw_cal_smp_t``
+     - switched samples of complete snapshots, then one end-of-packet marker
+   * - cov
+     - rvt
+     - ``cov_rvt_valid``, ``rvt_cov_ready``, ``cov_rvt_beat``
+     - ``sdw_cov_beat_t``
+     - 17, good packets only
+   * - rvt
+     - ctx
+     - ``rvt_ctx_valid``, ``ctx_rvt_ready``, ``rvt_ctx_beat``
+     - ``sdw_mat_beat_t``
+     - 17
+   * - ctx
+     - jac
+     - ``ctx_jac_valid``, ``jac_ctx_ready``, ``ctx_jac_beat``
+     - ``sdw_jac_in_t``
+     - 17, solve jobs only
+   * - jac
+     - order
+     - ``jac_order_valid``, ``order_jac_ready``, ``jac_order_beat``
+     - ``sdw_eig_beat_t``
+     - 16, one eigenpair a beat
+   * - order
+     - search
+     - ``order_search_valid``, ``search_order_ready``, ``order_search_sub``
+     - ``sdw_subspace_t``
+     - 1
+   * - search
+     - wr
+     - ``search_wr_valid``, ``wr_search_ready``, ``search_wr_result``
+     - ``sdw_result_t``
+     - 1, into the result FIFO
+
+Matrix beats carry the upper triangle of a 16x16 matrix in row-major order:
+entry (i, j) with i <= j has index k = 16i - i(i-1)/2 + (j - i), and beat b
+carries entries 8b to 8b+7 in lanes 0 to 7.
+
+Job table and events
+--------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Type
+     - Meaning
+   * - ``ingest_sched_alloc_req``
+     - ingest to sched
+     - bit
+     - The first beat of a packet is waiting at the IQ port.
+   * - ``sched_ingest_alloc_gnt``
+     - sched to ingest
+     - bit
+     - An entry is allocated this cycle. Ingest accepts the first beat in the same cycle.
+   * - ``sched_ingest_alloc_slot``, ``sched_ingest_alloc_seq``, ``sched_ingest_alloc_bank``
+     - sched to ingest
+     - ``JOB_W``, ``SEQ_W``, bit
+     - Table index, sequence number and bank of the granted entry.
+   * - ``ingest_sched_hdr_valid``, ``ingest_sched_hdr``
+     - ingest to sched
+     - ``sdw_hdr_evt_t``
+     - Header fields, after the third header beat.
+   * - ``ingest_sched_close_valid``, ``ingest_sched_close_slot``
+     - ingest to sched
+     - ``JOB_W``
+     - TLAST of the packet was accepted.
+   * - ``drift_sched_evt_valid``, ``drift_sched_evt``
+     - drift to sched
+     - ``sdw_drift_evt_t``
+     - Offset estimate of the job.
+   * - ``cov_sched_end_valid``, ``cov_sched_end``
+     - cov to sched
+     - ``sdw_end_evt_t``
+     - The job left the sample path, with its snapshot count and status. A status other than ``ST_OK`` makes the job final.
+   * - ``ctx_sched_evt_valid``, ``ctx_sched_evt``
+     - ctx to sched
+     - ``sdw_ctx_evt_t``
+     - Lookup outcome (restart, solve, new count) or write-back complete. An accumulate-only job is final at write-back.
+   * - ``sched_all_desc``
+     - sched to all
+     - ``sdw_job_desc_t [N_JOBS]``
+     - The table entries, indexed by a payload's ``tag.slot``.
+   * - ``sched_wr_head_valid``, ``sched_wr_head_slot``, ``sched_wr_head_desc``, ``sched_wr_head_stat``
+     - sched to wr
+     - ``sdw_job_desc_t``, ``sdw_job_stat_t``
+     - The oldest entry and its status.
+   * - ``wr_sched_issue``
+     - wr to sched
+     - bit
+     - The head's record address was issued.
+   * - ``wr_sched_retire``
+     - wr to sched
+     - bit
+     - The head's record was written (or dropped), and the entry is free.
+   * - ``sched_all_abort``
+     - sched to all
+     - bit
+     - Abort pulse.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Type
+     - Meaning
+   * - ``cfg_sched_ctrl``
+     - cfg to sched
+     - ``sdw_ctrl_t``
+     - Enable, drain, abort, commit hold, active bank and epoch, and the parameter registers.
+   * - ``sched_cfg_stat``
+     - sched to cfg
+     - ``sdw_sched_stat_t``
+     - Drained, stopped, packet open, jobs in the table, banks with jobs in flight.
+   * - ``cfg_all_tab``
+     - cfg to all
+     - ``sdw_bank_tab_t [N_BANKS]``
+     - Flop-held tables of both banks.
+   * - ``drift_cfg_cal_valid``, ``drift_cfg_cal_req``, ``cfg_drift_cal_coef``
+     - drift and cfg
+     - ``sdw_cal_req_t``, ``sdw_cal_coef_t``
+     - Calibration read. The coefficient is valid ``CAL_RD_LAT`` cycles after the request, and every request is taken.
+   * - ``cfg_ctx_epoch_wrap``
+     - cfg to ctx
+     - bit
+     - The epoch counter wrapped at this commit.
+   * - ``cfg_wr_ring``, ``wr_cfg_stat``, ``cfg_wr_clear_err``
+     - cfg and wr
+     - ``sdw_ring_cfg_t``, ``sdw_ring_stat_t``, bit
+     - Ring settings, ring state and counters, and the write-error clear.
+   * - ``wr_cfg_drop``
+     - wr to cfg
+     - bit
+     - A record was dropped in drop mode.

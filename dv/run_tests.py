@@ -1,0 +1,151 @@
+#!/usr/bin/env python3
+"""Unit and top-level test runner.
+
+Reads dv/tests.list, builds each testbench once with Verilator, writes the
+vectors of every case with the bit-true model and runs the case. Cases named
+in dv/known_failures.list run and are reported, but do not count as failures.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-O2",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-CFLAGS", "-O1", "--quiet",
+]
+
+
+def seed_value(name):
+    """Turn a readable seed name into a 31-bit integer."""
+    digest = hashlib.sha256(name.encode()).digest()
+    return int.from_bytes(digest[:4], "little") & 0x7FFFFFFF
+
+
+def read_list(path):
+    rows = []
+    if not path.exists():
+        return rows
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            rows.append(line.split())
+    return rows
+
+
+def build(unit, build_dir, jobs):
+    flist = ROOT / "dv" / "unit" / unit / "tb.f"
+    if unit == "top":
+        flist = ROOT / "dv" / "tb" / "tb.f"
+    mdir = build_dir / "obj" / unit
+    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-f", str(flist),
+           "--top-module", f"tb_{unit}", "--Mdir", str(mdir)]
+    log = build_dir / "log" / f"build_{unit}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    with log.open("w") as handle:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+    print(f"build {unit}: {'ok' if result.returncode == 0 else 'FAILED'} "
+          f"({time.time() - start:.0f} s, log {log})", flush=True)
+    return result.returncode == 0
+
+
+def run_case(unit, case, seed_name, build_dir, timeout):
+    seed = seed_value(seed_name)
+    vec_dir = build_dir / "vec" / unit / f"{case}.{seed_name}"
+    vec_dir.mkdir(parents=True, exist_ok=True)
+    log = build_dir / "log" / f"{unit}.{case}.{seed_name}.log"
+    gen = [sys.executable, str(ROOT / "dv" / "model" / "gen_vectors.py"), "--unit", unit,
+           "--case", case, "--seed", str(seed), "--out", str(vec_dir)]
+    with log.open("w") as handle:
+        result = subprocess.run(gen, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            return False, "vector generation failed"
+        binary = build_dir / "obj" / unit / f"Vtb_{unit}"
+        sim = [str(binary), f"+vec_dir={vec_dir}", f"+seed={seed}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        try:
+            result = subprocess.run(sim, cwd=ROOT, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, timeout=timeout, text=True)
+        except subprocess.TimeoutExpired:
+            handle.write("wall-clock time-out\n")
+            return False, "wall-clock time-out"
+        handle.write(result.stdout)
+    passed = result.returncode == 0 and f"TEST PASSED" in result.stdout
+    if passed:
+        return True, ""
+    reason = "no PASS line"
+    for line in result.stdout.splitlines():
+        if "TEST FAILED" in line or "%Error" in line or "Assertion failed" in line:
+            reason = line.strip()
+            break
+    return False, f"{reason} (log {log})"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
+    parser.add_argument("--build", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--unit", action="append", help="run only these units")
+    parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 1))
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    build_dir = pathlib.Path(args.build).resolve()
+    tests = read_list(pathlib.Path(args.list))
+    if args.unit:
+        tests = [row for row in tests if row[0] in args.unit]
+    known = {(row[0], row[1]): " ".join(row[2:]) for row in
+             read_list(ROOT / "dv" / "known_failures.list")}
+    if not tests:
+        print("no tests listed")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Build every testbench
+    units = sorted({row[0] for row in tests})
+    built = {}
+    per_build = max(1, args.jobs // max(1, len(units)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {unit: pool.submit(build, unit, build_dir, per_build) for unit in units}
+        for unit, future in futures.items():
+            built[unit] = future.result()
+
+    # Run the cases
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = []
+        for unit, case, seed_name, *_ in tests:
+            if not built[unit]:
+                results.append((unit, case, seed_name, False, "testbench did not build"))
+                continue
+            futures.append(((unit, case, seed_name),
+                            pool.submit(run_case, unit, case, seed_name, build_dir, args.timeout)))
+        for (unit, case, seed_name), future in futures:
+            ok, reason = future.result()
+            results.append((unit, case, seed_name, ok, reason))
+            state = "PASS" if ok else ("KNOWN FAIL" if (unit, case) in known else "FAIL")
+            print(f"{state:10} {unit} {case} {seed_name} {reason}", flush=True)
+
+    passed = sum(1 for row in results if row[3])
+    known_failed = [row for row in results if not row[3] and (row[0], row[1]) in known]
+    failed = [row for row in results if not row[3] and (row[0], row[1]) not in known]
+    fixed = [row for row in results if row[3] and (row[0], row[1]) in known]
+    for unit, case, seed_name, _, _ in known_failed:
+        print(f"known issue: {unit} {case} fails ({known[(unit, case)]})")
+    for unit, case, seed_name, _, _ in fixed:
+        print(f"note: {unit} {case} is listed as a known failure but passed")
+    print(f"known failures run: {len(known_failed)}")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 0 if not failed else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
