@@ -45,6 +45,7 @@ def build(unit, build_dir, jobs):
     if unit == "top":
         flist = ROOT / "dv" / "tb" / "tb.f"
     mdir = build_dir / "obj" / unit
+    mdir.mkdir(parents=True, exist_ok=True)
     cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-f", str(flist),
            "--top-module", f"tb_{unit}", "--Mdir", str(mdir)]
     log = build_dir / "log" / f"build_{unit}.log"
