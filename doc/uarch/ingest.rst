@@ -1,0 +1,298 @@
+sdw_ingest
+==========
+
+Ingest takes one Bluetooth LE CTE packet at a time from the IQ port, opens a
+job for it in the job table, parses the three header beats, checks every beat
+against the switching map of the job's bank and forwards the reference samples
+and the switched samples of complete snapshots to drift. It always ends a
+packet with one end-of-packet marker that carries the packet's status. It
+accepts one beat per cycle with no bubble, including the first beat of a
+packet when the table grants at once.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - bit
+     - Clock and synchronized active-low reset.
+   * - ``sched_all_abort``
+     - in
+     - bit
+     - Abort pulse.
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - bit
+     - IQ port handshake.
+   * - ``s_axis_tdata``
+     - in
+     - ``[31:0]``
+     - I in bits 15:0, Q in bits 31:16, or a header word.
+   * - ``s_axis_tuser``
+     - in
+     - ``[7:0]``
+     - Antenna index (4:0), reference flag (5), switch flag (6), header flag (7).
+   * - ``s_axis_tlast``
+     - in
+     - bit
+     - Last beat of the packet.
+   * - ``ingest_sched_alloc_req``
+     - out
+     - bit
+     - The first beat of a packet waits for a job.
+   * - ``sched_ingest_alloc_gnt``
+     - in
+     - bit
+     - A job is allocated this cycle.
+   * - ``sched_ingest_alloc_slot``, ``sched_ingest_alloc_seq``, ``sched_ingest_alloc_bank``
+     - in
+     - ``JOB_W``, ``SEQ_W``, bit
+     - Table index, sequence number and bank of the granted job.
+   * - ``ingest_sched_hdr_valid``, ``ingest_sched_hdr``
+     - out
+     - ``sdw_hdr_evt_t``
+     - Header event, once per packet.
+   * - ``ingest_sched_close_valid``, ``ingest_sched_close_slot``
+     - out
+     - ``JOB_W``
+     - Close event, once per packet.
+   * - ``cfg_all_tab``
+     - in
+     - ``sdw_bank_tab_t [N_BANKS]``
+     - Switching map and reference antenna of both banks.
+   * - ``ingest_drift_valid``, ``drift_ingest_ready``, ``ingest_drift_smp``
+     - out, in, out
+     - ``sdw_ing_smp_t``
+     - Sample stream to drift.
+
+Packet format
+-------------
+
+A packet is the sequence of beats up to and including the beat with TLAST.
+Beats are numbered from 0 by their position ``p`` in the packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Position
+     - Expected TUSER flags (header, switch, reference)
+     - Content
+   * - 0
+     - 1, 0, 0
+     - Device address bits 31:0.
+   * - 1
+     - 1, 0, 0
+     - Device address bits 47:32 in 15:0, channel in 21:16, CTE length ``L`` in 26:22, slot flag in 27 (1 means 2 us slots).
+   * - 2
+     - 1, 0, 0
+     - Timestamp in microseconds.
+   * - 3 to 10
+     - 0, 0, 1
+     - Reference sample ``k = p - 3``.
+   * - 11 onwards
+     - 0, 1, 0
+     - Switched sample ``n = p - 11``.
+
+Bits 31:28 of beat 1 and the antenna index of header beats are ignored. With
+``slot_us`` equal to 1 or 2, the switched-sample count is
+``N_sw = (8 * L - 12) / (2 * slot_us)``, which is always an integer. It is
+computed as ``4 * L - 6`` for 1 us slots and ``2 * L - 3`` for 2 us slots. The
+snapshot count is ``S = N_sw >> 4`` (at most 4) and the expected TLAST
+position is ``P_last = 10 + N_sw``. Note that ``N_sw`` is never a multiple of
+16, so the last beat of a good packet always lies in the trailing partial
+snapshot.
+
+Job allocation
+--------------
+
+When the first beat of a packet is valid at the port, ingest raises
+``ingest_sched_alloc_req`` and holds TREADY low until
+``sched_ingest_alloc_gnt``. The beat is accepted in the grant cycle, and TREADY
+in that cycle equals the grant. Ingest raises the request only while its
+output can take a beat, so a grant never finds it unable to accept. Every
+packet gets exactly one job, malformed ones included. The job's slot, the low
+``SEQ_TAG_W`` bits of its sequence number and its bank are latched at the
+grant. The tag ``{slot, seq[3:0]}`` is carried on every beat of the job, and
+the bank selects ``cfg_all_tab[bank]`` for the whole packet.
+
+Events
+------
+
+The header event is posted once per packet, in the cycle after beat 2 is
+accepted, or in the cycle after TLAST if the packet ends before beat 2. It
+carries the job's slot and the fields of beats 0 to 2 as received, with the
+fields of any beat that never arrived set to zero. Header fields are taken by
+position whatever the flags say.
+
+The close event is posted in the cycle after the TLAST beat is accepted, for
+every packet, including an aborted or malformed one.
+
+Checks
+------
+
+Every beat is checked in position order. The first error of a packet is
+latched, and later errors are not recorded. Within one beat the checks apply
+in the order of the table, and the first that fails sets the status.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Condition
+     - Status
+   * - 1
+     - The TUSER flags differ from the expected flags of the position, or TLAST is set at position 0 or 1 (short header).
+     - ``ST_ERR_HEADER``
+   * - 2
+     - At position 1, ``L`` is below 2 or above 20, or ``N_sw`` is below 16 (too short for one snapshot).
+     - ``ST_ERR_LENGTH``
+   * - 3
+     - At position ``P_last``, TLAST is clear (more beats than expected).
+     - ``ST_ERR_LENGTH``
+   * - 4
+     - At a reference position, the antenna index differs from ``ref_ant``, or ``map[ref_ant].valid`` is clear.
+     - ``ST_ERR_ANTENNA``
+   * - 5
+     - At a switched position, ``map[ant].valid`` is clear, or ``map[ant].elem`` was already seen in the current snapshot.
+     - ``ST_ERR_ANTENNA``
+   * - 6
+     - TLAST is set at a position from 2 to ``P_last - 1`` (truncated).
+     - ``ST_ERR_TRUNC``
+
+The current snapshot of switched sample ``n`` is ``n >> 4``. The seen set is
+cleared at every ``n`` with ``n mod 16 = 0``, so the trailing partial snapshot
+is checked like a complete one. Checks 2, 3 and 6 use ``L`` and ``N_sw`` from
+beat 1 and apply only when beat 1 passed checks 1 and 2.
+
+Forwarding
+----------
+
+Until the packet's first error, ingest forwards one ``sdw_ing_smp_t`` beat for
+each reference beat and for each switched beat with ``n < 16 * S``. Header
+beats and the switched beats of the trailing partial snapshot are checked but
+not forwarded. The beat at which an error is found and every later beat of the
+packet are consumed up to TLAST and not forwarded. Samples already forwarded
+are not withdrawn. The marker's error tells drift to drop the job, and drift
+forwards nothing of a job whose marker carries an error.
+
+At the TLAST beat, ingest forwards the end-of-packet marker in place of a
+sample. Because the TLAST beat of a good packet lies in the partial snapshot,
+and the TLAST beat of a bad packet is never forwarded, the marker takes no
+extra cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Reference sample
+     - Switched sample
+     - Marker
+   * - ``tag``
+     - job tag
+     - job tag
+     - job tag
+   * - ``eop``
+     - 0
+     - 0
+     - 1
+   * - ``err``
+     - ``ST_OK``
+     - ``ST_OK``
+     - packet status
+   * - ``n_snap``
+     - ``S``
+     - ``S``
+     - ``S`` if the status is ``ST_OK``, else 0
+   * - ``ref_smp``
+     - 1
+     - 0
+     - 0
+   * - ``index``
+     - ``k``
+     - ``n``
+     - 0
+   * - ``elem``
+     - ``map[ref_ant].elem``
+     - ``map[ant].elem``
+     - 0
+   * - ``i``, ``q``
+     - TDATA 15:0, 31:16
+     - TDATA 15:0, 31:16
+     - 0, 0
+
+A good packet therefore gives exactly 8 reference beats, ``16 * S`` switched
+beats and one marker, in that order.
+
+Flow control
+------------
+
+The output is a two-entry skid buffer, so TREADY depends only on flops and the
+grant. Outside the first beat, TREADY is high whenever the skid buffer has
+room, and one beat is accepted every cycle while drift keeps up. TREADY and
+``ingest_sched_alloc_req`` are low while ``rst_n`` is low and in the first
+cycle after it rises.
+
+Abort
+-----
+
+The abort pulse clears the output buffer. If a packet is open (its first beat
+accepted and TLAST not yet), ingest consumes the rest of it up to TLAST with
+TREADY high, forwards nothing more and sends no marker, and still posts the
+close event, and the header event if beat 2 had not yet arrived. Header fields
+are captured only from beats accepted before the pulse or in its cycle, so the
+fields of header beats that arrive after the pulse read as zero. A first beat
+that has not been granted is unaffected.
+
+Reset
+-----
+
+A reset of ingest alone forgets the open packet and empties the output
+buffer. The beats that remain of a packet cut by the reset are parsed as a new
+packet, which gets a job of its own and is normally rejected as malformed
+(``ST_ERR_HEADER`` when its first beat lacks the header flag).
+
+Unit test vectors
+-----------------
+
+The testbench ``tb_ingest`` reads these files from ``+vec_dir``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``in_axis.hex``
+     - IQ port beats, one a line, as the 41-bit value ``{tlast, tuser[7:0],
+       tdata[31:0]}`` in 11 hex digits.
+   * - ``alloc.hex``
+     - One grant per packet, in order, as the 19-bit value ``{slot[1:0],
+       seq[15:0], bank}`` in 5 hex digits.
+   * - ``tab.hex``
+     - Two ``sdw_bank_tab_t`` lines, bank 0 then bank 1.
+   * - ``abort.hex``
+     - Line numbers of ``in_axis.hex`` (0-based, hex, one a line, ascending)
+       before which an abort pulse is given. The file exists and may be
+       empty. A listed line lies inside a packet, at position 1 or later.
+   * - ``out_smp.hex``
+     - Expected ``sdw_ing_smp_t`` beats.
+   * - ``out_hdr.hex``
+     - Expected ``sdw_hdr_evt_t`` header events, one per packet.
+   * - ``out_close.hex``
+     - Expected close slots, one per packet, in 1 hex digit.
+
+The testbench plays the job table and grants the next line of ``alloc.hex``
+after a random delay of 0 to 5 cycles while ``ingest_sched_alloc_req`` is
+high. Before an abort it stops the input at the listed line, waits until every
+expected output of the earlier lines has been seen, waits a random number of
+cycles (0 to 40), gives the pulse and then sends the rest of the packet. At
+every other listed line, chosen by the seed, it resets ingest alone for 1 to 3
+cycles instead, drops the rest of the packet and offers the next packet's
+first beat while the reset is still low. The cut packet then has no close
+event, and no header event unless beat 2 had been accepted.

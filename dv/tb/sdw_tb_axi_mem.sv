@@ -1,0 +1,230 @@
+// AXI4 memory model with random latency and backpressure
+
+`timescale 1ns / 1ps
+
+module sdw_tb_axi_mem
+  import sdw_pkg::*;
+#(
+    parameter int unsigned MAX_LATENCY = 24
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic [31:0]           seed,
+    input  logic [7:0]            ready_percent,
+    // Write address
+    input  logic [  AXI_ID_W-1:0] awid,
+    input  logic [AXI_ADDR_W-1:0] awaddr,
+    input  logic [ AXI_LEN_W-1:0] awlen,
+    input  logic [           2:0] awsize,
+    input  logic [           1:0] awburst,
+    input  logic                  awvalid,
+    output logic                  awready,
+    // Write data
+    input  logic [AXI_DATA_W-1:0] wdata,
+    input  logic [           7:0] wstrb,
+    input  logic                  wlast,
+    input  logic                  wvalid,
+    output logic                  wready,
+    // Write response
+    output logic [  AXI_ID_W-1:0] bid,
+    output logic [           1:0] bresp,
+    output logic                  bvalid,
+    input  logic                  bready,
+    // Read address
+    input  logic [  AXI_ID_W-1:0] arid,
+    input  logic [AXI_ADDR_W-1:0] araddr,
+    input  logic [ AXI_LEN_W-1:0] arlen,
+    input  logic [           2:0] arsize,
+    input  logic [           1:0] arburst,
+    input  logic                  arvalid,
+    output logic                  arready,
+    // Read data
+    output logic [  AXI_ID_W-1:0] rid,
+    output logic [AXI_DATA_W-1:0] rdata,
+    output logic [           1:0] rresp,
+    output logic                  rlast,
+    output logic                  rvalid,
+    input  logic                  rready
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    int unsigned           beats;
+  } burst_t;
+
+  logic [AXI_DATA_W-1:0] mem[logic [AXI_ADDR_W-1:0]];
+  burst_t                aw_queue[$];
+  burst_t                ar_queue[$];
+  int unsigned           rng_state;
+
+  // Completed write bursts, read by the record checker
+  logic [AXI_ADDR_W-1:0] done_addr[$];
+  logic [AXI_DATA_W-1:0] done_data[$];
+  longint unsigned       done_time[$];
+  int unsigned           write_errors_to_inject;
+  int unsigned           read_errors_to_inject;
+  longint unsigned       cycle;
+
+  function automatic int unsigned next_random();
+    rng_state = rng_state * 32'd1664525 + 32'd1013904223;
+    return rng_state >> 8;
+  endfunction
+
+  function automatic logic chance(int unsigned percent);
+    return (next_random() % 100) < percent;
+  endfunction
+
+  // Preload from a file of address and data pairs
+  task automatic load(input string file_name);
+    int fd;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    fd = $fopen(file_name, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED top: cannot open %s", file_name);
+    while ($fscanf(fd, "%h %h", addr, data) == 2) mem[addr] = data;
+    $fclose(fd);
+  endtask
+
+  function automatic logic [AXI_DATA_W-1:0] peek(input logic [AXI_ADDR_W-1:0] addr);
+    return mem.exists(addr) ? mem[addr] : '0;
+  endfunction
+
+  initial begin
+    rng_state = 32'h1;
+    write_errors_to_inject = 0;
+    read_errors_to_inject = 0;
+  end
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Write channel
+  burst_t          w_burst;
+  logic            w_active;
+  int unsigned     w_beat;
+  logic            w_error;
+  int unsigned     b_wait;
+  logic [AXI_DATA_W-1:0] w_collect[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awready <= 1'b0;
+      wready  <= 1'b0;
+      bvalid  <= 1'b0;
+      bid     <= '0;
+      bresp   <= RESP_OKAY;
+      w_active = 1'b0;
+      aw_queue.delete();
+      rng_state = seed | 32'h1;
+    end else begin
+      if (awvalid && awready) begin
+        if (awburst != BURST_INCR) $fatal(1, "TEST FAILED top: write burst type %0d", awburst);
+        if (awsize != 3'd3) $fatal(1, "TEST FAILED top: write size %0d", awsize);
+        if ((awaddr & 'hFFF) + (awlen + 1) * 8 > 'h1000)
+          $fatal(1, "TEST FAILED top: write burst crosses 4 KB at %h", awaddr);
+        aw_queue.push_back('{awid, awaddr, awlen + 1});
+      end
+      awready <= chance(ready_percent);
+
+      if (!w_active && aw_queue.size() != 0 && !bvalid) begin
+        w_burst = aw_queue.pop_front();
+        w_active = 1'b1;
+        w_beat = 0;
+        w_collect.delete();
+      end
+      if (wvalid && wready) begin
+        if (!w_active) $fatal(1, "TEST FAILED top: write data before its address");
+        for (int b = 0; b < 8; b++) begin
+          if (wstrb[b]) begin
+            logic [AXI_ADDR_W-1:0] a;
+            logic [AXI_DATA_W-1:0] old;
+            a = w_burst.addr + AXI_ADDR_W'(8 * w_beat);
+            old = peek(a);
+            old[8*b+:8] = wdata[8*b+:8];
+            mem[a] = old;
+          end
+        end
+        w_collect.push_back(wdata);
+        if (wlast != (w_beat + 1 == w_burst.beats))
+          $fatal(1, "TEST FAILED top: wlast on beat %0d of %0d", w_beat, w_burst.beats);
+        w_beat++;
+        if (w_beat == w_burst.beats) begin
+          w_active = 1'b0;
+          w_error = write_errors_to_inject != 0;
+          if (w_error) write_errors_to_inject--;
+          b_wait = next_random() % MAX_LATENCY;
+          bid   <= w_burst.id;
+          bresp <= w_error ? RESP_SLVERR : RESP_OKAY;
+          bvalid <= 1'b1;
+          foreach (w_collect[i]) done_data.push_back(w_collect[i]);
+          done_addr.push_back(w_burst.addr);
+          done_time.push_back(cycle);
+        end
+      end
+      wready <= w_active && chance(ready_percent);
+      if (bvalid && bready) bvalid <= 1'b0;
+    end
+  end
+
+  // Read channel
+  burst_t      r_burst;
+  logic        r_active;
+  int unsigned r_beat;
+  int unsigned r_wait;
+  logic        r_error;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rvalid  <= 1'b0;
+      rlast   <= 1'b0;
+      rid     <= '0;
+      rdata   <= '0;
+      rresp   <= RESP_OKAY;
+      r_active = 1'b0;
+      ar_queue.delete();
+    end else begin
+      if (arvalid && arready) begin
+        if (arburst != BURST_INCR) $fatal(1, "TEST FAILED top: read burst type %0d", arburst);
+        if (arsize != 3'd3) $fatal(1, "TEST FAILED top: read size %0d", arsize);
+        if (arlen > 15) $fatal(1, "TEST FAILED top: read burst of %0d beats", arlen + 1);
+        if ((araddr & 'hFFF) + (arlen + 1) * 8 > 'h1000)
+          $fatal(1, "TEST FAILED top: read burst crosses 4 KB at %h", araddr);
+        ar_queue.push_back('{arid, araddr, arlen + 1});
+      end
+      arready <= chance(ready_percent);
+
+      if (rvalid && rready) begin
+        r_beat++;
+        if (r_beat == r_burst.beats) r_active = 1'b0;
+      end
+      if (!r_active && ar_queue.size() != 0) begin
+        r_burst = ar_queue.pop_front();
+        r_active = 1'b1;
+        r_beat = 0;
+        r_wait = next_random() % MAX_LATENCY;
+        r_error = read_errors_to_inject != 0;
+        if (r_error) read_errors_to_inject--;
+      end
+      if (rvalid && !rready) begin
+        // Hold the beat until it is taken
+      end else if (r_active && r_wait != 0) begin
+        r_wait--;
+        rvalid <= 1'b0;
+      end else if (r_active && chance(ready_percent)) begin
+        rvalid <= 1'b1;
+        rid    <= r_burst.id;
+        rdata  <= peek(r_burst.addr + AXI_ADDR_W'(8 * r_beat));
+        rresp  <= r_error ? RESP_SLVERR : RESP_OKAY;
+        rlast  <= (r_beat + 1 == r_burst.beats);
+      end else begin
+        rvalid <= 1'b0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+-f rtl/sdw.f
+-f rtl/sdw_check.f
+dv/tb/sdw_tb_axi_mem.sv
+dv/tb/tb_top.sv

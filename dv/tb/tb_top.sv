@@ -1,0 +1,574 @@
+// Top-level testbench
+
+`timescale 1ns / 1ps
+
+module tb_top;
+  import sdw_pkg::*;
+
+  localparam realtime CLK_HALF = 1.25ns;
+  localparam int unsigned MAX_PACKETS = 4096;
+  localparam int unsigned MAX_BEATS = 1 << 20;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #(CLK_HALF) clk = ~clk;
+
+  // IQ stream
+  logic                  s_axis_tvalid;
+  logic                  s_axis_tready;
+  logic [   TDATA_W-1:0] s_axis_tdata;
+  logic [   TUSER_W-1:0] s_axis_tuser;
+  logic                  s_axis_tlast;
+
+  // APB
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic                  pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pslverr;
+
+  // AXI4 manager
+  logic [  AXI_ID_W-1:0] m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [ AXI_LEN_W-1:0] m_axi_awlen;
+  logic [           2:0] m_axi_awsize;
+  logic [           1:0] m_axi_awburst;
+  logic [           3:0] m_axi_awcache;
+  logic [           2:0] m_axi_awprot;
+  logic                  m_axi_awvalid;
+  logic                  m_axi_awready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [           7:0] m_axi_wstrb;
+  logic                  m_axi_wlast;
+  logic                  m_axi_wvalid;
+  logic                  m_axi_wready;
+  logic [  AXI_ID_W-1:0] m_axi_bid;
+  logic [           1:0] m_axi_bresp;
+  logic                  m_axi_bvalid;
+  logic                  m_axi_bready;
+  logic [  AXI_ID_W-1:0] m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic [           2:0] m_axi_arsize;
+  logic [           1:0] m_axi_arburst;
+  logic [           3:0] m_axi_arcache;
+  logic [           2:0] m_axi_arprot;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_arready;
+  logic [  AXI_ID_W-1:0] m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [           1:0] m_axi_rresp;
+  logic                  m_axi_rlast;
+  logic                  m_axi_rvalid;
+  logic                  m_axi_rready;
+  logic                  irq;
+
+  sdw_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .pready       (pready),
+      .prdata       (prdata),
+      .pslverr      (pslverr),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .irq          (irq)
+  );
+
+  // Memory
+  logic [31:0] mem_seed;
+  logic [ 7:0] mem_ready_percent;
+
+  sdw_tb_axi_mem u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed         (mem_seed),
+      .ready_percent(mem_ready_percent),
+      .awid         (m_axi_awid),
+      .awaddr       (m_axi_awaddr),
+      .awlen        (m_axi_awlen),
+      .awsize       (m_axi_awsize),
+      .awburst      (m_axi_awburst),
+      .awvalid      (m_axi_awvalid),
+      .awready      (m_axi_awready),
+      .wdata        (m_axi_wdata),
+      .wstrb        (m_axi_wstrb),
+      .wlast        (m_axi_wlast),
+      .wvalid       (m_axi_wvalid),
+      .wready       (m_axi_wready),
+      .bid          (m_axi_bid),
+      .bresp        (m_axi_bresp),
+      .bvalid       (m_axi_bvalid),
+      .bready       (m_axi_bready),
+      .arid         (m_axi_arid),
+      .araddr       (m_axi_araddr),
+      .arlen        (m_axi_arlen),
+      .arsize       (m_axi_arsize),
+      .arburst      (m_axi_arburst),
+      .arvalid      (m_axi_arvalid),
+      .arready      (m_axi_arready),
+      .rid          (m_axi_rid),
+      .rdata        (m_axi_rdata),
+      .rresp        (m_axi_rresp),
+      .rlast        (m_axi_rlast),
+      .rvalid       (m_axi_rvalid),
+      .rready       (m_axi_rready)
+  );
+
+  // Test state
+  string           vec_dir;
+  int unsigned     seed;
+  longint unsigned watchdog_cycles;
+  longint unsigned cycle;
+  int unsigned     rng_state;
+  int unsigned     errors;
+
+  // Stimulus and expectations
+  logic [TDATA_W-1:0] iq_data[$];
+  logic [TUSER_W-1:0] iq_user[$];
+  logic               iq_last[$];
+  int unsigned        iq_gap[$];
+  logic [AXI_DATA_W-1:0] exp_record[$];
+  int unsigned        packets_total;
+  int unsigned        packets_released;
+  int unsigned        packets_sent;
+  longint unsigned    tlast_cycle[MAX_PACKETS];
+  int unsigned        records_seen;
+  int unsigned        records_expected;
+  longint unsigned    max_latency_limit;
+  longint unsigned    latency_max;
+  longint unsigned    latency_sum;
+  logic [AXI_ADDR_W-1:0] ring_base;
+  int unsigned        ring_log2;
+  logic               allow_drops;
+  int unsigned        drops_seen;
+  int unsigned        stream_ready_percent;
+  logic               consumer_on;
+  int unsigned        consumer_period;
+  logic               tb_ready = 1'b0;
+  semaphore       
+  function automatic int unsigned next_random();
+    rng_state = rng_state * 32'd1103515245 + 32'd12345;
+    return rng_state >> 8;
+  endfunction
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Watchdog counts cycles, so a hang fails the test by itself
+  always @(posedge clk) begin
+    if (cycle > watchdog_cycles) begin
+      $display("TEST FAILED top %s: cycle watchdog after %0d cycles, %0d of %0d records",
+               vec_dir, cycle, records_seen, records_expected);
+      $fatal(1);
+    end
+  end
+
+  // Read stimulus files
+  task automatic read_files();
+    int fd;
+    int unsigned gap;
+    logic [TDATA_W-1:0] data;
+    logic [TUSER_W-1:0] user;
+    logic last;
+    logic [AXI_DATA_W-1:0] word;
+    string key;
+    longint unsigned value;
+
+    fd = $fopen({vec_dir, "/iq.hex"}, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED top: missing iq.hex");
+    while ($fscanf(fd, "%h %h %h %d", data, user, last, gap) == 4) begin
+      iq_data.push_back(data);
+      iq_user.push_back(user);
+      iq_last.push_back(last);
+      iq_gap.push_back(gap);
+      if (last) packets_total++;
+    end
+    $fclose(fd);
+
+    fd = $fopen({vec_dir, "/records.hex"}, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED top: missing records.hex");
+    while ($fscanf(fd, "%h", word) == 1) exp_record.push_back(word);
+    $fclose(fd);
+    records_expected = exp_record.size() / RECORD_BEATS;
+
+    fd = $fopen({vec_dir, "/expect.txt"}, "r");
+    if (fd != 0) begin
+      while ($fscanf(fd, "%s %d", key, value) == 2) begin
+        case (key)
+          "max_latency": max_latency_limit = value;
+          "ring_log2": ring_log2 = int'(value);
+          "ring_base": ring_base = AXI_ADDR_W'(value);
+          "allow_drops": allow_drops = (value != 0);
+          "watchdog": watchdog_cycles = value;
+          "stream_ready_percent": stream_ready_percent = int'(value);
+          "mem_ready_percent": mem_ready_percent = 8'(value);
+          default: $fatal(1, "TEST FAILED top: unknown expect key %s", key);
+        endcase
+      end
+      $fclose(fd);
+    end
+    u_mem.load({vec_dir, "/mem.hex"});
+    $display("top: %0d beats in %0d packets, %0d records expected", iq_data.size(),
+             packets_total, records_expected);
+  endtask
+
+  // APB transfers
+  task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                            input logic [APB_DATA_W-1:0] wdata, output logic [APB_DATA_W-1:0] rdata,
+                            output logic error);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= wdata;
+    pstrb   <= write ? 4'hF : 4'h0;
+    pprot   <= 3'b000;
+    @(posedge clk);
+    penable <= 1'b1;
+    // Sample completion at the falling edge, away from the rising-edge updates
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+
+  task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                           input logic expect_error);
+    logic [APB_DATA_W-1:0] unused;
+    logic error;
+    apb_lock.get();
+    apb_access(1'b1, addr, data, unused, error);
+    apb_lock.put();
+    if (error != expect_error) begin
+      $display("TEST FAILED top %s: APB write %h <= %h pslverr %0d, expected %0d", vec_dir, addr,
+               data, error, expect_error);
+      $fatal(1);
+    end
+  endtask
+
+  task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
+    logic error;
+    apb_lock.get();
+    apb_access(1'b0, addr, '0, data, error);
+    apb_lock.put();
+    if (error) begin
+      $display("TEST FAILED top %s: APB read %h gave pslverr", vec_dir, addr);
+      $fatal(1);
+    end
+  endtask
+
+  // IQ source: sends released packets with their gaps and random valid holes
+  initial begin
+    int unsigned index;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata  = '0;
+    s_axis_tuser  = '0;
+    s_axis_tlast  = 1'b0;
+    index = 0;
+    wait (tb_ready);
+    @(posedge clk);
+    forever begin
+      if (index >= iq_data.size() || packets_sent >= packets_released) begin
+        @(posedge clk);
+        continue;
+      end
+      repeat (iq_gap[index]) @(posedge clk);
+      while ((next_random() % 100) >= stream_ready_percent) @(posedge clk);
+      s_axis_tvalid <= 1'b1;
+      s_axis_tdata  <= iq_data[index];
+      s_axis_tuser  <= iq_user[index];
+      s_axis_tlast  <= iq_last[index];
+      // Sample the handshake at the falling edge, then take the rising edge
+      forever begin
+        @(negedge clk);
+        if (s_axis_tready) break;
+      end
+      @(posedge clk);
+      s_axis_tvalid <= 1'b0;
+      if (iq_last[index]) begin
+        tlast_cycle[packets_sent] = cycle;
+        packets_sent++;
+      end
+      index++;
+    end
+  end
+
+  // Record checker: compares every written record with the model's
+  initial begin
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_ADDR_W-1:0] want_addr;
+    logic [AXI_DATA_W-1:0] beat;
+    longint unsigned       done;
+    int unsigned           expected_index;
+    int unsigned           written;
+    int                    dump_fd;
+    expected_index = 0;
+    written = 0;
+    wait (tb_ready);
+    dump_fd = $fopen({vec_dir, "/records_out.hex"}, "w");
+    forever begin
+      @(posedge clk);
+      while (u_mem.done_addr.size() != 0) begin
+        addr = u_mem.done_addr.pop_front();
+        done = u_mem.done_time.pop_front();
+        if (expected_index >= records_expected) begin
+          $display("TEST FAILED top %s: record written beyond the %0d expected", vec_dir,
+                   records_expected);
+          $fatal(1);
+        end
+        want_addr = ring_base + AXI_ADDR_W'(64 * (written % (1 << ring_log2)));
+        if (addr != want_addr) begin
+          $display("TEST FAILED top %s: record %0d at %h, expected %h", vec_dir, written, addr,
+                   want_addr);
+          $fatal(1);
+        end
+        for (int b = 0; b < RECORD_BEATS; b++) begin
+          beat = u_mem.done_data.pop_front();
+          $fdisplay(dump_fd, "%016h", beat);
+          $fflush(dump_fd);
+          // Skip records the engine dropped in drop mode
+          if (b == 0 && allow_drops) begin
+            while (expected_index < records_expected &&
+                   exp_record[expected_index * RECORD_BEATS][15:0] != beat[15:0]) begin
+              expected_index++;
+              drops_seen++;
+            end
+          end
+          if (beat !== exp_record[expected_index*RECORD_BEATS+b]) begin
+            $display("TEST FAILED top %s: record %0d beat %0d is %h, model %h", vec_dir,
+                     expected_index, b, beat, exp_record[expected_index*RECORD_BEATS+b]);
+            $fatal(1);
+          end
+        end
+        if (expected_index < packets_sent) begin
+          longint unsigned latency = done - tlast_cycle[expected_index];
+          latency_sum += latency;
+          if (latency > latency_max) latency_max = latency;
+          if (max_latency_limit != 0 && latency > max_latency_limit) begin
+            $display("TEST FAILED top %s: record %0d latency %0d cycles, limit %0d", vec_dir,
+                     expected_index, latency, max_latency_limit);
+            $fatal(1);
+          end
+        end
+        expected_index++;
+        written++;
+        records_seen = expected_index;
+        if (written % 50 == 0) $display("top: %0d records checked at cycle %0d", written, cycle);
+      end
+    end
+  end
+
+  // Software consumer: frees the ring by moving TAIL up to HEAD
+  initial begin
+    logic [APB_DATA_W-1:0] head;
+    wait (tb_ready);
+    forever begin
+      if (!consumer_on) begin
+        @(posedge clk);
+        continue;
+      end
+      repeat (consumer_period) @(posedge clk);
+      apb_read(REG_RING_HEAD, head);
+      apb_write(REG_RING_TAIL, head, 1'b0);
+    end
+  end
+
+  // Command script
+  task automatic run_commands();
+    int fd;
+    string op;
+    logic [APB_DATA_W-1:0] addr;
+    logic [APB_DATA_W-1:0] value;
+    logic [APB_DATA_W-1:0] mask;
+    logic [APB_DATA_W-1:0] data;
+    longint unsigned count;
+    longint unsigned start;
+    int line_no;
+    fd = $fopen({vec_dir, "/cmd.txt"}, "r");
+    if (fd == 0) $fatal(1, "TEST FAILED top: missing cmd.txt");
+    line_no = 0;
+    while ($fscanf(fd, "%s", op) == 1) begin
+      line_no++;
+      case (op)
+        "write": begin
+          void'($fscanf(fd, "%h %h", addr, value));
+          apb_write(APB_ADDR_W'(addr), value, 1'b0);
+        end
+        "write_err": begin
+          void'($fscanf(fd, "%h %h", addr, value));
+          apb_write(APB_ADDR_W'(addr), value, 1'b1);
+        end
+        "read": begin
+          void'($fscanf(fd, "%h %h %h", addr, value, mask));
+          apb_read(APB_ADDR_W'(addr), data);
+          if ((data & mask) != (value & mask)) begin
+            $display("TEST FAILED top %s: read %h is %h, expected %h under mask %h", vec_dir,
+                     addr, data, value, mask);
+            $fatal(1);
+          end
+        end
+        "poll": begin
+          void'($fscanf(fd, "%h %h %h %d", addr, value, mask, count));
+          start = cycle;
+          do begin
+            apb_read(APB_ADDR_W'(addr), data);
+            if (cycle - start > count) begin
+              $display("TEST FAILED top %s: poll of %h for %h under %h timed out", vec_dir, addr,
+                       value, mask);
+              $fatal(1);
+            end
+          end while ((data & mask) != (value & mask));
+        end
+        "wait": begin
+          void'($fscanf(fd, "%d", count));
+          repeat (count) @(posedge clk);
+        end
+        "send": begin
+          void'($fscanf(fd, "%d", count));
+          packets_released = int'(count);
+        end
+        "wait_sent": begin
+          void'($fscanf(fd, "%d", count));
+          while (packets_sent < count) @(posedge clk);
+        end
+        "wait_records": begin
+          void'($fscanf(fd, "%d", count));
+          while (records_seen < count) @(posedge clk);
+        end
+        "wait_irq": begin
+          while (irq !== 1'b1) @(posedge clk);
+        end
+        "consumer": begin
+          void'($fscanf(fd, "%d", count));
+          consumer_period = int'(count);
+          consumer_on = (count != 0);
+        end
+        "write_error_next": begin
+          u_mem.write_errors_to_inject++;
+        end
+        "read_error_next": begin
+          u_mem.read_errors_to_inject++;
+        end
+        "end": begin
+          break;
+        end
+        default: $fatal(1, "TEST FAILED top: unknown command %s on line %0d", op, line_no);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // Main sequence
+  initial begin
+    logic [APB_DATA_W-1:0] unused;
+    if (!$value$plusargs("vec_dir=%s", vec_dir)) $fatal(1, "TEST FAILED top: no +vec_dir");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = seed;
+    mem_seed = seed ^ 32'h5A5A_1234;
+    mem_ready_percent = 8'd70;
+    stream_ready_percent = 100;
+    watchdog_cycles = 2_000_000;
+    ring_log2 = 4;
+    ring_base = '0;
+    max_latency_limit = 0;
+    allow_drops = 1'b0;
+    consumer_on = 1'b0;
+    consumer_period = 0;
+    packets_released = 0;
+    packets_sent = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    // Give the asynchronous reset a real falling edge at time zero
+    rst_n = 1'b1;
+    #1ps rst_n = 1'b0;
+    read_files();
+    repeat (10) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    tb_ready = 1'b1;
+
+    run_commands();
+
+    // Drain: every expected record must arrive
+    while (records_seen < records_expected) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (u_mem.done_addr.size() != 0) begin
+      $display("TEST FAILED top %s: extra record written", vec_dir);
+      $fatal(1);
+    end
+    if (packets_sent != packets_total) begin
+      $display("TEST FAILED top %s: %0d of %0d packets sent", vec_dir, packets_sent, packets_total);
+      $fatal(1);
+    end
+    if (records_seen != 0) begin
+      $display("top: latency max %0d cycles, mean %0d cycles over %0d records", latency_max,
+               latency_sum / records_seen, records_seen);
+    end
+    if (allow_drops) $display("top: %0d records dropped", drops_seen);
+    $display("TEST PASSED top %s", vec_dir);
+    $finish;
+  end
+
+endmodule
