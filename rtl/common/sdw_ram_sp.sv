@@ -14,6 +14,23 @@ module sdw_ram_sp #(
 );
 
 `ifdef SDW_ASAP7
+  // Hold the last read word, because a macro's output is not specified after a write or an idle cycle
+  logic [WIDTH-1:0] macro_rdata;
+  logic [WIDTH-1:0] hold_q;
+  logic             read_q;
+
+  always_ff @(posedge clk) begin
+    read_q <= ce && !we;
+    if (read_q) begin
+      hold_q <= macro_rdata;
+    end
+  end
+
+  // Select the fresh or the held word
+  if (DEPTH * WIDTH > 4096) begin : g_hold
+    assign rdata = read_q ? macro_rdata : hold_q;
+  end
+
   // Map to the platform macros, every array over 4,096 bits included
   if (DEPTH == 64 && WIDTH == 256) begin : g_64x256
     fakeram7_64x256 u_macro (
@@ -22,7 +39,7 @@ module sdw_ram_sp #(
         .we_in  (we),
         .addr_in(addr),
         .wd_in  (wdata),
-        .rd_out (rdata)
+        .rd_out (macro_rdata)
     );
   end else if (DEPTH == 256 && WIDTH == 256) begin : g_256x256
     fakeram7_256x256 u_macro (
@@ -31,7 +48,7 @@ module sdw_ram_sp #(
         .we_in  (we),
         .addr_in(addr),
         .wd_in  (wdata),
-        .rd_out (rdata)
+        .rd_out (macro_rdata)
     );
   end else if (DEPTH == 256 && WIDTH == 128) begin : g_256x128
     fakeram_256x128 u_macro (
@@ -40,7 +57,7 @@ module sdw_ram_sp #(
         .we_in  (we),
         .addr_in(addr),
         .wd_in  (wdata),
-        .rd_out (rdata)
+        .rd_out (macro_rdata)
     );
   end else if (DEPTH * WIDTH <= 4096) begin : g_flops
     logic [WIDTH-1:0] mem_q[DEPTH];

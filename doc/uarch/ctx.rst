@@ -1,0 +1,407 @@
+Context store (sdw_ctx)
+=======================
+
+The context store keeps a forgetting-factor average of the real matrix of
+each tag. It holds 256 contexts in 64 sets of four ways. A job that reaches
+ctx is looked up, its context is read, the packet matrix is merged into it,
+and the result is written back to the store and, for a solve job, streamed to
+jac. Every number in this document is exact: the bit-true model and the RTL
+are both written from it.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Shape
+     - Contents
+   * - tag RAM
+     - two ``sdw_ram_sp`` of 64 x 256, word address = set
+     - one tag word per way, ways 0 and 1 in the first RAM, ways 2 and 3 in
+       the second
+   * - matrix RAM
+     - fourteen ``sdw_ram_sp`` of 256 x 256, word address = context index
+     - group g holds entries 10g to 10g+9, group 13 also the exponent and the
+       scale sum
+   * - valid, used
+     - flops, 256 each, reset 0
+     - context is valid; context was looked up since the last wrap sweep
+   * - LRU rank
+     - flops, 64 x 4 x 2 bits, reset rank(w) = w
+     - rank 0 is the most recently used way of the set
+
+The context index is 4 * set + way. Way w of a set sits in tag RAM w / 2 at
+bits 128 * (w mod 2) and up.
+
+.. list-table:: Tag word (112 bits, unused bits of the RAM word are 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - timestamp of the last packet, microseconds
+   * - 47:32
+     - ``count``, effective snapshot count, unsigned with 8 fraction bits
+   * - 63:48
+     - epoch
+   * - 111:64
+     - 48-bit device address
+
+.. list-table:: Matrix word of group g (g = 0 to 13)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 24i+23:24i, i = 0 to 9
+     - entry 10g + i, 24-bit signed (entries past 135 are 0)
+   * - 187:144 (group 13 only)
+     - ``zsum``, scale sum, 44-bit unsigned
+   * - 247:240 (group 13 only)
+     - exponent, 8-bit signed
+
+Entries are numbered as on the matrix beats: entry k of the upper triangle is
+(i, j) with k = 16i - i(i-1)/2 + (j - i). The diagonal entries are
+d(i) = 16i - i(i-1)/2, that is 0, 16, 31, 45, 58, 70, 81, 91, 100, 108, 115,
+121, 126, 130, 133 and 135. Every unused bit of a matrix word is written 0.
+
+The store relies on the RAM wrapper holding its read data until the next read
+of the same RAM. Writes in between do not change it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Use
+   * - ``rvt_ctx_valid``, ``ctx_rvt_ready``, ``rvt_ctx_beat``
+     - in, out, in
+     - ``sdw_mat_beat_t``
+     - packet matrix P, 17 beats, exponent ``e_P`` and ``n_snap`` (taken from
+       beat 0)
+   * - ``sched_all_desc``
+     - in
+     - ``sdw_job_desc_t [N_JOBS]``
+     - address, timestamp, channel, bank, epoch and ``param`` of the job,
+       indexed by ``tag.slot``
+   * - ``cfg_all_tab``
+     - in
+     - ``sdw_bank_tab_t [N_BANKS]``
+     - ``scale[channel]`` of the job's bank
+   * - ``cfg_ctx_epoch_wrap``
+     - in
+     - bit
+     - the epoch counter wrapped
+   * - ``ctx_jac_valid``, ``jac_ctx_ready``, ``ctx_jac_beat``
+     - out, in, out
+     - ``sdw_jac_in_t``
+     - merged matrix of a solve job, 17 beats
+   * - ``ctx_sched_evt_valid``, ``ctx_sched_evt``
+     - out
+     - ``sdw_ctx_evt_t``
+     - lookup and written events
+   * - ``sched_all_abort``
+     - in
+     - bit
+     - abort pulse
+
+The module parameters ``TICK_CYCLES`` (default 400) and ``SWEEP_LOG2``
+(default 30) set the wrap sweep described below.
+
+Job flow
+--------
+
+A job passes through input, lookup, read, merge and write-back. Two jobs can
+be in the unit at once. The front job owns the input buffer, and the back job
+owns the merge buffer.
+
+1. Input. ``ctx_rvt_ready`` is high while the input buffer is free or
+   filling, and low in reset. The 17 beats of a job are stored, and the
+   diagonal sum ``trace_p`` of the buffer is formed by a registered adder
+   tree.
+2. Lookup starts the cycle after the last beat is accepted. It reads the tag
+   word of the set, compares the four ways and, at its commit edge, writes
+   the tag word of the chosen way, updates valid, used and LRU, pins the
+   context and emits the lookup event.
+3. Read. After the commit the fourteen matrix words of the context are read
+   in one cycle, in a cycle in which write-back writes no matrix word.
+4. Merge starts when the read is done and the merge buffer is free, that is
+   when the previous job's write-back has completed. The merge reads the
+   input buffer and the old context, writes the merged matrix into the merge
+   buffer and frees the input buffer, so the next job's input and lookup
+   overlap this job's merge and write-back. The scale quotient follows the
+   merge.
+5. Write-back streams the merge buffer once, beat b = 0 to 16. A beat
+   advances when jac takes it (solve job) or in every cycle (accumulate-only
+   job). In the cycle beat b advances, every matrix word whose last entry is
+   in beat b is written: group g at beat floor((10g + 9) / 8), group 13 at
+   beat 16, so beats 0, 5, 10 and 15 write nothing. After beat 16 the
+   context is unpinned and the written event is emitted.
+
+The lookup event is emitted in the cycle after the commit edge, and the
+written event in the cycle after the edge at which beat 16 advances. A lookup
+commit is held in a cycle in which write-back is at beat 16, so the two
+events never meet, and also in the cycle of a wrap sweep, in the cycle after
+``cfg_ctx_epoch_wrap`` and in an abort cycle.
+
+The input buffer is freed only after the merge has read it, so a job is
+looked up only after the job two ahead of it has completed write-back. At
+most two jobs are then between lookup and the end of write-back, and the one
+merge buffer is enough to forward for both. The job-level ordering model
+shows that a third job looked up earlier could read a context before the
+write-back of the job two ahead and merge stale data.
+
+Lookup
+------
+
+The set is the XOR of the eight 6-bit slices of the address,
+set = a[5:0] ^ a[11:6] ^ ... ^ a[47:42].
+
+A way matches when it is valid at the commit edge and its address equals the
+job's. A matching way is always chosen. Otherwise the victim is the first of
+these that exists, among the ways that are not pinned:
+
+1. the lowest-numbered invalid way;
+2. the lowest-numbered stale way;
+3. the way with the highest LRU rank.
+
+A way is stale when its epoch differs from the job's or its age exceeds
+``param.age_limit``. The age is the job timestamp minus the stored timestamp,
+modulo 2^32, compared unsigned. When every way is pinned and none matches,
+the lookup waits, re-evaluating every cycle. With one input buffer at most
+one other context is pinned when a lookup commits, so this does not happen
+with four ways.
+
+The job merges (h = 1) when a way matches, its epoch equals the job's and its
+age is at most ``param.age_limit``. Otherwise it restarts (h = 0).
+
+With k = ``param.forget_shift`` and n = ``n_snap``::
+
+   count' = h ? min(count - (count >> k) + 256 n, 65535) : 256 n
+   solve  = (count' >= param.min_count) and not param.force_acc
+
+At the commit edge:
+
+- the chosen way's tag word becomes {address, job epoch, count', job
+  timestamp}, written into its tag RAM together with the other way read at
+  lookup;
+- its valid bit is set, except for a late job (below);
+- its used bit is set;
+- its LRU rank becomes 0, and every way of the set with a lower rank than it
+  had moves up by one;
+- the context is pinned;
+- the lookup event is emitted: ``kind = CTX_EVT_LOOKUP``, ``restart = !h``,
+  ``solve_job = solve``, ``count = count'``.
+
+Merge arithmetic
+----------------
+
+Let p(k) be the packet entries, c(k) the context entries, e_C the context
+exponent, zsum_C its scale sum, s the job's channel scale
+(``cfg_all_tab[bank].scale[channel]``, Q2.14) and G = 4 guard bits. Shifts
+``>>`` are arithmetic, so they round toward minus infinity. Values before the
+final saturation are exact integers.
+
+Packet scale term::
+
+   trace_p = sum over i of p(d(i))            (signed)
+   z_p     = max(trace_p, 0) * s              (unsigned, below 2^43)
+
+Alignment::
+
+   E   = h ? max(e_C, e_P) : e_P
+   dC  = min(E - e_C, 31)
+   dP  = min(E - e_P, 31)
+
+Every entry k, and the scale sum with x = zsum_C and y = z_p::
+
+   x'   = x * 2^G
+   a    = h ? x' - (x' >> k) : 0
+   sum  = (a >> dC) + ((y * 2^G) >> dP)
+
+with x = c(k) and y = p(k) for the entries. The largest diagonal sum sets the
+shift::
+
+   D  = max over i of sum(d(i))
+   t  = D > 0 ? L - 21 : G          (L: bit index of the leading one of D)
+   norm(v) = t > 0 ? (v + 2^(t-1)) >> t : v * 2^(-t)
+
+The merged entries are ``m(k) = norm(sum(k))`` saturated to the 24-bit signed
+range, the new scale sum is ``norm(sum)`` of the scale sum saturated to
+[0, 2^44 - 1], and the new exponent is E' = E - G + t saturated to the 8-bit
+signed range. t lies between -21 and 7. The diagonal is merged first, so t is
+known before the first entry is written.
+
+Scale
+-----
+
+The scale sum is the trace-weighted sum of the channel scales of the packets
+in the context, in the context's exponent with 14 fraction bits. With
+``trace_m = sum over i of m(d(i))`` the scale sent with a job is::
+
+   scale = trace_m > 0 ? min((floor(2 * zsum' / trace_m) + 1) >> 1, 65535) : s
+
+that is zsum' / trace_m rounded half up. One restoring divider produces the
+17 bits of floor(2 * zsum' / trace_m) one a cycle, after the merge, and a
+quotient of 2^17 or more saturates. Every job runs the divider, which takes
+19 cycles.
+
+Steer uses this scale in place of the job's channel scale, because a context
+mixes packets from several channels. For a source at 60 degrees elevation, a
+context settled at 2402 MHz and one packet at 2480 MHz merged with
+``FORGET_SHIFT`` = 3, a noise-free MUSIC search over the merged matrix finds
+60.0 degrees with the merged scale and 57.4 degrees with the scale of
+2480 MHz.
+
+Output beats and events
+-----------------------
+
+Beat b of a solve job carries entries m(8b) to m(8b+7) in lanes 0 to 7 and
+the job's tag, ``beat = b``, ``last = (b == 16)``, ``exponent = E'``,
+``count = count'`` and ``scale``. ``ctx_jac_valid`` stays high with a stable
+beat until jac takes it.
+
+The written event follows the last write-back beat. It carries
+``kind = CTX_EVT_WRITTEN`` and the same ``restart``, ``solve_job`` and
+``count`` as the job's lookup event. Every job that completes write-back gets
+both events, lookup first. Between jobs the events are ordered per kind
+only: the lookup event of job n+1 can come before the written event of
+job n.
+
+Same-tag forwarding and pinning
+-------------------------------
+
+The next job's lookup and read can happen while the back job is still in
+merge or write-back. The merge buffer always holds the latest matrix of the
+context it was last merged for, marked by ``wbuf_ctx`` and ``wbuf_valid``,
+and the store may lag it until write-back ends. Two rules keep the data
+right:
+
+- Forwarding. A merging job whose context equals ``wbuf_ctx`` while
+  ``wbuf_valid`` is set reads the old context (entries, exponent and scale
+  sum) from the merge buffer instead of the RAM read data. The merge
+  updates the buffer in place, reading every entry before it is written.
+- Pinning. A context is pinned from its lookup commit until its write-back
+  completes, and a pinned way is never chosen as a victim. A matching way may
+  be pinned.
+
+``wbuf_valid`` is set when a merge completes and cleared when a merge starts
+or is dropped.
+
+Abort
+-----
+
+On ``sched_all_abort``:
+
+- a write-back that has started (beat 0 has advanced) finishes at one beat a
+  cycle with ``ctx_jac_valid`` low, writes its words, unpins its context and
+  emits its written event, at most 17 cycles after the abort;
+- every other job in the unit is dropped, and every context pinned by a job
+  whose write-back has not started has its valid bit cleared, so the tag's
+  next packet restarts;
+- a lookup that has not reached its commit edge, a merge, the scale divider
+  and the input buffer are dropped, and ``wbuf_valid`` is cleared if a merge
+  was in progress;
+- a lookup commit in the abort cycle does not take place.
+
+The store is otherwise unchanged.
+
+Epoch wrap
+----------
+
+``cfg_ctx_epoch_wrap`` is registered, and in the next cycle every valid bit
+is cleared. Jobs in flight continue: a job that committed before the clear
+merges as decided and writes back into a context that is now invalid.
+
+Jobs of the old epochs can reach lookup after the wrap. Their epochs have
+bit 15 set. A wrap sets ``wrap_pending``. A job that commits while
+``wrap_pending`` is set and whose epoch has bit 15 set is a late job: its
+context is written as usual but its valid bit stays clear, so no old epoch
+value survives to alias a later one. The first job to commit with bit 15 of
+its epoch clear clears ``wrap_pending``.
+
+Wrap sweep
+----------
+
+A prescaler counts ``TICK_CYCLES`` clock cycles to a microsecond tick, and a
+``SWEEP_LOG2``-bit counter counts ticks. In the cycle the counter wraps,
+every way that is valid, not pinned and has its used bit clear is
+invalidated, and then every used bit is cleared. Both counters reset to 0.
+
+A context that is not looked up for two sweep periods (2^31 microseconds at
+the default) is therefore invalid, so any context that merges is younger than
+2^31 microseconds and its age modulo 2^32 is its true age. ``AGE_LIMIT`` has
+30 bits, so a context whose true age is within it is never removed by a
+sweep.
+
+Unit testbench vectors
+----------------------
+
+The testbench instantiates the unit with ``TICK_CYCLES = 4`` and
+``SWEEP_LOG2 = 16``. Job j uses table slot j mod 4 and sequence bits
+j mod 16. A case directory holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``desc.hex``
+     - one ``sdw_job_desc_t`` per job
+   * - ``tab.hex``
+     - ``sdw_bank_tab_t`` of bank 0, then bank 1
+   * - ``rvt_ctx.hex``
+     - 17 ``sdw_mat_beat_t`` per job
+   * - ``ctx_jac.hex``
+     - 17 ``sdw_jac_in_t`` per solve job whose write-back starts
+   * - ``evt_lookup.hex``, ``evt_written.hex``
+     - ``sdw_ctx_evt_t`` of every lookup and written event, in order
+   * - ``script.txt``
+     - the commands below, one a line
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``job J``
+     - queue job J for driving (jobs are driven in order, with random gaps)
+   * - ``wait_beats J K``
+     - wait until K beats of job J have been accepted
+   * - ``wait_lookup J``, ``wait_jac J``, ``wait_written J``
+     - wait for job J's lookup event, first accepted jac beat, written event
+   * - ``abort``
+     - pulse ``sched_all_abort`` for one cycle and drop the queued jobs
+   * - ``jac_hold``, ``jac_free``
+     - hold ``jac_ctx_ready`` low; return it to random backpressure
+   * - ``wrap``
+     - pulse ``cfg_ctx_epoch_wrap`` for one cycle
+   * - ``reset``
+     - hold ``rst_n`` low for three cycles and drop the queued jobs
+   * - ``idle``
+     - wait until every queued job is finished
+   * - ``sweep_idle``
+     - ``idle``, then 2^(SWEEP_LOG2+1) x TICK_CYCLES + 16 cycles
+
+``abort``, ``reset``, ``wrap`` and ``sweep_idle`` are only placed where the state of
+every job is known to the model: after ``idle``, after ``wait_beats`` (the job
+is in input, the previous one written), after ``wait_lookup`` of a job whose
+predecessor is written or is held before its first jac beat by ``jac_hold``,
+or after ``wait_jac``. A case outside ``sweep_idle`` lasts less than one sweep
+period. After ``sweep_idle`` the store is empty. After an abort or a reset
+the last partly driven job is not driven further, and the expected jac beats
+of a stream cut by it are skipped.
+
+Reset
+-----
+
+``rst_n`` clears every valid and used bit, the LRU ranks, ``wrap_pending``,
+the sweep timer, the merge buffer's valid flag and every job in the unit,
+including a write-back in progress, which emits no written event. The RAMs
+keep their contents, but with no valid bit set the next job of every tag
+restarts. ``ctx_rvt_ready`` is low in reset and in the first cycle after it.

@@ -1,0 +1,9 @@
+rtl/common/sdw_pkg.sv
+rtl/common/sdw_ram_sp.sv
+rtl/units/sdw_ctx_lane.sv
+rtl/units/sdw_ctx_merge.sv
+rtl/units/sdw_ctx_lookup.sv
+rtl/units/sdw_ctx.sv
+rtl/check/sdw_stream_chk.sv
+rtl/check/sdw_ctx_chk.sv
+dv/unit/ctx/tb_ctx.sv
