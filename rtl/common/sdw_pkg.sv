@@ -59,6 +59,13 @@ package sdw_pkg;
   localparam int unsigned COUNT_FRAC = 8;
   localparam int unsigned AGE_W = 30;
   localparam int unsigned FORGET_W = 4;
+  localparam int unsigned CTX_INDEX_W = CTX_SET_W + CTX_WAY_W;
+  localparam int unsigned CTX_GROUPS = 14;
+  localparam int unsigned CTX_GROUP_ENTRIES = 10;
+  localparam int unsigned CTX_GUARD = 4;
+  localparam int unsigned CTX_ZSUM_W = 44;
+  localparam int unsigned CTX_TICK_CYCLES = 400;
+  localparam int unsigned CTX_SWEEP_LOG2 = 30;
 
   // Covariance and real matrix
   localparam int unsigned COV_ACC_W = 40;
@@ -158,6 +165,7 @@ package sdw_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_RING_FULL_EVENTS = 12'h048;
   localparam logic [APB_ADDR_W-1:0] REG_RING_STALL_CYCLES = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] REG_RING_DROPS = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_BANK_STATUS = 12'h054;
   localparam logic [APB_ADDR_W-1:0] REG_FORGET_SHIFT = 12'h060;
   localparam logic [APB_ADDR_W-1:0] REG_MIN_COUNT = 12'h064;
   localparam logic [APB_ADDR_W-1:0] REG_AGE_LIMIT = 12'h068;
@@ -351,6 +359,32 @@ package sdw_pkg;
     sdw_peak_t [MAX_SRC-1:0]     peak;
   } sdw_result_t;
 
+  // Steering vectors between search and steer
+  localparam int unsigned STEER_W = 19;
+  localparam int unsigned STEER_FRAC = 17;
+  localparam int unsigned STEER_LANES = 2;
+  localparam int unsigned STEER_INFO_W = 10;
+
+  // Search to steer: job load
+  typedef struct packed {
+    logic [JOB_W-1:0]   slot;
+    logic [SCALE_W-1:0] scale;
+  } sdw_steer_job_t;
+
+  // Search to steer: one grid point a lane
+  typedef struct packed {
+    logic [STEER_INFO_W-1:0] info;
+    logic [EL_W-1:0]         el;
+    logic [AZ_W-1:0]         az;
+  } sdw_steer_req_t;
+
+  // Steer to search: real steering vector of one point, request echoed
+  typedef struct packed {
+    sdw_steer_req_t                 point;
+    logic [N_HALF-1:0][STEER_W-1:0] sin_psi;
+    logic [N_HALF-1:0][STEER_W-1:0] cos_psi;
+  } sdw_steer_vec_t;
+
   // Calibration read port
   typedef struct packed {
     logic                  bank;
@@ -413,7 +447,7 @@ package sdw_pkg;
   typedef struct packed {
     logic           enable;
     logic           drain;
-    logic           abort;
+    logic           abort_pulse;
     logic           hold;
     logic           bank_valid;
     logic           bank;
@@ -423,11 +457,15 @@ package sdw_pkg;
 
   // Job table state reported to the register file
   typedef struct packed {
+    logic                 accepting;
     logic                 drained;
     logic                 stopped;
     logic                 pkt_open;
     logic [JOB_W:0]       jobs;
     logic [N_BANKS-1:0]   bank_busy;
+    logic                 granted;
+    logic                 retired;
+    logic                 retired_err;
   } sdw_sched_stat_t;
 
 endpackage
