@@ -1,0 +1,222 @@
+Real transform (sdw_rvt)
+========================
+
+The real transform turns the Hermitian covariance R from cov into the real
+symmetric matrix T = Re(Q^H R Q), with Q = (1/sqrt 2) [[I, iI], [J, -iJ]] on
+8x8 blocks and J the 8x8 exchange matrix. For the element numbering of the
+array this equals Q^H R_fb Q, where R_fb is the forward-backward average, so
+the transform also performs that averaging. Every entry of T is a signed sum
+of four real or imaginary parts of R, so the unit is an add network with no
+multiplier.
+
+The unit collects the 136 complex entries of one matrix in a buffer, then
+computes the 136 real upper-triangle entries of T, eight a cycle, and sends
+them to ctx in 17 beats.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - bit
+     - Clock and synchronized active-low reset.
+   * - ``sched_all_abort``
+     - in
+     - bit
+     - Abort pulse.
+   * - ``cov_rvt_valid``, ``rvt_cov_ready``, ``cov_rvt_beat``
+     - in, out, in
+     - ``sdw_cov_beat_t``
+     - Seventeen complex beats per matrix.
+   * - ``rvt_ctx_valid``, ``ctx_rvt_ready``, ``rvt_ctx_beat``
+     - out, in, out
+     - ``sdw_mat_beat_t``
+     - Seventeen real beats per matrix.
+
+Arithmetic
+----------
+
+The input entries are the 24-bit signed mantissas m(i, j) of R for i <= j,
+with the shared exponent e, as cov sends them (entry index and beat layout of
+the unit connections document). P(a, b) denotes entry (a, b) of R read from
+the upper triangle:
+
+- P(a, b) = m(a, b) for a <= b;
+- P(a, b) = conj(m(b, a)) for a > b, that is, the same real part and the
+  negated imaginary part.
+
+The imaginary lanes of the 16 diagonal entries are not read, and Im P(a, a)
+is taken as 0 (cov always sends 0 there).
+
+With R = [[A, B], [B^H, D]] on 8x8 blocks, the blocks of T are
+
+- T11 = 1/2 Re(A + J B^H + B J + J D J)
+- T12 = -1/2 Im(A + J B^H - B J - J D J)
+- T22 = 1/2 Re(A - J B^H - B J + J D J)
+
+For an output entry T(r, c) with r <= c, the unhalved sum S (equal to
+2 T(r, c) before rounding) is formed from four terms, with p and q in 0 to 7:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - p, q
+     - S
+   * - r <= c < 8 (T11)
+     - p = r, q = c
+     - Re P(p, q) + Re P(q, 15-p) + Re P(p, 15-q) + Re P(15-p, 15-q)
+   * - r < 8 <= c (T12)
+     - p = r, q = c - 8
+     - -Im P(p, q) + Im P(q, 15-p) + Im P(p, 15-q) + Im P(15-p, 15-q)
+   * - 8 <= r <= c (T22)
+     - p = r - 8, q = c - 8
+     - Re P(p, q) - Re P(q, 15-p) - Re P(p, 15-q) + Re P(15-p, 15-q)
+
+S is formed exactly in 27 bits. The output mantissa and exponent are
+
+- t(r, c) = floor((S + 2) / 4), a 24-bit signed value;
+- exponent = e + 1.
+
+So t 2^(e+1) is T rounded to the nearest multiple of 2^(e+1), with halves
+rounded toward plus infinity. The extra halving, paid for by one step of the
+exponent, is what keeps the result inside 24 bits at the rounding carry of
+cov, as shown below.
+
+Range
+   Cov's mantissas lie in [-2^22, 2^22], so abs(S) <= 2^24 and t lies in
+   [-2^22, 2^22], which fits 24 bits signed with bit 22 as the top magnitude
+   bit. The bound is reached: when every element carries the same sample and
+   the largest diagonal rounds up to 2^22, every entry of R is 2^22, S of
+   T11(p, p) is 2^24, and t is 2^22. Halving only once (exponent e) would
+   give 2^23 there, one more than the largest 24-bit value. For any 24-bit
+   input at all, S lies in [-2^25, 2^25 - 4] and t still fits 24 bits.
+
+Diagonal
+   A diagonal entry of T is never negative. S of T11(p, p) is
+   m(p, p) + m(15-p, 15-p) + 2 Re m(p, 15-p) and that of T22(p, p) has the
+   minus sign on the last term. The exact values satisfy
+   R(p, p) + R(q, q) >= 2 abs(Re R(p, q)), and every mantissa m of cov
+   satisfies x - 1/2 < m <= x + 1/2 for its exact scaled value x. So S is
+   more than the exact sum minus 2, that is S > -2 and S >= -1, and
+   t >= floor(1/4) = 0.
+
+Trace
+   The sums S of T11(p, p) and T22(p, p) add to
+   2 (m(p, p) + m(15-p, 15-p)), so the S values of the 16 diagonal entries
+   add to exactly twice the trace of m. The rounding error t - S/4 is one of
+   -1/4, 0, 1/4 and 1/2, so 2 trace(t) - trace(m) lies in [-8, 16]. In
+   values, trace(T) minus the trace of cov's matrix lies between -8 2^e and
+   16 2^e. T is exactly symmetric because only its upper triangle exists.
+
+The all-zero matrix from cov (exponent -21) gives an all-zero T with
+exponent -20.
+
+Output
+------
+
+T leaves in the same upper-triangle row-major order as R: entry (r, c) has
+index k = 16r - r(r-1)/2 + (c - r), and beat b carries entries 8b to 8b+7 in
+lanes 0 to 7.
+
+.. list-table:: ``sdw_mat_beat_t`` fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``tag``
+     - ``tag`` of the matrix's input beat 16
+   * - ``beat``
+     - b, 0 to 16
+   * - ``last``
+     - 1 when b = 16
+   * - ``exponent``
+     - e + 1, with e from input beat 16
+   * - ``n_snap``
+     - ``n_snap`` of input beat 16
+   * - ``val[l]``
+     - t of entry 8b + l
+
+Cycle behaviour
+---------------
+
+Input
+   ``rvt_cov_ready`` depends on flops only. It is low during reset and in
+   the first cycle after it, and while the buffer holds a complete matrix
+   that has not yet been read into the add network. The input beats of a
+   matrix are counted 0 to 16 by the unit, and beat b fills entries 8b to
+   8b+7. The ``beat`` and ``last`` fields are checked by assertion only.
+
+Add network
+   Once the 17th beat is in, the network reads one output beat a cycle. In
+   its first stage the four operands of each lane, with their signs, are
+   selected from the buffer and registered. In the second stage the signed
+   sum, the rounding constant and the shift by two give the lane values,
+   which enter a two-entry ``sdw_skid`` that drives ``rvt_ctx_valid`` and
+   ``rvt_ctx_beat``. Both stages hold while the skid buffer cannot take a
+   beat. The input buffer is free again from the cycle after output beat 16
+   enters the first stage.
+
+With no backpressure, when input beat 16 is accepted in cycle a, you see
+output beat 0 in cycle a+4 and beat 16 in cycle a+20, and ``rvt_cov_ready``
+is low in cycles a+1 to a+17. A matrix therefore occupies the input for 34
+cycles.
+
+Abort and reset
+---------------
+
+``sched_all_abort`` clears the input count, the buffer's full flag, both
+stages and the skid buffer at the edge that ends the abort cycle, so
+``rvt_ctx_valid`` is low in the next cycle and a partly received matrix is
+dropped. A transfer accepted in the abort cycle, on either port, is dropped
+with the rest. Reset does the same, and keeps ``rvt_cov_ready`` low as stated
+above. The entry buffer and the stage data are not reset.
+
+Checks
+------
+
+The checker ``sdw_rvt_chk`` is bound to the unit and asserts:
+
+- the stream rules of both streams;
+- that input beats arrive numbered 0 to 16 with ``last`` on beat 16, and
+  carry the same tag, exponent and n_snap within a matrix;
+- the same numbering on the output, with the exponent of the matrix plus
+  one;
+- that every output mantissa lies in [-2^22, 2^22] and every diagonal one is
+  at least 0;
+- that 2 trace(t) - trace(m) lies in [-8, 16] for every matrix.
+
+Unit test vectors
+-----------------
+
+The testbench ``tb_rvt`` reads these files from ``+vec_dir``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``in_beat.hex``
+     - Input stream, one ``sdw_cov_beat_t`` a line.
+   * - ``abort.hex``
+     - Input line numbers (0-based, hex, one a line, ascending) before which
+       an abort pulse is given. The file exists and may be empty. A listed
+       line starts a matrix (its ``beat`` is 0).
+   * - ``out_beat.hex``
+     - Expected ``sdw_mat_beat_t`` beats.
+
+Before an abort the testbench stops the input, waits until every expected
+beat of the matrices completed so far has been seen, waits a random number of
+cycles (0 to 40) and gives the pulse. Depending on the seed, every second
+cut is made by a three-cycle reset instead, which has the same effect. Input
+lines after the last complete matrix and before the listed line form a matrix
+cut by the abort, with no expected output. The cases must cover random matrices, the carry case above
+(every entry 2^22), the all-zero matrix, matrices with negative and extreme
+imaginary parts, back-to-back matrices and an abort in mid-matrix.

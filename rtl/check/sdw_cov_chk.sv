@@ -1,0 +1,318 @@
+// Covariance unit checker
+
+module sdw_cov_chk
+  import sdw_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          sched_all_abort,
+    input logic                          drift_cov_valid,
+    input logic                          cov_drift_ready,
+    input sdw_cal_smp_t                  drift_cov_smp,
+    input logic                          cov_rvt_valid,
+    input logic                          rvt_cov_ready,
+    input sdw_cov_beat_t                 cov_rvt_beat,
+    input logic                          cov_sched_end_valid,
+    input sdw_end_evt_t                  cov_sched_end,
+    input logic                          issue,
+    input logic          [   ELEM_W-1:0] row_q,
+    input logic                          issue_first,
+    input logic                          err_pop,
+    input logic                          ok_start,
+    input logic                          first_pending_q,
+    input logic          [COV_ACC_W-1:0] diag_or
+);
+
+  localparam int unsigned NORM_LEAD = 3;
+  localparam int signed ZERO_EXP = -int'(MANT_LEAD_BIT);
+  localparam logic signed [MANT_W-1:0] MANT_MAX = MANT_W'(1 << (MANT_LEAD_BIT + 1));
+  localparam logic signed [MANT_W-1:0] MANT_MIN = -MANT_MAX;
+  localparam logic signed [MANT_W-1:0] LEAD_MIN = MANT_W'(1 << MANT_LEAD_BIT);
+  localparam int unsigned EVT_W = 8;
+
+  // Diagonal lanes of every beat
+  function automatic logic [MAT_BEATS-1:0][MAT_LANES-1:0] diag_mask();
+    logic [MAT_BEATS-1:0][MAT_LANES-1:0] mask;
+    int unsigned k;
+    mask = '0;
+    for (int unsigned e = 0; e < N_ELEM; e++) begin
+      k = N_ELEM * e - (e * (e - 1)) / 2;
+      mask[k/MAT_LANES][k%MAT_LANES] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [MAT_BEATS-1:0][MAT_LANES-1:0] DIAG = diag_mask();
+
+  logic in_fire;
+  logic out_fire;
+  logic in_eop;
+  logic [ELEM_W:0] fill_q;
+  logic [N_ELEM-1:0] seen_q;
+  logic [SNAP_W:0] snaps_q;
+  logic pkt_open_q;
+  sdw_job_tag_t pkt_tag_q;
+  logic expect_first_q;
+  logic [EVT_W-1:0] eops_q;
+  logic [EVT_W-1:0] goods_q;
+  logic [MAT_BEAT_W-1:0] next_beat_q;
+  logic signed [MANT_W-1:0] diag_max_q;
+  logic nonzero_q;
+  sdw_job_tag_t first_tag_q;
+  logic [EXP_W-1:0] first_exp_q;
+  logic [SNAP_W-1:0] first_n_snap_q;
+  logic signed [MANT_W-1:0] beat_diag_max;
+  logic beat_nonzero;
+  logic beat_in_range;
+  logic beat_diag_ok;
+  logic signed [MANT_W-1:0] matrix_diag_max;
+
+  assign in_fire  = drift_cov_valid && cov_drift_ready && !sched_all_abort;
+  assign out_fire = cov_rvt_valid && rvt_cov_ready && !sched_all_abort;
+  assign in_eop   = in_fire && drift_cov_smp.eop;
+
+  // Check both streams
+  sdw_stream_chk #(
+      .W($bits(sdw_cal_smp_t))
+  ) u_in_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .abort  (sched_all_abort),
+      .valid  (drift_cov_valid),
+      .ready  (cov_drift_ready),
+      .payload(drift_cov_smp)
+  );
+
+  sdw_stream_chk #(
+      .W($bits(sdw_cov_beat_t))
+  ) u_out_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .abort  (sched_all_abort),
+      .valid  (cov_rvt_valid),
+      .ready  (rvt_cov_ready),
+      .payload(cov_rvt_beat)
+  );
+
+  // Track snapshots of the incoming packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q  <= '0;
+      seen_q  <= '0;
+      snaps_q <= '0;
+    end else if (sched_all_abort || in_eop) begin
+      fill_q  <= '0;
+      seen_q  <= '0;
+      snaps_q <= '0;
+    end else if (in_fire) begin
+      if (fill_q == (ELEM_W + 1)'(N_ELEM - 1)) begin
+        fill_q  <= '0;
+        seen_q  <= '0;
+        snaps_q <= snaps_q + 1'b1;
+      end else begin
+        fill_q <= fill_q + 1'b1;
+        seen_q <= seen_q | (N_ELEM'(1) << drift_cov_smp.elem);
+      end
+    end
+  end
+
+  // Keep one job tag across a packet
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_open_q <= 1'b0;
+    end else if (sched_all_abort || in_eop) begin
+      pkt_open_q <= 1'b0;
+    end else if (in_fire) begin
+      pkt_open_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_fire && !pkt_open_q) begin
+      pkt_tag_q <= drift_cov_smp.tag;
+    end
+  end
+
+  a_packet_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_fire && pkt_open_q |-> drift_cov_smp.tag == pkt_tag_q)
+  else $error("job tag changed within a packet");
+
+  a_elem_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_fire && !drift_cov_smp.eop |-> !seen_q[drift_cov_smp.elem])
+  else $error("element repeated within a snapshot");
+
+  a_good_marker_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_eop && (drift_cov_smp.err == ST_OK) |-> (fill_q == '0) &&
+          (snaps_q == (SNAP_W + 1)'(drift_cov_smp.n_snap)))
+  else $error("good marker after a partial snapshot or with a wrong n_snap");
+
+  // Count markers against end events and matrices
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eops_q  <= '0;
+      goods_q <= '0;
+    end else if (sched_all_abort) begin
+      eops_q  <= '0;
+      goods_q <= '0;
+    end else begin
+      eops_q <= eops_q + EVT_W'(in_eop) - EVT_W'(cov_sched_end_valid);
+      goods_q <= goods_q + EVT_W'(in_eop && (drift_cov_smp.err == ST_OK)) -
+          EVT_W'(out_fire && cov_rvt_beat.last);
+    end
+  end
+
+  a_end_has_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_sched_end_valid |-> (eops_q != '0))
+  else $error("end event without a marker");
+
+  a_matrix_has_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && cov_rvt_beat.last |-> (goods_q != '0))
+  else $error("matrix without a good marker");
+
+  a_end_known :
+  assert property (@(posedge clk) disable iff (!rst_n) cov_sched_end_valid |-> !$isunknown(
+      cov_sched_end
+  ))
+  else $error("end event payload is X");
+
+  a_quiet_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_abort |=> !cov_rvt_valid && !cov_sched_end_valid)
+  else $error("output after abort");
+
+  // Load the first snapshot of a packet instead of adding it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_first_q <= 1'b1;
+    end else if (sched_all_abort || err_pop || ok_start) begin
+      expect_first_q <= 1'b1;
+    end else if (issue && (row_q == '0)) begin
+      expect_first_q <= 1'b0;
+    end
+  end
+
+  a_first_row0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && (row_q == '0) |-> issue_first == expect_first_q)
+  else $error("snapshot load flag wrong at row 0");
+
+  a_first_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && (row_q != '0) |-> issue_first == $past(
+      issue_first
+  ))
+  else $error("load flag changed within a snapshot");
+
+  // Keep the next packet behind the normalization read
+  a_norm_lead :
+  assert property (@(posedge clk) disable iff (!rst_n) ok_start |=> !issue [* NORM_LEAD])
+  else $error("row issued before the normalization pass was ahead");
+
+  // Diagonal sums are never negative at a good marker
+  a_diag_nonneg :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ok_start && !first_pending_q |-> !diag_or[COV_ACC_W-1])
+  else $error("negative diagonal sum");
+
+  // Check every output beat against the mantissa rules
+  always_comb begin
+    beat_diag_max = '0;
+    beat_nonzero  = 1'b0;
+    beat_in_range = 1'b1;
+    beat_diag_ok  = 1'b1;
+    for (int l = 0; l < MAT_LANES; l++) begin
+      logic signed [MANT_W-1:0] re;
+      logic signed [MANT_W-1:0] im;
+      re = cov_rvt_beat.re[l];
+      im = cov_rvt_beat.im[l];
+      beat_nonzero = beat_nonzero || (re != '0) || (im != '0);
+      beat_in_range = beat_in_range && (re >= MANT_MIN) && (re <= MANT_MAX) && (im >= MANT_MIN) &&
+          (im <= MANT_MAX);
+      if (DIAG[cov_rvt_beat.beat][l]) begin
+        beat_diag_ok = beat_diag_ok && (re >= 0) && (im == '0);
+        if (re > beat_diag_max) begin
+          beat_diag_max = re;
+        end
+      end
+    end
+  end
+
+  assign matrix_diag_max = (cov_rvt_beat.beat == '0) ? beat_diag_max :
+      ((beat_diag_max > diag_max_q) ? beat_diag_max : diag_max_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_beat_q <= '0;
+    end else if (sched_all_abort) begin
+      next_beat_q <= '0;
+    end else if (out_fire) begin
+      next_beat_q <= cov_rvt_beat.last ? '0 : next_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_fire) begin
+      diag_max_q <= matrix_diag_max;
+      nonzero_q  <= ((cov_rvt_beat.beat == '0) ? 1'b0 : nonzero_q) || beat_nonzero;
+      if (cov_rvt_beat.beat == '0) begin
+        first_tag_q    <= cov_rvt_beat.tag;
+        first_exp_q    <= cov_rvt_beat.exponent;
+        first_n_snap_q <= cov_rvt_beat.n_snap;
+      end
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire |-> (cov_rvt_beat.beat == next_beat_q) &&
+          (cov_rvt_beat.last == (cov_rvt_beat.beat == MAT_BEAT_W'(MAT_BEATS - 1))))
+  else $error("matrix beats out of order");
+
+  a_beat_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && (cov_rvt_beat.beat != '0) |-> (cov_rvt_beat.tag == first_tag_q) &&
+          (cov_rvt_beat.exponent == first_exp_q) &&
+          (cov_rvt_beat.n_snap == first_n_snap_q))
+  else $error("matrix header changed between beats");
+
+  a_mant_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> beat_in_range)
+  else $error("mantissa outside [-2^22, 2^22]");
+
+  a_diag_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> beat_diag_ok)
+  else $error("negative or complex diagonal mantissa");
+
+  a_exponent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && cov_rvt_beat.last |-> ((matrix_diag_max >= LEAD_MIN) &&
+          (matrix_diag_max <= MANT_MAX)) || (!nonzero_q && !beat_nonzero &&
+          (cov_rvt_beat.exponent == EXP_W'(ZERO_EXP))))
+  else $error("largest diagonal not normalized to the lead bit");
+
+endmodule
+
+bind sdw_cov sdw_cov_chk u_sdw_cov_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sched_all_abort    (sched_all_abort),
+    .drift_cov_valid    (drift_cov_valid),
+    .cov_drift_ready    (cov_drift_ready),
+    .drift_cov_smp      (drift_cov_smp),
+    .cov_rvt_valid      (cov_rvt_valid),
+    .rvt_cov_ready      (rvt_cov_ready),
+    .cov_rvt_beat       (cov_rvt_beat),
+    .cov_sched_end_valid(cov_sched_end_valid),
+    .cov_sched_end      (cov_sched_end),
+    .issue              (issue),
+    .row_q              (row_q),
+    .issue_first        (issue_first),
+    .err_pop            (err_pop),
+    .ok_start           (ok_start),
+    .first_pending_q    (first_pending_q),
+    .diag_or            (diag_or)
+);

@@ -1,0 +1,232 @@
+// Real transform checker
+
+module sdw_rvt_chk
+  import sdw_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          sched_all_abort,
+    input logic          cov_rvt_valid,
+    input logic          rvt_cov_ready,
+    input sdw_cov_beat_t cov_rvt_beat,
+    input logic          rvt_ctx_valid,
+    input logic          ctx_rvt_ready,
+    input sdw_mat_beat_t rvt_ctx_beat
+);
+
+  localparam int unsigned PEND_DEPTH = 4;
+  localparam int unsigned PEND_W = $clog2(PEND_DEPTH);
+  localparam int unsigned TRACE_W = MANT_W + 8;
+  localparam logic signed [MANT_W-1:0] MANT_MAX = MANT_W'(1 << (MANT_LEAD_BIT + 1));
+  localparam logic signed [MANT_W-1:0] MANT_MIN = -MANT_MAX;
+  localparam logic signed [TRACE_W-1:0] TRACE_LOW = -TRACE_W'(8);
+  localparam logic signed [TRACE_W-1:0] TRACE_HIGH = TRACE_W'(16);
+
+  // Matrix seen at the input, waiting for its output
+  typedef struct packed {
+    sdw_job_tag_t              tag;
+    logic signed [EXP_W-1:0]   exponent;
+    logic [SNAP_W-1:0]         n_snap;
+    logic signed [TRACE_W-1:0] trace;
+  } sdw_rvt_pend_t;
+
+  // Diagonal lanes of every beat
+  function automatic logic [MAT_BEATS-1:0][MAT_LANES-1:0] diag_mask();
+    logic [MAT_BEATS-1:0][MAT_LANES-1:0] mask;
+    int unsigned k;
+    mask = '0;
+    for (int unsigned e = 0; e < N_ELEM; e++) begin
+      k = N_ELEM * e - (e * (e - 1)) / 2;
+      mask[k/MAT_LANES][k%MAT_LANES] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [MAT_BEATS-1:0][MAT_LANES-1:0] DIAG = diag_mask();
+
+  logic in_fire;
+  logic out_fire;
+  logic [MAT_BEAT_W-1:0] in_next_q;
+  logic [MAT_BEAT_W-1:0] out_next_q;
+  sdw_job_tag_t in_tag_q;
+  logic [EXP_W-1:0] in_exp_q;
+  logic [SNAP_W-1:0] in_n_snap_q;
+  logic signed [TRACE_W-1:0] in_trace_q;
+  logic signed [TRACE_W-1:0] out_trace_q;
+  logic signed [TRACE_W-1:0] in_trace;
+  logic signed [TRACE_W-1:0] out_trace;
+  logic signed [TRACE_W-1:0] in_beat_diag;
+  logic signed [TRACE_W-1:0] out_beat_diag;
+  logic out_in_range;
+  logic out_diag_ok;
+  sdw_rvt_pend_t pend_q[PEND_DEPTH];
+  logic [PEND_W-1:0] pend_wr_q;
+  logic [PEND_W-1:0] pend_rd_q;
+  logic [PEND_W:0] pend_count_q;
+  sdw_rvt_pend_t pend_head;
+
+  assign in_fire  = cov_rvt_valid && rvt_cov_ready && !sched_all_abort;
+  assign out_fire = rvt_ctx_valid && ctx_rvt_ready && !sched_all_abort;
+
+  // Check both streams
+  sdw_stream_chk #(
+      .W($bits(sdw_cov_beat_t))
+  ) u_in_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .abort  (sched_all_abort),
+      .valid  (cov_rvt_valid),
+      .ready  (rvt_cov_ready),
+      .payload(cov_rvt_beat)
+  );
+
+  sdw_stream_chk #(
+      .W($bits(sdw_mat_beat_t))
+  ) u_out_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .abort  (sched_all_abort),
+      .valid  (rvt_ctx_valid),
+      .ready  (ctx_rvt_ready),
+      .payload(rvt_ctx_beat)
+  );
+
+  // Sum the diagonal of each beat on both sides
+  always_comb begin
+    in_beat_diag  = '0;
+    out_beat_diag = '0;
+    out_in_range  = 1'b1;
+    out_diag_ok   = 1'b1;
+    for (int l = 0; l < MAT_LANES; l++) begin
+      logic signed [MANT_W-1:0] value;
+      value = rvt_ctx_beat.val[l];
+      out_in_range = out_in_range && (value >= MANT_MIN) && (value <= MANT_MAX);
+      if (DIAG[rvt_ctx_beat.beat][l]) begin
+        out_beat_diag = out_beat_diag + TRACE_W'(value);
+        out_diag_ok   = out_diag_ok && (value >= 0);
+      end
+      if (DIAG[cov_rvt_beat.beat][l]) begin
+        in_beat_diag = in_beat_diag + TRACE_W'($signed(cov_rvt_beat.re[l]));
+      end
+    end
+  end
+
+  assign in_trace  = ((cov_rvt_beat.beat == '0) ? '0 : in_trace_q) + in_beat_diag;
+  assign out_trace = ((rvt_ctx_beat.beat == '0) ? '0 : out_trace_q) + out_beat_diag;
+
+  // Follow beat numbers and headers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_next_q    <= '0;
+      out_next_q   <= '0;
+      pend_wr_q    <= '0;
+      pend_rd_q    <= '0;
+      pend_count_q <= '0;
+    end else if (sched_all_abort) begin
+      in_next_q    <= '0;
+      out_next_q   <= '0;
+      pend_wr_q    <= '0;
+      pend_rd_q    <= '0;
+      pend_count_q <= '0;
+    end else begin
+      if (in_fire) begin
+        in_next_q <= cov_rvt_beat.last ? '0 : in_next_q + 1'b1;
+      end
+      if (out_fire) begin
+        out_next_q <= rvt_ctx_beat.last ? '0 : out_next_q + 1'b1;
+      end
+      if (in_fire && cov_rvt_beat.last) begin
+        pend_wr_q <= pend_wr_q + 1'b1;
+      end
+      if (out_fire && rvt_ctx_beat.last) begin
+        pend_rd_q <= pend_rd_q + 1'b1;
+      end
+      pend_count_q <= pend_count_q + (PEND_W + 1)'(in_fire && cov_rvt_beat.last) -
+          (PEND_W + 1)'(out_fire && rvt_ctx_beat.last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_fire) begin
+      in_trace_q <= in_trace;
+      if (cov_rvt_beat.beat == '0) begin
+        in_tag_q    <= cov_rvt_beat.tag;
+        in_exp_q    <= cov_rvt_beat.exponent;
+        in_n_snap_q <= cov_rvt_beat.n_snap;
+      end
+      if (cov_rvt_beat.last) begin
+        pend_q[pend_wr_q].tag      <= cov_rvt_beat.tag;
+        pend_q[pend_wr_q].exponent <= cov_rvt_beat.exponent;
+        pend_q[pend_wr_q].n_snap   <= cov_rvt_beat.n_snap;
+        pend_q[pend_wr_q].trace    <= in_trace;
+      end
+    end
+    if (out_fire) begin
+      out_trace_q <= out_trace;
+    end
+  end
+
+  assign pend_head = pend_q[pend_rd_q];
+
+  a_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_fire |-> (cov_rvt_beat.beat == in_next_q) &&
+          (cov_rvt_beat.last == (cov_rvt_beat.beat == MAT_BEAT_W'(MAT_BEATS - 1))))
+  else $error("input beats out of order");
+
+  a_in_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_fire && (cov_rvt_beat.beat != '0) |-> (cov_rvt_beat.tag == in_tag_q) &&
+          (cov_rvt_beat.exponent == in_exp_q) &&
+          (cov_rvt_beat.n_snap == in_n_snap_q))
+  else $error("input header changed within a matrix");
+
+  a_out_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire |-> (rvt_ctx_beat.beat == out_next_q) &&
+          (rvt_ctx_beat.last == (rvt_ctx_beat.beat == MAT_BEAT_W'(MAT_BEATS - 1))))
+  else $error("output beats out of order");
+
+  a_out_has_input :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> (pend_count_q != '0))
+  else $error("output beat without an input matrix");
+
+  a_out_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire |-> (rvt_ctx_beat.tag == pend_head.tag) &&
+          (rvt_ctx_beat.exponent == pend_head.exponent + 1'b1) &&
+          (rvt_ctx_beat.n_snap == pend_head.n_snap))
+  else $error("output header does not follow the input matrix");
+
+  a_out_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_fire |-> out_in_range && out_diag_ok)
+  else $error("output mantissa out of range or negative diagonal");
+
+  a_trace :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && rvt_ctx_beat.last |->
+          ((2 * out_trace - pend_head.trace) >= TRACE_LOW) &&
+          ((2 * out_trace - pend_head.trace) <= TRACE_HIGH))
+  else $error("trace of T departs from the trace of R");
+
+  a_quiet_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_all_abort |=> !rvt_ctx_valid)
+  else $error("output after abort");
+
+  a_pend_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_count_q <= (PEND_W + 1)'(PEND_DEPTH - 1))
+  else $error("more matrices in flight than the unit can hold");
+
+endmodule
+
+bind sdw_rvt sdw_rvt_chk u_sdw_rvt_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sched_all_abort(sched_all_abort),
+    .cov_rvt_valid  (cov_rvt_valid),
+    .rvt_cov_ready  (rvt_cov_ready),
+    .cov_rvt_beat   (cov_rvt_beat),
+    .rvt_ctx_valid  (rvt_ctx_valid),
+    .ctx_rvt_ready  (ctx_rvt_ready),
+    .rvt_ctx_beat   (rvt_ctx_beat)
+);
