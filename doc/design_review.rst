@@ -107,3 +107,44 @@ Second review
      - Severity
      - Fix
      - Covered by
+   * - Take two sources at 20 dB with 1 us slots. The phase step from the
+       eight reference samples has an rms error of about 0.0143 rad/us, and
+       adjacent rows of the array are sampled 8 us apart, which shifts the
+       source by about 2 degrees near zenith. Only about 37% of packets stay
+       within 1 degree.
+     - missed target
+     - Drift buffers the packet and refines the step from same-element pairs
+       one snapshot apart (32 or 64 us). The whole number of turns is chosen
+       with the reference estimate and the reference antenna's own switched
+       samples. A packet of one snapshot keeps the reference estimate. The
+       refinement assumes that every source of a packet is a path of one
+       transmitter's tone.
+     - drift unit tests (offset_wrap, ref_last, one_us_slots, two_us_slots);
+       use-case accuracy scripts in ``dv/accuracy``. One-snapshot packets and
+       sources of independent phase are listed in :doc:`known_issues`.
+   * - A settled context built at 2402 MHz takes a packet at 2480 MHz. Seven
+       eighths of the merged matrix has 2402 MHz phases, but the search used
+       the 2480 MHz wavelength and found 57.4 degrees instead of 60.
+     - wrong result
+     - Each context keeps a trace-weighted sum of the wavelength scale, merged
+       with the same weights as the matrix. A solve job's scale is that sum
+       divided by the trace, by a hand-written restoring divider, and the
+       search uses it instead of the channel's scale.
+     - ctx unit test channel_hop; ``dv/unit/ctx/channel_hop_angle.py`` finds
+       60.0 degrees with the merged scale and 57.37 with the channel's.
+   * - A packet is one tone, so three coherent paths keep fixed relative
+       phases and the real matrix has rank two at most. Order finds at most
+       two sources, and their subspace holds none of the three steering
+       vectors.
+     - wrong result (three coherent paths)
+     - Not fixed. Spatial smoothing over subarrays, selectable per job, was
+       suggested and is not built.
+     - listed in :doc:`known_issues`; measured by ``dv/accuracy/use_case_4.py``.
+   * - A tag returns after 71.6 minutes. The microsecond timestamp has
+       wrapped, so its age modulo 2^32 looks like 5 s, and the packet merges
+       with a stale matrix.
+     - wrong result, persisted
+     - Every way has a used flag. A free-running microsecond timer sweeps the
+       store every 2^30 us, invalidating unpinned ways not used since the
+       last sweep, so any context that can merge is younger than 2^31 us.
+     - ctx unit tests timestamp_wrap and sweep.

@@ -365,7 +365,9 @@ module tb_jac;
 
     for (int unsigned job = 0; job < jobs; job++) begin
       if (!no_abort && (job == 1 || job == 2)) begin
-        wait_cycles = next_rand(drive_state) % (24 * (size - 1) * 4 + 40);
+        // Odd seeds abort while the job is still being loaded
+        if (job == 1 && seed[0]) wait_cycles = next_rand(drive_state) % (beats_in + 8);
+        else wait_cycles = next_rand(drive_state) % (24 * (size - 1) * 4 + 40);
         $display("tb_jac: job %0d interrupted by %s after %0d cycles", job,
                  (job == 1) ? "abort" : "reset", wait_cycles);
         fork
