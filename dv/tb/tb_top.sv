@@ -196,7 +196,8 @@ module tb_top;
   logic               consumer_on;
   int unsigned        consumer_period;
   logic               tb_ready = 1'b0;
-  semaphore       
+  semaphore           apb_lock = new(1);
+
   function automatic int unsigned next_random();
     rng_state = rng_state * 32'd1103515245 + 32'd12345;
     return rng_state >> 8;

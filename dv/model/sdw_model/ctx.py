@@ -1,0 +1,181 @@
+"""Context store of sdw_ctx
+
+A sequential model: jobs are looked up and merged in order, and the same-tag
+forwarding of the unit makes the result equal to this order.  Pinning is
+timing dependent, so ``lookup`` takes the set of pinned contexts from the
+caller, and ``victim_ambiguous`` tells a vector writer when the choice would
+depend on whether the previous job's write-back had finished.
+"""
+
+from . import cov, pack
+
+P = pack.param
+SETS = P("CTX_SETS")
+WAYS = P("CTX_WAYS")
+MANT_W = P("MANT_W")
+EXP_W = P("EXP_W")
+LEAD = P("MANT_LEAD_BIT")
+GUARD = 4
+ZSUM_W = 44
+COUNT_MAX = (1 << P("COUNT_W")) - 1
+DIAG = [cov.UPPER.index((i, i)) for i in range(P("N_ELEM"))]
+
+
+def set_index(address):
+    value = 0
+    for shift in range(0, 48, 6):
+        value ^= (address >> shift) & 0x3F
+    return value
+
+
+def saturate(value, bits):
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, value))
+
+
+def merge(p_entries, e_p, c_entries, e_c, zsum_c, scale, h, k):
+    """Merge arithmetic: returns (entries, exponent, zsum, scale sent with the job)."""
+    trace_p = sum(p_entries[d] for d in DIAG)
+    z_p = max(trace_p, 0) * scale
+    big_e = max(e_c, e_p) if h else e_p
+    d_c = min(big_e - e_c, 31) if h else 0
+    d_p = min(big_e - e_p, 31)
+
+    def combine(x, y):
+        x_g = x << GUARD
+        a = x_g - (x_g >> k) if h else 0
+        return (a >> d_c) + ((y << GUARD) >> d_p)
+
+    sums = [combine(c_entries[n] if h else 0, p_entries[n]) for n in range(len(p_entries))]
+    zsum_sum = combine(zsum_c if h else 0, z_p)
+    peak = max(sums[d] for d in DIAG)
+    t = (peak.bit_length() - 1 - LEAD) if peak > 0 else GUARD
+
+    def norm(v):
+        return (v + (1 << (t - 1))) >> t if t > 0 else v << -t
+
+    entries = [saturate(norm(v), MANT_W) for v in sums]
+    zsum = max(0, min((1 << ZSUM_W) - 1, norm(zsum_sum)))
+    exponent = saturate(big_e - GUARD + t, EXP_W)
+    trace_m = sum(entries[d] for d in DIAG)
+    if trace_m > 0:
+        quotient = min((2 * zsum) // trace_m, (1 << 17) - 1)
+        sent = min((quotient + 1) >> 1, 0xFFFF)
+    else:
+        sent = scale
+    return entries, exponent, zsum, sent
+
+
+class Store:
+    def __init__(self):
+        self.tag = [[None] * WAYS for _ in range(SETS)]
+        self.valid = [False] * (SETS * WAYS)
+        self.used = [False] * (SETS * WAYS)
+        self.rank = [list(range(WAYS)) for _ in range(SETS)]
+        self.matrix = {}
+        self.wrap_pending = False
+
+    # Lookup
+
+    def _stale(self, index, way, job):
+        word = self.tag[index][way]
+        age = (job["timestamp"] - word["timestamp"]) % (1 << 32)
+        return word["epoch"] != job["epoch"] or age > job["age_limit"]
+
+    def choose(self, job, pinned):
+        """Return (way, matched) for a job, with ``pinned`` a set of context indices."""
+        index = set_index(job["dev_addr"])
+        for way in range(WAYS):
+            ctx = 4 * index + way
+            if self.valid[ctx] and self.tag[index][way]["dev_addr"] == job["dev_addr"]:
+                return way, True
+        free = [w for w in range(WAYS) if 4 * index + w not in pinned]
+        for way in free:
+            if not self.valid[4 * index + way]:
+                return way, False
+        for way in free:
+            if self._stale(index, way, job):
+                return way, False
+        if not free:
+            raise RuntimeError("every way pinned")
+        return max(free, key=lambda w: self.rank[index][w]), False
+
+    def victim_ambiguous(self, job, maybe_pinned):
+        """True when the choice differs with and without the contexts of ``maybe_pinned``."""
+        return self.choose(job, set())[0] != self.choose(job, set(maybe_pinned))[0]
+
+    def lookup(self, job, pinned=()):
+        """Commit a lookup. ``job`` holds dev_addr, timestamp, epoch, n_snap and the param fields."""
+        index = set_index(job["dev_addr"])
+        way, matched = self.choose(job, set(pinned))
+        ctx = 4 * index + way
+        word = self.tag[index][way]
+        age = (job["timestamp"] - word["timestamp"]) % (1 << 32) if matched else 0
+        h = matched and word["epoch"] == job["epoch"] and age <= job["age_limit"]
+        k = job["forget_shift"]
+        if h:
+            count = min(word["count"] - (word["count"] >> k) + 256 * job["n_snap"], COUNT_MAX)
+        else:
+            count = 256 * job["n_snap"]
+        solve = count >= job["min_count"] and not job["force_acc"]
+
+        self.tag[index][way] = {"dev_addr": job["dev_addr"], "epoch": job["epoch"], "count": count,
+                                "timestamp": job["timestamp"]}
+        late = self.wrap_pending and (job["epoch"] >> 15) & 1
+        if not (job["epoch"] >> 15) & 1:
+            self.wrap_pending = False
+        self.valid[ctx] = not late
+        self.used[ctx] = True
+        old_rank = self.rank[index][way]
+        for other in range(WAYS):
+            if self.rank[index][other] < old_rank:
+                self.rank[index][other] += 1
+        self.rank[index][way] = 0
+        return {"ctx": ctx, "h": h, "count": count, "solve": solve}
+
+    # Merge and write-back
+
+    def merge_job(self, decision, p_entries, e_p, scale, k):
+        """Merge into the context and write it back; returns (entries, exponent, scale sent)."""
+        old = self.matrix.get(decision["ctx"])
+        if decision["h"] and old is None:
+            raise RuntimeError("merge with a context never written")
+        c_entries, e_c, zsum_c = old if decision["h"] else ([0] * len(p_entries), 0, 0)
+        entries, exponent, zsum, sent = merge(p_entries, e_p, c_entries, e_c, zsum_c, scale, decision["h"], k)
+        self.matrix[decision["ctx"]] = (entries, exponent, zsum)
+        return entries, exponent, sent
+
+    # Store-wide events
+
+    def abort_pinned(self, contexts):
+        for ctx in contexts:
+            self.valid[ctx] = False
+
+    def reset(self):
+        """rst_n: valid, used, LRU and wrap_pending clear; the RAM contents stay."""
+        self.valid = [False] * (SETS * WAYS)
+        self.used = [False] * (SETS * WAYS)
+        self.rank = [list(range(WAYS)) for _ in range(SETS)]
+        self.wrap_pending = False
+
+    def epoch_wrap(self):
+        self.valid = [False] * (SETS * WAYS)
+        self.wrap_pending = True
+
+    def sweep(self, pinned=()):
+        for ctx in range(SETS * WAYS):
+            if self.valid[ctx] and ctx not in pinned and not self.used[ctx]:
+                self.valid[ctx] = False
+        self.used = [False] * (SETS * WAYS)
+
+
+def lookup_event(slot, decision, kind):
+    return {"slot": slot, "kind": kind, "restart": int(not decision["h"]), "solve_job": int(decision["solve"]),
+            "count": decision["count"]}
+
+
+def jac_beats(tag, entries, exponent, count, scale):
+    out = []
+    for beat in range(cov.BEATS):
+        out.append({"tag": dict(tag), "beat": beat, "last": int(beat == cov.BEATS - 1), "exponent": exponent,
+                    "count": count, "scale": scale, "val": entries[beat * cov.LANES:(beat + 1) * cov.LANES]})
+    return out

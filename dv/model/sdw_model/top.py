@@ -1,0 +1,137 @@
+"""Whole-block transaction model
+
+``Engine`` takes the register and bank traffic that software performs and the
+packets of the IQ port, in the order the test serializes them, and returns
+one record per packet: ingest, drift, cov, rvt and ctx of this package, then
+jac, order and search.  A record is eight 64-bit words (beat 0 first) laid
+out as the port specification's record table.
+
+The model is sequential.  A test that commits or writes parameters must do so
+at a packet boundary that the model can see (for example after the records of
+the earlier packets), and the victim choice of the context store must not
+depend on whether the previous job is still pinned; ``AmbiguousVictim`` is
+raised when it would.
+"""
+
+from . import control, cov, ctx, drift, ingest, jac, order, pack, rvt, search
+
+ST = pack.STATUS
+P = pack.param
+
+
+class AmbiguousVictim(Exception):
+    pass
+
+
+class Engine:
+    """With ``defer`` set, ``packet`` returns None for a solve job and ``finish`` solves them in batches."""
+
+    def __init__(self, defer=False):
+        self.defer = defer
+        self.pending = []
+        self.banks = control.Banks()
+        self.seq = 0
+        self.param = dict(control.RESET_PARAM)
+        self.store = ctx.Store()
+        self.previous_ctx = None
+        self.trace = []
+
+    # Register and bank traffic
+
+    def load(self, bank, image):
+        return self.banks.load(bank, image)
+
+    def commit(self, bank):
+        done = self.banks.commit(bank)
+        if done and self.banks.epoch == 0:
+            self.store.epoch_wrap()
+        return done
+
+    def set_param(self, **values):
+        self.param.update(values)
+
+    def settle(self):
+        """The previous job's write-back is known to be complete (records seen)."""
+        self.previous_ctx = None
+
+    # One packet
+
+    def packet(self, beats):
+        if self.banks.active is None:
+            raise RuntimeError("no bank is active")
+        bank = self.banks.active
+        tab, cal = self.banks.tabs[bank], self.banks.cals[bank]
+        slot = self.seq % P("N_JOBS")
+        desc = {"seq": self.seq, "bank": bank, "epoch": self.banks.epoch, "param": dict(self.param),
+                "hdr": control.make_hdr()}
+        self.seq = (self.seq + 1) & 0xFFFF
+        stat = {"status": ST["ST_OK"], "n_snap": 0, "ctx_restart": 0, "ctx_written": 0, "count": 0,
+                "offset_step": 0}
+
+        # Ingest and drift
+        samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"])
+        desc["hdr"] = hdr_event["hdr"]
+        cal_samples, drift_event, status, _ = drift.process(samples, desc, lambda a: cal[a])
+        stat["offset_step"] = drift_event["offset_step"]
+
+        # Covariance and real transform
+        unit = cov.Cov()
+        cov_beats = []
+        for smp in cal_samples:
+            out, end = unit.push(smp)
+            cov_beats.extend(out)
+        stat["n_snap"] = end["n_snap"]
+        if end["status"] != ST["ST_OK"]:
+            stat["status"] = end["status"]
+            self.trace.append({"desc": desc, "stat": stat})
+            return control.record_words(desc, stat)
+        mat_beats = rvt.run(cov_beats)
+        values, exponent = rvt.from_beats(mat_beats)
+        entries = [values[key] for key in cov.UPPER]
+
+        # Context store
+        request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
+                   "epoch": desc["epoch"], "n_snap": end["n_snap"], **desc["param"]}
+        if self.previous_ctx is not None and self.store.victim_ambiguous(request, {self.previous_ctx}):
+            raise AmbiguousVictim("packet %d: victim depends on the previous job's write-back" % desc["seq"])
+        decision = self.store.lookup(request)
+        scale = tab["scale"][desc["hdr"]["channel"]]
+        merged, merged_exponent, sent = self.store.merge_job(decision, entries, exponent, scale,
+                                                             desc["param"]["forget_shift"])
+        self.previous_ctx = decision["ctx"]
+        stat.update(ctx_restart=int(not decision["h"]), ctx_written=1, count=decision["count"])
+        if not decision["solve"]:
+            stat["status"] = ST["ST_ACCUMULATED"]
+            self.trace.append({"desc": desc, "stat": stat})
+            return control.record_words(desc, stat)
+
+        # Eigen solve, source count and search
+        job = {"desc": desc, "stat": stat, "merged": merged, "exponent": merged_exponent, "tab": tab,
+               "count": decision["count"], "scale": sent}
+        self.trace.append(job)
+        if self.defer:
+            self.pending.append(job)
+            return None
+        return self._finish(job, jac.solve(merged, tab["sweeps"]))
+
+    def _finish(self, job, solved):
+        desc, stat, tab = job["desc"], job["stat"], job["tab"]
+        tag = control.job_tag(desc["seq"])
+        eig_beats = jac.output_payloads(solved, P("N_ELEM"), tag, job["count"], job["scale"])
+        subspace, _ = order.run(eig_beats, desc["param"]["src_threshold"], desc["param"]["threshold"])
+        result, _ = search.run(subspace, tab["el_steps"], tab["pos_x"], tab["pos_y"])
+        stat["status"] = ST["ST_OK"] if result["n_src"] else ST["ST_NO_SOURCE"]
+        job["result"] = result
+        return control.record_words(desc, stat, result)
+
+    def finish(self):
+        """Solve the deferred jobs, batched by sweep count; returns {sequence number: record}."""
+        records = {}
+        by_sweeps = {}
+        for job in self.pending:
+            by_sweeps.setdefault(job["tab"]["sweeps"], []).append(job)
+        for sweeps, jobs in by_sweeps.items():
+            for job, solved in zip(jobs, jac.solve_batch([job["merged"] for job in jobs], sweeps)):
+                records[job["desc"]["seq"]] = self._finish(job, solved)
+        self.pending = []
+        return records

@@ -1,0 +1,153 @@
+"""Vectors of the cov unit testbench
+
+Files (names of the cov unit specification, Unit test vectors): in_smp.hex
+(sdw_cal_smp_t), abort.hex (input line numbers in hex before which an abort is
+pulsed), out_beat.hex (sdw_cov_beat_t), out_end.hex (sdw_end_evt_t).  Job j
+carries tag {j mod 4, j mod 16}.
+"""
+
+import os
+
+from . import control, cov, drift, ingest, pack, rng
+
+ST = pack.STATUS
+N = pack.param("N_ELEM")
+
+CASES = {
+    "single_snapshot": "one scenario packet with one snapshot (CTE length 6, 1 us slots)",
+    "four_snapshots": "one scenario packet with four snapshots",
+    "carry_diag": "every entry 2^31 - 1 so the mantissas round up to 2^22",
+    "carry_small": "largest diagonal 2^23 - 1, mantissa rounds up to 2^22 with exponent 1",
+    "error_then_good": "error markers (one after a partial snapshot) followed by a good packet",
+    "back_to_back": "eight scenario packets back to back, 1 to 4 snapshots, both slot lengths",
+    "all_zero": "a packet of zero samples (exponent -21) followed by a good one",
+    "abort_mid_packet": "a packet cut by an abort after 21 samples, then two good packets",
+    "random_mix": "twelve synthetic packets of random amplitude, 1 to 4 snapshots, random element order",
+}
+
+
+def scenario_samples(seed, index, job, **overrides):
+    """Drift output beats of one scenario packet."""
+    cte, tab, desc, cal = control.scenario_job("cov_" + str(seed), index, job, **overrides)
+    tag = control.job_tag(job)
+    samples, _, status = ingest.parse(cte.beats, tab, tag["slot"], job)
+    out, _, status, _ = drift.process(samples, desc, lambda address: cal[address])
+    if status != ST["ST_OK"]:
+        raise RuntimeError("scenario packet %d rejected with status %#x" % (index, status))
+    return out
+
+
+def synthetic_samples(job, snapshots, order=None):
+    """cov input beats of explicit snapshots (lists of 16 (i, q) by element)."""
+    tag = control.job_tag(job)
+    out = []
+    for snap in snapshots:
+        for elem in (order or range(N)):
+            out.append({"tag": dict(tag), "eop": 0, "err": ST["ST_OK"], "n_snap": len(snapshots), "elem": elem,
+                        "i": snap[elem][0], "q": snap[elem][1]})
+    out.append(marker(job, ST["ST_OK"], len(snapshots)))
+    return out
+
+
+def marker(job, status, n_snap):
+    return {"tag": control.job_tag(job), "eop": 1, "err": status, "n_snap": n_snap if status == ST["ST_OK"] else 0,
+            "elem": 0, "i": 0, "q": 0}
+
+
+def four_squares(target):
+    """Four integers below 2^15 whose squares add to target."""
+    limit = (1 << 15) - 1
+    a = min(limit, int(target ** 0.5))
+    for a in range(a, 0, -1):
+        rest_a = target - a * a
+        for b in range(min(limit, int(rest_a ** 0.5)), -1, -1):
+            rest_b = rest_a - b * b
+            for c in range(min(limit, int(rest_b ** 0.5)), max(-1, int(rest_b ** 0.5) - 40), -1):
+                rest_c = rest_b - c * c
+                d = int(round(rest_c ** 0.5))
+                if d * d == rest_c and d <= limit:
+                    return a, b, c, d
+    raise ValueError("no decomposition of %d" % target)
+
+
+def build(case, seed):
+    """Return (packets, cut) where cut maps a packet index to the samples kept before an abort."""
+    generator = rng("cov", case, seed)
+    packets = []
+    cut = {}
+    if case == "single_snapshot":
+        packets.append(scenario_samples(seed, 0, 0, cte_len=6))
+    elif case == "four_snapshots":
+        packets.append(scenario_samples(seed, 0, 0, cte_len=20))
+    elif case in ("carry_diag", "carry_small"):
+        target = (1 << 31) - 1 if case == "carry_diag" else (1 << 23) - 1
+        a, b, c, d = four_squares(target)
+        same = [[(a, b)] * N, [(c, d)] * N]
+        packets.append(synthetic_samples(0, same))
+        # Largest diagonal on one element only, the rest smaller
+        snaps = [[(a, b)] + [(a // 3, -b // 5)] * (N - 1), [(c, d)] + [(-c // 2, d // 7)] * (N - 1)]
+        packets.append(synthetic_samples(1, snaps, order=list(generator.permutation(N))))
+    elif case == "error_then_good":
+        packets.append([marker(0, ST["ST_ERR_SAT"], 0)])
+        partial = synthetic_samples(1, [random_snapshot(generator, 3000)])[:N]
+        partial += synthetic_samples(1, [random_snapshot(generator, 3000)])[:5]
+        packets.append(partial + [marker(1, ST["ST_ERR_POWER"], 0)])
+        packets.append([marker(2, ST["ST_ERR_ANTENNA"], 0)])
+        packets.append(scenario_samples(seed, 0, 3, cte_len=12))
+        packets.append([marker(4, ST["ST_ERR_COHERE"], 0)])
+        packets.append(scenario_samples(seed, 1, 5, cte_len=20, slot_us=2))
+    elif case == "back_to_back":
+        for job in range(8):
+            slot_us = 1 + job % 2
+            cte_len = int(generator.integers(6 if slot_us == 1 else 10, 21))
+            packets.append(scenario_samples(seed, job, job, cte_len=cte_len, slot_us=slot_us))
+    elif case == "all_zero":
+        packets.append(synthetic_samples(0, [[(0, 0)] * N] * 2))
+        packets.append(scenario_samples(seed, 0, 1))
+    elif case == "abort_mid_packet":
+        packets.append(scenario_samples(seed, 0, 0))
+        head = scenario_samples(seed, 1, 1)
+        cut[1] = head[:21]
+        packets.append(head)
+        packets.append(scenario_samples(seed, 2, 2, cte_len=9))
+        packets.append(scenario_samples(seed, 3, 3))
+    elif case == "random_mix":
+        for job in range(12):
+            amplitude = int(2 ** generator.uniform(0, 15))
+            snaps = [random_snapshot(generator, amplitude) for _ in range(int(generator.integers(1, 5)))]
+            packets.append(synthetic_samples(job, snaps, order=list(generator.permutation(N))))
+    else:
+        raise KeyError(case)
+    return packets, cut
+
+
+def random_snapshot(generator, amplitude):
+    amplitude = max(1, min(32767, amplitude))
+    values = generator.integers(-amplitude, amplitude + 1, size=(N, 2))
+    return [(int(i), int(q)) for i, q in values]
+
+
+def write(case, out_dir, seed):
+    packets, cut = build(case, seed)
+    stream = []
+    aborts = []
+    beats = []
+    ends = []
+    for index, packet in enumerate(packets):
+        if index in cut:
+            stream.extend(cut[index])
+            aborts.append(len(stream))
+            continue
+        stream.extend(packet)
+        model = cov.Cov()
+        for smp in packet:
+            out, end = model.push(smp)
+            beats.extend(out)
+            if end is not None:
+                ends.append(end)
+    pack.write_hex(os.path.join(out_dir, "in_smp.hex"), "sdw_cal_smp_t", stream)
+    pack.write_hex(os.path.join(out_dir, "out_beat.hex"), "sdw_cov_beat_t", beats)
+    pack.write_hex(os.path.join(out_dir, "out_end.hex"), "sdw_end_evt_t", ends)
+    with open(os.path.join(out_dir, "abort.hex"), "w") as handle:
+        for line in aborts:
+            handle.write("%x\n" % line)

@@ -1,0 +1,480 @@
+"""Vectors of the ctx unit testbench
+
+Files (names of the ctx unit specification, Unit testbench vectors):
+desc.hex, tab.hex, rvt_ctx.hex, ctx_jac.hex, evt_lookup.hex,
+evt_written.hex and script.txt.  Job j uses table slot j mod 4 and sequence
+bits j mod 16.  A case is written as a list of script commands; the writer
+works out from them which stage every job reaches and refuses a script whose
+expected output would depend on timing (a victim choice that depends on
+whether the previous job is still pinned) by waiting for that job's written
+event first.
+"""
+
+import os
+
+from . import control, cov, ctx, drift, ingest, pack, rng, rvt
+
+N = pack.param("N_ELEM")
+KIND = {"lookup": 0, "written": 1}
+
+CASES = {
+    "hit_miss": "miss, hit, a second tag, hits again; solve and accumulate-only jobs",
+    "same_tag_back_to_back": "six jobs of one tag back to back (same-tag forwarding)",
+    "two_tags_one_set": "two tags of one set alternating back to back",
+    "lru_eviction": "five tags of one set: fill, touch, evict the least recently used, miss again",
+    "eviction_merge_in_flight": "a held solve job's way is the first stale way of the next job's set",
+    "older_epoch": "same tag across epochs: restart on a newer epoch and again on an older one",
+    "ageing": "same tag at the age limit (merge) and one microsecond past it (restart)",
+    "channel_hop": "same tag on three channels and both banks: merged wavelength scale",
+    "timestamp_wrap": "same tag across the 32-bit timestamp wrap",
+    "exponent_gap": "merges with exponent gaps beyond 31 and forget shifts 0 to 15",
+    "count_saturation": "merges of four snapshots with forget shift 15 until the count saturates, then shift 2",
+    "abort_input": "abort while a job's beats are being accepted",
+    "abort_lookup": "abort after a job's lookup, before its write-back",
+    "abort_merge": "abort with one job held before its first jac beat and the next looked up",
+    "abort_writeback": "abort after the first jac beat: the write-back completes",
+    "reset_idle": "a reset of ctx alone between jobs: every tag restarts",
+    "reset_input": "a reset while a job's beats are being accepted",
+    "reset_writeback": "a reset after the first jac beat: no written event, the tag restarts",
+    "epoch_wrap": "epoch wrap with late jobs of the old epochs and a new-epoch job",
+    "sweep": "contexts removed by the wrap sweep",
+    "random_stream": "forty jobs of twelve tags with repeats and same-tag pairs adjacent",
+    "scenario_tags": "twelve scenario packets of three tags through the front chain, channels hopping",
+    "random_control": "jobs of eight tags with aborts and resets at every stage and held jac input",
+}
+
+
+def same_set_addresses(generator, count, target_set=None):
+    """Distinct 48-bit addresses that fold to one set."""
+    if target_set is None:
+        target_set = int(generator.integers(64))
+    out = []
+    while len(out) < count:
+        address = int(generator.integers(1 << 42)) << 6
+        address |= target_set ^ ctx.set_index(address)
+        if address not in out:
+            out.append(address)
+    return out
+
+
+def packet_matrix(generator, n_snap, amplitude):
+    """Packet matrix P (rvt output) of random snapshots."""
+    amplitude = max(1, min(32767, int(amplitude)))
+    snaps = [[(int(generator.integers(-amplitude, amplitude + 1)), int(generator.integers(-amplitude, amplitude + 1)))
+              for _ in range(N)] for _ in range(n_snap)]
+    mant, exponent = cov.normalize(cov.accumulate(snaps))
+    values, exponent = rvt.transform(mant, exponent)
+    return [values[key] for key in cov.UPPER], exponent
+
+
+def scenario_matrix(name, index, address):
+    """(entries, exponent, n_snap) and channel of a scenario packet through ingest, drift, cov and rvt."""
+    scenario = control.scenario_module()
+    direction = rng("ctx_tag_direction", address)
+    source = scenario.Source(float(direction.uniform(0, 80)), float(direction.uniform(0, 360)))
+    cte, tab, desc, cal = control.scenario_job(name, index, 0, dev_addr=address, sources=[source])
+    samples, _, _ = ingest.parse(cte.beats, tab, 0, 0)
+    out, _, status, _ = drift.process(samples, desc, lambda a: cal[a])
+    unit = cov.Cov()
+    beats = []
+    for smp in out:
+        beats.extend(unit.push(smp)[0])
+    if status != pack.STATUS["ST_OK"]:
+        raise RuntimeError("scenario packet %d rejected" % index)
+    values, exponent = rvt.from_beats(rvt.run(beats))
+    return ([values[key] for key in cov.UPPER], exponent, out[-1]["n_snap"]), cte.channel
+
+
+class Case:
+    def __init__(self, generator):
+        self.generator = generator
+        self.jobs = []
+        self.ops = []
+        self.tabs = [control.make_tab(), control.make_tab(scales=[max(1, s - 97 * (ch % 5)) for ch, s in
+                                                                  enumerate(control.default_scales())])]
+
+    def job(self, address, timestamp=0, epoch=1, channel=0, bank=0, n_snap=None, amplitude=None, matrix=None,
+            **param):
+        if matrix is None:
+            n_snap = n_snap if n_snap is not None else int(self.generator.integers(1, 5))
+            amplitude = amplitude if amplitude is not None else 2 ** self.generator.uniform(4, 15)
+            entries, exponent = packet_matrix(self.generator, n_snap, amplitude)
+        else:
+            entries, exponent, n_snap = matrix
+        number = len(self.jobs)
+        hdr = control.make_hdr(dev_addr=address, channel=channel, timestamp=timestamp)
+        param.setdefault("min_count", 0x0200)
+        desc = control.make_desc(hdr, seq=number, bank=bank, epoch=epoch, **param)
+        self.jobs.append({"desc": desc, "entries": entries, "exponent": exponent, "n_snap": n_snap})
+        self.ops.append(("job", number))
+        return number
+
+    def op(self, *words):
+        self.ops.append(tuple(words))
+
+
+def build(case, seed):
+    generator = rng("ctx", case, seed)
+    c = Case(generator)
+    if case == "hit_miss":
+        a, b = int(generator.integers(1 << 48)), int(generator.integers(1 << 48))
+        c.job(a, 100, n_snap=1)
+        c.job(a, 200, n_snap=1)
+        c.job(b, 300, n_snap=3)
+        c.job(a, 400)
+        c.job(b, 500, force_acc=1)
+        c.job(a, 600)
+    elif case == "same_tag_back_to_back":
+        a = int(generator.integers(1 << 48))
+        for n in range(6):
+            c.job(a, 1000 + 10 * n)
+    elif case == "two_tags_one_set":
+        a, b = same_set_addresses(generator, 2)
+        for n in range(7):
+            c.job((a, b)[n % 2], 50 * n)
+    elif case == "lru_eviction":
+        tags = same_set_addresses(generator, 5)
+        for n in range(4):
+            c.job(tags[n], 10 * n)
+        c.job(tags[0], 50)
+        c.job(tags[4], 60)
+        c.job(tags[1], 70)
+        c.job(tags[0], 80)
+        c.job(tags[2], 90)
+    elif case == "eviction_merge_in_flight":
+        tags = same_set_addresses(generator, 5)
+        for n in range(4):
+            c.job(tags[n], n, epoch=1)
+        c.op("idle")
+        c.op("jac_hold")
+        c.job(tags[0], 10, epoch=1, n_snap=4)
+        c.job(tags[4], 11, epoch=2)
+        c.op("wait_lookup", 5)
+        c.op("jac_free")
+        c.op("idle")
+        c.job(tags[0], 20, epoch=2)
+        c.job(tags[1], 21, epoch=2)
+    elif case == "older_epoch":
+        a = int(generator.integers(1 << 48))
+        for epoch in (1, 2, 2, 1, 2, 3, 3):
+            c.job(a, 10, epoch=epoch)
+    elif case == "ageing":
+        a = int(generator.integers(1 << 48))
+        limit = 5000
+        c.job(a, 1000, age_limit=limit)
+        c.job(a, 1000 + limit, age_limit=limit)
+        c.job(a, 1000 + 2 * limit + 1, age_limit=limit)
+        c.job(a, 1000 + 2 * limit + 1, age_limit=0)
+        c.job(a, 1000 + 2 * limit + 2, age_limit=0)
+    elif case == "channel_hop":
+        a = int(generator.integers(1 << 48))
+        for n, (channel, bank) in enumerate(((0, 0), (39, 0), (20, 0), (3, 1), (39, 1), (0, 0))):
+            c.job(a, 10 * n, channel=channel, bank=bank, min_count=0)
+    elif case == "timestamp_wrap":
+        a = int(generator.integers(1 << 48))
+        c.job(a, 0xFFFFFF00)
+        c.job(a, 0x00000010)
+        c.job(a, 0x000F4200)
+    elif case == "exponent_gap":
+        a, b = same_set_addresses(generator, 2)
+        c.job(a, 0, amplitude=1, n_snap=1)
+        c.job(a, 1, amplitude=32767, n_snap=4, forget_shift=0)
+        c.job(a, 2, amplitude=1, n_snap=1, forget_shift=1)
+        for k in range(16):
+            c.job(b, 3 + k, amplitude=2 ** generator.uniform(0, 15), forget_shift=k, min_count=0)
+    elif case == "count_saturation":
+        a = int(generator.integers(1 << 48))
+        for n in range(72):
+            c.job(a, n, n_snap=4, forget_shift=15 if n < 67 else 2, min_count=0xFF00)
+    elif case == "abort_input":
+        a, b = int(generator.integers(1 << 48)), int(generator.integers(1 << 48))
+        c.job(a, 0)
+        c.job(b, 1)
+        c.op("wait_written", 1)
+        j = c.job(a, 2)
+        c.op("wait_beats", j, 5)
+        c.op("abort")
+        c.job(a, 3)
+        c.job(b, 4)
+    elif case == "abort_lookup":
+        a, b = int(generator.integers(1 << 48)), int(generator.integers(1 << 48))
+        c.job(a, 0)
+        c.job(b, 1)
+        c.op("wait_written", 1)
+        j = c.job(a, 2)
+        c.op("wait_lookup", j)
+        c.op("abort")
+        c.job(a, 3)
+        c.job(b, 4)
+    elif case == "abort_merge":
+        a, b = same_set_addresses(generator, 2)
+        c.job(a, 0, n_snap=4)
+        c.job(b, 1, n_snap=4)
+        c.op("idle")
+        c.op("jac_hold")
+        c.job(a, 2, n_snap=4)
+        j = c.job(b, 3)
+        c.op("wait_lookup", j)
+        c.op("abort")
+        c.op("jac_free")
+        c.job(a, 4)
+        c.job(b, 5)
+    elif case == "abort_writeback":
+        a = int(generator.integers(1 << 48))
+        c.job(a, 0, n_snap=4)
+        c.op("idle")
+        j = c.job(a, 1, n_snap=4)
+        c.op("wait_jac", j)
+        c.op("abort")
+        c.job(a, 2, n_snap=4)
+    elif case == "reset_idle":
+        a, b = same_set_addresses(generator, 2)
+        c.job(a, 0)
+        c.job(b, 1)
+        c.job(a, 2)
+        c.op("idle")
+        c.op("reset")
+        c.job(a, 3)
+        c.job(b, 4)
+        c.job(a, 5)
+    elif case == "reset_input":
+        a = int(generator.integers(1 << 48))
+        c.job(a, 0)
+        c.op("wait_written", 0)
+        j = c.job(a, 1)
+        c.op("wait_beats", j, 9)
+        c.op("reset")
+        c.job(a, 2)
+        c.job(a, 3)
+    elif case == "reset_writeback":
+        a, b = int(generator.integers(1 << 48)), int(generator.integers(1 << 48))
+        c.job(a, 0, n_snap=4)
+        c.job(b, 1, n_snap=2)
+        c.op("idle")
+        j = c.job(a, 2, n_snap=4)
+        c.op("wait_jac", j)
+        c.op("reset")
+        c.job(a, 3, n_snap=4)
+        c.job(b, 4)
+    elif case == "epoch_wrap":
+        a, b, d = (int(generator.integers(1 << 48)) for _ in range(3))
+        c.job(a, 0, epoch=0xFFFE)
+        c.job(b, 1, epoch=0xFFFF)
+        c.op("idle")
+        c.op("wrap")
+        c.job(a, 2, epoch=0xFFFF)
+        c.job(a, 3, epoch=0xFFFF)
+        c.job(d, 4, epoch=0)
+        c.job(b, 5, epoch=0xFFFF)
+        c.job(a, 6, epoch=0)
+        c.job(a, 7, epoch=0)
+    elif case == "sweep":
+        a, b = int(generator.integers(1 << 48)), int(generator.integers(1 << 48))
+        c.job(a, 0)
+        c.job(b, 1)
+        c.op("sweep_idle")
+        c.job(a, 2)
+        c.job(b, 3)
+    elif case == "random_stream":
+        tags = same_set_addresses(generator, 6) + [int(generator.integers(1 << 48)) for _ in range(6)]
+        timestamp = 0
+        for n in range(40):
+            timestamp += int(generator.integers(1, 3000))
+            tag = tags[int(generator.integers(len(tags)))]
+            if n and generator.uniform() < 0.3:
+                tag = c.jobs[-1]["desc"]["hdr"]["dev_addr"]
+            c.job(tag, timestamp, epoch=1 + n // 15, channel=int(generator.integers(40)),
+                  forget_shift=int(generator.integers(0, 6)), age_limit=20000, min_count=0x0300)
+    elif case == "scenario_tags":
+        tags = [int(generator.integers(1 << 48)) for _ in range(3)]
+        for n in range(12):
+            tag = tags[int(generator.integers(3))]
+            matrix, channel = scenario_matrix("ctx_" + str(seed), n, tag)
+            c.job(tag, 500 * n, channel=channel, matrix=matrix)
+    elif case == "random_control":
+        tags = same_set_addresses(generator, 5) + [int(generator.integers(1 << 48)) for _ in range(3)]
+        state = {"time": 0, "epoch": 1}
+
+        def pick():
+            return tags[int(generator.integers(len(tags)))]
+
+        def add(**kw):
+            state["time"] += int(generator.integers(1, 4000))
+            if generator.uniform() < 0.05:
+                state["epoch"] += 1
+            kw.setdefault("forget_shift", int(generator.integers(0, 5)))
+            kw.setdefault("min_count", 0x0300)
+            return c.job(pick(), state["time"], epoch=state["epoch"], age_limit=30000, **kw)
+
+        for _ in range(30):
+            choice = int(generator.integers(8))
+            cut = ("abort", "reset")[int(generator.integers(2))]
+            if choice < 3 or not c.jobs:
+                add()
+            elif choice == 3:
+                c.op("idle")
+                j = add()
+                c.op("wait_beats", j, int(generator.integers(1, 16)))
+                c.op(cut)
+            elif choice == 4:
+                c.op("idle")
+                j = add()
+                c.op("wait_lookup", j)
+                c.op(cut)
+            elif choice == 5:
+                c.op("idle")
+                j = add(min_count=0)
+                c.op("wait_jac", j)
+                c.op(cut)
+            elif choice == 6:
+                c.op("idle")
+                c.op("jac_hold")
+                add(min_count=0)
+                j = add()
+                c.op("wait_lookup", j)
+                c.op(cut)
+                c.op("jac_free")
+            else:
+                c.op("idle")
+                c.op(cut)
+    else:
+        raise KeyError(case)
+    return c
+
+
+def plan(c):
+    """Return the stage every job reaches.
+
+    'full', 'input' (cut while driven), 'lookup' (cut after lookup, before
+    write-back) or 'writeback' (write-back cut by a reset: no written event).
+    A job is held before its first jac beat when it was queued after
+    ``jac_hold`` with no ``idle`` or wait for its written event since.
+    """
+    fate = ["full"] * len(c.jobs)
+    c.held_cut = set()
+    held_jobs = set()
+    held = False
+    for index, op in enumerate(c.ops):
+        if op[0] == "jac_hold":
+            held = True
+        elif op[0] == "jac_free":
+            held = False
+            held_jobs = set()
+        elif op[0] == "job" and held:
+            held_jobs.add(op[1])
+        elif op[0] in ("idle", "sweep_idle"):
+            held_jobs = set()
+        elif op[0] == "wait_written":
+            held_jobs.discard(op[1])
+        if op[0] not in ("abort", "reset"):
+            continue
+        previous = c.ops[index - 1]
+        if op[0] == "reset" and previous[0] == "wait_jac":
+            fate[previous[1]] = "writeback"
+        elif previous[0] == "wait_beats":
+            fate[previous[1]] = "input"
+        elif previous[0] == "wait_lookup":
+            fate[previous[1]] = "lookup"
+            if previous[1] - 1 in held_jobs:
+                fate[previous[1] - 1] = "lookup"
+                c.held_cut.add(previous[1] - 1)
+        elif previous[0] not in ("wait_jac", "idle"):
+            raise ValueError("%s after %s is not at a known state" % (op[0], previous))
+        held_jobs = set()
+    return fate
+
+
+def write(case, out_dir, seed):
+    emit(build(case, seed), out_dir)
+
+
+def emit(c, out_dir):
+    """Run the model over a case's commands and write its files."""
+    fate = plan(c)
+    store = ctx.Store()
+    script = []
+    lookups, written, jac = [], [], []
+    held = False
+    previous = None
+    known_done = True
+    pending_abort_pins = []
+
+    for op in c.ops:
+        kind = op[0]
+        if kind == "job":
+            number = op[1]
+            job = c.jobs[number]
+            desc = job["desc"]
+            if fate[number] == "input":
+                script.append(op)
+                continue
+            request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
+                       "epoch": desc["epoch"], "n_snap": job["n_snap"], **desc["param"]}
+
+            # Pinned context of the previous job
+            pinned = set()
+            if previous is not None and not known_done:
+                prev_job, prev_ctx, prev_solve = previous
+                if held and prev_solve:
+                    pinned = {prev_ctx}
+                elif store.victim_ambiguous(request, {prev_ctx}):
+                    # Wait for the previous write-back so the victim does not depend on timing
+                    script.append(("wait_written", prev_job))
+            script.append(op)
+            decision = store.lookup(request, pinned)
+            tag = control.job_tag(number)
+            lookups.append(ctx.lookup_event(tag["slot"], decision, KIND["lookup"]))
+            if fate[number] == "lookup":
+                if number in c.held_cut and not decision["solve"]:
+                    raise RuntimeError("job %d is cut while held but is not a solve job" % number)
+                pending_abort_pins.append(decision["ctx"])
+                previous = (number, decision["ctx"], decision["solve"])
+                known_done = False
+                continue
+            bank = desc["bank"]
+            scale = c.tabs[bank]["scale"][desc["hdr"]["channel"]]
+            entries, exponent, sent = store.merge_job(decision, job["entries"], job["exponent"], scale,
+                                                      desc["param"]["forget_shift"])
+            if decision["solve"]:
+                jac.extend(ctx.jac_beats(tag, entries, exponent, decision["count"], sent))
+            if fate[number] != "writeback":
+                written.append(ctx.lookup_event(tag["slot"], decision, KIND["written"]))
+            previous = (number, decision["ctx"], decision["solve"])
+            known_done = False
+        else:
+            script.append(op)
+        if kind in ("idle", "wait_written"):
+            known_done = True
+        elif kind == "jac_hold":
+            held = True
+        elif kind == "jac_free":
+            held = False
+        elif kind == "abort":
+            store.abort_pinned(pending_abort_pins)
+            pending_abort_pins = []
+            known_done = True
+        elif kind == "reset":
+            store.reset()
+            pending_abort_pins = []
+            known_done = True
+        elif kind == "wrap":
+            store.epoch_wrap()
+        elif kind == "sweep_idle":
+            store.sweep()
+            store.sweep()
+            known_done = True
+
+    pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", [job["desc"] for job in c.jobs])
+    pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", c.tabs)
+    beats = []
+    for number, job in enumerate(c.jobs):
+        tag = control.job_tag(number)
+        values = dict(zip(cov.UPPER, job["entries"]))
+        beats.extend(rvt.beats(values, job["exponent"], tag, job["n_snap"]))
+    pack.write_hex(os.path.join(out_dir, "rvt_ctx.hex"), "sdw_mat_beat_t", beats)
+    pack.write_hex(os.path.join(out_dir, "ctx_jac.hex"), "sdw_jac_in_t", jac)
+    pack.write_hex(os.path.join(out_dir, "evt_lookup.hex"), "sdw_ctx_evt_t", lookups)
+    pack.write_hex(os.path.join(out_dir, "evt_written.hex"), "sdw_ctx_evt_t", written)
+    with open(os.path.join(out_dir, "script.txt"), "w") as handle:
+        for op in script:
+            handle.write(" ".join(str(word) for word in op) + "\n")

@@ -1,0 +1,106 @@
+"""Vectors of the rvt unit testbench
+
+Files (names of the rvt unit specification, Unit test vectors): in_beat.hex
+(sdw_cov_beat_t), abort.hex (input line numbers in hex before which an abort
+is pulsed), out_beat.hex (sdw_mat_beat_t).  Every input matrix is a cov
+output (positive semidefinite, diagonal imaginary parts zero).
+"""
+
+import os
+
+from . import control, cov, pack, rng, rvt
+
+N = pack.param("N_ELEM")
+
+CASES = {
+    "random": "eight matrices from random snapshots of random amplitude",
+    "carry": "every entry 2^22 (largest diagonal rounded up), T11 diagonal reaches 2^22",
+    "all_zero": "the all-zero matrix with exponent -21",
+    "extreme_imag": "matrices with large negative and positive imaginary parts (quarter-turn phase ramps)",
+    "back_to_back": "sixteen matrices back to back, scenario covariances",
+    "abort_mid_matrix": "a matrix cut after nine beats by an abort, then two matrices",
+}
+
+
+def matrix_beats(job, snapshots):
+    mant, exponent = cov.normalize(cov.accumulate(snapshots))
+    return cov.beats(mant, exponent, control.job_tag(job), len(snapshots))
+
+
+def random_snaps(generator, count, amplitude):
+    return [[(int(generator.integers(-amplitude, amplitude + 1)), int(generator.integers(-amplitude, amplitude + 1)))
+             for _ in range(N)] for _ in range(count)]
+
+
+def ramp_snaps(generator, count, amplitude, turn_sign):
+    """Element e rotated by e quarter turns, so R(i, j) has large imaginary parts of both signs."""
+    snaps = []
+    for _ in range(count):
+        base = (int(generator.integers(amplitude // 2, amplitude)), int(generator.integers(-amplitude // 4, amplitude // 4)))
+        snap = []
+        for elem in range(N):
+            i, q = base
+            for _ in range((elem * turn_sign) % 4):
+                i, q = -q, i
+            snap.append((i, q))
+        snaps.append(snap)
+    return snaps
+
+
+def scenario_snaps(seed, index):
+    """Calibrated snapshots of one scenario packet, rounded to 16 bits (no offset: truth path)."""
+    cte, _, _, _ = control.scenario_job("rvt_" + str(seed), index, 0)
+    truth = control.scenario_module().truth_snapshots(cte)
+    return [[(int(round(truth[e, s].real)), int(round(truth[e, s].imag))) for e in range(N)]
+            for s in range(truth.shape[1])]
+
+
+def build(case, seed):
+    generator = rng("rvt", case, seed)
+    matrices = []
+    cut = {}
+    if case == "random":
+        for job in range(8):
+            amplitude = int(2 ** generator.uniform(1, 15))
+            matrices.append(matrix_beats(job, random_snaps(generator, int(generator.integers(1, 5)), amplitude)))
+    elif case == "carry":
+        same = [[(32767, 32767)] * N, [(362, 5)] * N]
+        matrices.append(matrix_beats(0, same))
+        matrices.append(matrix_beats(1, [[(-32767, 32767)] * N, [(-362, -5)] * N]))
+    elif case == "all_zero":
+        matrices.append(matrix_beats(0, [[(0, 0)] * N]))
+        matrices.append(matrix_beats(1, random_snaps(generator, 2, 9000)))
+    elif case == "extreme_imag":
+        for job in range(6):
+            matrices.append(matrix_beats(job, ramp_snaps(generator, 1 + job % 4, 30000, 1 if job % 2 else -1)))
+    elif case == "back_to_back":
+        for job in range(16):
+            matrices.append(matrix_beats(job, scenario_snaps(seed, job)))
+    elif case == "abort_mid_matrix":
+        matrices.append(matrix_beats(0, random_snaps(generator, 3, 12000)))
+        matrices.append(matrix_beats(1, random_snaps(generator, 2, 700)))
+        cut[1] = 9
+        matrices.append(matrix_beats(2, random_snaps(generator, 4, 30000)))
+        matrices.append(matrix_beats(3, random_snaps(generator, 1, 5)))
+    else:
+        raise KeyError(case)
+    return matrices, cut
+
+
+def write(case, out_dir, seed):
+    matrices, cut = build(case, seed)
+    stream = []
+    aborts = []
+    out = []
+    for index, beats in enumerate(matrices):
+        if index in cut:
+            stream.extend(beats[:cut[index]])
+            aborts.append(len(stream))
+            continue
+        stream.extend(beats)
+        out.extend(rvt.run(beats))
+    pack.write_hex(os.path.join(out_dir, "in_beat.hex"), "sdw_cov_beat_t", stream)
+    pack.write_hex(os.path.join(out_dir, "out_beat.hex"), "sdw_mat_beat_t", out)
+    with open(os.path.join(out_dir, "abort.hex"), "w") as handle:
+        for line in aborts:
+            handle.write("%x\n" % line)
