@@ -1,0 +1,247 @@
+"""Double-precision MUSIC truth
+
+The truth that hardware angles are judged against.  It is independent of the
+engine's arithmetic and of its carrier-offset estimate: the covariance is
+built from the packet's own 16-bit samples after de-rotation with the true
+offset step and calibration with the exact inverse of the element errors
+(scenario.truth_snapshots).  An offset estimated from the eight reference
+samples alone is coarse, and a truth fed by the same estimate would share
+its error and hide it.
+
+The covariance R = X X^H / n is forward-backward averaged and turned into the
+real symmetric T = Q^H R_fb Q with Q = (1/sqrt 2) [[I, iI], [J, -iJ]] on 8x8
+blocks, which is the real-valued MUSIC of "FPGA Implementation of a Real-Time
+Direction Finding System" (section 2.4).  The source count is known.  The
+signal subspace E_s comes from scipy.linalg.eigh, and the MUSIC cost of a
+direction is 1 - |E_s^T a|^2 / |a|^2 with the real steering vector
+a = [cos psi(0..7), sin psi(0..7)] (the sqrt 2 cancels).  The spectrum is the
+inverse of the cost.
+
+The cost is evaluated on a 0.05 degree grid over azimuth 0 to 360 and
+elevation 0 to 90 (``grid="full"``); ``grid="fast"`` evaluates a 0.5 degree
+grid and then the 0.05 degree grid only within 1.5 degrees of its minima,
+which gives the same peaks far faster for bulk runs.  The best minima are then
+refined by Nelder-Mead in (u, v), where the cost is smooth through zenith,
+and returned best first.
+
+Accuracy is measured per angle: the elevation error directly and the azimuth
+error along the sphere, multiplied by the sine of the true elevation.
+"""
+
+import math
+import os
+import sys
+
+import numpy as np
+import scipy.linalg
+import scipy.optimize
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import scenario  # noqa: E402
+
+N_ELEM = 16
+N_HALF = 8
+FINE_STEP = 0.05
+
+
+def exchange(size):
+    return np.eye(size)[::-1]
+
+
+def unitary_q():
+    eye = np.eye(N_HALF)
+    flip = exchange(N_HALF)
+    return np.block([[eye, 1j * eye], [flip, -1j * flip]]) / math.sqrt(2.0)
+
+
+def covariance(snapshots):
+    return snapshots @ snapshots.conj().T / snapshots.shape[1]
+
+
+def forward_backward(matrix):
+    flip = exchange(matrix.shape[0])
+    return 0.5 * (matrix + flip @ matrix.conj() @ flip)
+
+
+def real_transform(matrix):
+    """Return Q^H R_fb Q, which is real and symmetric."""
+    q = unitary_q()
+    result = q.conj().T @ forward_backward(matrix) @ q
+    if np.max(np.abs(result.imag)) > 1e-9 * max(1.0, np.max(np.abs(result.real))):
+        raise ValueError("real transform left an imaginary part")
+    real = result.real
+    return 0.5 * (real + real.T)
+
+
+def signal_subspace(real_matrix, n_sources):
+    """Eigenvectors of the n_sources largest eigenvalues, and all eigenvalues descending."""
+    values, vectors = scipy.linalg.eigh(real_matrix)
+    order = np.argsort(values)[::-1]
+    return vectors[:, order[:n_sources]], values[order]
+
+
+def real_steering(el_deg, az_deg, scale, pos_x=None, pos_y=None):
+    """Real steering vectors [cos psi(0..7), sin psi(0..7)], shape (..., 16)."""
+    if pos_x is None:
+        pos_x, pos_y = scenario.element_positions()
+    u, v = scenario.direction_uv(np.asarray(el_deg, dtype=float), np.asarray(az_deg, dtype=float))
+    psi = math.pi * scale * (np.multiply.outer(u, pos_x[:N_HALF]) + np.multiply.outer(v, pos_y[:N_HALF]))
+    return np.concatenate([np.cos(psi), np.sin(psi)], axis=-1)
+
+
+class Music:
+    """MUSIC cost of one real covariance with a known source count."""
+
+    def __init__(self, real_matrix, n_sources, scale, pos_x=None, pos_y=None):
+        if pos_x is None:
+            pos_x, pos_y = scenario.element_positions()
+        self.pos_x = np.asarray(pos_x, dtype=float)
+        self.pos_y = np.asarray(pos_y, dtype=float)
+        self.scale = scale
+        self.n_sources = n_sources
+        self.subspace, self.eigenvalues = signal_subspace(real_matrix, n_sources)
+
+    def cost_uv(self, u, v):
+        psi = math.pi * self.scale * (np.multiply.outer(u, self.pos_x[:N_HALF])
+                                      + np.multiply.outer(v, self.pos_y[:N_HALF]))
+        projection = np.cos(psi) @ self.subspace[:N_HALF] + np.sin(psi) @ self.subspace[N_HALF:]
+        return 1.0 - np.sum(projection ** 2, axis=-1) / N_HALF
+
+    def cost(self, el_deg, az_deg):
+        u, v = scenario.direction_uv(np.asarray(el_deg, dtype=float), np.asarray(az_deg, dtype=float))
+        return self.cost_uv(u, v)
+
+    def grid(self, el_values, az_values, rows=64):
+        """Cost on the product grid, shape (len(el), len(az))."""
+        el_values = np.asarray(el_values, dtype=float)
+        az = np.radians(np.asarray(az_values, dtype=float))
+        cos_az, sin_az = np.cos(az), np.sin(az)
+        radial = np.multiply.outer(cos_az, self.pos_x[:N_HALF]) + np.multiply.outer(sin_az, self.pos_y[:N_HALF])
+        out = np.empty((len(el_values), len(az)))
+        for start in range(0, len(el_values), rows):
+            sine = np.sin(np.radians(el_values[start:start + rows]))
+            psi = math.pi * self.scale * sine[:, None, None] * radial[None, :, :]
+            projection = np.cos(psi) @ self.subspace[:N_HALF] + np.sin(psi) @ self.subspace[N_HALF:]
+            out[start:start + rows] = 1.0 - np.sum(projection ** 2, axis=-1) / N_HALF
+        return out
+
+    def spectrum(self, el_deg, az_deg):
+        return 1.0 / np.maximum(self.cost(el_deg, az_deg), 1e-300)
+
+    def refine(self, el_deg, az_deg):
+        """Nelder-Mead in (u, v) from a grid point; returns (el, az, cost)."""
+        u0, v0 = scenario.direction_uv(el_deg, az_deg)
+
+        def objective(point):
+            radius = math.hypot(point[0], point[1])
+            if radius > 1.0:
+                return float(self.cost_uv(point[0] / radius, point[1] / radius)) + (radius - 1.0)
+            return float(self.cost_uv(point[0], point[1]))
+
+        result = scipy.optimize.minimize(objective, [u0, v0], method="Nelder-Mead",
+                                         options={"xatol": 1e-8, "fatol": 1e-14, "initial_simplex":
+                                                  [[u0, v0], [u0 + 1e-3, v0], [u0, v0 + 1e-3]]})
+        u, v = result.x
+        radius = min(1.0, math.hypot(u, v))
+        el = math.degrees(math.asin(radius))
+        az = math.degrees(math.atan2(v, u)) % 360.0 if radius > 0 else 0.0
+        return el, az, float(self.cost_uv(*scenario.direction_uv(el, az)))
+
+
+def grid_minima(cost, el_values):
+    """Local minima of a (el, az) cost grid: list of (cost, el_index, az_index)."""
+    padded = np.pad(cost, ((1, 1), (0, 0)), constant_values=np.inf)
+    n_az = cost.shape[1]
+    if el_values[0] == 0.0:
+        padded[0] = np.roll(cost[1], n_az // 2) if n_az % 2 == 0 else np.inf
+    is_min = np.ones(cost.shape, dtype=bool)
+    for d_el in (-1, 0, 1):
+        for d_az in (-1, 0, 1):
+            if d_el == 0 and d_az == 0:
+                continue
+            neighbour = np.roll(padded[1 + d_el:padded.shape[0] - 1 + d_el], -d_az, axis=1)
+            is_min &= cost <= neighbour
+    found = []
+    rows = range(cost.shape[0])
+    for el_index in rows:
+        if el_values[el_index] == 0.0:
+            if cost[el_index, 0] <= np.min(cost[el_index + 1]):
+                found.append((float(cost[el_index, 0]), el_index, 0))
+            continue
+        for az_index in np.nonzero(is_min[el_index])[0]:
+            found.append((float(cost[el_index, az_index]), el_index, int(az_index)))
+    found.sort()
+    return found
+
+
+def angular_distance(el1, az1, el2, az2):
+    """Great-circle distance in degrees."""
+    a = np.array(scenario.direction_uv(el1, az1) + (math.cos(math.radians(el1)),))
+    b = np.array(scenario.direction_uv(el2, az2) + (math.cos(math.radians(el2)),))
+    return math.degrees(math.acos(max(-1.0, min(1.0, float(a @ b)))))
+
+
+def find_peaks(music, n_peaks, grid="fast", candidates=8, separation=1.0):
+    """Return up to n_peaks (el, az, cost), best first."""
+    if grid == "full":
+        el_values = np.round(np.arange(0, 1801) * FINE_STEP, 6)
+        az_values = np.round(np.arange(0, 7200) * FINE_STEP, 6)
+        minima = grid_minima(music.grid(el_values, az_values), el_values)
+        starts = [(el_values[i], az_values[j]) for _, i, j in minima[:candidates]]
+    else:
+        el_coarse = np.arange(0, 181) * 0.5
+        az_coarse = np.arange(0, 720) * 0.5
+        coarse = grid_minima(music.grid(el_coarse, az_coarse), el_coarse)
+        starts = []
+        for _, i, j in coarse[:candidates]:
+            el_window = np.round(el_coarse[i] + np.arange(-30, 31) * FINE_STEP, 6)
+            el_window = el_window[(el_window >= 0.0) & (el_window <= 90.0)]
+            az_window = np.round((az_coarse[j] + np.arange(-30, 31) * FINE_STEP) % 360.0, 6)
+            local = music.grid(el_window, az_window)
+            flat = int(np.argmin(local))
+            starts.append((el_window[flat // local.shape[1]], az_window[flat % local.shape[1]]))
+    peaks = []
+    for el, az in starts:
+        refined = music.refine(float(el), float(az))
+        if all(angular_distance(refined[0], refined[1], p[0], p[1]) > separation for p in peaks):
+            peaks.append(refined)
+    peaks.sort(key=lambda peak: peak[2])
+    return peaks[:n_peaks]
+
+
+def music_truth(cte, n_sources=None, grid="fast"):
+    """MUSIC angles of a scenario packet: list of (el, az, cost), best first."""
+    if n_sources is None:
+        n_sources = len(cte.sources)
+    real = real_transform(covariance(scenario.truth_snapshots(cte)))
+    return find_peaks(Music(real, n_sources, cte.scale), n_sources, grid=grid)
+
+
+def music_from_real(real_matrix, n_sources, scale, grid="fast"):
+    return find_peaks(Music(real_matrix, n_sources, scale), n_sources, grid=grid)
+
+
+def wrap180(angle):
+    return (angle + 180.0) % 360.0 - 180.0
+
+
+def angle_errors(el_test, az_test, el_true, az_true):
+    """Elevation error and azimuth error along the sphere, in degrees."""
+    el_error = abs(el_test - el_true)
+    az_error = abs(wrap180(az_test - az_true)) * math.sin(math.radians(el_true))
+    return el_error, az_error
+
+
+def match_peaks(found, truth):
+    """Pair found (el, az) with truth (el, az) greedily by sphere distance."""
+    pairs = []
+    remaining = list(range(len(found)))
+    for true_peak in truth:
+        if not remaining:
+            pairs.append((None, true_peak))
+            continue
+        best = min(remaining, key=lambda k: angular_distance(found[k][0], found[k][1], true_peak[0], true_peak[1]))
+        remaining.remove(best)
+        pairs.append((found[best], true_peak))
+    return pairs

@@ -1,0 +1,426 @@
+"""CTE scenario generator
+
+Builds the IQ stream of one Bluetooth LE constant-tone extension as the radio
+would deliver it to the IQ port, together with everything the tests need to
+judge the result: the true angles, the carrier offset, the element errors and
+the bank tables (geometry, channel scale, calibration, switching map).
+
+The signal model is the appendix model of "FPGA Implementation of a Real-Time
+Direction Finding System" (Appendix A, AoA Signal Simulation): a direction
+(el, az), with elevation measured from zenith, maps to u = sin(el) cos(az) and
+v = sin(el) sin(az), and element k sees the phase
+
+    psi(k) = pi * s_ch * (X(k) u + Y(k) v)
+
+with X, Y the element position in half-wavelengths at the reference frequency
+and s_ch = f_ch / f_ref the wavelength scale of the packet's RF channel.  The
+sample of element k is exp(+j psi(k)), the sign that the appendix uses.
+
+Array.  A 4x4 uniform rectangular array of half-wavelength spacing at
+F_REF_MHZ, numbered row-major (k = 4 * row + column) with positions taken
+from the centre, X = column - 1.5 and Y = row - 1.5, so element 15-k sits at
+minus the position of element k.  F_REF_MHZ is the top BLE channel
+(2480 MHz), so s_ch <= 1 on every channel.  With the reference at mid band
+the spacing exceeds half a wavelength on the upper channels, and near the
+horizon (|u| or |v| above 2 / s_ch - 1) a second direction gives the same
+steering vector up to sign, which no search can resolve.
+
+Timing.  Reference sample m (m = 0..7) is taken at t = m us on the reference
+antenna.  Switched sample n is taken at t = 8 + (2n + 1) * slot_us us.  The
+tone phase advances linearly in time, phi(t) = phi0 + 2 pi * step * t, where
+step (turns per us) is the baseband tone (TONE_TURNS_PER_US, the 250 kHz of
+the CTE) plus a random carrier offset.
+
+Sources.  One to three plane waves with powers.  Source 0 is the tag's
+continuous tone.  By default sources 1 and 2 get an independent random phase
+relative to it in every snapshot (uncorrelated sources); with
+``coherent=True`` their phases are random but held for the packet (coherent
+multipath).  The reference period uses the phases of snapshot 0.
+The engine assumes one transmitter per packet, so its offset refinement
+expects coherent paths; the uncorrelated default measures what happens
+outside that assumption.  Complex white noise is added at the given SNR, defined as the power of the
+strongest source over the noise power, per sample.
+
+Element errors.  Each element has a gain and a phase error, and a small
+delay that makes the phase error depend on the channel.  The calibration table
+holds, per channel and element, the complex inverse of that error rounded to
+Q2.14 (CAL_W, CAL_FRAC of the package).  The reference antenna's error is a
+common factor of the reference samples and does not matter to the offset.
+
+Quantization.  I and Q are rounded to 16-bit signed integers.  A value that
+reaches full scale (-32768 or 32767) marks the packet as saturated.
+
+Stream.  Three header beats (TUSER header flag), eight reference beats
+(reference flag, antenna index of the reference antenna) and the switched
+beats (switch flag, antenna index), TLAST on the last beat.  TDATA carries I
+in bits 15:0 and Q in bits 31:16.  Header beat 0 holds address bits 31:0,
+beat 1 holds address bits 47:32, the channel, the CTE length in 8 us units
+and the slot flag (at the sdw_pkg HDR1_* positions), and beat 2 the
+timestamp in microseconds.
+
+Switching map.  32 antenna indices, 16 of which are valid and name the
+elements in a random one-to-one map; the reference antenna is one of the
+mapped antennas.  The switch pattern visits the elements in a fixed random
+order per packet, repeated, so every full snapshot covers each element once
+and the trailing partial snapshot repeats none.
+"""
+
+import math
+import os
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from sdw_model import rng as named_rng  # noqa: E402
+
+# Array and radio constants
+N_ELEM = 16
+N_HALF = 8
+N_REF = 8
+N_ANT = 32
+F_REF_MHZ = 2480.0
+TONE_TURNS_PER_US = 0.25
+IQ_MAX = 32767
+IQ_MIN = -32768
+
+# Fixed-point formats of the bank tables (sdw_pkg)
+POS_FRAC = 12
+SCALE_FRAC = 14
+CAL_FRAC = 14
+CAL_W = 16
+
+# TUSER and header layout (sdw_pkg)
+TUSER_REF_BIT = 5
+TUSER_SW_BIT = 6
+TUSER_HDR_BIT = 7
+HDR1_CHAN_LSB = 16
+HDR1_LEN_LSB = 22
+HDR1_SLOT_BIT = 27
+
+
+def element_positions():
+    """Return X, Y of the 16 elements in half-wavelengths at F_REF_MHZ."""
+    index = np.arange(N_ELEM)
+    return (index % 4) - 1.5, (index // 4) - 1.5
+
+
+def channel_mhz(channel):
+    """RF channel index to frequency: 2402 + 2 * channel MHz."""
+    return 2402.0 + 2.0 * channel
+
+
+def channel_scale(channel):
+    return channel_mhz(channel) / F_REF_MHZ
+
+
+def switched_count(cte_len, slot_us):
+    return (8 * cte_len - 12) // (2 * slot_us)
+
+
+def switched_time_us(n, slot_us):
+    return 8.0 + (2 * np.asarray(n) + 1) * slot_us
+
+
+def direction_uv(el_deg, az_deg):
+    el = np.radians(el_deg)
+    az = np.radians(az_deg)
+    return np.sin(el) * np.cos(az), np.sin(el) * np.sin(az)
+
+
+def steering(el_deg, az_deg, scale, pos_x=None, pos_y=None):
+    """Complex steering vector of all 16 elements, exp(+j psi)."""
+    if pos_x is None:
+        pos_x, pos_y = element_positions()
+    u, v = direction_uv(el_deg, az_deg)
+    psi = math.pi * scale * (np.asarray(pos_x) * u + np.asarray(pos_y) * v)
+    return np.exp(1j * psi)
+
+
+def to_fixed(value, frac, bits):
+    """Round to a signed fixed-point integer and saturate to the width."""
+    word = int(np.round(value * (1 << frac)))
+    return max(-(1 << (bits - 1)), min((1 << (bits - 1)) - 1, word))
+
+
+@dataclass
+class Source:
+    el: float
+    az: float
+    power: float = 1.0
+
+
+@dataclass
+class Cte:
+    """One packet: inputs to the engine and the truth behind them."""
+    sources: list
+    channel: int
+    cte_len: int
+    slot_us: int
+    dev_addr: int
+    timestamp: int
+    snr_db: float
+    step: float
+    phase0: float
+    amplitude: float
+    gain: np.ndarray
+    error: np.ndarray
+    cal: np.ndarray
+    cal_words: np.ndarray
+    ant_of_elem: np.ndarray
+    ref_ant: int
+    pattern: np.ndarray
+    reference: np.ndarray
+    switched: np.ndarray
+    switched_elem: np.ndarray
+    saturated: bool
+    coherent: bool
+    beats: list = field(default_factory=list)
+
+    @property
+    def scale(self):
+        return channel_scale(self.channel)
+
+    @property
+    def n_switched(self):
+        return len(self.switched)
+
+    @property
+    def n_snap(self):
+        return min(4, self.n_switched // N_ELEM)
+
+    def switched_times(self):
+        return switched_time_us(np.arange(self.n_switched), self.slot_us)
+
+
+def make_error(generator, gain_sigma=0.1, phase_deg=30.0, delay_ns=0.2):
+    """Return per-channel, per-element complex errors (64 x 16)."""
+    gain = np.clip(1.0 + gain_sigma * generator.standard_normal(N_ELEM), 0.75, 1.3)
+    phase = np.radians(generator.uniform(-phase_deg, phase_deg, N_ELEM))
+    delay = generator.uniform(-delay_ns, delay_ns, N_ELEM) * 1e-3
+    table = np.empty((64, N_ELEM), dtype=complex)
+    for channel in range(64):
+        offset = 2.0 * math.pi * (channel_mhz(channel) - F_REF_MHZ) * delay
+        table[channel] = gain * np.exp(1j * (phase + offset))
+    return table
+
+
+def calibration_words(error):
+    """Q2.14 inverse of the element errors: (64, 16, 2) array of (i, q)."""
+    inverse = 1.0 / error
+    words = np.empty(error.shape + (2,), dtype=np.int64)
+    for index in np.ndindex(error.shape):
+        words[index + (0,)] = to_fixed(inverse[index].real, CAL_FRAC, CAL_W)
+        words[index + (1,)] = to_fixed(inverse[index].imag, CAL_FRAC, CAL_W)
+    return words
+
+
+def make_switching_map(generator):
+    """Return ant_of_elem (16 antenna indices) and the reference antenna."""
+    antennas = generator.permutation(N_ANT)[:N_ELEM]
+    ref_ant = int(antennas[generator.integers(N_ELEM)])
+    return antennas.astype(np.int64), ref_ant
+
+
+def bank_map(ant_of_elem):
+    """Switching map as 32 (valid, elem) entries indexed by antenna."""
+    table = [(0, 0)] * N_ANT
+    for elem, antenna in enumerate(ant_of_elem):
+        table[int(antenna)] = (1, elem)
+    return table
+
+
+def geometry_words(pos_x=None, pos_y=None):
+    """Positions of elements 0 to 7 in Q4.12 half-wavelengths."""
+    if pos_x is None:
+        pos_x, pos_y = element_positions()
+    return ([to_fixed(pos_x[k], POS_FRAC, 16) for k in range(N_HALF)],
+            [to_fixed(pos_y[k], POS_FRAC, 16) for k in range(N_HALF)])
+
+
+def scale_words():
+    """Channel wavelength scale in Q2.14 for the 64 channel indices."""
+    return [to_fixed(channel_scale(channel), SCALE_FRAC, 16) for channel in range(64)]
+
+
+def make_cte(generator, sources, channel=None, cte_len=20, slot_us=1, snr_db=20.0,
+             step=None, offset_range=0.1, amplitude=8000.0, coherent=False, error=None,
+             switching=None, dev_addr=None, timestamp=None, noiseless=False, pattern=None):
+    """Draw one packet.
+
+    ``sources`` is a list of Source.  Unset fields are drawn from
+    ``generator``: the channel (0 to 39), the offset step (tone plus a uniform
+    carrier offset within +-offset_range turns per us), the element errors
+    and the switching map.
+    """
+    if channel is None:
+        channel = int(generator.integers(40))
+    if step is None:
+        step = TONE_TURNS_PER_US + generator.uniform(-offset_range, offset_range)
+    if error is None:
+        error = make_error(generator)
+    if switching is None:
+        switching = make_switching_map(generator)
+    if dev_addr is None:
+        dev_addr = int(generator.integers(1 << 48))
+    if timestamp is None:
+        timestamp = int(generator.integers(1 << 32))
+    ant_of_elem, ref_ant = switching
+    if pattern is None:
+        pattern = generator.permutation(N_ELEM)
+    pattern = np.asarray(pattern, dtype=np.int64)
+    phase0 = generator.uniform(0.0, 2.0 * math.pi)
+    scale = channel_scale(channel)
+    n_sw = switched_count(cte_len, slot_us)
+
+    # Source amplitudes and per-snapshot phases
+    powers = np.array([source.power for source in sources], dtype=float)
+    amps = np.sqrt(powers / powers.max())
+    n_groups = n_sw // N_ELEM + 1
+    if coherent:
+        phases = np.tile(generator.uniform(0, 2 * math.pi, len(sources)), (n_groups, 1))
+    else:
+        phases = generator.uniform(0, 2 * math.pi, (n_groups, len(sources)))
+    phases[:, 0] = 0.0
+
+    # Reference samples on the reference antenna, first source direction
+    ref_elem = int(np.nonzero(ant_of_elem == ref_ant)[0][0])
+    t_ref = np.arange(N_REF, dtype=float)
+    ref_gain = error[channel, ref_elem]
+    vectors = [steering(source.el, source.az, scale) for source in sources]
+    ref_field = sum(amps[s] * np.exp(1j * phases[0, s]) * vectors[s][ref_elem] for s in range(len(sources)))
+    reference = ref_gain * ref_field * np.exp(1j * (phase0 + 2 * math.pi * step * t_ref))
+
+    # Switched samples
+    index = np.arange(n_sw)
+    switched_elem = pattern[index % N_ELEM]
+    t_sw = switched_time_us(index, slot_us)
+    group = index // N_ELEM
+    signal = np.zeros(n_sw, dtype=complex)
+    for s in range(len(sources)):
+        signal += amps[s] * np.exp(1j * phases[group, s]) * vectors[s][switched_elem]
+    switched = error[channel, switched_elem] * signal * np.exp(1j * (phase0 + 2 * math.pi * step * t_sw))
+
+    # Noise and quantization
+    full = np.concatenate([reference, switched]) * amplitude
+    if not noiseless:
+        sigma = amplitude * 10.0 ** (-snr_db / 20.0) / math.sqrt(2.0)
+        full = full + sigma * (generator.standard_normal(full.size) + 1j * generator.standard_normal(full.size))
+    i_part = np.round(full.real)
+    q_part = np.round(full.imag)
+    saturated = bool(np.any(i_part >= IQ_MAX) or np.any(i_part <= IQ_MIN)
+                     or np.any(q_part >= IQ_MAX) or np.any(q_part <= IQ_MIN))
+    i_part = np.clip(i_part, IQ_MIN, IQ_MAX).astype(np.int64)
+    q_part = np.clip(q_part, IQ_MIN, IQ_MAX).astype(np.int64)
+    samples = i_part + 1j * q_part
+
+    cte = Cte(sources=list(sources), channel=channel, cte_len=cte_len, slot_us=slot_us, dev_addr=dev_addr,
+              timestamp=timestamp, snr_db=snr_db, step=step, phase0=phase0, amplitude=amplitude,
+              gain=np.abs(error[channel]), error=error, cal=1.0 / error, cal_words=calibration_words(error),
+              ant_of_elem=ant_of_elem, ref_ant=ref_ant, pattern=pattern, reference=samples[:N_REF],
+              switched=samples[N_REF:], switched_elem=switched_elem, saturated=saturated, coherent=coherent)
+    cte.beats = iq_beats(cte)
+    return cte
+
+
+def iq_word(value):
+    i_part = int(value.real) & 0xFFFF
+    q_part = int(value.imag) & 0xFFFF
+    return (q_part << 16) | i_part
+
+
+def header_words(cte):
+    slot_flag = 1 if cte.slot_us == 2 else 0
+    beat1 = ((cte.dev_addr >> 32) & 0xFFFF) | (cte.channel << HDR1_CHAN_LSB) \
+        | (cte.cte_len << HDR1_LEN_LSB) | (slot_flag << HDR1_SLOT_BIT)
+    return [cte.dev_addr & 0xFFFFFFFF, beat1, cte.timestamp & 0xFFFFFFFF]
+
+
+def iq_beats(cte):
+    """Return the packet as (tdata, tuser, tlast) tuples."""
+    beats = [(word, 1 << TUSER_HDR_BIT, 0) for word in header_words(cte)]
+    for value in cte.reference:
+        beats.append((iq_word(value), (1 << TUSER_REF_BIT) | cte.ref_ant, 0))
+    for value, elem in zip(cte.switched, cte.switched_elem):
+        beats.append((iq_word(value), (1 << TUSER_SW_BIT) | int(cte.ant_of_elem[elem]), 0))
+    last = beats[-1]
+    beats[-1] = (last[0], last[1], 1)
+    return beats
+
+
+def truth_snapshots(cte):
+    """Snapshots (16 x n_snap) rebuilt in double precision for the truth path.
+
+    Every switched sample is de-rotated with the true offset step (not an
+    estimate from the reference samples) and calibrated with the exact
+    inverse of the element error (not the Q2.14 table), so the truth shares
+    neither the design's offset estimate nor its rounding.
+    """
+    t_sw = cte.switched_times()
+    rotated = cte.switched * np.exp(-1j * 2 * math.pi * cte.step * t_sw)
+    calibrated = rotated * cte.cal[cte.channel, cte.switched_elem]
+    n_snap = cte.n_snap
+    snapshots = np.zeros((N_ELEM, n_snap), dtype=complex)
+    for n in range(n_snap * N_ELEM):
+        snapshots[cte.switched_elem[n], n // N_ELEM] = calibrated[n]
+    return snapshots
+
+
+def random_direction(generator, el_range=(0.0, 90.0)):
+    """Direction uniform on the sphere cap between the elevation limits."""
+    low, high = np.cos(np.radians(el_range[1])), np.cos(np.radians(el_range[0]))
+    el = float(np.degrees(np.arccos(generator.uniform(low, high))))
+    return el, float(generator.uniform(0.0, 360.0))
+
+
+def random_cte(name, index=0, n_sources=1, **overrides):
+    """Draw the packet ``index`` of the scenario named ``name``.
+
+    One source at a random direction, 10 to 30 dB SNR, random channel,
+    offset, element errors and switching map, unless overridden.
+    """
+    generator = named_rng("scenario", name, index)
+    sources = overrides.pop("sources", None)
+    el_range = overrides.pop("el_range", (0.0, 90.0))
+    if sources is None:
+        sources = []
+        for _ in range(n_sources):
+            el, az = random_direction(generator, el_range)
+            sources.append(Source(el, az, 1.0))
+    snr = overrides.pop("snr_db", None)
+    if snr is None:
+        snr = float(generator.uniform(10.0, 30.0))
+    return make_cte(generator, sources, snr_db=snr, **overrides)
+
+
+def bank_image(cte=None, sweeps=8, fov_steps=30, ant_of_elem=None, ref_ant=None, cal_words=None,
+               pos_x=None, pos_y=None):
+    """Bank image bytes (4,352) for the table loader.
+
+    Layout of the bank image table in the port specification: control word,
+    geometry of elements 0 to 7 in Q4.12, 64 channel scales in Q2.14, the
+    switching map and the Q2.14 calibration of 64 channels x 16 elements.
+    """
+    if cte is not None:
+        ant_of_elem = cte.ant_of_elem if ant_of_elem is None else ant_of_elem
+        ref_ant = cte.ref_ant if ref_ant is None else ref_ant
+        cal_words = cte.cal_words if cal_words is None else cal_words
+    image = bytearray(0x1100)
+    control = (sweeps & 0xF) | ((fov_steps & 0x1F) << 8) | ((ref_ant & 0x1F) << 16)
+    image[0:8] = control.to_bytes(8, "little")
+    words_x, words_y = geometry_words(pos_x, pos_y)
+    for k in range(N_HALF):
+        word = (words_x[k] & 0xFFFF) | ((words_y[k] & 0xFFFF) << 16)
+        image[0x008 + 4 * k:0x00C + 4 * k] = word.to_bytes(4, "little")
+    for channel, word in enumerate(scale_words()):
+        image[0x040 + 2 * channel:0x042 + 2 * channel] = word.to_bytes(2, "little")
+    for antenna, (valid, elem) in enumerate(bank_map(ant_of_elem)):
+        image[0x0C0 + antenna] = (valid << 7) | elem
+    for channel in range(64):
+        for elem in range(N_ELEM):
+            entry = 16 * channel + elem
+            i_word, q_word = (int(x) & 0xFFFF for x in cal_words[channel, elem])
+            image[0x100 + 4 * entry:0x104 + 4 * entry] = (i_word | (q_word << 16)).to_bytes(4, "little")
+    return bytes(image)

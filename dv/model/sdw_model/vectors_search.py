@@ -1,0 +1,161 @@
+"""Search vectors
+
+Files written to the vector folder, as the search specification lists them:
+
+    desc.hex        N_JOBS lines of sdw_job_desc_t, entry 0 first
+    tab.hex         N_BANKS lines of sdw_bank_tab_t, bank 0 first
+    search_in.hex   sdw_subspace_t, one line a job
+    search_out.hex  sdw_result_t, one line a job
+    cost_map.hex    for every job with D >= 1, the 1 + 120E coarse costs in
+                    raster order, 8 hex digits a line
+
+Slots 0 and 1 use bank 0 (elevation field of view 30 steps), slots 2 and 3
+bank 1, whose field of view the case sets.  The subspace of a job is the
+double-precision signal subspace of a scenario covariance rounded to 16
+fraction bits, so the search sees realistic vectors without the Jacobi
+model's run time.
+"""
+
+import os
+
+import numpy as np
+
+from . import jac, order, pack, rng, search
+from .vectors_jac import bank_tab, default_desc, music, scenario, scenario_matrix
+
+N_JOBS = 4
+
+CASES = {
+    "one_source": "one source at random directions, 10 to 30 dB",
+    "two_sources": "three pairs about 25 degrees apart at 20 dB and three random pairs",
+    "three_sources": "three sources at random directions",
+    "az_wrap": "azimuth crossing 0/360 and 180",
+    "zenith_sweep": "elevation 0 to 3 degrees at eight azimuths",
+    "full_fov": "sources near the horizon and on grid points with the full field of view",
+    "fov_limited": "field of view of 10 and 1 steps, sources inside and outside",
+    "no_source": "D = 0 payloads between solved jobs",
+    "el_steps_clamp": "bank field of view 0 and 31, limited to 1 and 30",
+    "chain_from_jac": "subspaces from the bit-true Jacobi and order models, 1 to 3 sources",
+    "few_minima": "D = 3 near zenith with a field of view of 1 and 2 steps, fewer minima than D",
+}
+
+
+def subspace(generator, sources, snr_db, tag, channel=None, n_src=None, noiseless=False):
+    cte = scenario.make_cte(generator, [scenario.Source(el, az, power) for el, az, power in sources],
+                            channel=channel, snr_db=snr_db, noiseless=noiseless)
+    real = music.real_transform(music.covariance(scenario.truth_snapshots(cte)))
+    d = len(sources) if n_src is None else n_src
+    vectors, _ = music.signal_subspace(real, max(d, 1))
+    vec = []
+    for src in range(3):
+        if src < d:
+            vec.append([int(x) for x in np.round(vectors[:, src] * 65536.0)])
+        else:
+            vec.append([0] * 16)
+    quality = {name: int(generator.integers(-32768, 32768))
+               for name in ("log2_lmax", "log2_lnext", "log2_noise", "mdl_margin")}
+    return {"tag": tag, "n_src": d, "scale": scenario.scale_words()[cte.channel], "quality": quality, "vec": vec}
+
+
+def chain_subspaces(generator):
+    """Subspace payloads of scenario packets run through the Jacobi and order models."""
+    plan = [(1, 4), (1, 1), (2, 4), (2, 2), (3, 4), (1, 3)]
+    packets = [scenario_matrix(generator, n_sources, n_snap) + (n_snap,) for n_sources, n_snap in plan]
+    results = jac.solve_batch([jac.upper_entries(matrix) for matrix, _, _ in packets], 8)
+    subs = []
+    for number, ((_, cte, n_snap), result) in enumerate(zip(packets, results)):
+        tag = {"slot": number % N_JOBS, "seq": number % 16}
+        beats = jac.output_payloads(result, 16, tag, 0x100 * n_snap, scenario.scale_words()[cte.channel])
+        subs.append(order.run(beats, 0, 0x352)[0])
+    return subs
+
+
+def _jobs(case, generator):
+    """Return (bank 1 el_steps, bank 0 el_steps, [(slot, sources, snr, n_src)])."""
+    def direction():
+        return scenario.random_direction(generator)
+
+    jobs = []
+    if case == "one_source":
+        for index in range(8):
+            el, az = direction()
+            jobs.append((index % N_JOBS, [(el, az, 1.0)], float(generator.uniform(10, 30)), None))
+        return 30, 30, jobs
+    if case == "two_sources":
+        for index in range(6):
+            el, az = direction()
+            if index < 3:
+                other = (min(90.0, el + 12.5) if el < 60 else el - 12.5, (az + 25.0 / max(np.sin(np.radians(el)), 0.3)) % 360)
+                jobs.append((index % N_JOBS, [(el, az, 1.0), (other[0], other[1], 1.0)], 20.0, None))
+            else:
+                jobs.append((index % N_JOBS, [(el, az, 1.0), direction() + (0.5,)], 25.0, None))
+        return 30, 30, jobs
+    if case == "three_sources":
+        for index in range(4):
+            jobs.append((index % N_JOBS, [direction() + (1.0,), direction() + (0.7,), direction() + (0.5,)], 25.0, None))
+        return 30, 30, jobs
+    if case == "az_wrap":
+        for index, (el, az) in enumerate([(45.0, 359.2), (45.0, 0.3), (70.0, 0.0), (20.0, 359.95), (60.0, 179.9),
+                                          (60.0, 180.1), (85.0, 358.5), (30.0, 1.4)]):
+            jobs.append((index % 2, [(el, az, 1.0)], 25.0, None))
+        return 30, 30, jobs
+    if case == "zenith_sweep":
+        index = 0
+        for el in np.arange(0.0, 3.01, 0.5):
+            for az in np.arange(0.0, 360.0, 45.0) + 10.0:
+                jobs.append((index % 2, [(float(el), float(az), 1.0)], 30.0, None))
+                index += 1
+        return 30, 30, jobs
+    if case == "full_fov":
+        for index, (el, az) in enumerate([(90.0, 0.0), (89.0, 123.4), (87.0, 270.0), (84.9, 45.6), (3.0, 0.0),
+                                          (45.0, 90.0)]):
+            jobs.append((index % N_JOBS, [(el, az, 1.0)], 30.0, None))
+        return 30, 30, jobs
+    if case == "fov_limited":
+        for index, (el, az) in enumerate([(20.0, 33.0), (40.0, 200.0), (29.0, 300.0), (10.0, 100.0)]):
+            jobs.append((2 + index % 2, [(el, az, 1.0)], 25.0, None))
+        for index, (el, az) in enumerate([(2.0, 10.0), (40.0, 200.0), (2.0, 250.0)]):
+            jobs.append((index % 2, [(el, az, 1.0)], 25.0, None))
+        return 10, 1, jobs
+    if case == "no_source":
+        el, az = direction()
+        jobs = [(0, [(el, az, 1.0)], 20.0, 0), (1, [(el, az, 1.0)], 20.0, None), (2, [(30.0, 30.0, 1.0)], 20.0, 0)]
+        return 30, 30, jobs
+    if case == "chain_from_jac":
+        return 30, 30, []
+    if case == "few_minima":
+        for index in range(8):
+            sources = [(float(generator.uniform(0, 5)), float(generator.uniform(0, 360)), 1.0) for _ in range(3)]
+            jobs.append((index % N_JOBS, sources, 30.0, None))
+        return 2, 1, jobs
+    if case == "el_steps_clamp":
+        for index, (el, az) in enumerate([(2.0, 77.0), (50.0, 10.0), (88.0, 300.0)]):
+            jobs.append((index % 2 * 2, [(el, az, 1.0)], 25.0, None))
+        return 0, 31, jobs
+    raise KeyError(case)
+
+
+def write(case, out_dir, seed="nominal"):
+    generator = rng("search", case, seed)
+    steps_b, steps_a, jobs = _jobs(case, generator)
+    banks = [bank_tab(el_steps=steps_a), bank_tab(el_steps=steps_b)]
+    descs = [default_desc(slot, 0 if slot < 2 else 1) for slot in range(N_JOBS)]
+    if case == "chain_from_jac":
+        subs = chain_subspaces(generator)
+    else:
+        subs = [subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, n_src=n_src)
+                for number, (slot, sources, snr, n_src) in enumerate(jobs)]
+    in_lines, out_lines, cost_lines = [], [], []
+    for sub in subs:
+        slot = sub["tag"]["slot"]
+        bank = banks[descs[slot]["bank"]]
+        result, grid = search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"])
+        in_lines.append(pack.hex_line("sdw_subspace_t", sub))
+        out_lines.append(pack.hex_line("sdw_result_t", result))
+        if grid is not None:
+            cost_lines += ["%08x" % search.to_word(cost) for cost in grid]
+    pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", descs)
+    pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", banks)
+    for name, lines in (("search_in.hex", in_lines), ("search_out.hex", out_lines), ("cost_map.hex", cost_lines)):
+        with open(os.path.join(out_dir, name), "w") as handle:
+            handle.write("".join(line + "\n" for line in lines))
