@@ -68,7 +68,8 @@ module sdw_tb_axi_mem
   longint unsigned       done_time[$];
   int unsigned           write_errors_to_inject;
   int unsigned           read_errors_to_inject;
-  longint unsigned       cycle;
+  longint unsigned       cycle = 0;
+  logic [AXI_ADDR_W-1:0] pending_addr;
 
   function automatic int unsigned next_random();
     rng_state = rng_state * 32'd1664525 + 32'd1013904223;
@@ -100,7 +101,7 @@ module sdw_tb_axi_mem
     read_errors_to_inject = 0;
   end
 
-  always_ff @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Write channel
   burst_t          w_burst;
@@ -108,6 +109,7 @@ module sdw_tb_axi_mem
   int unsigned     w_beat;
   logic            w_error;
   int unsigned     b_wait;
+  logic            b_pending;
   logic [AXI_DATA_W-1:0] w_collect[$];
 
   always @(posedge clk or negedge rst_n) begin
@@ -118,6 +120,7 @@ module sdw_tb_axi_mem
       bid     <= '0;
       bresp   <= RESP_OKAY;
       w_active = 1'b0;
+      b_pending = 1'b0;
       aw_queue.delete();
       rng_state = seed | 32'h1;
     end else begin
@@ -130,7 +133,7 @@ module sdw_tb_axi_mem
       end
       awready <= chance(ready_percent);
 
-      if (!w_active && aw_queue.size() != 0 && !bvalid) begin
+      if (!w_active && aw_queue.size() != 0 && !bvalid && !b_pending) begin
         w_burst = aw_queue.pop_front();
         w_active = 1'b1;
         w_beat = 0;
@@ -157,16 +160,30 @@ module sdw_tb_axi_mem
           w_error = write_errors_to_inject != 0;
           if (w_error) write_errors_to_inject--;
           b_wait = next_random() % MAX_LATENCY;
-          bid   <= w_burst.id;
-          bresp <= w_error ? RESP_SLVERR : RESP_OKAY;
-          bvalid <= 1'b1;
-          foreach (w_collect[i]) done_data.push_back(w_collect[i]);
-          done_addr.push_back(w_burst.addr);
-          done_time.push_back(cycle);
+          b_pending = 1'b1;
+          pending_addr = w_burst.addr;
         end
       end
       wready <= w_active && chance(ready_percent);
-      if (bvalid && bready) bvalid <= 1'b0;
+      // Answer after a random latency
+      if (b_pending && !bvalid) begin
+        if (b_wait != 0) begin
+          b_wait--;
+        end else begin
+          bid       <= w_burst.id;
+          bresp     <= w_error ? RESP_SLVERR : RESP_OKAY;
+          bvalid    <= 1'b1;
+          b_pending = 1'b0;
+        end
+      end
+
+      // Hand the burst to the checker at its write response
+      if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        foreach (w_collect[i]) done_data.push_back(w_collect[i]);
+        done_addr.push_back(pending_addr);
+        done_time.push_back(cycle);
+      end
     end
   end
 

@@ -169,7 +169,7 @@ module tb_top;
   string           vec_dir;
   int unsigned     seed;
   longint unsigned watchdog_cycles;
-  longint unsigned cycle;
+  longint unsigned cycle = 0;
   int unsigned     rng_state;
   int unsigned     errors;
 
@@ -203,7 +203,7 @@ module tb_top;
     return rng_state >> 8;
   endfunction
 
-  always_ff @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) cycle <= cycle + 1;
 
   // Watchdog counts cycles, so a hang fails the test by itself
   always @(posedge clk) begin
@@ -211,6 +211,14 @@ module tb_top;
       $display("TEST FAILED top %s: cycle watchdog after %0d cycles, %0d of %0d records",
                vec_dir, cycle, records_seen, records_expected);
       $fatal(1);
+    end
+  end
+
+  // Report progress
+  always @(posedge clk) begin
+    if (cycle % 50000 == 0 && cycle != 0) begin
+      $display("top: cycle %0d, %0d of %0d packets sent, %0d records, tvalid %0b tready %0b irq %0b",
+               cycle, packets_sent, packets_total, records_seen, s_axis_tvalid, s_axis_tready, irq);
     end
   end
 
@@ -326,12 +334,17 @@ module tb_top;
     wait (tb_ready);
     @(posedge clk);
     forever begin
+      // Drop valid only when the next beat cannot follow at once, so that one
+      // time step never carries two assignments to it
       if (index >= iq_data.size() || packets_sent >= packets_released) begin
-        @(posedge clk);
-        continue;
+        s_axis_tvalid <= 1'b0;
+        while (index >= iq_data.size() || packets_sent >= packets_released) @(posedge clk);
       end
-      repeat (iq_gap[index]) @(posedge clk);
-      while ((next_random() % 100) >= stream_ready_percent) @(posedge clk);
+      if (iq_gap[index] != 0 || (next_random() % 100) >= stream_ready_percent) begin
+        s_axis_tvalid <= 1'b0;
+        repeat (iq_gap[index]) @(posedge clk);
+        while ((next_random() % 100) >= stream_ready_percent) @(posedge clk);
+      end
       s_axis_tvalid <= 1'b1;
       s_axis_tdata  <= iq_data[index];
       s_axis_tuser  <= iq_user[index];
@@ -342,7 +355,6 @@ module tb_top;
         if (s_axis_tready) break;
       end
       @(posedge clk);
-      s_axis_tvalid <= 1'b0;
       if (iq_last[index]) begin
         tlast_cycle[packets_sent] = cycle;
         packets_sent++;
@@ -360,6 +372,7 @@ module tb_top;
     int unsigned           expected_index;
     int unsigned           written;
     int                    dump_fd;
+    longint unsigned       latency;
     expected_index = 0;
     written = 0;
     wait (tb_ready);
@@ -399,7 +412,7 @@ module tb_top;
           end
         end
         if (expected_index < packets_sent) begin
-          longint unsigned latency = done - tlast_cycle[expected_index];
+          latency = done - tlast_cycle[expected_index];
           latency_sum += latency;
           if (latency > latency_max) latency_max = latency;
           if (max_latency_limit != 0 && latency > max_latency_limit) begin
