@@ -1,0 +1,251 @@
+Eigenvalue order and source count (sdw_order)
+=============================================
+
+Order takes the sixteen eigenpairs of a solve job from jac, sorts the
+eigenvalues in descending order, decides the source count D by MDL or by
+threshold, and hands the D signal eigenvectors and the quality metrics to
+search as one ``sdw_subspace_t``. Every solve job gives exactly one payload,
+also when D is 0. All arithmetic is integer and is given here bit for bit.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Direction
+     - Type
+     - Use
+   * - ``jac_order_valid``, ``order_jac_ready``, ``jac_order_beat``
+     - in, out, in
+     - ``sdw_eig_beat_t``
+     - 16 beats a job, ``last`` on the sixteenth
+   * - ``sched_all_desc``
+     - in
+     - ``sdw_job_desc_t [N_JOBS]``
+     - ``param.src_threshold`` and ``param.threshold`` of the job
+   * - ``order_search_valid``, ``search_order_ready``, ``order_search_sub``
+     - out, in, out
+     - ``sdw_subspace_t``
+     - one payload a job
+   * - ``sched_all_abort``
+     - in
+     - bit
+     - drops the job and empties the output buffer
+
+Notation
+--------
+
+``>>>`` is an arithmetic right shift of a two's-complement value (floor
+division by a power of two). ``>>`` is the same on a value known to be
+non-negative. Values named here are exact integers of unlimited width unless a
+width is given.
+
+Input capture
+-------------
+
+``tag``, ``count``, ``sweeps`` and ``scale`` are taken from the first beat of
+the job. The mode bit and ``THRESHOLD`` are read from
+``sched_all_desc[tag.slot].param`` in the same cycle. Beats are numbered 0 to
+15 in arrival order, and ``col`` is not used for ordering.
+
+Every eigenvalue is clamped before it is sorted: ``lam = eigval`` when
+``eigval`` (signed, ``EIGVAL_W`` bits) is at least 1, and ``lam = 1``
+otherwise. ``lam`` is therefore an unsigned value from 1 to 2^31 - 1.
+
+Sort
+----
+
+The sixteen clamped eigenvalues are ordered so that ``lam(0) >= lam(1) >= ...
+>= lam(15)``. Equal values keep their arrival order, so a beat that arrives
+later is placed after every earlier beat with the same ``lam``. Index i in
+the rest of this document is the sorted position. The eigenvector of sorted
+position d is the vector of the beat placed there.
+
+Effective size
+--------------
+
+``count`` is unsigned with ``COUNT_FRAC`` = 8 fraction bits. With
+``n = count >> 8``:
+
+- ``N = min(16, 2n)``, and ``N = 2`` when n is 0;
+- ``Kmax = min(3, N - 1)``;
+- ``c = max(count, 1)``, the count code used for the sample size. The sample
+  size is T = 2c / 256.
+
+Only ``lam(0)`` to ``lam(N-1)`` take part in the source count.
+
+Fixed-point log2
+----------------
+
+``L(x)`` is defined for an unsigned integer x from 1 to 2^36 - 1 and returns an
+unsigned value with 12 fraction bits (18 bits wide).
+
+1. ``e`` is the position of the leading one of x (0 to 35).
+2. ``f = (x << (16 - e)) mod 2^16`` when e <= 16, and
+   ``f = (x >> (e - 16)) mod 2^16`` when e > 16 (bits below are dropped).
+3. ``i = f >> 10`` (0 to 63) and ``r = f mod 2^10``.
+4. ``y = LT[i] + (((LT[i+1] - LT[i]) * r) >> 10)``.
+5. ``L(x) = (e * 2^16 + y + 8) >> 4``.
+
+The table holds ``LT[i] = round(2^16 * log2(1 + i/64))`` for i = 0 to 64,
+with halves rounded up. Its 65 entries are:
+
+.. code-block:: text
+
+   0 1466 2909 4331 5732 7112 8473 9814 11136 12440 13727 14996 16248
+   17484 18704 19909 21098 22272 23433 24579 25711 26830 27936 29029
+   30109 31178 32234 33279 34312 35334 36346 37346 38336 39316 40286
+   41246 42196 43137 44068 44990 45904 46809 47705 48593 49472 50344
+   51207 52063 52911 53751 54584 55410 56229 57040 57845 58643 59434
+   60219 60997 61769 62534 63294 64047 64794 65536
+
+Two exact constant tables, indexed by n = 1 to 16, complete the arithmetic.
+``LN[n] = round(2^12 * log2 n)`` and ``NLN[n] = round(2^12 * n * log2 n)``:
+
+.. code-block:: text
+
+   LN : 0 4096 6492 8192 9511 10588 11499 12288 12984 13607 14170 14684
+        15157 15595 16003 16384
+   NLN: 0 8192 19476 32768 47553 63528 80492 98304 116856 136066 155868
+        176208 197041 218329 240039 262144
+
+Source count
+------------
+
+The quantities below use 12 fraction bits for log2 values.
+
+- ``Lam(i) = L(lam(i))`` for i < N.
+- ``S(k) = lam(k) + ... + lam(N-1)`` for k < N, at most 36 bits.
+- ``SL(k) = Lam(k) + ... + Lam(N-1)``.
+- ``M(k) = L(S(k)) - LN[N - k]``, the log2 of the mean of ``lam(k)`` to
+  ``lam(N-1)`` (signed).
+- ``LT = L(c) - 7 * 2^12``, the log2 of T (signed).
+- ``A(k) = (N - k) * L(S(k)) - SL(k) - NLN[N - k]`` (signed).
+- ``MDL(k) = 2c * A(k) + 2^7 * k * (2N - k) * LT`` for k = 0 to Kmax, a
+  signed value with 20 fraction bits that fits 42 bits.
+
+``MDL(k)`` is the architecture's MDL formula scaled by 2^20, so no division
+is needed.
+
+MDL mode (``src_threshold`` clear): D is the k in 0 to Kmax with the smallest
+``MDL(k)``, and the smallest such k on a tie.
+
+Threshold mode (``src_threshold`` set): the test for k = 1 to Kmax is
+``Lam(k-1) - M(k) > 16 * THRESHOLD``, which asks whether eigenvalue k-1 stands
+above the mean of the eigenvalues after it. ``THRESHOLD`` is an unsigned log2
+value with 8 fraction bits. D is the largest k that passes, or 0 when none
+does. The count does not stop at the first test that fails, because with two
+or more equal signals the mean after the first one is raised by the others,
+and that test can fail although every signal is strong. ``M(k)``
+always exists because k <= Kmax <= N - 1.
+
+In both modes D <= Kmax, so D is at most 3 and at most N - 1.
+
+Quality metrics
+---------------
+
+The metrics are signed log2 values with 8 fraction bits (``LOG2_W`` = 16).
+``R(x) = (x + 8) >>> 4`` turns 12 fraction bits into 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``log2_lmax``
+     - ``R(Lam(0))``
+   * - ``log2_lnext``
+     - ``R(Lam(D))``
+   * - ``log2_noise``
+     - ``R(M(D))``
+   * - ``mdl_margin``
+     - ``(min over k != D, k <= Kmax, of MDL(k) - MDL(D) + 2^11) >>> 12``,
+       saturated to -32768 .. 32767
+
+The margin is computed the same way in both modes, so in threshold mode it
+can be negative. Kmax is at least 1, so the minimum always has a term. The
+values are log2 of the eigenvalue codes as jac delivers them, which carry the
+jac's residual gain and not the matrix exponent.
+
+Signal eigenvectors
+-------------------
+
+Jac delivers eigenvector entries as signed ``EIGVEC_W`` = 24 bit values with
+``F_V`` = 22 fraction bits, multiplied by the vector residual gain ``G(s)`` of
+the job's sweep count s, which lies between 1 and 2. Order removes the gain
+with one constant multiply per entry. The constant is ``INV_GAIN[s] =
+round(2^23 / G(s))``, with ``G(s)`` as the Jacobi array specification derives
+it from the exact step product at N = 16:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``sweeps``
+     - ``INV_GAIN``
+   * - 4 or less
+     - 0x7127E8
+   * - 5
+     - 0x5C43CF
+   * - 6
+     - 0x4B3B16
+   * - 7
+     - 0x7AAEE5
+   * - 8 or more
+     - 0x640882
+
+For d < D and k = 0 to 15:
+
+``vec[d][k] = sat((v(d, k) * INV_GAIN[sweeps] + 2^28) >>> 29)``,
+
+where ``v(d, k)`` is entry k of the eigenvector of sorted position d and
+``sat`` clamps to the signed ``SUBVEC_W`` = 18 bit range. The entries
+therefore have 16 fraction bits. ``vec[d]`` is all zero for d >= D, which
+search relies on.
+
+Payload
+-------
+
+``order_search_sub`` holds ``tag`` and ``scale`` of the job, ``n_src = D``,
+the quality metrics and ``vec``. When D is 0 the payload still goes to search,
+which returns the no-source result.
+
+Cycle behaviour
+---------------
+
+``order_jac_ready`` is high while order collects the sixteen beats of a job,
+and low from the cycle after the beat with ``last`` until the payload has
+entered the output buffer. The output buffer holds two payloads (a two-entry
+``sdw_fifo``), so order can finish a job while search still holds the
+previous one. The payload is valid at most 100 cycles after the last beat is
+accepted, when the output buffer has room. The unit testbench measures 38
+cycles.
+
+``sched_all_abort`` empties the output buffer and drops the job being
+collected or computed. Order accepts the first beat of a new job in the
+cycle after the abort. A reset has the same effect, and ``order_jac_ready``
+stays low in the first cycle after the reset ends.
+
+Test vectors
+------------
+
+The unit testbench reads these files from its vector folder, one packed value
+a line in hex:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``desc.hex``
+     - ``N_JOBS`` lines of ``sdw_job_desc_t``, entry 0 first
+   * - ``order_in.hex``
+     - ``sdw_eig_beat_t``, 16 lines a job, jobs in order
+   * - ``order_out.hex``
+     - ``sdw_subspace_t``, one line a job
+
+The testbench cuts every fourth job with an abort or a reset at a random
+cycle and sends it again in full, so the expected files need no entries for
+aborted jobs. It also checks the 100-cycle limit, counted from the last beat
+to the output buffer without the cycles in which the buffer is full.

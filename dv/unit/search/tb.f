@@ -1,0 +1,10 @@
+rtl/common/sdw_pkg.sv
+rtl/units/sdw_sine_rom.sv
+rtl/units/sdw_steer_sine.sv
+rtl/units/sdw_steer.sv
+rtl/units/sdw_search_rank.sv
+rtl/units/sdw_search_nms.sv
+rtl/units/sdw_search_cost.sv
+rtl/units/sdw_search.sv
+rtl/check/sdw_search_chk.sv
+dv/unit/search/tb_search.sv

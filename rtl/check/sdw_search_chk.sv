@@ -1,0 +1,192 @@
+// Search and steer link assertions
+
+module sdw_search_chk
+  import sdw_pkg::*;
+(
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             sched_all_abort,
+    input logic                             order_search_valid,
+    input logic                             search_order_ready,
+    input sdw_subspace_t                    order_search_sub,
+    input logic                             search_steer_load,
+    input logic                             search_steer_clear,
+    input logic           [STEER_LANES-1:0] search_steer_valid,
+    input sdw_steer_req_t [STEER_LANES-1:0] search_steer_req,
+    input logic           [STEER_LANES-1:0] steer_search_valid,
+    input sdw_steer_vec_t [STEER_LANES-1:0] steer_search_vec,
+    input logic                             search_wr_valid,
+    input logic                             wr_search_ready,
+    input sdw_result_t                      search_wr_result,
+    input logic                             nms_done,
+    input logic                             nms_in_valid,
+    input logic                             nms_in_zenith,
+    input logic           [STEER_LANES-1:0] cost_valid
+);
+
+  localparam int unsigned STEER_LAT = 13;
+  localparam int unsigned BUDGET = 1400;
+  localparam int unsigned AZ_LIMIT = 3600;
+  localparam int unsigned EL_LIMIT = 900;
+
+  logic           [STEER_LANES-1:0] sent_q        [STEER_LAT];
+  sdw_steer_req_t                   sent_point_q  [STEER_LAT];
+  logic                             in_flight;
+  logic                             busy_q;
+  int unsigned                      busy_cycles_q;
+  sdw_job_tag_t                     job_tag_q;
+  logic           [      SRC_W-1:0] job_src_q;
+
+  // Track the job between subspace and result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q        <= 1'b0;
+      busy_cycles_q <= 0;
+      job_tag_q     <= '0;
+      job_src_q     <= '0;
+    end else if (sched_all_abort) begin
+      busy_q        <= 1'b0;
+      busy_cycles_q <= 0;
+    end else if (order_search_valid && search_order_ready) begin
+      busy_q        <= 1'b1;
+      busy_cycles_q <= 0;
+      job_tag_q     <= order_search_sub.tag;
+      job_src_q     <= order_search_sub.n_src;
+    end else if (search_wr_valid) begin
+      busy_q <= 1'b0;
+    end else if (busy_q) begin
+      busy_cycles_q <= busy_cycles_q + 1;
+    end
+  end
+
+  // Delay the requests by the steer latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STEER_LAT; s++) begin
+        sent_q[s] <= '0;
+      end
+    end else if (search_steer_clear) begin
+      for (int s = 0; s < STEER_LAT; s++) begin
+        sent_q[s] <= '0;
+      end
+    end else begin
+      sent_q[0] <= search_steer_valid;
+      for (int s = 1; s < STEER_LAT; s++) begin
+        sent_q[s] <= sent_q[s-1];
+      end
+    end
+  end
+
+  always_comb begin
+    in_flight = 1'b0;
+    for (int s = 0; s < STEER_LAT; s++) begin
+      in_flight = in_flight || (sent_q[s] != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sent_point_q[0] <= search_steer_req[0];
+    for (int s = 1; s < STEER_LAT; s++) begin
+      sent_point_q[s] <= sent_point_q[s-1];
+    end
+  end
+
+  // Input stream holds until taken
+  a_in_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_search_valid && !search_order_ready && !sched_all_abort |=>
+      order_search_valid && $stable(
+      order_search_sub
+  ));
+
+  // Result holds until taken
+  a_out_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_wr_valid && !wr_search_ready && !sched_all_abort |=>
+      search_wr_valid && $stable(
+      search_wr_result
+  ));
+
+  // Result belongs to the job taken
+  a_result_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_wr_valid |-> search_wr_result.tag == job_tag_q &&
+      search_wr_result.n_src <= job_src_q);
+
+  // Peaks lie on the grid of directions, unused peaks are zero
+  for (genvar m = 0; m < MAX_SRC; m++) begin : g_peak
+    a_peak_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        search_wr_valid |-> search_wr_result.peak[m].az < AZ_W'(AZ_LIMIT) &&
+        search_wr_result.peak[m].el <= EL_W'(EL_LIMIT));
+
+    a_peak_unused :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        search_wr_valid && SRC_W'(m) >= search_wr_result.n_src |->
+        search_wr_result.peak[m] == '0);
+  end
+
+  // Requests lie on the grid of directions
+  for (genvar lane = 0; lane < STEER_LANES; lane++) begin : g_request
+    a_request_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        search_steer_valid[lane] |-> search_steer_req[lane].az < AZ_W'(AZ_LIMIT) &&
+        search_steer_req[lane].el <= EL_W'(EL_LIMIT));
+
+    // Vectors return after the fixed latency
+    a_steer_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        steer_search_valid[lane] == sent_q[STEER_LAT-1][lane]);
+  end
+
+  a_steer_point :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steer_search_valid[0] |->
+      steer_search_vec[0].point == sent_point_q[STEER_LAT-1]);
+
+  // Lane 1 runs only beside lane 0
+  a_lane_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_steer_valid[1] |-> search_steer_valid[0]);
+
+  // Row costs arrive on both lanes together
+  a_row_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nms_in_valid && !nms_in_zenith |-> cost_valid == '1);
+
+  // No load while points are in flight
+  a_load_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) search_steer_load |-> !in_flight);
+
+  // Zooms start after the minima are known
+  a_zoom_after_nms :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_steer_valid[0] && search_steer_req[0].info[STEER_INFO_W-1] |-> nms_done);
+
+  // Cycle budget
+  a_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q <= BUDGET);
+
+endmodule
+
+bind sdw_search sdw_search_chk u_search_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sched_all_abort   (sched_all_abort),
+    .order_search_valid(order_search_valid),
+    .search_order_ready(search_order_ready),
+    .order_search_sub  (order_search_sub),
+    .search_steer_load (search_steer_load),
+    .search_steer_clear(search_steer_clear),
+    .search_steer_valid(search_steer_valid),
+    .search_steer_req  (search_steer_req),
+    .steer_search_valid(steer_search_valid),
+    .steer_search_vec  (steer_search_vec),
+    .search_wr_valid   (search_wr_valid),
+    .wr_search_ready   (wr_search_ready),
+    .search_wr_result  (search_wr_result),
+    .nms_done          (nms_done),
+    .nms_in_valid      (nms_in_valid),
+    .nms_in_zenith     (nms_in_zenith),
+    .cost_valid        (cost_valid)
+);

@@ -1,0 +1,293 @@
+// Eigenvalue order and source count
+
+module sdw_order
+  import sdw_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       sched_all_abort,
+    input  logic                       jac_order_valid,
+    output logic                       order_jac_ready,
+    input  sdw_eig_beat_t              jac_order_beat,
+    input  sdw_job_desc_t [N_JOBS-1:0] sched_all_desc,
+    output logic                       order_search_valid,
+    input  logic                       search_order_ready,
+    output sdw_subspace_t              order_search_sub
+);
+
+  localparam int unsigned LAM_W = EIGVAL_W - 1;
+  localparam int unsigned NEFF_W = ELEM_W + 1;
+  localparam int unsigned GAIN_W = 24;
+  localparam int unsigned VEC_PROD_W = EIGVEC_W + GAIN_W + 1;
+  localparam int unsigned VEC_SHIFT = 29;
+  localparam int unsigned BEAT_W = ELEM_W;
+  localparam int signed SUB_MAX = 2 ** (SUBVEC_W - 1) - 1;
+  localparam int signed SUB_MIN = -(2 ** (SUBVEC_W - 1));
+
+  // round(2^23 / G(s)) for sweep counts 4 to 8
+  localparam logic [GAIN_W-1:0] INV_GAIN[SWEEP_MAX-SWEEP_MIN+1] = '{
+      24'h7127E8,
+      24'h5C43CF,
+      24'h4B3B16,
+      24'h7AAEE5,
+      24'h640882
+  };
+
+  typedef enum logic [1:0] {
+    S_COLLECT = 2'd0,
+    S_COUNT   = 2'd1,
+    S_PUSH    = 2'd2
+  } state_e;
+
+  state_e                                       state_q;
+  logic                                         awake_q;
+  logic                                         take;
+  logic          [    BEAT_W-1:0]               beat_q;
+  logic                                         job_end;
+
+  sdw_job_tag_t                                 tag_q;
+  logic          [   COUNT_W-1:0]               count_q;
+  logic          [   SWEEP_W-1:0]               sweeps_q;
+  logic          [   SCALE_W-1:0]               scale_q;
+  logic                                         mode_threshold_q;
+  logic          [    LOG2_W-1:0]               threshold_q;
+
+  logic          [     LAM_W-1:0]               lam_new;
+  logic          [     LAM_W-1:0]               lam_q            [ N_ELEM];
+  logic          [    N_ELEM-1:0]               lam_valid_q;
+  logic          [    N_ELEM-1:0]               keeps;
+  logic          [    N_ELEM-1:0][EIGVEC_W-1:0] top_vec_q        [MAX_SRC];
+
+  logic          [    NEFF_W-1:0]               n_eff;
+  logic          [     SRC_W-1:0]               k_max;
+  logic          [   COUNT_W-1:0]               count_code;
+  logic                                         count_done;
+  logic          [     SRC_W-1:0]               count_n_src;
+  sdw_quality_t                                 count_quality;
+
+  logic          [       SRC_W:0]               scale_step_q;
+  logic                                         scale_valid_q;
+  logic          [     SRC_W-1:0]               scale_src_q;
+  logic          [    GAIN_W-1:0]               inv_gain_q;
+  logic signed   [VEC_PROD_W-1:0]               vec_prod_q       [ N_ELEM];
+  logic          [  SUBVEC_W-1:0]               vec_scaled_q     [MAX_SRC] [N_ELEM];
+
+  sdw_subspace_t                                payload_q;
+  logic                                         push_valid_q;
+  logic                                         push_ready;
+  logic          [           1:0]               out_count;
+
+  // Hold the input off in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  // Accept sixteen beats a job
+  assign order_jac_ready = awake_q && (state_q == S_COLLECT) && !sched_all_abort;
+  assign take = jac_order_valid && order_jac_ready;
+  assign job_end = take && (beat_q == BEAT_W'(N_ELEM - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= S_COLLECT;
+      beat_q       <= '0;
+      push_valid_q <= 1'b0;
+    end else if (sched_all_abort) begin
+      state_q      <= S_COLLECT;
+      beat_q       <= '0;
+      push_valid_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        S_COLLECT: begin
+          if (take) begin
+            beat_q <= beat_q + 1'b1;
+          end
+          if (job_end) begin
+            state_q <= S_COUNT;
+          end
+        end
+        S_COUNT: begin
+          if (count_done) begin
+            state_q      <= S_PUSH;
+            push_valid_q <= 1'b1;
+          end
+        end
+        S_PUSH: begin
+          if (push_ready) begin
+            state_q      <= S_COLLECT;
+            push_valid_q <= 1'b0;
+          end
+        end
+        default: begin
+          state_q <= S_COLLECT;
+        end
+      endcase
+    end
+  end
+
+  // Capture the job fields with the first beat
+  always_ff @(posedge clk) begin
+    if (take && beat_q == '0) begin
+      tag_q            <= jac_order_beat.tag;
+      count_q          <= jac_order_beat.count;
+      sweeps_q         <= jac_order_beat.sweeps;
+      scale_q          <= jac_order_beat.scale;
+      mode_threshold_q <= sched_all_desc[jac_order_beat.tag.slot].param.src_threshold;
+      threshold_q      <= sched_all_desc[jac_order_beat.tag.slot].param.threshold;
+    end
+  end
+
+  // Clamp the eigenvalue to one LSB
+  assign lam_new = ($signed(jac_order_beat.eigval) < 1) ? LAM_W'(1) : LAM_W'(jac_order_beat.eigval);
+
+  // Insert into the descending list, after equal values
+  always_comb begin
+    for (int i = 0; i < N_ELEM; i++) begin
+      keeps[i] = lam_valid_q[i] && (lam_q[i] >= lam_new);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lam_valid_q <= '0;
+    end else if (sched_all_abort || job_end) begin
+      lam_valid_q <= '0;
+    end else if (take) begin
+      lam_valid_q <= {lam_valid_q[N_ELEM-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      for (int i = 0; i < N_ELEM; i++) begin
+        if (!keeps[i]) begin
+          lam_q[i] <= (i == 0 || keeps[i-1]) ? lam_new : lam_q[i-1];
+        end
+      end
+      for (int d = 0; d < MAX_SRC; d++) begin
+        if (!keeps[d]) begin
+          top_vec_q[d] <= (d == 0 || keeps[d-1]) ? jac_order_beat.vec : top_vec_q[d-1];
+        end
+      end
+    end
+  end
+
+  // Count the sources
+  always_comb begin
+    if (count_q[COUNT_W-1:COUNT_FRAC] == '0) begin
+      n_eff = NEFF_W'(2);
+    end else if (count_q[COUNT_W-1:COUNT_FRAC] >= (COUNT_W - COUNT_FRAC)'(N_ELEM / 2)) begin
+      n_eff = NEFF_W'(N_ELEM);
+    end else begin
+      n_eff = NEFF_W'({count_q[COUNT_W-1:COUNT_FRAC], 1'b0});
+    end
+    k_max = (n_eff > NEFF_W'(MAX_SRC)) ? SRC_W'(MAX_SRC) : SRC_W'(n_eff - 1'b1);
+    count_code = (count_q == '0) ? COUNT_W'(1) : count_q;
+  end
+
+  sdw_order_count u_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clr           (sched_all_abort),
+      .start         (job_end),
+      .lam           (lam_q),
+      .n_eff         (n_eff),
+      .k_max         (k_max),
+      .count_code    (count_code),
+      .mode_threshold(mode_threshold_q),
+      .threshold     (threshold_q),
+      .done          (count_done),
+      .n_src         (count_n_src),
+      .quality       (count_quality)
+  );
+
+  // Remove the residual gain, one vector a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_step_q  <= '0;
+      scale_valid_q <= 1'b0;
+    end else if (sched_all_abort) begin
+      scale_step_q  <= '0;
+      scale_valid_q <= 1'b0;
+    end else if (job_end) begin
+      scale_step_q  <= (SRC_W + 1)'(1);
+      scale_valid_q <= 1'b0;
+    end else begin
+      scale_valid_q <= (scale_step_q != '0);
+      if (scale_step_q == (SRC_W + 1)'(MAX_SRC)) begin
+        scale_step_q <= '0;
+      end else if (scale_step_q != '0) begin
+        scale_step_q <= scale_step_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_end) begin
+      if (sweeps_q <= SWEEP_W'(SWEEP_MIN)) begin
+        inv_gain_q <= INV_GAIN[0];
+      end else if (sweeps_q >= SWEEP_W'(SWEEP_MAX)) begin
+        inv_gain_q <= INV_GAIN[SWEEP_MAX-SWEEP_MIN];
+      end else begin
+        inv_gain_q <= INV_GAIN[3'(sweeps_q-SWEEP_W'(SWEEP_MIN))];
+      end
+    end
+    if (scale_step_q != '0) begin
+      scale_src_q <= SRC_W'(scale_step_q - 1'b1);
+      for (int k = 0; k < N_ELEM; k++) begin
+        vec_prod_q[k] <= $signed(top_vec_q[SRC_W'(scale_step_q-1'b1)][k]) *
+            $signed({1'b0, inv_gain_q});
+      end
+    end
+    if (scale_valid_q) begin
+      for (int k = 0; k < N_ELEM; k++) begin
+        logic signed [VEC_PROD_W-1:0] rounded;
+        rounded = (vec_prod_q[k] + VEC_PROD_W'(1 << (VEC_SHIFT - 1))) >>> VEC_SHIFT;
+        if (rounded > VEC_PROD_W'(SUB_MAX)) begin
+          vec_scaled_q[scale_src_q][k] <= SUBVEC_W'(SUB_MAX);
+        end else if (rounded < VEC_PROD_W'(SUB_MIN)) begin
+          vec_scaled_q[scale_src_q][k] <= SUBVEC_W'(SUB_MIN);
+        end else begin
+          vec_scaled_q[scale_src_q][k] <= SUBVEC_W'(rounded);
+        end
+      end
+    end
+  end
+
+  // Build the payload
+  always_ff @(posedge clk) begin
+    if (state_q == S_COUNT && count_done) begin
+      payload_q.tag     <= tag_q;
+      payload_q.n_src   <= count_n_src;
+      payload_q.scale   <= scale_q;
+      payload_q.quality <= count_quality;
+      for (int d = 0; d < MAX_SRC; d++) begin
+        for (int k = 0; k < N_ELEM; k++) begin
+          payload_q.vec[d][k] <= (SRC_W'(d) < count_n_src) ? vec_scaled_q[d][k] : '0;
+        end
+      end
+    end
+  end
+
+  // Buffer two payloads for search
+  sdw_fifo #(
+      .T    (sdw_subspace_t),
+      .DEPTH(2)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clr      (sched_all_abort),
+      .in_valid (push_valid_q),
+      .in_ready (push_ready),
+      .in_data  (payload_q),
+      .out_valid(order_search_valid),
+      .out_ready(search_order_ready),
+      .out_data (order_search_sub),
+      .count    (out_count)
+  );
+
+endmodule

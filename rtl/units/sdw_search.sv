@@ -1,0 +1,563 @@
+// Coarse grid and zoom search
+
+module sdw_search
+  import sdw_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             sched_all_abort,
+    input  logic                             order_search_valid,
+    output logic                             search_order_ready,
+    input  sdw_subspace_t                    order_search_sub,
+    input  sdw_job_desc_t  [     N_JOBS-1:0] sched_all_desc,
+    input  sdw_bank_tab_t  [    N_BANKS-1:0] cfg_all_tab,
+    output logic                             search_steer_load,
+    output sdw_steer_job_t                   search_steer_job,
+    output logic                             search_steer_clear,
+    output logic           [STEER_LANES-1:0] search_steer_valid,
+    output sdw_steer_req_t [STEER_LANES-1:0] search_steer_req,
+    input  logic           [STEER_LANES-1:0] steer_search_valid,
+    input  sdw_steer_vec_t [STEER_LANES-1:0] steer_search_vec,
+    output logic                             search_wr_valid,
+    input  logic                             wr_search_ready,
+    output sdw_result_t                      search_wr_result
+);
+
+  localparam int unsigned ROW_W = 5;
+  localparam int unsigned COL_W = 7;
+  localparam int unsigned STEP_W = 5;
+  localparam int unsigned ROWS_MAX = 30;
+  localparam int unsigned STEPS = 30;
+  localparam int unsigned GRID_DEG = 30;
+  localparam int unsigned PAIR_AZ = 60;
+  localparam int unsigned ZOOM_SIDE = 7;
+  localparam int unsigned ZOOM_HALF = 3;
+  localparam int unsigned ZOOM_W = 3;
+  localparam int unsigned ZOOM1_STEP = 5;
+  localparam int unsigned ZOOM2_STEP = 1;
+  localparam int unsigned ZENITH_ZOOM_EL = 15;
+  localparam int unsigned ANG_W = 14;
+  localparam int signed EL_MAX = 900;
+  localparam int signed ZOOM1_EL_LIMIT = EL_MAX - ZOOM_HALF * ZOOM1_STEP;
+  localparam int signed ZOOM2_EL_LIMIT = EL_MAX - ZOOM_HALF * ZOOM2_STEP;
+  localparam int signed AZ_HALF_TURN = 1800;
+  localparam int signed AZ_TURN = 3600;
+
+  // Request kinds in the steer info field
+  typedef enum logic [1:0] {
+    KIND_ZENITH = 2'd0,
+    KIND_ROW    = 2'd1,
+    KIND_ZOOM1  = 2'd2,
+    KIND_ZOOM2  = 2'd3
+  } kind_e;
+
+  typedef struct packed {
+    kind_e            kind;
+    logic [SRC_W-1:0] src;
+    logic             last;
+    logic [4:0]       spare;
+  } info_t;
+
+  typedef enum logic [2:0] {
+    S_IDLE   = 3'd0,
+    S_SCAN   = 3'd1,
+    S_NMS    = 3'd2,
+    S_ZOOM   = 3'd3,
+    S_SORT   = 3'd4,
+    S_RESULT = 3'd5
+  } state_e;
+
+  typedef logic signed [COST_W-1:0] cost_t;
+  typedef logic signed [ANG_W-1:0] angle_t;
+
+  state_e                                                     state_q;
+  sdw_job_tag_t                                               sub_tag_q;
+  logic           [      SRC_W-1:0]                           sub_n_src_q;
+  sdw_quality_t                                               sub_quality_q;
+  logic           [    MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_q;
+  logic           [      ROW_W-1:0]                           rows_q;
+  logic           [      ROW_W-1:0]                           job_rows;
+  logic           [  EL_STEP_W-1:0]                           job_el_steps;
+  logic                                                       accept;
+  logic                                                       awake_q;
+
+  // Coarse scan
+  logic           [      ROW_W-1:0]                           scan_row_q;
+  logic           [     STEP_W-1:0]                           scan_step_q;
+  logic           [       EL_W-1:0]                           scan_el_q;
+  logic           [       AZ_W-1:0]                           scan_az_q;
+  logic                                                       scan_last;
+
+  // Requests
+  logic           [STEER_LANES-1:0]                           req_valid_q;
+  sdw_steer_req_t [STEER_LANES-1:0]                           req_q;
+
+  // Costs
+  logic           [STEER_LANES-1:0]                           cost_valid;
+  sdw_steer_req_t                                             cost_point        [STEER_LANES];
+  cost_t                                                      cost_plus         [STEER_LANES];
+  cost_t                                                      cost_minus        [STEER_LANES];
+  info_t                                                      cost_info;
+
+  // Minima
+  logic                                                       nms_start;
+  logic                                                       nms_in_valid;
+  logic                                                       nms_in_zenith;
+  cost_t                                                      nms_in_cost       [          4];
+  logic                                                       nms_done;
+  logic                                                       min_valid         [    MAX_SRC];
+  logic           [      ROW_W-1:0]                           min_row           [    MAX_SRC];
+  logic           [      COL_W-1:0]                           min_col           [    MAX_SRC];
+  logic           [      COL_W-1:0]                           row1_best_col;
+  logic           [      SRC_W-1:0]                           n_out_q;
+  logic           [      SRC_W-1:0]                           minima_found;
+
+  // Zooms
+  logic                                                       zoom_issuing_q;
+  logic                                                       zoom_second_q;
+  logic           [      SRC_W-1:0]                           zoom_src_q;
+  logic           [     ZOOM_W-1:0]                           zoom_i_q;
+  logic           [     ZOOM_W-1:0]                           zoom_j_q;
+  angle_t                                                     zoom_el_q;
+  angle_t                                                     zoom_az_q;
+  angle_t                                                     zoom_az_start_q;
+  angle_t                                                     zoom_step_q;
+  logic                                                       zoom_can_start;
+  logic                                                       zoom_all_issued_q;
+  angle_t                                                     centre_el;
+  angle_t                                                     centre_az;
+  angle_t                                                     start_step;
+  angle_t                                                     start_span;
+  angle_t                                                     zoom1_el_q        [    MAX_SRC];
+  angle_t                                                     zoom1_az_q        [    MAX_SRC];
+  angle_t                                                     norm_el;
+  angle_t                                                     norm_az;
+  logic                                                       zoom_point_last;
+  logic           [    MAX_SRC-1:0]                           zoom1_done_q;
+  logic           [    MAX_SRC-1:0]                           zoom2_done_q;
+  logic           [    MAX_SRC-1:0]                           zoom2_need;
+  logic                                                       best_valid_q      [    MAX_SRC];
+  cost_t                                                      best_cost_q       [    MAX_SRC];
+  logic           [       EL_W-1:0]                           best_el_q         [    MAX_SRC];
+  logic           [       AZ_W-1:0]                           best_az_q         [    MAX_SRC];
+
+  // Result
+  logic                                                       result_valid_q;
+  sdw_result_t                                                result_q;
+  sdw_peak_t      [    MAX_SRC-1:0]                           sorted_peak;
+
+  // Times thirty by shift and subtract
+  function automatic angle_t times_grid(input logic [COL_W-1:0] index);
+    return (angle_t'(index) <<< 5) - (angle_t'(index) <<< 1);
+  endfunction
+
+  // Hold the input off in the first cycle after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  // Accept a subspace
+  assign search_order_ready = awake_q && (state_q == S_IDLE) && !sched_all_abort;
+  assign accept = order_search_valid && search_order_ready;
+  assign job_el_steps = cfg_all_tab[sched_all_desc[order_search_sub.tag.slot].bank].el_steps;
+
+  always_comb begin
+    if (job_el_steps == '0) begin
+      job_rows = ROW_W'(1);
+    end else if (job_el_steps > EL_STEP_W'(ROWS_MAX)) begin
+      job_rows = ROW_W'(ROWS_MAX);
+    end else begin
+      job_rows = ROW_W'(job_el_steps);
+    end
+  end
+
+  assign search_steer_load = accept && (order_search_sub.n_src != '0);
+  assign search_steer_job.slot = order_search_sub.tag.slot;
+  assign search_steer_job.scale = order_search_sub.scale;
+  assign search_steer_clear = sched_all_abort;
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      sub_tag_q     <= order_search_sub.tag;
+      sub_n_src_q   <= order_search_sub.n_src;
+      sub_quality_q <= order_search_sub.quality;
+      sub_vec_q     <= order_search_sub.vec;
+      rows_q        <= job_rows;
+    end
+  end
+
+  // Sequence the job
+  assign scan_last = (scan_row_q == rows_q) && (scan_step_q == STEP_W'(STEPS - 1));
+
+  always_comb begin
+    minima_found = '0;
+    for (int m = 0; m < MAX_SRC; m++) begin
+      minima_found = minima_found + SRC_W'(min_valid[m]);
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < MAX_SRC; d++) begin
+      zoom2_need[d] = (SRC_W'(d) < n_out_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= S_IDLE;
+      n_out_q <= '0;
+    end else if (sched_all_abort) begin
+      state_q <= S_IDLE;
+      n_out_q <= '0;
+    end else begin
+      unique case (state_q)
+        S_IDLE: begin
+          if (accept) begin
+            state_q <= (order_search_sub.n_src == '0) ? S_RESULT : S_SCAN;
+          end
+        end
+        S_SCAN: begin
+          if (scan_last) begin
+            state_q <= S_NMS;
+          end
+        end
+        S_NMS: begin
+          if (nms_done) begin
+            state_q <= S_ZOOM;
+            n_out_q <= (minima_found < sub_n_src_q) ? minima_found : sub_n_src_q;
+          end
+        end
+        S_ZOOM: begin
+          if ((zoom2_done_q & zoom2_need) == zoom2_need) begin
+            state_q <= S_SORT;
+          end
+        end
+        S_SORT: begin
+          state_q <= S_RESULT;
+        end
+        S_RESULT: begin
+          if (wr_search_ready) begin
+            state_q <= S_IDLE;
+          end
+        end
+        default: begin
+          state_q <= S_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Walk the coarse grid
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      scan_row_q  <= ROW_W'(1);
+      scan_step_q <= '0;
+      scan_el_q   <= EL_W'(GRID_DEG);
+      scan_az_q   <= '0;
+    end else if (state_q == S_SCAN) begin
+      if (scan_step_q == STEP_W'(STEPS - 1)) begin
+        scan_row_q  <= scan_row_q + 1'b1;
+        scan_step_q <= '0;
+        scan_el_q   <= scan_el_q + EL_W'(GRID_DEG);
+        scan_az_q   <= '0;
+      end else begin
+        scan_step_q <= scan_step_q + 1'b1;
+        scan_az_q   <= scan_az_q + AZ_W'(PAIR_AZ);
+      end
+    end
+  end
+
+  // Pick the next zoom and its centre
+  assign zoom_can_start = (state_q == S_ZOOM) && !zoom_issuing_q && !zoom_all_issued_q &&
+      (!zoom_second_q || zoom1_done_q[zoom_src_q]);
+
+  always_ff @(posedge clk) begin
+    if (state_q == S_NMS && nms_done) begin
+      for (int d = 0; d < MAX_SRC; d++) begin
+        angle_t el;
+        if (min_row[d] == '0) begin
+          el = angle_t'(ZENITH_ZOOM_EL);
+          zoom1_az_q[d] <= times_grid(row1_best_col);
+        end else begin
+          el = times_grid(COL_W'(min_row[d]));
+          zoom1_az_q[d] <= times_grid(min_col[d]);
+        end
+        zoom1_el_q[d] <= (el > angle_t'(ZOOM1_EL_LIMIT)) ? angle_t'(ZOOM1_EL_LIMIT) : el;
+      end
+    end
+  end
+
+  always_comb begin
+    if (zoom_second_q) begin
+      centre_el = (best_el_q[zoom_src_q] > EL_W'(ZOOM2_EL_LIMIT)) ? angle_t'(ZOOM2_EL_LIMIT) :
+          angle_t'(best_el_q[zoom_src_q]);
+      centre_az = angle_t'(best_az_q[zoom_src_q]);
+      start_step = angle_t'(ZOOM2_STEP);
+      start_span = angle_t'(ZOOM_HALF * ZOOM2_STEP);
+    end else begin
+      centre_el  = zoom1_el_q[zoom_src_q];
+      centre_az  = zoom1_az_q[zoom_src_q];
+      start_step = angle_t'(ZOOM1_STEP);
+      start_span = angle_t'(ZOOM_HALF * ZOOM1_STEP);
+    end
+  end
+
+  // Reflect and wrap the zoom point
+  always_comb begin
+    angle_t az_turned;
+    if (zoom_el_q < 0) begin
+      norm_el   = -zoom_el_q;
+      az_turned = zoom_az_q + angle_t'(AZ_HALF_TURN);
+    end else begin
+      norm_el   = zoom_el_q;
+      az_turned = zoom_az_q;
+    end
+    if (az_turned < 0) begin
+      norm_az = az_turned + angle_t'(AZ_TURN);
+    end else if (az_turned >= angle_t'(AZ_TURN)) begin
+      norm_az = az_turned - angle_t'(AZ_TURN);
+    end else begin
+      norm_az = az_turned;
+    end
+  end
+
+  assign zoom_point_last = (zoom_i_q == ZOOM_W'(ZOOM_SIDE - 1)) &&
+      (zoom_j_q == ZOOM_W'(ZOOM_SIDE - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zoom_issuing_q    <= 1'b0;
+      zoom_second_q     <= 1'b0;
+      zoom_src_q        <= '0;
+      zoom_all_issued_q <= 1'b0;
+    end else if (sched_all_abort || accept) begin
+      zoom_issuing_q    <= 1'b0;
+      zoom_second_q     <= 1'b0;
+      zoom_src_q        <= '0;
+      zoom_all_issued_q <= 1'b0;
+    end else if (zoom_can_start) begin
+      zoom_issuing_q <= 1'b1;
+    end else if (zoom_issuing_q && zoom_point_last) begin
+      zoom_issuing_q <= 1'b0;
+      if (zoom_src_q + 1'b1 < n_out_q) begin
+        zoom_src_q <= zoom_src_q + 1'b1;
+      end else if (!zoom_second_q) begin
+        zoom_src_q    <= '0;
+        zoom_second_q <= 1'b1;
+      end else begin
+        zoom_all_issued_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (zoom_can_start) begin
+      zoom_i_q        <= '0;
+      zoom_j_q        <= '0;
+      zoom_step_q     <= start_step;
+      zoom_el_q       <= centre_el - start_span;
+      zoom_az_q       <= centre_az - start_span;
+      zoom_az_start_q <= centre_az - start_span;
+    end else if (zoom_issuing_q) begin
+      if (zoom_j_q == ZOOM_W'(ZOOM_SIDE - 1)) begin
+        zoom_j_q  <= '0;
+        zoom_i_q  <= zoom_i_q + 1'b1;
+        zoom_el_q <= zoom_el_q + zoom_step_q;
+        zoom_az_q <= zoom_az_start_q;
+      end else begin
+        zoom_j_q  <= zoom_j_q + 1'b1;
+        zoom_az_q <= zoom_az_q + zoom_step_q;
+      end
+    end
+  end
+
+  // Drive the steer requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= '0;
+    end else if (sched_all_abort) begin
+      req_valid_q <= '0;
+    end else if (accept) begin
+      req_valid_q <= {1'b0, order_search_sub.n_src != '0};
+    end else if (state_q == S_SCAN) begin
+      req_valid_q <= '1;
+    end else begin
+      req_valid_q <= {1'b0, zoom_issuing_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      req_q[0].el   <= '0;
+      req_q[0].az   <= '0;
+      req_q[0].info <= STEER_INFO_W'(info_t'{kind: KIND_ZENITH, src: '0, last: 1'b1, spare: '0});
+    end else if (state_q == S_SCAN) begin
+      for (int lane = 0; lane < STEER_LANES; lane++) begin
+        req_q[lane].el <= scan_el_q;
+        req_q[lane].az <= scan_az_q + AZ_W'(GRID_DEG * lane);
+        req_q[lane].info <= STEER_INFO_W'(info_t
+'{kind: KIND_ROW, src: '0, last: scan_step_q == STEP_W'(STEPS - 1), spare: '0}
+        );
+      end
+    end else if (zoom_issuing_q) begin
+      req_q[0].el <= EL_W'(norm_el);
+      req_q[0].az <= AZ_W'(norm_az);
+      req_q[0].info <= STEER_INFO_W'(info_t
+'{
+          kind: zoom_second_q ? KIND_ZOOM2 : KIND_ZOOM1,
+          src: zoom_src_q,
+          last: zoom_point_last,
+          spare: '0
+      }
+      );
+    end
+  end
+
+  assign search_steer_valid = req_valid_q;
+  assign search_steer_req   = req_q;
+
+  // Cost both lanes
+  for (genvar lane = 0; lane < STEER_LANES; lane++) begin : g_cost
+    sdw_search_cost u_cost (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .clr           (sched_all_abort),
+        .sub_vec       (sub_vec_q),
+        .in_valid      (steer_search_valid[lane]),
+        .in_vec        (steer_search_vec[lane]),
+        .out_valid     (cost_valid[lane]),
+        .out_point     (cost_point[lane]),
+        .out_cost_plus (cost_plus[lane]),
+        .out_cost_minus(cost_minus[lane])
+    );
+  end
+
+  assign cost_info = info_t'(cost_point[0].info);
+
+  // Suppress non-minima on the coarse grid
+  assign nms_start = accept && (order_search_sub.n_src != '0);
+  assign nms_in_valid = cost_valid[0] && (cost_info.kind == KIND_ZENITH ||
+                                          cost_info.kind == KIND_ROW);
+  assign nms_in_zenith = cost_info.kind == KIND_ZENITH;
+  assign nms_in_cost[0] = cost_plus[0];
+  assign nms_in_cost[1] = cost_plus[1];
+  assign nms_in_cost[2] = cost_minus[0];
+  assign nms_in_cost[3] = cost_minus[1];
+
+  sdw_search_nms u_nms (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clr          (sched_all_abort),
+      .start        (nms_start),
+      .rows         (job_rows),
+      .in_valid     (nms_in_valid),
+      .in_zenith    (nms_in_zenith),
+      .in_cost      (nms_in_cost),
+      .done         (nms_done),
+      .min_valid    (min_valid),
+      .min_row      (min_row),
+      .min_col      (min_col),
+      .row1_best_col(row1_best_col)
+  );
+
+  // Keep the best point of each zoom
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zoom1_done_q <= '0;
+      zoom2_done_q <= '0;
+      for (int d = 0; d < MAX_SRC; d++) begin
+        best_valid_q[d] <= 1'b0;
+      end
+    end else if (sched_all_abort || accept) begin
+      zoom1_done_q <= '0;
+      zoom2_done_q <= '0;
+      for (int d = 0; d < MAX_SRC; d++) begin
+        best_valid_q[d] <= 1'b0;
+      end
+    end else begin
+      if (zoom_can_start) begin
+        best_valid_q[zoom_src_q] <= 1'b0;
+      end
+      if (cost_valid[0] && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
+        best_valid_q[cost_info.src] <= 1'b1;
+        if (cost_info.last && cost_info.kind == KIND_ZOOM1) begin
+          zoom1_done_q[cost_info.src] <= 1'b1;
+        end
+        if (cost_info.last && cost_info.kind == KIND_ZOOM2) begin
+          zoom2_done_q[cost_info.src] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cost_valid[0] && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
+      if (!best_valid_q[cost_info.src] || cost_plus[0] < best_cost_q[cost_info.src]) begin
+        best_cost_q[cost_info.src] <= cost_plus[0];
+        best_el_q[cost_info.src]   <= cost_point[0].el;
+        best_az_q[cost_info.src]   <= cost_point[0].az;
+      end
+    end
+  end
+
+  // Rank the peaks by final cost
+  always_comb begin
+    logic [SRC_W-1:0] rank[MAX_SRC];
+    for (int d = 0; d < MAX_SRC; d++) begin
+      rank[d] = '0;
+      for (int e = 0; e < MAX_SRC; e++) begin
+        if (e != d && zoom2_need[e] &&
+            (best_cost_q[e] < best_cost_q[d] || (best_cost_q[e] == best_cost_q[d] && e < d))) begin
+          rank[d] = rank[d] + 1'b1;
+        end
+      end
+    end
+    sorted_peak = '0;
+    for (int m = 0; m < MAX_SRC; m++) begin
+      for (int d = 0; d < MAX_SRC; d++) begin
+        if (zoom2_need[d] && rank[d] == SRC_W'(m)) begin
+          sorted_peak[m].cost = best_cost_q[d];
+          sorted_peak[m].el   = best_el_q[d];
+          sorted_peak[m].az   = best_az_q[d];
+        end
+      end
+    end
+  end
+
+  // Hold the result until taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else if (sched_all_abort) begin
+      result_valid_q <= 1'b0;
+    end else if (accept && order_search_sub.n_src == '0) begin
+      result_valid_q <= 1'b1;
+    end else if (state_q == S_SORT) begin
+      result_valid_q <= 1'b1;
+    end else if (result_valid_q && wr_search_ready) begin
+      result_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && order_search_sub.n_src == '0) begin
+      result_q.tag     <= order_search_sub.tag;
+      result_q.n_src   <= '0;
+      result_q.quality <= order_search_sub.quality;
+      result_q.peak    <= '0;
+    end else if (state_q == S_SORT) begin
+      result_q.tag     <= sub_tag_q;
+      result_q.n_src   <= n_out_q;
+      result_q.quality <= sub_quality_q;
+      result_q.peak    <= sorted_peak;
+    end
+  end
+
+  assign search_wr_valid  = result_valid_q;
+  assign search_wr_result = result_q;
+
+endmodule
