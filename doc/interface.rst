@@ -1,0 +1,927 @@
+Ports and registers
+===================
+
+Sundowner-AOA is seen from outside through four ports on one clock: an
+AXI4-Stream slave that takes the IQ samples of each packet, an APB4 slave for
+the registers, a 64-bit AXI4 manager that reads bank images and writes result
+records, and one level interrupt. Every packet whose first beat the IQ port
+accepts produces exactly one 64-byte record in the result ring, in packet
+order. This document gives everything that can be seen at those ports.
+
+Signals
+-------
+
+All inputs are sampled and all outputs change on the rising edge of ``clk``.
+Outputs are driven from flops, except ``pready`` (a flop gated by ``psel``
+and ``penable``) and ``s_axis_tready`` (which rises with the job-table grant
+in the cycle of a packet's first beat).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - IQ beat valid
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - IQ beat accepted
+   * - ``s_axis_tdata``
+     - in
+     - 32
+     - I in 15:0, Q in 31:16, or a header word
+   * - ``s_axis_tuser``
+     - in
+     - 8
+     - Antenna index 4:0, reference flag 5, switch flag 6, header flag 7
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of the packet
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address
+   * - ``pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``pstrb``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - Protection type, ignored
+   * - ``pready``
+     - out
+     - 1
+     - Transfer complete
+   * - ``prdata``
+     - out
+     - 32
+     - Read data
+   * - ``pslverr``
+     - out
+     - 1
+     - Transfer refused
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1 each
+     - Write address handshake
+   * - ``m_axi_awid``
+     - out
+     - ``AXI_ID_W`` (4)
+     - Always 1
+   * - ``m_axi_awaddr``
+     - out
+     - ``AXI_ADDR_W`` (40)
+     - Record address, 64-byte aligned
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out
+     - 8, 3, 2
+     - Always 7, 3 (8 bytes) and INCR
+   * - ``m_axi_awcache``, ``m_axi_awprot``
+     - out
+     - 4, 3
+     - Always 0010 (normal, non-cacheable, non-bufferable) and 000
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1 each
+     - Write data handshake
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
+     - 64, 8, 1
+     - Record beat, strobes always all ones, last of eight beats
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1 each
+     - Write response handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 4, 2
+     - Response ID (ignored) and response
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1 each
+     - Read address handshake
+   * - ``m_axi_arid``
+     - out
+     - 4
+     - Always 0
+   * - ``m_axi_araddr``
+     - out
+     - 40
+     - Bank image address, 8-byte aligned
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - 0 to 15, always 3 and INCR
+   * - ``m_axi_arcache``, ``m_axi_arprot``
+     - out
+     - 4, 3
+     - Always 0010 and 000
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1 each
+     - Read data handshake
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 4, 64, 2, 1
+     - Read data (ID ignored)
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, active high
+
+Reads are issued only by the table loader and writes only by the ring writer.
+Reads are issued in order with ID 0, and the read data is expected in order.
+``m_axi_rready`` is high while a load runs and low otherwise.
+At most one record write is outstanding at a time.
+
+IQ stream
+---------
+
+A packet is the sequence of beats up to and including the beat with TLAST. It
+starts with three header beats with the header flag set, then eight reference
+beats, then the switched beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - TDATA
+     - TUSER
+   * - 0
+     - device address bits 31:0
+     - header flag 1, reference and switch flags 0, antenna index 0
+   * - 1
+     - device address bits 47:32 in 15:0, RF channel 0 to 63 in 21:16, CTE
+       length in 8 us units (2 to 20) in 26:22, slot duration in 27 (0 for
+       1 us, 1 for 2 us), bits 31:28 zero
+     - as beat 0
+   * - 2
+     - timestamp in microseconds
+     - as beat 0
+   * - 3 to 10
+     - reference samples, I in 15:0 and Q in 31:16, signed
+     - reference flag 1, antenna index equal to the reference antenna of the
+       bank
+   * - 11 onward
+     - switched samples
+     - switch flag 1, antenna index of the sampled antenna
+
+The packet carries N_sw = floor((8 * length - 12) / (2 * slot_us)) switched
+beats, at most 74, so a packet is 11 + N_sw beats long and TLAST comes with
+its last switched beat. The bank's switching map turns each antenna index
+into an element. Sixteen consecutive switched beats form a snapshot, which
+must contain every element exactly once. A packet gives floor(N_sw / 16)
+snapshots, 1 to 4. The trailing partial snapshot is checked like a full one
+(every beat mapped, no element repeated) but its samples are not used. A
+packet with N_sw below 16 (length below 6 with 1 us slots, below 10 with 2 us
+slots) is rejected.
+
+``s_axis_tready`` is low until a job-table entry is granted for the packet at
+its first beat, and it is held low at the first beat while the engine is
+disabled, draining, stopped by an abort, waiting for a commit or without an
+active bank, or while all four job entries are in use. Within a packet,
+``s_axis_tready`` falls only through backpressure from the datapath.
+
+Every packet receives a 16-bit sequence number at its first beat. The counter
+is zero after reset and counts every accepted packet, rejected ones included.
+A malformed packet is consumed up to its TLAST, produces an error record and
+leaves the context store untouched. Beats are checked in order, and the first
+fault sets the status. Within one beat the checks apply in the order of the
+table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Fault
+     - Status
+   * - 1
+     - TUSER flags other than those of the beat's position (header flag only
+       on beats 0 to 2, reference flag only on beats 3 to 10, switch flag only
+       from beat 11), or TLAST on beat 0 or 1
+     - ``ST_ERR_HEADER``
+   * - 2
+     - On beat 1, a length outside 2 to 20, or N_sw below 16
+     - ``ST_ERR_LENGTH``
+   * - 3
+     - No TLAST on the expected last beat 10 + N_sw (the packet is consumed to
+       its TLAST)
+     - ``ST_ERR_LENGTH``
+   * - 4
+     - A reference beat whose antenna index differs from the reference
+       antenna, or a reference antenna that is not mapped
+     - ``ST_ERR_ANTENNA``
+   * - 5
+     - A switched beat with an unmapped antenna index, or whose element was
+       already seen in the same snapshot (the trailing partial snapshot
+       included)
+     - ``ST_ERR_ANTENNA``
+   * - 6
+     - TLAST on beats 2 to 9 + N_sw (truncated)
+     - ``ST_ERR_TRUNC``
+
+Bits 31:28 of beat 1 must be zero, but they are not checked, and neither is
+the antenna index of a header beat. Checks 2, 3 and 6 apply only when beat 1
+passed checks 1 and 2. The header fields of beats that never arrived are zero
+in the record.
+
+Packets that pass ingest are checked by drift, again with the first failing
+row setting the status:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Status
+   * - A sample with abs(I) or abs(Q) of 32767 or more
+     - ``ST_ERR_SAT``
+   * - Reference or switched power below the ``POWER_MIN`` floor (an all-zero
+       packet included)
+     - ``ST_ERR_POWER``
+   * - Reference coherence below ``COHERENCE_MIN``
+     - ``ST_ERR_COHERE``
+   * - Phase step further than ``OFFSET_MAX`` from the 0.25 turn per
+       microsecond tone
+     - ``ST_ERR_OFFSET``
+
+The exact arithmetic of these checks is that of the drift unit
+specification.
+
+Register map
+------------
+
+Registers are 32 bits wide at word-aligned offsets in a 4 KB window. Reset
+values apply after every reset. Reserved bits read as zero and are ignored on
+write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5344_5741
+     - Block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - Major version 31:16, minor version 15:0
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - ``ENABLE`` 0, ``DRAIN`` 1, ``FORCE_ACC`` 2, ``THRESH_MODE`` 3,
+       ``DROP_MODE`` 4
+   * - 0x00C
+     - ``ABORT``
+     - WO
+     - 0
+     - Write 1 to bit 0 to abort. Reads as 0.
+   * - 0x010
+     - ``STATUS``
+     - RO
+     - 0
+     - See below
+   * - 0x014
+     - ``EPOCH``
+     - RO
+     - 0
+     - Epoch of the active bank in 15:0
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt sources, see below
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One enable per ``IRQ_STATUS`` bit
+   * - 0x020
+     - ``LOAD_ADDR_LO``
+     - RW
+     - 0
+     - Image address bits 31:3 in 31:3, bits 2:0 read as 0
+   * - 0x024
+     - ``LOAD_ADDR_HI``
+     - RW
+     - 0
+     - Image address bits 39:32 in 7:0
+   * - 0x028
+     - ``LOAD_CTRL``
+     - RW
+     - 0
+     - ``BANK`` 0 (0 for A, 1 for B), ``START`` 1 (write 1 to start, reads
+       as 0)
+   * - 0x02C
+     - ``COMMIT``
+     - WO
+     - 0
+     - Any write requests a commit of the bank in bit 0. Reads as 0.
+   * - 0x030
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - Ring address bits 31:6 in 31:6, bits 5:0 read as 0
+   * - 0x034
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - Ring address bits 39:32 in 7:0
+   * - 0x038
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - log2 of the ring size in records in 4:0, 0 to 20
+   * - 0x03C
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - Records written, free running
+   * - 0x040
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - Records consumed by software, free running
+   * - 0x044
+     - ``RING_WATERMARK``
+     - RW
+     - 0
+     - Occupancy that raises ``WATERMARK``, 0 to disable it
+   * - 0x048
+     - ``RING_FULL_EVENTS``
+     - RO
+     - 0
+     - Records that found the ring full
+   * - 0x04C
+     - ``RING_STALL_CYCLES``
+     - RO
+     - 0
+     - Cycles the writer waited on a full ring
+   * - 0x050
+     - ``RING_DROPS``
+     - RO
+     - 0
+     - Records dropped in drop mode
+   * - 0x054
+     - ``BANK_STATUS``
+     - RO
+     - 0
+     - See below
+   * - 0x060
+     - ``FORGET_SHIFT``
+     - RW
+     - 3
+     - k of the forgetting factor 1 - 2^-k in 3:0
+   * - 0x064
+     - ``MIN_COUNT``
+     - RW
+     - 0x0100
+     - Effective count for a solve, unsigned with 8 fraction bits, in 15:0
+   * - 0x068
+     - ``AGE_LIMIT``
+     - RW
+     - 0x000F_4240
+     - Context age limit in microseconds in 29:0
+   * - 0x06C
+     - ``THRESHOLD``
+     - RW
+     - 0x0352
+     - Eigenvalue threshold, log2 with 8 fraction bits, in 15:0
+   * - 0x070
+     - ``POWER_MIN``
+     - RW
+     - 0x0000_0100
+     - Power floor per sample, in the squared units of the IQ samples
+   * - 0x074
+     - ``OFFSET_MAX``
+     - RW
+     - 0x2666
+     - Largest distance of the phase step from the 0.25 turn per microsecond
+       CTE tone, in turns per microsecond (16 fraction bits), in 15:0
+   * - 0x078
+     - ``COHERENCE_MIN``
+     - RW
+     - 0x8000
+     - Smallest coherence ratio (16 fraction bits) in 15:0
+   * - 0x080
+     - ``PKT_COUNT``
+     - RO
+     - 0
+     - Packets accepted, free running
+   * - 0x084
+     - ``REC_COUNT``
+     - RO
+     - 0
+     - Records retired (written or dropped), free running
+   * - 0x088
+     - ``ERR_COUNT``
+     - RO
+     - 0
+     - Records retired with a status of 0x10 or above, free running
+
+``POWER_MIN``, ``OFFSET_MAX`` and ``COHERENCE_MIN`` are compared as the drift
+unit specification describes, and ``THRESHOLD`` as the order unit
+specification describes. ``FORCE_ACC`` makes every job accumulate-only, and
+``THRESH_MODE`` selects the threshold source count instead of MDL.
+
+.. list-table:: STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``ACCEPTING``
+     - A packet's first beat would be granted now
+   * - 1
+     - ``DRAINED``
+     - ``DRAIN`` is set, no packet is open and the job table is empty
+   * - 2
+     - ``PKT_OPEN``
+     - A packet has been granted and its TLAST not yet accepted
+   * - 5:3
+     - ``JOBS``
+     - Entries in use, 0 to 4
+   * - 6
+     - ``HOLD``
+     - A commit waits for the packet boundary
+   * - 7
+     - ``WRITE_ERR``
+     - The writer is halted by a write error
+   * - 8
+     - ``RING_FULL``
+     - HEAD - TAIL equals the ring size
+   * - 9
+     - ``ABORT_BUSY``
+     - Jobs of an abort have not all retired
+
+.. list-table:: BANK_STATUS
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``STATE_A``
+     - State of bank A: 0 FREE, 1 LOADING, 2 READY, 3 ACTIVE, 4 DRAINING
+   * - 6:4
+     - ``STATE_B``
+     - State of bank B, coded as ``STATE_A``
+   * - 8
+     - ``ACTIVE_VALID``
+     - A bank is active (set by the first commit after reset)
+   * - 9
+     - ``ACTIVE_BANK``
+     - The active bank
+   * - 10
+     - ``COMMIT_PENDING``
+     - A commit is accepted and not yet done
+   * - 11
+     - ``COMMIT_BANK``
+     - The bank of the pending commit
+   * - 12
+     - ``LOAD_BUSY``
+     - The table loader is running
+   * - 13
+     - ``LOAD_BANK``
+     - The bank being or last loaded
+   * - 15:14
+     - ``LOAD_CAUSE``
+     - Cause of the last ``LOAD_ERR``: 0 none, 1 refused, 2 bus error, 3
+       bad control word
+
+Accesses
+~~~~~~~~
+
+A transfer completes with one wait state: ``pready`` is low in the first
+access cycle and high in the second. The block performs a write, and samples
+the read data, at the rising edge that ends the first access cycle. A write
+therefore takes effect before any later transfer's setup phase and is seen by
+every later read. A transfer refused with ``pslverr`` changes nothing except
+the error bits named below.
+
+``pslverr`` is raised for:
+
+- an address that is not word aligned or not in the map (a read returns 0);
+- a write with ``pstrb`` other than 1111;
+- a write to a read-only register;
+- a ``RING_TAIL`` write that would pass HEAD;
+- a ``RING_SIZE`` value above 20;
+- a write to ``RING_BASE_LO``, ``RING_BASE_HI`` or ``RING_SIZE`` unless
+  ``ENABLE`` is 0, the job table is empty and HEAD equals TAIL;
+- a refused ``LOAD_CTRL`` start, which also sets ``LOAD_ERR``;
+- a refused ``COMMIT``, which also sets ``COMMIT_ERR``.
+
+Parameters
+~~~~~~~~~~
+
+``FORGET_SHIFT`` to ``COHERENCE_MIN``, ``FORCE_ACC`` and ``THRESH_MODE`` are
+captured into the job table when a packet's first beat is granted, so every
+job uses one value of each for its whole life. A write and a grant at the
+same edge give the granted job the old value and every later job the new one.
+
+Bank image
+----------
+
+A bank is loaded from a 4,352-byte image in memory. The image is read as 544
+64-bit little-endian words from ``LOAD_ADDR`` upward. The offsets are the
+``IMG_*`` constants of the package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Size
+     - Contents
+   * - 0x000
+     - 8
+     - Control word: sweep count 4 to 8 in 3:0, elevation field of view in 3
+       degree steps 1 to 30 in 12:8, reference antenna index in 20:16, other
+       bits ignored
+   * - 0x008
+     - 32
+     - Geometry: element k (0 to 7) at 0x008 + 4k, X in 15:0 and Y in 31:16,
+       signed Q4.12 in half-wavelengths at the reference frequency
+   * - 0x028
+     - 24
+     - Ignored
+   * - 0x040
+     - 128
+     - Wavelength scale of channel c (0 to 63) at 0x040 + 2c, unsigned Q2.14
+   * - 0x0C0
+     - 32
+     - Switching map: antenna index a (0 to 31) at byte 0x0C0 + a, valid in
+       bit 7 and element 0 to 15 in 3:0
+   * - 0x0E0
+     - 32
+     - Ignored
+   * - 0x100
+     - 4,096
+     - Calibration entry e = 16 * channel + element at 0x100 + 4e, I in 15:0
+       and Q in 31:16, signed Q2.14
+
+Elements are numbered row-major on the 4x4 grid from the array centre, and
+element 15 - k sits at minus the position of element k, so only elements 0 to
+7 are stored.
+
+The loader reads the image in INCR bursts of at most 16 beats that never cross
+a 4 KB boundary: a burst ends at the earlier of the 16th beat, the image end
+and the next 4 KB boundary. It may issue several bursts before their data
+return. A sweep count outside 4 to 8 or a field of view outside 1 to 30 in the
+control word fails the load with cause 3. Any read response other than OKAY
+fails the load with cause 2, after every burst already issued has returned its
+data.
+
+Banks, loads and commits
+------------------------
+
+There are two banks, A and B. Every job reads only the bank that was active
+when its first beat was granted. A bank is in one of five states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - FREE
+     - Holds no usable image (after reset, after a failed load, or after its
+       last job retired)
+   * - LOADING
+     - The loader is writing it
+   * - READY
+     - Loaded, not active
+   * - ACTIVE
+     - New packets are granted with this bank
+   * - DRAINING
+     - No longer active, jobs granted with it are still in the table
+
+To load a bank, write ``LOAD_ADDR_LO`` and ``LOAD_ADDR_HI`` and then
+``LOAD_CTRL`` with ``START`` and ``BANK``. The bank becomes LOADING at once.
+When the last beat has returned, it becomes READY and ``LOAD_DONE`` is set,
+or on a failure it becomes FREE and ``LOAD_ERR`` is set. A start is refused
+with ``pslverr``, ``LOAD_ERR`` and cause 1 when:
+
+- the loader is already running (for either bank);
+- the bank is ACTIVE or DRAINING;
+- a commit of that bank is pending, whether the bank is LOADING or READY.
+
+The last rule keeps an accepted commit from carrying an image other than the
+one software loaded. A READY bank with a pending commit stays locked until the
+flip, and software that wants a different image must wait for ``COMMIT_DONE``
+and load the other bank.
+
+To make a bank active, write ``COMMIT`` with its index. A commit is refused
+with ``pslverr`` and ``COMMIT_ERR`` when another commit is pending, or when
+the bank is FREE, ACTIVE or DRAINING. A commit of a READY bank raises the
+commit hold at once. A commit of a LOADING bank is accepted and waits for the
+load. If that load fails, the commit is dropped and ``COMMIT_ERR`` is set
+together with ``LOAD_ERR``, without ``pslverr``.
+
+While the hold is up, no new packet is granted. The flip happens in the first
+cycle in which the hold is up and no packet is open. At the flip the
+committed bank becomes ACTIVE, the old active bank becomes DRAINING (or FREE
+if no job in the table uses it), EPOCH is incremented by one and
+``COMMIT_DONE`` is set. A DRAINING bank becomes FREE within two cycles after
+its last job retires. The first packet granted after the flip carries the new
+bank and epoch.
+
+EPOCH is 0 after reset, when no bank is active, so the first commit makes
+epoch 1 active. EPOCH wraps from 0xFFFF to 0. A context stored under another
+epoch is never merged: the packet restarts it, and at a wrap every stored
+context is invalidated.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``COMMIT`` of the bank being loaded
+     - Accepted and held until the load ends, then flips (or is dropped with
+       ``COMMIT_ERR`` if the load fails)
+   * - ``COMMIT`` of the other bank during a load
+     - Handled as if no load were running
+   * - Load start of a bank with a pending commit
+     - Refused with ``LOAD_ERR``, cause 1
+   * - ``COMMIT`` while a packet arrives
+     - The flip waits for its TLAST, and the packet keeps the old bank
+   * - ``DRAIN`` or ``ABORT`` with a commit pending
+     - The commit proceeds at the next packet boundary
+   * - Parameter write at the grant of a packet
+     - The packet gets the old value
+   * - ``RING_TAIL`` write within two cycles of a HEAD advance
+     - The order is free: the write may be checked against HEAD before the
+       advance. Because HEAD only grows, a write that is accepted stays
+       valid
+   * - Two packets of one tag back to back
+     - The second merges the first's updated context, and the records follow
+       in packet order
+   * - ``ABORT`` during a record burst
+     - That record completes, HEAD advances and the job retires normally
+   * - ``ENABLE`` written while aborted jobs are still retiring
+     - Accepted. New packets are granted after the aborted packet's TLAST, and
+       their records follow the ABORTED ones
+   * - An event and a W1C clear of the same ``IRQ_STATUS`` bit at one edge
+     - The bit stays set
+
+Job control
+-----------
+
+``ENABLE`` lets packets be granted. Clearing it stops granting at the next
+packet boundary, and the jobs already in the table finish normally.
+
+``DRAIN`` also stops granting at the next packet boundary. ``STATUS.DRAINED``
+is set once no packet is open and every job has retired, and its rising edge
+sets the ``DRAINED`` interrupt. Clear ``DRAIN`` to resume.
+
+Writing 1 to ``ABORT`` stops the engine. In the cycle after the write:
+
+- ``CTRL.ENABLE`` is cleared;
+- the datapath drops every job and clears its buffers;
+- a record whose write address has been issued completes and retires with
+  its normal status;
+- every other job in the table retires with an ``ST_ABORTED`` record, in
+  order, with ``CTX_WRITTEN`` telling whether its context write-back had
+  completed;
+- the packet being received is consumed to its TLAST and gets an
+  ``ST_ABORTED`` record like the others.
+
+ABORTED records are released 64 cycles after the abort, so that a context
+write-back that had started has completed and is reported. ``ABORT_BUSY``
+stays set until the last of them has retired. The engine grants nothing more
+until ``ENABLE`` is written with 1.
+
+Records and the ring
+--------------------
+
+A record is 64 bytes, written as one burst of eight 64-bit beats. Beat b is at
+byte 8b of the record, and fields are little-endian. Reserved fields are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - ``SEQ``, sequence number of the packet
+   * - 0
+     - 23:16
+     - ``STATUS``, see below
+   * - 0
+     - 25:24
+     - ``N_SRC``, sources found, 0 to 3
+   * - 0
+     - 28:26
+     - ``N_SNAP``, snapshots used, 0 to 4
+   * - 0
+     - 29
+     - ``CTX_RESTART``, the context restarted instead of merging
+   * - 0
+     - 30
+     - ``CTX_WRITTEN``, the context write-back completed
+   * - 0
+     - 31
+     - ``BANK``, bank of the job
+   * - 0
+     - 47:32
+     - ``EPOCH``, epoch of the job
+   * - 0
+     - 53:48
+     - ``CHANNEL``
+   * - 0
+     - 58:54
+     - ``CTE_LEN``
+   * - 0
+     - 59
+     - ``SLOT_2US``
+   * - 1
+     - 47:0
+     - ``DEV_ADDR``
+   * - 1
+     - 63:48
+     - ``OFFSET_STEP``, signed phase step in turns per microsecond (16
+       fraction bits)
+   * - 2
+     - 31:0
+     - ``TIMESTAMP``
+   * - 2
+     - 47:32
+     - ``COUNT``, effective snapshot count after the merge, 8 fraction bits
+   * - 3, 4, 5
+     - 11:0
+     - ``AZ`` of peak 0, 1, 2 in 0.1 degree, 0 to 3599
+   * - 3, 4, 5
+     - 25:16
+     - ``EL`` of the peak in 0.1 degree from zenith, 0 to 900
+   * - 3, 4, 5
+     - 63:32
+     - ``COST`` of the peak
+   * - 6
+     - 15:0
+     - ``LOG2_LMAX``, log2 of the largest eigenvalue (8 fraction bits)
+   * - 6
+     - 31:16
+     - ``LOG2_LNEXT``, log2 of eigenvalue N_SRC + 1
+   * - 6
+     - 47:32
+     - ``LOG2_NOISE``, log2 of the mean noise eigenvalue
+   * - 6
+     - 63:48
+     - ``MDL_MARGIN``
+   * - 7
+     - 63:0
+     - Reserved
+
+Peaks are ranked by cost, and a peak at or past ``N_SRC`` is all zero. Fields
+that the job never reached (the offset step of a header error, the count of a
+packet rejected before the context store) are zero.
+
+.. list-table:: Record status (``sdw_status_e``)
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0x00
+     - ``ST_OK``
+     - Solved, 1 to 3 peaks
+   * - 0x01
+     - ``ST_NO_SOURCE``
+     - Solved, no source found (``N_SRC`` 0)
+   * - 0x02
+     - ``ST_ACCUMULATED``
+     - Merged into the context without a solve
+   * - 0x03
+     - ``ST_ABORTED``
+     - Dropped by an abort
+   * - 0x10 to 0x13
+     - ``ST_ERR_HEADER``, ``ST_ERR_LENGTH``, ``ST_ERR_TRUNC``, ``ST_ERR_ANTENNA``
+     - Rejected by ingest
+   * - 0x20 to 0x23
+     - ``ST_ERR_SAT``, ``ST_ERR_POWER``, ``ST_ERR_OFFSET``, ``ST_ERR_COHERE``
+     - Rejected by drift
+
+A solve job is one whose merged count reaches ``MIN_COUNT`` with
+``FORCE_ACC`` clear. Its record carries the search result, the quality
+metrics, the count and the context flags. An accumulate-only record carries
+the count and the context flags, with ``CTX_WRITTEN`` set.
+
+The ring
+~~~~~~~~
+
+The ring holds 2^``RING_SIZE`` records from ``RING_BASE``. HEAD counts the
+records written and TAIL the records software has consumed, both as
+free-running 32-bit counters. A record goes to RING_BASE + 64 * (HEAD mod
+size). The occupancy is HEAD - TAIL modulo 2^32, and the ring is full when it
+equals the size. HEAD advances by one when the record's write response is
+OKAY, in the cycle after the response.
+
+A ``RING_TAIL`` write is accepted when (new TAIL - TAIL) modulo 2^32 is at most
+the occupancy, so TAIL never passes HEAD and never moves back.
+
+When the ring is full and ``DROP_MODE`` is 0, the writer waits, and so the
+whole engine stalls back to ``s_axis_tready`` once the job table is full.
+``RING_FULL_EVENTS`` counts each record that found the ring full, and
+``RING_STALL_CYCLES`` each cycle it waited. With ``DROP_MODE`` set, a record
+that finds the ring full is dropped, its job retires, ``RING_DROPS`` counts
+it and ``DROP`` is set. A dropped record still counts in ``REC_COUNT`` and,
+with an error status, in ``ERR_COUNT``.
+
+A write response other than OKAY sets ``WRITE_ERR`` in ``STATUS`` and
+``IRQ_STATUS``, and HEAD stays. The writer is halted, with the job still at
+the head of the table, until software writes 1 to ``IRQ_STATUS.WRITE_ERR``.
+The writer then writes the same record to the same slot again.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and ``IRQ_ENABLE`` are both
+set. Every source is sticky until written with 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Source
+     - Set when
+   * - 0
+     - ``WATERMARK``
+     - Every cycle the occupancy is at or above a nonzero ``RING_WATERMARK``
+   * - 1
+     - ``LOAD_DONE``
+     - A load completed and its bank is READY
+   * - 2
+     - ``LOAD_ERR``
+     - A load failed or a start was refused
+   * - 3
+     - ``COMMIT_DONE``
+     - A flip happened
+   * - 4
+     - ``COMMIT_ERR``
+     - A commit was refused or dropped
+   * - 5
+     - ``DRAINED``
+     - ``STATUS.DRAINED`` rose
+   * - 6
+     - ``WRITE_ERR``
+     - A record write got an error response; clearing it releases the writer
+   * - 7
+     - ``DROP``
+     - A record was dropped
+
+Reset
+-----
+
+The block has one clock and one reset. ``rst_n`` is synchronized inside, and
+the block leaves reset on the second rising edge of ``clk`` after ``rst_n``
+rises. Reset clears every register to its reset value, empties the job table
+and every buffer, sets both banks FREE with no active bank, and zeroes HEAD,
+TAIL, EPOCH, the sequence number and every counter. The calibration and table
+contents are not cleared, and they cannot be used until a bank is loaded.
+
+While reset is asserted, and until it has been released through the
+synchronizer, no port accepts a transfer: ``s_axis_tready`` and ``pready`` are
+low, and the AXI4 manager drives every valid and ready low. An APB transfer
+that is in its access phase when reset ends is treated as if its setup phase
+were the first cycle after reset, and it completes two cycles later with the
+reset values seen. An APB transfer whose setup phase is the first cycle after
+reset completes normally. A reset in the middle of a
+burst abandons it, so a memory model must forget outstanding transfers when
+it sees the block's reset.
+
+After reset no bank is active, so ``s_axis_tready`` stays low until software
+has loaded a bank, committed it and set ``ENABLE``.

@@ -1,0 +1,118 @@
+Registers and banks (sdw_cfg)
+=============================
+
+Cfg holds the APB4 register file, the two table banks, the table loader and
+the interrupt. The registers, bank states, image layout and the rules for
+loads and commits are given in the port and register specification. This
+document adds the cycle behaviour at the unit ports.
+
+APB front end
+-------------
+
+The front end has three phases. In the first cycle with ``psel`` high while
+it is idle, it captures ``paddr``, ``pwrite``, ``pwdata``, ``pstrb`` and the
+difference ``pwdata - TAIL``. In the next cycle it decodes the captured
+request and performs it at that cycle's closing edge, registering ``prdata``
+and ``pslverr``. In the third cycle ``pready`` is high while ``psel`` and
+``penable`` are high, and the front end returns to idle. A transfer with
+``penable`` already high when the front end is idle (after reset) is captured
+the same way.
+
+The ``RING_TAIL`` check compares the captured difference with a registered
+copy of HEAD - TAIL, which lags HEAD by one cycle.
+
+Control to the job table
+------------------------
+
+Every field of ``cfg_sched_ctrl`` is a flop. ``abort`` is high for exactly the
+one cycle after the edge at which an ``ABORT`` write is performed, and the same
+edge clears ``ENABLE``. ``hold`` is registered from "a commit is pending and
+its bank is READY" and is cleared at the flip edge. The flip takes place at
+the edge of a cycle in which ``hold`` is 1 and ``sched_cfg_stat.pkt_open`` is
+0. At that edge ``bank``, ``bank_valid`` and ``epoch`` change together and
+``hold`` falls, so the first grant after a flip carries the new bank and
+epoch. ``cfg_ctx_epoch_wrap`` is high in the cycle after a flip whose new
+epoch is 0.
+
+A DRAINING bank becomes FREE at the edge of a cycle in which its bit of
+``sched_cfg_stat.bank_busy`` is 0.
+
+Tables
+------
+
+Both banks of ``cfg_all_tab`` are flops that change only while their bank is
+LOADING. The loader fills the fields as the image's beats arrive (beat i of
+the image is at byte 8i):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beats
+     - Field
+   * - 0
+     - ``sweeps`` from bits 3:0, ``el_steps`` from 12:8, ``ref_ant`` from 20:16
+   * - 1 to 4
+     - ``pos_x[2j]``, ``pos_y[2j]``, ``pos_x[2j+1]``, ``pos_y[2j+1]`` from bits
+       15:0, 31:16, 47:32, 63:48 of beat 1 + j
+   * - 8 to 23
+     - ``scale[4j+m]`` from bits 16m+15:16m of beat 8 + j
+   * - 24 to 27
+     - ``map[8j+m]`` from byte m of beat 24 + j: ``valid`` from bit 7, ``elem``
+       from bits 3:0
+   * - 32 to 543
+     - calibration, see below
+
+Beats 5 to 7 and 28 to 31 are read and ignored.
+
+Calibration
+-----------
+
+Each bank has one ``sdw_ram_sp`` of 256 words by 128 bits. Word w holds
+entries 4w to 4w+3, entry 4w+m in bits 32m+31:32m. Beat 32 + 2w of the image
+is held in a register and written together with beat 33 + 2w as word w, the
+even beat in bits 63:0.
+
+A request on ``drift_cfg_cal_valid`` in cycle t is registered, reads word
+``addr[9:2]`` of bank ``bank`` in cycle t+1, and ``cfg_drift_cal_coef`` shows
+entry ``addr[1:0]`` of that word in cycle t+2. Requests may come every cycle.
+A request for a LOADING bank is a design fault and is asserted against. The
+coefficient output holds its value until the next request's data arrive.
+
+Loader
+------
+
+A load start copies ``LOAD_ADDR`` (bits 2:0 zero) into the burst address and
+544 into the remaining beat count. The count is the parameter ``IMAGE_BEATS``
+of ``sdw_cfg``, which only the formal proofs shorten. The address engine then repeats, while
+beats remain and no error has been seen: in one cycle it computes the burst
+length as the least of 16, the remaining beats and 512 minus address bits
+11:3, and in the next it drives ``m_axi_arvalid`` with ``arlen`` = length - 1
+until ``m_axi_arready``. The address then grows by 8 times the length. Bursts
+may be outstanding without limit, and ``m_axi_rready`` is high for the whole
+load, so read data is never stalled.
+
+Read beats are counted from 0. Each beat is registered with its index and
+written into the bank in the next cycle. A beat with ``rresp`` other than
+OKAY, or beat 0 with a bad control word, marks the load failed and stops the
+address engine. The load ends when every issued beat has returned: the bank
+becomes READY with ``LOAD_DONE``, or FREE with ``LOAD_ERR`` on a failure.
+``m_axi_rlast`` must match the last beat of each burst (asserted).
+
+Interrupt
+---------
+
+``IRQ_STATUS`` bits are set by one-cycle events and cleared by writing 1. A set
+and a clear at one edge leave the bit set. ``WRITE_ERR`` is set on the rising
+edge of ``wr_cfg_stat.write_err``, ``DRAINED`` on the rising edge of
+``sched_cfg_stat.drained`` and ``WATERMARK`` in every cycle in which
+``RING_WATERMARK`` is not zero and the registered occupancy is at or above
+it. Writing 1 to bit 6
+also pulses ``cfg_wr_clear_err`` in the next cycle. ``irq`` is registered from
+the AND of ``IRQ_STATUS`` and ``IRQ_ENABLE``.
+
+Counters
+--------
+
+``PKT_COUNT``, ``REC_COUNT`` and ``ERR_COUNT`` count the ``granted``,
+``retired`` and ``retired_err`` pulses of ``sched_cfg_stat``. They are 32-bit
+and wrap.

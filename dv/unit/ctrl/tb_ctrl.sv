@@ -1,0 +1,1346 @@
+// Control-plane testbench
+
+`timescale 1ns / 1ps
+
+module tb_ctrl;
+  import sdw_pkg::*;
+
+  localparam realtime CLK_HALF = 1.25ns;
+  localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam logic [AXI_ADDR_W-1:0] RING_ADDR = 40'h00_8000_0000;
+  localparam logic [AXI_ADDR_W-1:0] IMAGE_AREA = 40'h01_0000_0A08;
+  localparam int unsigned IMAGE_STRIDE = 'h1208;
+  localparam int unsigned N_IMAGES = 64;
+  localparam int unsigned CAL_BEAT0 = IMG_CAL_OFS / 8;
+
+  // Interrupt bits
+  localparam int unsigned IRQ_WATERMARK = 0;
+  localparam int unsigned IRQ_LOAD_DONE = 1;
+  localparam int unsigned IRQ_LOAD_ERR = 2;
+  localparam int unsigned IRQ_COMMIT_DONE = 3;
+  localparam int unsigned IRQ_COMMIT_ERR = 4;
+  localparam int unsigned IRQ_DRAINED = 5;
+  localparam int unsigned IRQ_WRITE_ERR = 6;
+  localparam int unsigned IRQ_DROP = 7;
+
+  // Packet kinds
+  localparam int K_SOLVE = 0;
+  localparam int K_ACCUM = 1;
+  localparam int K_INGEST_ERR = 2;
+  localparam int K_DRIFT_ERR = 3;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  logic rst_sync_n;
+
+  initial clk = 1'b0;
+  always #(CLK_HALF) clk = ~clk;
+
+  // Give the asynchronous reset an edge before the first clock
+  initial begin
+    rst_n = 1'b1;
+    #0.2 rst_n = 1'b0;
+  end
+
+  // Job table ports
+  logic                             ingest_sched_alloc_req;
+  logic                             sched_ingest_alloc_gnt;
+  logic            [     JOB_W-1:0] sched_ingest_alloc_slot;
+  logic            [     SEQ_W-1:0] sched_ingest_alloc_seq;
+  logic                             sched_ingest_alloc_bank;
+  logic                             ingest_sched_hdr_valid;
+  sdw_hdr_evt_t                     ingest_sched_hdr;
+  logic                             ingest_sched_close_valid;
+  logic            [     JOB_W-1:0] ingest_sched_close_slot;
+  logic                             drift_sched_evt_valid;
+  sdw_drift_evt_t                   drift_sched_evt;
+  logic                             cov_sched_end_valid;
+  sdw_end_evt_t                     cov_sched_end;
+  logic                             ctx_sched_evt_valid;
+  sdw_ctx_evt_t                     ctx_sched_evt;
+  sdw_job_desc_t   [    N_JOBS-1:0] sched_all_desc;
+  logic                             sched_wr_head_valid;
+  logic            [     JOB_W-1:0] sched_wr_head_slot;
+  sdw_job_desc_t                    sched_wr_head_desc;
+  sdw_job_stat_t                    sched_wr_head_stat;
+  logic                             wr_sched_issue;
+  logic                             wr_sched_retire;
+  logic                             sched_all_abort;
+  sdw_ctrl_t                        cfg_sched_ctrl;
+  sdw_sched_stat_t                  sched_cfg_stat;
+
+  // Configuration ports
+  sdw_bank_tab_t   [   N_BANKS-1:0] cfg_all_tab;
+  logic                             drift_cfg_cal_valid;
+  sdw_cal_req_t                     drift_cfg_cal_req;
+  sdw_cal_coef_t                    cfg_drift_cal_coef;
+  logic                             cfg_ctx_epoch_wrap;
+  sdw_ring_cfg_t                    cfg_wr_ring;
+  sdw_ring_stat_t                   wr_cfg_stat;
+  logic                             cfg_wr_clear_err;
+  logic                             wr_cfg_drop;
+  logic                             search_wr_valid;
+  logic                             wr_search_ready;
+  sdw_result_t                      search_wr_result;
+  logic                             irq;
+
+  // APB
+  logic                             psel;
+  logic                             penable;
+  logic                             pwrite;
+  logic            [APB_ADDR_W-1:0] paddr;
+  logic            [APB_DATA_W-1:0] pwdata;
+  logic            [           3:0] pstrb;
+  logic            [           2:0] pprot;
+  logic                             pready;
+  logic            [APB_DATA_W-1:0] prdata;
+  logic                             pslverr;
+
+  // AXI4
+  logic                             m_axi_awvalid;
+  logic                             m_axi_awready;
+  logic            [  AXI_ID_W-1:0] m_axi_awid;
+  logic            [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic            [ AXI_LEN_W-1:0] m_axi_awlen;
+  logic            [           2:0] m_axi_awsize;
+  logic            [           1:0] m_axi_awburst;
+  logic            [           3:0] m_axi_awcache;
+  logic            [           2:0] m_axi_awprot;
+  logic                             m_axi_wvalid;
+  logic                             m_axi_wready;
+  logic            [AXI_DATA_W-1:0] m_axi_wdata;
+  logic            [           7:0] m_axi_wstrb;
+  logic                             m_axi_wlast;
+  logic                             m_axi_bvalid;
+  logic                             m_axi_bready;
+  logic            [  AXI_ID_W-1:0] m_axi_bid;
+  logic            [           1:0] m_axi_bresp;
+  logic                             m_axi_arvalid;
+  logic                             m_axi_arready;
+  logic            [  AXI_ID_W-1:0] m_axi_arid;
+  logic            [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic            [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic            [           2:0] m_axi_arsize;
+  logic            [           1:0] m_axi_arburst;
+  logic            [           3:0] m_axi_arcache;
+  logic            [           2:0] m_axi_arprot;
+  logic                             m_axi_rvalid;
+  logic                             m_axi_rready;
+  logic            [  AXI_ID_W-1:0] m_axi_rid;
+  logic            [AXI_DATA_W-1:0] m_axi_rdata;
+  logic            [           1:0] m_axi_rresp;
+  logic                             m_axi_rlast;
+
+  logic            [          31:0] mem_seed;
+  logic            [           7:0] mem_ready_percent;
+
+  // Design under test
+  sdw_rst_sync u_rst_sync (
+      .clk      (clk),
+      .rst_in_n (rst_n),
+      .rst_out_n(rst_sync_n)
+  );
+
+  sdw_sched u_sched (
+      .clk                     (clk),
+      .rst_n                   (rst_sync_n),
+      .ingest_sched_alloc_req  (ingest_sched_alloc_req),
+      .sched_ingest_alloc_gnt  (sched_ingest_alloc_gnt),
+      .sched_ingest_alloc_slot (sched_ingest_alloc_slot),
+      .sched_ingest_alloc_seq  (sched_ingest_alloc_seq),
+      .sched_ingest_alloc_bank (sched_ingest_alloc_bank),
+      .ingest_sched_hdr_valid  (ingest_sched_hdr_valid),
+      .ingest_sched_hdr        (ingest_sched_hdr),
+      .ingest_sched_close_valid(ingest_sched_close_valid),
+      .ingest_sched_close_slot (ingest_sched_close_slot),
+      .drift_sched_evt_valid   (drift_sched_evt_valid),
+      .drift_sched_evt         (drift_sched_evt),
+      .cov_sched_end_valid     (cov_sched_end_valid),
+      .cov_sched_end           (cov_sched_end),
+      .ctx_sched_evt_valid     (ctx_sched_evt_valid),
+      .ctx_sched_evt           (ctx_sched_evt),
+      .sched_all_desc          (sched_all_desc),
+      .sched_wr_head_valid     (sched_wr_head_valid),
+      .sched_wr_head_slot      (sched_wr_head_slot),
+      .sched_wr_head_desc      (sched_wr_head_desc),
+      .sched_wr_head_stat      (sched_wr_head_stat),
+      .wr_sched_issue          (wr_sched_issue),
+      .wr_sched_retire         (wr_sched_retire),
+      .sched_all_abort         (sched_all_abort),
+      .cfg_sched_ctrl          (cfg_sched_ctrl),
+      .sched_cfg_stat          (sched_cfg_stat)
+  );
+
+  sdw_cfg u_cfg (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .sched_all_abort    (sched_all_abort),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .paddr              (paddr),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pprot              (pprot),
+      .pready             (pready),
+      .prdata             (prdata),
+      .pslverr            (pslverr),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .cfg_sched_ctrl     (cfg_sched_ctrl),
+      .sched_cfg_stat     (sched_cfg_stat),
+      .cfg_all_tab        (cfg_all_tab),
+      .drift_cfg_cal_valid(drift_cfg_cal_valid),
+      .drift_cfg_cal_req  (drift_cfg_cal_req),
+      .cfg_drift_cal_coef (cfg_drift_cal_coef),
+      .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
+      .cfg_wr_ring        (cfg_wr_ring),
+      .wr_cfg_stat        (wr_cfg_stat),
+      .cfg_wr_clear_err   (cfg_wr_clear_err),
+      .wr_cfg_drop        (wr_cfg_drop),
+      .irq                (irq)
+  );
+
+  sdw_wr u_wr (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .sched_all_abort    (sched_all_abort),
+      .search_wr_valid    (search_wr_valid),
+      .wr_search_ready    (wr_search_ready),
+      .search_wr_result   (search_wr_result),
+      .sched_wr_head_valid(sched_wr_head_valid),
+      .sched_wr_head_slot (sched_wr_head_slot),
+      .sched_wr_head_desc (sched_wr_head_desc),
+      .sched_wr_head_stat (sched_wr_head_stat),
+      .wr_sched_issue     (wr_sched_issue),
+      .wr_sched_retire    (wr_sched_retire),
+      .cfg_wr_ring        (cfg_wr_ring),
+      .wr_cfg_stat        (wr_cfg_stat),
+      .cfg_wr_clear_err   (cfg_wr_clear_err),
+      .wr_cfg_drop        (wr_cfg_drop),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp)
+  );
+
+  // Memory with random latency and backpressure
+  sdw_tb_axi_mem #(
+      .MAX_LATENCY(24)
+  ) u_mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .seed         (mem_seed),
+      .ready_percent(mem_ready_percent),
+      .awid         (m_axi_awid),
+      .awaddr       (m_axi_awaddr),
+      .awlen        (m_axi_awlen),
+      .awsize       (m_axi_awsize),
+      .awburst      (m_axi_awburst),
+      .awvalid      (m_axi_awvalid),
+      .awready      (m_axi_awready),
+      .wdata        (m_axi_wdata),
+      .wstrb        (m_axi_wstrb),
+      .wlast        (m_axi_wlast),
+      .wvalid       (m_axi_wvalid),
+      .wready       (m_axi_wready),
+      .bid          (m_axi_bid),
+      .bresp        (m_axi_bresp),
+      .bvalid       (m_axi_bvalid),
+      .bready       (m_axi_bready),
+      .arid         (m_axi_arid),
+      .araddr       (m_axi_araddr),
+      .arlen        (m_axi_arlen),
+      .arsize       (m_axi_arsize),
+      .arburst      (m_axi_arburst),
+      .arvalid      (m_axi_arvalid),
+      .arready      (m_axi_arready),
+      .rid          (m_axi_rid),
+      .rdata        (m_axi_rdata),
+      .rresp        (m_axi_rresp),
+      .rlast        (m_axi_rlast),
+      .rvalid       (m_axi_rvalid),
+      .rready       (m_axi_rready)
+  );
+
+  // Test state
+  string           case_name;
+  int unsigned     seed;
+  int unsigned     rng;
+  longint unsigned cycle;
+  int unsigned     errors;
+
+  // Report a mismatch
+  function automatic void fail(input string message);
+    errors++;
+    $display("FAIL [%0d] %s", cycle, message);
+    if (errors >= 10) begin
+      $display("TEST FAILED ctrl %s: %s", case_name, message);
+      $fatal(1, "stopping after %0d errors", errors);
+    end
+  endfunction
+
+  function automatic int unsigned urand(input int unsigned range);
+    rng = rng * 32'd1664525 + 32'd1013904223;
+    return (range == 0) ? 0 : ((rng >> 7) % range);
+  endfunction
+
+  function automatic logic [63:0] rand64();
+    return {urand(32'hFFFF), urand(32'hFFFF), urand(32'hFFFF), urand(32'hFFFF)};
+  endfunction
+
+  always_ff @(posedge clk) cycle <= cycle + 1;
+
+  // Bank images, as 64-bit words
+  logic [63:0] image_word[N_IMAGES][IMG_BEATS];
+
+  function automatic logic [AXI_ADDR_W-1:0] image_addr(input int k);
+    return IMAGE_AREA + AXI_ADDR_W'(k * IMAGE_STRIDE);
+  endfunction
+
+  task automatic make_image(input int k, input bit bad_control);
+    logic [63:0] w;
+    for (int i = 0; i < IMG_BEATS; i++) image_word[k][i] = rand64();
+    w = rand64();
+    w[3:0] = 4'(SWEEP_MIN + urand(SWEEP_MAX - SWEEP_MIN + 1));
+    w[12:8] = 5'(1 + urand(30));
+    if (bad_control) w[3:0] = 4'(urand(2) ? 3 : 9);
+    image_word[k][0] = w;
+    for (int i = 0; i < IMG_BEATS; i++)
+      u_mem.mem[image_addr(k)+AXI_ADDR_W'(8*i)] = image_word[k][i];
+  endtask
+
+  // Compare a bank's flop tables with an image
+  task automatic check_tables(input int b, input int k);
+    sdw_bank_tab_t t;
+    logic [63:0] w;
+    t = cfg_all_tab[b];
+    w = image_word[k][0];
+    if (t.sweeps != w[3:0] || t.el_steps != w[12:8] || t.ref_ant != w[20:16])
+      fail($sformatf("bank %0d control fields differ from image %0d", b, k));
+    for (int e = 0; e < 8; e++) begin
+      w = image_word[k][1+e/2];
+      if (t.pos_x[e] != w[32*(e%2)+:16] || t.pos_y[e] != w[32*(e%2)+16+:16])
+        fail($sformatf("bank %0d geometry of element %0d differs from image %0d", b, e, k));
+    end
+    for (int c = 0; c < 64; c++) begin
+      w = image_word[k][8+c/4];
+      if (t.scale[c] != w[16*(c%4)+:16])
+        fail($sformatf("bank %0d scale of channel %0d differs from image %0d", b, c, k));
+    end
+    for (int a = 0; a < 32; a++) begin
+      w = image_word[k][24+a/8];
+      if (t.map[a].valid != w[8*(a%8)+7] || t.map[a].elem != w[8*(a%8)+:4])
+        fail($sformatf("bank %0d map entry %0d differs from image %0d", b, a, k));
+    end
+  endtask
+
+  // APB master, one transfer at a time from the main thread
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                     output logic [31:0] rdata, output bit err, input logic [3:0] strb = 4'hF);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = strb;
+    @(negedge clk);
+    penable = 1'b1;
+    do @(negedge clk); while (!pready);
+    rdata = prdata;
+    err   = pslverr;
+    @(posedge clk);
+    #0.1 psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
+                           input bit expect_err = 0);
+    logic [31:0] rd;
+    bit err;
+    apb(1'b1, addr, data, rd, err);
+    if (err != expect_err)
+      fail($sformatf("write %h to %h: pslverr %0d, expected %0d", data, addr, err, expect_err));
+  endtask
+
+  task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, '0, data, err);
+    if (err) fail($sformatf("read of %h refused", addr));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask = '1);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) != (value & mask))
+      fail($sformatf("register %h reads %h, expected %h (mask %h)", addr, data, value, mask));
+  endtask
+
+  // Packets
+  typedef struct {
+    int          kind;
+    int          duration;
+    sdw_hdr_t    hdr;
+    sdw_status_e err;
+    logic [2:0]  n_snap;
+    logic [15:0] offset;
+    logic        restart;
+    logic [15:0] count;
+    sdw_result_t result;
+  } packet_t;
+
+  typedef struct {
+    packet_t       pkt;
+    int            slot;
+    logic          bank;
+    int            commits_at_grant;
+    int            done_at_grant;
+    sdw_bank_tab_t tab_at_grant;
+    sdw_hdr_t      hdr;
+    logic [15:0]   offset;
+    logic [2:0]    n_snap;
+    sdw_status_e   status;
+    logic          restart;
+    logic [15:0]   count;
+    logic          written;
+    logic          is_solve;
+    logic          aborted;
+    logic          issued;
+    logic          closed;
+    logic          lookup;
+  } job_t;
+
+  packet_t        packet_q             [      $];
+  job_t           jobs                 [int];
+  int             order_q              [      $];
+  int             dp_q                 [      $];
+  int             expect_q             [      $];
+  int             slot_seq             [ N_JOBS];
+  int             next_seq;
+  int             commits_accepted;
+  int             commits_done;
+  int             bank_of_epoch        [int];
+  int             bank_image           [N_BANKS];
+  int             last_epoch;
+  bit             pending_written;
+  int             pending_written_seq;
+  int             pending_written_wait;
+  int             records_seen;
+  int             drops_seen;
+  int             ring_log2;
+  logic    [31:0] tail;
+  int             ingest_hold;
+
+  function automatic packet_t random_packet(input int kind, input int duration);
+    packet_t p;
+    p.kind = kind;
+    p.duration = duration;
+    p.hdr.dev_addr = {urand(32'hFFFF), urand(32'hFFFF), urand(32'hFFFF)};
+    p.hdr.channel = 6'(urand(64));
+    p.hdr.cte_len = 5'(2 + urand(19));
+    p.hdr.slot_2us = urand(2) == 1;
+    p.hdr.timestamp = {urand(32'hFFFF), urand(32'hFFFF)};
+    p.err = ST_OK;
+    if (kind == K_INGEST_ERR) p.err = sdw_status_e'(8'h10 + urand(4));
+    if (kind == K_DRIFT_ERR) p.err = sdw_status_e'(8'h20 + urand(4));
+    p.n_snap = 3'(1 + urand(4));
+    p.offset = 16'(urand(32'hFFFF));
+    p.restart = urand(2) == 1;
+    p.count = 16'(urand(32'hFFFF));
+    p.result = '0;
+    p.result.n_src = 2'(urand(4));
+    for (int s = 0; s < MAX_SRC; s++) begin
+      p.result.peak[s].az   = 12'(urand(3600));
+      p.result.peak[s].el   = 10'(urand(901));
+      p.result.peak[s].cost = {urand(32'hFFFF), urand(32'hFFFF)};
+    end
+    p.result.quality = {urand(32'hFFFF), urand(32'hFFFF), urand(32'hFFFF), urand(32'hFFFF)};
+    return p;
+  endfunction
+
+  function automatic packet_t any_packet();
+    int r;
+    r = urand(10);
+    return random_packet(
+        r < 5 ? K_SOLVE : r < 7 ? K_ACCUM : r < 9 ? K_INGEST_ERR : K_DRIFT_ERR, 6 + urand(60)
+    );
+  endfunction
+
+  // Expected record of a job
+  function automatic logic [7:0][63:0] expected_record(input int seq);
+    logic [7:0][63:0] r;
+    job_t j;
+    logic [1:0] n_src;
+    sdw_status_e status;
+    j = jobs[seq];
+    r = '0;
+    n_src = 0;
+    status = j.status;
+    if (j.aborted) begin
+      status = ST_ABORTED;
+    end else if (j.is_solve) begin
+      n_src  = j.pkt.result.n_src;
+      status = (n_src == 0) ? ST_NO_SOURCE : ST_OK;
+    end
+    r[0][15:0] = 16'(seq);
+    r[0][23:16] = status;
+    r[0][25:24] = n_src;
+    r[0][28:26] = j.n_snap;
+    r[0][29] = j.restart;
+    r[0][30] = j.written;
+    r[0][31] = j.bank;
+    r[0][53:48] = j.hdr.channel;
+    r[0][58:54] = j.hdr.cte_len;
+    r[0][59] = j.hdr.slot_2us;
+    r[1][47:0] = j.hdr.dev_addr;
+    r[1][63:48] = j.offset;
+    r[2][31:0] = j.hdr.timestamp;
+    r[2][47:32] = j.count;
+    if (!j.aborted && j.is_solve) begin
+      for (int s = 0; s < MAX_SRC; s++) begin
+        if (s < n_src) begin
+          r[3+s][11:0]  = j.pkt.result.peak[s].az;
+          r[3+s][25:16] = j.pkt.result.peak[s].el;
+          r[3+s][63:32] = j.pkt.result.peak[s].cost;
+        end
+      end
+      r[6] = {
+        j.pkt.result.quality.mdl_margin,
+        j.pkt.result.quality.log2_noise,
+        j.pkt.result.quality.log2_lnext,
+        j.pkt.result.quality.log2_lmax
+      };
+    end
+    return r;
+  endfunction
+
+  // Stand-in for ingest
+  typedef enum int {
+    ING_IDLE,
+    ING_REQ,
+    ING_OPEN
+  } ing_state_e;
+  ing_state_e ing_state;
+  packet_t    ing_pkt;
+  int         ing_beat;
+  int         ing_seq;
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      ing_state = ING_IDLE;
+      ingest_sched_alloc_req <= 1'b0;
+      ingest_sched_hdr_valid <= 1'b0;
+      ingest_sched_close_valid <= 1'b0;
+      ingest_sched_hdr <= '0;
+      ingest_sched_close_slot <= '0;
+    end else begin
+      ingest_sched_hdr_valid   <= 1'b0;
+      ingest_sched_close_valid <= 1'b0;
+      unique case (ing_state)
+        ING_IDLE: begin
+          if (packet_q.size() != 0 && ingest_hold == 0) begin
+            ing_pkt = packet_q.pop_front();
+            ingest_sched_alloc_req <= 1'b1;
+            ing_state = ING_REQ;
+          end
+        end
+        ING_REQ: begin
+          if (sched_ingest_alloc_gnt) begin
+            job_t j;
+            ing_seq = int'(sched_ingest_alloc_seq);
+            if (ing_seq != (next_seq & 16'hFFFF))
+              fail($sformatf("granted sequence %0d, expected %0d", ing_seq, next_seq & 16'hFFFF));
+            next_seq++;
+            j.pkt = ing_pkt;
+            j.hdr = '0;
+            j.offset = '0;
+            j.n_snap = '0;
+            j.restart = 1'b0;
+            j.count = '0;
+            j.written = 1'b0;
+            j.is_solve = 1'b0;
+            j.aborted = 1'b0;
+            j.issued = 1'b0;
+            j.closed = 1'b0;
+            j.lookup = 1'b0;
+            j.slot = int'(sched_ingest_alloc_slot);
+            j.bank = sched_ingest_alloc_bank;
+            j.commits_at_grant = commits_accepted;
+            j.done_at_grant = commits_done;
+            j.tab_at_grant = cfg_all_tab[sched_ingest_alloc_bank];
+            j.status = ST_OK;
+            jobs[ing_seq] = j;
+            slot_seq[j.slot] = ing_seq;
+            order_q.push_back(ing_seq);
+            dp_q.push_back(ing_seq);
+            expect_q.push_back(ing_seq);
+            ingest_sched_alloc_req <= 1'b0;
+            ing_beat  = 1;
+            ing_state = ING_OPEN;
+          end
+        end
+        default: begin
+          ing_beat++;
+          if (ing_beat == 3) begin
+            ingest_sched_hdr_valid <= 1'b1;
+            ingest_sched_hdr.slot  <= JOB_W'(jobs[ing_seq].slot);
+            ingest_sched_hdr.hdr   <= ing_pkt.hdr;
+          end
+          if (ing_beat == ing_pkt.duration) begin
+            ingest_sched_close_valid <= 1'b1;
+            ingest_sched_close_slot  <= JOB_W'(jobs[ing_seq].slot);
+            ing_state = ING_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Stand-in for drift, cov, ctx, jac, order and search
+  int dp_step;
+  int dp_wait;
+  int dp_seq;
+  logic cal_pipe_valid[2];
+  logic [31:0] cal_pipe_expect[2];
+
+  always @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      dp_step = 0;
+      dp_wait = 0;
+      pending_written = 0;
+      drift_sched_evt_valid <= 1'b0;
+      cov_sched_end_valid <= 1'b0;
+      ctx_sched_evt_valid <= 1'b0;
+      search_wr_valid <= 1'b0;
+      drift_cfg_cal_valid <= 1'b0;
+      drift_sched_evt <= '0;
+      cov_sched_end <= '0;
+      ctx_sched_evt <= '0;
+      search_wr_result <= '0;
+      drift_cfg_cal_req <= '0;
+      cal_pipe_valid[0] = 0;
+      cal_pipe_valid[1] = 0;
+    end else begin
+      drift_sched_evt_valid <= 1'b0;
+      cov_sched_end_valid   <= 1'b0;
+      ctx_sched_evt_valid   <= 1'b0;
+      drift_cfg_cal_valid   <= 1'b0;
+
+      // Check calibration reads two cycles on
+      if (cal_pipe_valid[1] && cfg_drift_cal_coef != cal_pipe_expect[1])
+        fail($sformatf(
+             "calibration read gave %h, expected %h", cfg_drift_cal_coef, cal_pipe_expect[1]));
+      cal_pipe_valid[1]  = cal_pipe_valid[0];
+      cal_pipe_expect[1] = cal_pipe_expect[0];
+      cal_pipe_valid[0]  = drift_cfg_cal_valid;
+      if (drift_cfg_cal_valid) begin
+        logic [63:0] w;
+        int e;
+        e = int'(drift_cfg_cal_req.addr);
+        w = image_word[bank_image[drift_cfg_cal_req.bank]][CAL_BEAT0+e/2];
+        cal_pipe_expect[0] = w[32*(e%2)+:32];
+      end
+
+      if (search_wr_valid && wr_search_ready) search_wr_valid <= 1'b0;
+
+      if (sched_all_abort) begin
+        if (dp_step == 4 && urand(2) == 1) begin
+          pending_written = 1;
+          pending_written_seq = dp_seq;
+          pending_written_wait = 1 + urand(16);
+        end
+        dp_q.delete();
+        dp_step = 0;
+        search_wr_valid <= 1'b0;
+      end else begin
+        if (pending_written) begin
+          pending_written_wait--;
+          if (pending_written_wait == 0) begin
+            pending_written = 0;
+            ctx_sched_evt_valid <= 1'b1;
+            ctx_sched_evt <= '{
+                slot: JOB_W'(jobs[pending_written_seq].slot),
+                kind: CTX_EVT_WRITTEN,
+                restart: jobs[pending_written_seq].pkt.restart,
+                solve_job: jobs[pending_written_seq].pkt.kind == K_SOLVE,
+                count: jobs[pending_written_seq].pkt.count
+            };
+          end
+        end
+        if (dp_step == 0) begin
+          if (dp_q.size() != 0 && jobs[dp_q[0]].closed) begin
+            dp_seq  = dp_q.pop_front();
+            dp_step = 1;
+            dp_wait = urand(12);
+          end
+        end else if (dp_wait != 0) begin
+          dp_wait--;
+          if (urand(3) == 0) begin
+            drift_cfg_cal_valid <= 1'b1;
+            drift_cfg_cal_req <= '{
+                bank: jobs[dp_seq].bank,
+                addr: CAL_ADDR_W'(urand(CAL_ENTRIES))
+            };
+          end
+        end else if (!pending_written || (dp_step != 3 && dp_step != 4)) begin
+          job_t j;
+          j = jobs[dp_seq];
+          dp_wait = urand(20);
+          unique case (dp_step)
+            1: begin
+              drift_sched_evt_valid <= 1'b1;
+              drift_sched_evt <= '{
+                  slot: JOB_W'(j.slot),
+                  offset_step: (j.pkt.kind == K_INGEST_ERR) ? 16'h0 : j.pkt.offset
+              };
+              dp_step = 2;
+            end
+            2: begin
+              cov_sched_end_valid <= 1'b1;
+              cov_sched_end <= '{
+                  slot: JOB_W'(j.slot),
+                  status: j.pkt.err,
+                  n_snap: (j.pkt.err == ST_OK) ? j.pkt.n_snap : 3'd0
+              };
+              dp_step = (j.pkt.err == ST_OK) ? 3 : 0;
+            end
+            3: begin
+              ctx_sched_evt_valid <= 1'b1;
+              ctx_sched_evt <= '{
+                  slot: JOB_W'(j.slot),
+                  kind: CTX_EVT_LOOKUP,
+                  restart: j.pkt.restart,
+                  solve_job: j.pkt.kind == K_SOLVE,
+                  count: j.pkt.count
+              };
+              dp_step = 4;
+            end
+            4: begin
+              ctx_sched_evt_valid <= 1'b1;
+              ctx_sched_evt <= '{
+                  slot: JOB_W'(j.slot),
+                  kind: CTX_EVT_WRITTEN,
+                  restart: j.pkt.restart,
+                  solve_job: j.pkt.kind == K_SOLVE,
+                  count: j.pkt.count
+              };
+              dp_step = (j.pkt.kind == K_SOLVE) ? 5 : 0;
+              dp_wait = 20 + urand(200);
+            end
+            5: begin
+              if (!search_wr_valid) begin
+                search_wr_valid <= 1'b1;
+                search_wr_result <= j.pkt.result;
+                search_wr_result.tag <= '{slot: JOB_W'(j.slot), seq: SEQ_TAG_W'(dp_seq)};
+                dp_step = 6;
+              end
+            end
+            default: begin
+              if (!search_wr_valid || wr_search_ready) dp_step = 0;
+            end
+          endcase
+        end
+      end
+    end
+  end
+
+  // Follow the job table as the specification describes it
+  always @(posedge clk) begin
+    if (rst_sync_n) begin
+      if (ingest_sched_hdr_valid) jobs[slot_seq[ingest_sched_hdr.slot]].hdr = ingest_sched_hdr.hdr;
+      if (ingest_sched_close_valid) jobs[slot_seq[ingest_sched_close_slot]].closed = 1;
+      if (drift_sched_evt_valid && !jobs[slot_seq[drift_sched_evt.slot]].aborted)
+        jobs[slot_seq[drift_sched_evt.slot]].offset = drift_sched_evt.offset_step;
+      if (cov_sched_end_valid && !jobs[slot_seq[cov_sched_end.slot]].aborted) begin
+        jobs[slot_seq[cov_sched_end.slot]].n_snap = cov_sched_end.n_snap;
+        if (cov_sched_end.status != ST_OK)
+          jobs[slot_seq[cov_sched_end.slot]].status = cov_sched_end.status;
+      end
+      if (ctx_sched_evt_valid) begin
+        int s;
+        s = slot_seq[ctx_sched_evt.slot];
+        if (ctx_sched_evt.kind == CTX_EVT_LOOKUP && !jobs[s].aborted) begin
+          jobs[s].restart = ctx_sched_evt.restart;
+          jobs[s].count = ctx_sched_evt.count;
+          jobs[s].is_solve = ctx_sched_evt.solve_job;
+          jobs[s].lookup = 1;
+        end
+        if (ctx_sched_evt.kind == CTX_EVT_WRITTEN) begin
+          jobs[s].written = 1;
+          if (!jobs[s].is_solve && !jobs[s].aborted) jobs[s].status = ST_ACCUMULATED;
+        end
+      end
+      if (wr_sched_issue && order_q.size() != 0) jobs[order_q[0]].issued = 1;
+      if (sched_all_abort) begin
+        foreach (order_q[i]) begin
+          if (!(i == 0 && jobs[order_q[i]].issued)) jobs[order_q[i]].aborted = 1;
+        end
+      end
+      if (wr_sched_retire) begin
+        int s;
+        if (order_q.size() == 0) begin
+          fail("retire with no job outstanding");
+        end else begin
+          s = order_q.pop_front();
+          if (cfg_all_tab[jobs[s].bank] != jobs[s].tab_at_grant)
+            fail($sformatf("tables of bank %0d changed during job %0d", jobs[s].bank, s));
+        end
+      end
+    end
+  end
+
+  // Check one record against the expected job
+  task automatic check_record(input logic [7:0][63:0] got, input int seq);
+    logic [7:0][63:0] want;
+    int epoch;
+    want = expected_record(seq);
+    epoch = int'(got[0][47:32]);
+    want[0][47:32] = got[0][47:32];
+    if (got != want) begin
+      for (int b = 0; b < 8; b++) begin
+        if (got[b] != want[b])
+          $display("  record %0d beat %0d: got %h, expected %h", seq, b, got[b], want[b]);
+      end
+      fail($sformatf("record of sequence %0d differs", seq));
+    end
+    if (!bank_of_epoch.exists(epoch) || bank_of_epoch[epoch] != int'(got[0][31]))
+      fail($sformatf("record %0d carries epoch %0d with bank %0d", seq, epoch, got[0][31]));
+    if (epoch < last_epoch)
+      fail($sformatf("record %0d epoch %0d after epoch %0d", seq, epoch, last_epoch));
+    if (epoch > jobs[seq].commits_at_grant || epoch < jobs[seq].done_at_grant)
+      fail($sformatf(
+           "record %0d epoch %0d outside %0d..%0d",
+           seq,
+           epoch,
+           jobs[seq].done_at_grant,
+           jobs[seq].commits_at_grant
+           ));
+    last_epoch = epoch;
+  endtask
+
+  // Consume records as software would
+  task automatic consume(input bit drop_mode = 0);
+    logic [31:0] head;
+    logic [7:0][63:0] got;
+    reg_read(REG_RING_HEAD, head);
+    while (tail != head) begin
+      logic [AXI_ADDR_W-1:0] a;
+      int seq;
+      a = RING_ADDR + AXI_ADDR_W'(64 * (tail & ((1 << ring_log2) - 1)));
+      for (int b = 0; b < 8; b++) got[b] = u_mem.peek(a + AXI_ADDR_W'(8 * b));
+      seq = int'(got[0][15:0]);
+      while (expect_q.size() != 0 && (expect_q[0] & 16'hFFFF) != seq && drop_mode) begin
+        void'(expect_q.pop_front());
+        drops_seen++;
+      end
+      if (expect_q.size() == 0) begin
+        fail($sformatf("unexpected record with sequence %0d", seq));
+      end else if ((expect_q[0] & 16'hFFFF) != seq) begin
+        fail($sformatf("record with sequence %0d, expected %0d", seq, expect_q[0] & 16'hFFFF));
+        void'(expect_q.pop_front());
+      end else begin
+        check_record(got, expect_q.pop_front());
+      end
+      records_seen++;
+      tail++;
+      reg_write(REG_RING_TAIL, tail);
+    end
+  endtask
+
+  // Wait for a condition with a cycle limit
+  task automatic wait_cycles(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic run_until_quiet(input int limit, input bit drop_mode = 0,
+                                 input bit table_only = 0);
+    int spins;
+    spins = 0;
+    while ((((packet_q.size() != 0 || ing_state != ING_IDLE) && !table_only) || order_q.size() != 0 ||
+            (expect_q.size() != 0 && !drop_mode)) && spins < limit) begin
+      consume(drop_mode);
+      wait_cycles(20);
+      spins++;
+    end
+    consume(drop_mode);
+    if (drop_mode) begin
+      drops_seen += expect_q.size();
+      expect_q.delete();
+    end
+    if (spins >= limit)
+      fail($sformatf(
+           "traffic did not drain: %0d packets queued, %0d jobs, %0d records expected",
+           packet_q.size(),
+           order_q.size(),
+           expect_q.size()
+           ));
+  endtask
+
+  // Load and commit helpers
+  task automatic start_load(input int b, input int k, input bit expect_err = 0);
+    reg_write(REG_LOAD_ADDR_LO, image_addr(k) & 32'hFFFF_FFFF);
+    reg_write(REG_LOAD_ADDR_HI, 32'(image_addr(k) >> 32));
+    reg_write(REG_LOAD_CTRL, 32'h2 | 32'(b), expect_err);
+  endtask
+
+  task automatic wait_irq_bit(input int bit_index, input int limit);
+    logic [31:0] st;
+    int n;
+    n = 0;
+    do begin
+      reg_read(REG_IRQ_STATUS, st);
+      n++;
+    end while (!st[bit_index] && n < limit);
+    if (!st[bit_index]) fail($sformatf("interrupt bit %0d never set", bit_index));
+    reg_write(REG_IRQ_STATUS, 32'(1) << bit_index);
+  endtask
+
+  task automatic load_bank(input int b, input int k);
+    start_load(b, k);
+    wait_irq_bit(IRQ_LOAD_DONE, 5000);
+    bank_image[b] = k;
+    check_tables(b, k);
+    $display("tb_ctrl: [%0d] bank %0d loaded with image %0d", cycle, b, k);
+  endtask
+
+  task automatic commit(input int b, input bit wait_done = 1);
+    commits_accepted++;
+    bank_of_epoch[commits_accepted] = b;
+    reg_write(REG_COMMIT, 32'(b));
+    if (wait_done) begin
+      wait_irq_bit(IRQ_COMMIT_DONE, 20000);
+      commits_done = commits_accepted;
+      $display("tb_ctrl: [%0d] epoch %0d active on bank %0d", cycle, commits_done, b);
+    end
+  endtask
+
+  task automatic setup_ring(input int log2_size);
+    ring_log2 = log2_size;
+    reg_write(REG_RING_BASE_LO, RING_ADDR & 32'hFFFF_FFFF);
+    reg_write(REG_RING_BASE_HI, 32'(RING_ADDR >> 32));
+    reg_write(REG_RING_SIZE, 32'(log2_size));
+  endtask
+
+  task automatic reset_state();
+    packet_q.delete();
+    order_q.delete();
+    dp_q.delete();
+    expect_q.delete();
+    jobs.delete();
+    bank_of_epoch.delete();
+    next_seq = 0;
+    commits_accepted = 0;
+    commits_done = 0;
+    last_epoch = 0;
+    tail = 0;
+    ingest_hold = 0;
+  endtask
+
+  task automatic bring_up(input int log2_size);
+    setup_ring(log2_size);
+    load_bank(0, 0);
+    commit(0);
+    reg_write(REG_CTRL, 32'h1);
+  endtask
+
+  task automatic send(input int n);
+    repeat (n) packet_q.push_back(any_packet());
+  endtask
+
+  // Cases
+  task automatic case_load_commit_epoch();
+    int image;
+    bring_up(4);
+    load_bank(1, 1);
+    image = 2;
+    for (int round = 0; round < 12; round++) begin
+      int b;
+      b = (round % 2 == 0) ? 1 : 0;
+      send(3 + urand(4));
+      wait_cycles(urand(400));
+      consume();
+      commit(b);
+      // The old bank drains, then takes the next image
+      run_until_quiet(4000);
+      load_bank(1 - b, image);
+      image++;
+    end
+    send(8);
+    run_until_quiet(4000);
+  endtask
+
+  task automatic case_commit_refused();
+    logic [31:0] st;
+    setup_ring(4);
+    // Commit of a FREE bank
+    reg_write(REG_COMMIT, 32'h0, 1);
+    wait_irq_bit(IRQ_COMMIT_ERR, 10);
+    expect_reg(REG_EPOCH, 0);
+    load_bank(0, 0);
+    commit(0);
+    // Commit of the ACTIVE bank
+    reg_write(REG_COMMIT, 32'h0, 1);
+    wait_irq_bit(IRQ_COMMIT_ERR, 10);
+    // Commit of a LOADING bank whose load fails
+    make_image(5, 1);
+    start_load(1, 5);
+    reg_write(REG_COMMIT, 32'h1);
+    wait_irq_bit(IRQ_LOAD_ERR, 5000);
+    wait_irq_bit(IRQ_COMMIT_ERR, 10);
+    expect_reg(REG_BANK_STATUS, 32'h0000_C003, 32'h0000_C477);
+    // Commit during a load waits for it
+    start_load(1, 1);
+    commits_accepted++;
+    bank_of_epoch[commits_accepted] = 1;
+    reg_write(REG_COMMIT, 32'h1);
+    reg_write(REG_COMMIT, 32'h1, 1);
+    wait_irq_bit(IRQ_COMMIT_ERR, 10);
+    wait_irq_bit(IRQ_LOAD_DONE, 5000);
+    bank_image[1] = 1;
+    wait_irq_bit(IRQ_COMMIT_DONE, 100);
+    commits_done = commits_accepted;
+    expect_reg(REG_EPOCH, 2);
+    reg_read(REG_BANK_STATUS, st);
+    if (st[2:0] != BANK_FREE || st[6:4] != BANK_ACTIVE || st[9] != 1'b1)
+      fail($sformatf("bank status %h after the waiting commit", st));
+    // Bus error during a load
+    u_mem.read_errors_to_inject = 1;
+    start_load(0, 2);
+    wait_irq_bit(IRQ_LOAD_ERR, 5000);
+    expect_reg(REG_BANK_STATUS, 32'h0000_8000, 32'h0000_C007);
+    u_mem.read_errors_to_inject = 0;
+    reg_write(REG_CTRL, 32'h1);
+    send(6);
+    run_until_quiet(3000);
+  endtask
+
+  task automatic case_pending_commit_lock();
+    logic [31:0] st;
+    bring_up(4);
+    load_bank(1, 1);
+    // A long packet holds the flip back
+    packet_q.push_back(random_packet(K_SOLVE, 640));
+    wait_cycles(40);
+    reg_read(REG_STATUS, st);
+    if (!st[2]) fail("long packet is not open");
+    commits_accepted++;
+    bank_of_epoch[commits_accepted] = 1;
+    reg_write(REG_COMMIT, 32'h1);
+    reg_read(REG_STATUS, st);
+    if (!st[6]) fail("commit hold not raised during the packet");
+    // Loading the locked bank is refused
+    make_image(2, 0);
+    start_load(1, 2, 1);
+    wait_irq_bit(IRQ_LOAD_ERR, 10);
+    expect_reg(REG_BANK_STATUS, 32'h0000_4000 | (32'(BANK_READY) << 4), 32'h0000_C070);
+    expect_reg(REG_EPOCH, 1);
+    packet_q.push_back(random_packet(K_ACCUM, 30));
+    wait_irq_bit(IRQ_COMMIT_DONE, 20000);
+    commits_done = commits_accepted;
+    expect_reg(REG_EPOCH, 2);
+    check_tables(1, 1);
+    run_until_quiet(4000);
+    if (jobs[0].bank != 0 || jobs[1].bank != 1)
+      fail("the open packet and the next one did not straddle the flip");
+  endtask
+
+  task automatic case_ring_full_stall();
+    logic [31:0] fe;
+    logic [31:0] sc;
+    bring_up(2);
+    reg_write(REG_RING_WATERMARK, 3);
+    send(24);
+    wait_cycles(1500);
+    expect_reg(REG_IRQ_STATUS, 1, 1);
+    // Slow software: read the ring in bursts with long pauses
+    for (int i = 0; i < 12; i++) begin
+      wait_cycles(1500);
+      consume();
+    end
+    run_until_quiet(4000);
+    reg_read(REG_RING_FULL_EVENTS, fe);
+    reg_read(REG_RING_STALL_CYCLES, sc);
+    $display("ring full events %0d, stall cycles %0d", fe, sc);
+    if (fe == 0 || sc == 0) fail("ring never filled");
+    if (records_seen != 24) fail($sformatf("%0d records, expected 24", records_seen));
+  endtask
+
+  task automatic case_tail_refused();
+    logic [31:0] head;
+    bring_up(3);
+    send(5);
+    wait_cycles(3000);
+    reg_read(REG_RING_HEAD, head);
+    reg_write(REG_RING_TAIL, head + 1, 1);
+    reg_write(REG_RING_TAIL, 32'hFFFF_FFFF, 1);
+    expect_reg(REG_RING_TAIL, 0);
+    reg_write(REG_RING_SIZE, 2, 1);
+    reg_write(REG_RING_SIZE, 21, 1);
+    reg_write(REG_RING_TAIL, 0);
+    // Access errors
+    reg_write(12'h0FC, 1, 1);
+    reg_write(REG_ID, 1, 1);
+    reg_write(12'h00A, 1, 1);
+    begin
+      logic [31:0] rd;
+      bit err;
+      apb(1'b1, REG_RING_WATERMARK, 32'h5, rd, err, 4'h3);
+      if (!err) fail("partial write accepted");
+    end
+    expect_reg(REG_RING_WATERMARK, 0);
+    expect_reg(REG_ID, 32'h5344_5741);
+    run_until_quiet(3000);
+  endtask
+
+  task automatic case_drop_mode();
+    logic [31:0] drops;
+    bring_up(2);
+    reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_DROP);
+    reg_write(REG_CTRL, 32'h11);
+    send(20);
+    wait_cycles(6000);
+    if (!irq) fail("drop interrupt not raised");
+    run_until_quiet(4000, 1);
+    reg_read(REG_RING_DROPS, drops);
+    $display("records %0d, drops %0d", records_seen, drops);
+    if (drops == 0 || int'(drops) != drops_seen || records_seen + drops_seen != 20)
+      fail($sformatf("drop count %0d, missing records %0d", drops, drops_seen));
+    expect_reg(REG_REC_COUNT, 20);
+  endtask
+
+  task automatic case_write_error();
+    logic [31:0] st;
+    logic [31:0] head;
+    bring_up(3);
+    reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_WRITE_ERR);
+    u_mem.write_errors_to_inject = 1;
+    send(6);
+    wait_cycles(3000);
+    reg_read(REG_STATUS, st);
+    if (!st[7] || !irq) fail("write error not reported");
+    reg_read(REG_RING_HEAD, head);
+    wait_cycles(500);
+    expect_reg(REG_RING_HEAD, head);
+    reg_write(REG_IRQ_STATUS, 32'(1) << IRQ_WRITE_ERR);
+    run_until_quiet(3000);
+    expect_reg(REG_STATUS, 0, 32'h80);
+  endtask
+
+  task automatic case_abort_burst();
+    logic [31:0] st;
+    bring_up(4);
+    mem_ready_percent = 15;
+    send(8);
+    // Abort while a record burst is under way
+    while (!m_axi_awvalid) @(posedge clk);
+    wait_cycles(2);
+    reg_write(REG_ABORT, 1);
+    expect_reg(REG_CTRL, 0, 32'h1);
+    // Enable again while the aborted jobs still retire
+    reg_write(REG_CTRL, 32'h1);
+    mem_ready_percent = 70;
+    run_until_quiet(5000);
+    reg_read(REG_STATUS, st);
+    if (st[9]) fail("abort still busy");
+    send(6);
+    run_until_quiet(3000);
+  endtask
+
+  task automatic case_drain();
+    logic [31:0] st;
+    bring_up(4);
+    reg_write(REG_IRQ_ENABLE, 32'(1) << IRQ_DRAINED);
+    send(9);
+    wait_cycles(100);
+    reg_write(REG_CTRL, 32'h3);
+    run_until_quiet(3000, 0, 1);
+    wait_cycles(10);
+    reg_read(REG_STATUS, st);
+    if (!st[1]) fail("DRAINED not set");
+    if (!irq) fail("drained interrupt not raised");
+    send(2);
+    wait_cycles(400);
+    if (order_q.size() != 0) fail("packet granted while draining");
+    reg_write(REG_CTRL, 32'h1);
+    run_until_quiet(3000);
+  endtask
+
+  task automatic case_reset_traffic();
+    logic [31:0] rd;
+    bit err;
+    bring_up(3);
+    send(10);
+    wait_cycles(1200 + urand(300));
+    // Reset in mid-traffic, with an APB transfer in flight
+    @(negedge clk);
+    rst_n = 1'b0;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = REG_ID;
+    reset_state();
+    wait_cycles(5);
+    @(negedge clk);
+    penable = 1'b1;
+    rst_n   = 1'b1;
+    do @(negedge clk); while (!pready);
+    if (prdata != 32'h5344_5741 || pslverr) fail("transfer across reset returned the wrong data");
+    @(posedge clk);
+    #0.1 psel = 1'b0;
+    penable = 1'b0;
+    // Setup phase in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!(u_rst_sync.sync_q[0] && !rst_sync_n)) @(negedge clk);
+    apb(1'b0, REG_EPOCH, 0, rd, err);
+    if (rd != 0 || err) fail("first access after reset");
+    expect_reg(REG_RING_HEAD, 0);
+    expect_reg(REG_BANK_STATUS, 0);
+    expect_reg(REG_MIN_COUNT, 32'h100);
+    expect_reg(REG_IRQ_STATUS, 0);
+    expect_reg(REG_STATUS, 0);
+    if (irq) fail("irq high after reset");
+    bring_up(3);
+    send(8);
+    run_until_quiet(3000);
+  endtask
+
+  task automatic case_random_mix();
+    int image;
+    bring_up(3);
+    load_bank(1, 1);
+    image = 2;
+    for (int round = 0; round < 8; round++) begin
+      send(2 + urand(6));
+      wait_cycles(urand(600));
+      consume();
+      if (urand(2) == 1) begin
+        logic [31:0] st;
+        reg_read(REG_BANK_STATUS, st);
+        if (st[2:0] == BANK_READY) commit(0);
+        else if (st[6:4] == BANK_READY) commit(1);
+      end
+      run_until_quiet(5000);
+      begin
+        logic [31:0] st;
+        reg_read(REG_BANK_STATUS, st);
+        if (st[2:0] == BANK_FREE) load_bank(0, image);
+        else if (st[6:4] == BANK_FREE) load_bank(1, image);
+        image++;
+      end
+    end
+  endtask
+
+  // Main sequence
+  initial begin
+    string vec_dir;
+    errors = 0;
+    cycle  = 0;
+    seed   = 1;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("case=%s", case_name)) begin
+      case_name = "load_commit_epoch";
+      if ($value$plusargs("vec_dir=%s", vec_dir)) begin
+        int slash;
+        int dot;
+        slash = -1;
+        dot   = vec_dir.len();
+        for (int i = 0; i < vec_dir.len(); i++) if (vec_dir[i] == "/") slash = i;
+        for (int i = vec_dir.len() - 1; i > slash; i--) if (vec_dir[i] == ".") dot = i;
+        case_name = vec_dir.substr(slash + 1, dot - 1);
+      end
+    end
+    rng = seed | 1;
+    mem_seed = seed;
+    mem_ready_percent = 70;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '1;
+    pprot = '0;
+    reset_state();
+    records_seen = 0;
+    drops_seen = 0;
+    bank_image[0] = 0;
+    bank_image[1] = 1;
+    for (int k = 0; k < N_IMAGES; k++) make_image(k, 0);
+    $display("tb_ctrl: case %s, seed %0d", case_name, seed);
+
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!rst_sync_n) @(negedge clk);
+
+    unique case (case_name)
+      "load_commit_epoch": case_load_commit_epoch();
+      "commit_refused": case_commit_refused();
+      "pending_commit_lock": case_pending_commit_lock();
+      "ring_full_stall": case_ring_full_stall();
+      "tail_refused": case_tail_refused();
+      "drop_mode": case_drop_mode();
+      "write_error": case_write_error();
+      "abort_burst": case_abort_burst();
+      "drain": case_drain();
+      "reset_traffic": case_reset_traffic();
+      "random_mix": case_random_mix();
+      default: begin
+        $display("TEST FAILED ctrl %s: unknown case", case_name);
+        $fatal(1, "unknown case");
+      end
+    endcase
+
+    if (order_q.size() != 0) fail($sformatf("%0d jobs never retired", order_q.size()));
+    $display("tb_ctrl: %0d records checked, %0d dropped, %0d cycles", records_seen, drops_seen,
+             cycle);
+    if (errors != 0) begin
+      $display("TEST FAILED ctrl %s: %0d mismatches", case_name, errors);
+      $fatal(1, "mismatches");
+    end
+    $display("TEST PASSED ctrl %s", case_name);
+    $finish;
+  end
+
+  // Stop a hung run
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED ctrl %s: watchdog after %0d cycles", case_name, cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+[tasks]
+bmc
+prove
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 50
+prove: mode prove
+prove: depth 24
+cover: mode cover
+cover: depth 60
+
+[engines]
+bmc: smtbmc bitwuzla
+prove: abc pdr
+cover: smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL sdw_pkg.sv sdw_fifo.sv sdw_sched.sv sdw_cfg_load.sv sdw_cfg_tab_stub.sv sdw_cfg.sv sdw_wr.sv sdw_sched_chk.sv sdw_cfg_chk.sv sdw_wr_chk.sv sdw_ctrl_formal.sv --top sdw_ctrl_formal
+prep -top sdw_ctrl_formal
+async2sync
+
+[files]
+../../rtl/common/sdw_pkg.sv
+../../rtl/common/sdw_fifo.sv
+../../rtl/units/sdw_sched.sv
+../../rtl/units/sdw_cfg_load.sv
+sdw_cfg_tab_stub.sv
+../../rtl/units/sdw_cfg.sv
+../../rtl/units/sdw_wr.sv
+../../rtl/check/sdw_sched_chk.sv
+../../rtl/check/sdw_cfg_chk.sv
+../../rtl/check/sdw_wr_chk.sv
+sdw_ctrl_formal.sv
