@@ -1,31 +1,37 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof; any result other than PASS fails
+# Run the SymbiYosys tasks of proofs.list; any result other than PASS fails
 set -uo pipefail
 cd "$(dirname "$0")"
 export TMPDIR=/tmp
-build="${FORMAL_BUILD:-../build/formal}"
+build="$(realpath -m "${FORMAL_BUILD:-../build/formal}")"
 mkdir -p "$build"
 status=0
 count=0
-for sby_file in */*.sby; do
+while read -r sby_file tasks; do
+  case "$sby_file" in ''|'#'*) continue ;; esac
   name="${sby_file%.sby}"
   name="${name//\//_}"
   dir="$(dirname "$sby_file")"
-  echo "formal: $sby_file"
+  log="$build/$name.log"
+  echo "formal: $sby_file ($tasks)"
   rm -rf "$build/$name"*
-  if (cd "$dir" && sby -f "$(basename "$sby_file")" --prefix "$(realpath -m "../$build/$name")" > "../$build/$name.log" 2>&1); then
-    if grep -q "DONE (PASS" "$build/$name.log" && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$build/$name.log"; then
-      echo "formal: $sby_file PASS"
-      count=$((count + 1))
-      continue
-    fi
+  start=$SECONDS
+  # shellcheck disable=SC2086
+  (cd "$dir" && sby -f "$(basename "$sby_file")" --prefix "$build/$name" $tasks > "$log" 2>&1)
+  rc=$?
+  passes=$(grep -c "DONE (PASS" "$log")
+  wanted=$(echo $tasks | wc -w)
+  if [ "$rc" -eq 0 ] && [ "$passes" -eq "$wanted" ] && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
+    echo "formal: $sby_file PASS ($((SECONDS - start)) s)"
+    count=$((count + 1))
+  else
+    echo "formal: $sby_file FAILED (log $log)"
+    tail -5 "$log"
+    status=1
   fi
-  echo "formal: $sby_file FAILED (log $build/$name.log)"
-  tail -5 "$build/$name.log"
-  status=1
-done
+done < proofs.list
 if [ "$count" -eq 0 ] && [ "$status" -eq 0 ]; then
-  echo "formal: no proof found"
+  echo "formal: no proof ran"
   status=1
 fi
 exit $status

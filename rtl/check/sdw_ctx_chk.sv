@@ -31,6 +31,7 @@ module sdw_ctx_chk
     input logic                            back_started,
     input logic          [CTX_INDEX_W-1:0] back_index,
     input logic                            front_valid_bit,
+    input logic                            back_valid_bit,
     input logic                            wrap_clear,
     input logic                            any_valid
 );
@@ -68,9 +69,15 @@ module sdw_ctx_chk
       .payload(ctx_jac_beat)
   );
 
+  // Start checking reset only after one edge in reset, because simulation
+  // begins with random flops and a reset that may already be low
+  logic in_reset_q = 1'b0;
+
+  always @(posedge clk) in_reset_q <= !rst_n;
+
   // Accept nothing in reset
   a_no_accept_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ctx_rvt_ready)
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> !ctx_rvt_ready)
   else $error("input ready while in reset");
 
   // Take the beats of a matrix in order
@@ -148,6 +155,11 @@ module sdw_ctx_chk
       sched_all_abort && front_pinned |=> !front_valid_bit)
   else $error("pinned context of an aborted job still valid");
 
+  a_abort_drops_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_abort && back_busy && !back_started |=> !back_valid_bit)
+  else $error("context of a merge dropped by abort still valid");
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       finishing_q    <= 1'b0;
@@ -203,6 +215,7 @@ bind sdw_ctx sdw_ctx_chk u_sdw_ctx_chk (
     .back_started       (u_merge.started),
     .back_index         (back_index),
     .front_valid_bit    (u_lookup.valid_q[front_index_q]),
+    .back_valid_bit     (u_lookup.valid_q[back_index]),
     .wrap_clear         (u_lookup.wrap_q),
     .any_valid          (|u_lookup.valid_q)
 );

@@ -118,9 +118,15 @@ module sdw_jac_chk
   assert property (@(posedge clk) disable iff (!rst_n) jac_order_valid |-> active_q)
   else $error("jac output without a job");
 
+  // Start checking reset only after one edge in reset, because simulation
+  // begins with random flops and a reset that may already be low
+  logic in_reset_q = 1'b0;
+
+  always @(posedge clk) in_reset_q <= !rst_n;
+
   // Hold both handshakes off in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !jac_ctx_ready && !jac_order_valid)
+  assert property (@(posedge clk) !rst_n && in_reset_q |-> !jac_ctx_ready && !jac_order_valid)
   else $error("jac handshake active in reset");
 
   // Finish every job within its cycle bound
