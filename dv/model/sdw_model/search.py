@@ -90,8 +90,6 @@ def point_of(index):
 def norm(el, az):
     if el < 0:
         el, az = -el, az + 1800
-    if el > 900:
-        el = 1800 - el
     if az < 0:
         az += 3600
     elif az >= 3600:
@@ -100,10 +98,12 @@ def norm(el, az):
 
 
 def zoom(vec, constants, centre, step):
+    # Keep the window below the horizon instead of folding it back
+    el_c = min(centre[0], 900 - 3 * step)
     best = None
     for i in range(7):
         for j in range(7):
-            el, az = norm(centre[0] + step * (i - 3), centre[1] + step * (j - 3))
+            el, az = norm(el_c + step * (i - 3), centre[1] + step * (j - 3))
             cos_psi, sin_psi = steer.vector(el, az, constants)
             cost = costs(vec, cos_psi, sin_psi)[0]
             if best is None or cost < best[2]:

@@ -37,6 +37,7 @@ CASES = {
     "el_steps_clamp": "bank field of view 0 and 31, limited to 1 and 30",
     "chain_from_jac": "subspaces from the bit-true Jacobi and order models, 1 to 3 sources",
     "few_minima": "D = 3 near zenith with a field of view of 1 and 2 steps, fewer minima than D",
+    "horizon_sweep": "elevation 87 to 90 degrees at four azimuths, the last coarse row and the zoom limit",
 }
 
 
@@ -123,6 +124,13 @@ def _jobs(case, generator):
         return 30, 30, jobs
     if case == "chain_from_jac":
         return 30, 30, []
+    if case == "horizon_sweep":
+        index = 0
+        for el in np.arange(87.0, 90.01, 0.25):
+            for az in (0.0, 90.0, 200.5, 324.0):
+                jobs.append((index % 2, [(float(el), az, 1.0)], 30.0, None))
+                index += 1
+        return 30, 30, jobs
     if case == "few_minima":
         for index in range(8):
             sources = [(float(generator.uniform(0, 5)), float(generator.uniform(0, 360)), 1.0) for _ in range(3)]
