@@ -16,7 +16,7 @@ SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multip
 
 all: lint test elab
 
-ci: lint test elab mutants
+ci: lint elab formal mutants test
 
 lint:
 	@set -e; for b in $(BUILDS); do \
@@ -36,6 +36,7 @@ test-sim:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
 
 elab:
+	@mkdir -p $(BUILD)
 	@set -e; for b in $(BUILDS); do \
 	  f=$${b%%:*}; t=$${b##*:}; \
 	  echo "elab: yosys read_slang $$f ($$t)"; \

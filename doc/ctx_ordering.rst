@@ -141,3 +141,161 @@ What the models leave out
 - The microsecond timer of the wrap sweep. A sweep may happen at any step.
 - The RAM wrapper holding its read data across writes to other words is
   assumed, not modelled.
+
+SymbiYosys proof
+----------------
+
+The RTL itself is checked by a SymbiYosys proof in ``formal/ctx``
+(``ctx.sby``). CI runs its ``prove`` and ``bmc`` tasks through
+``formal/run.sh`` with the other proofs. The proof top
+``sdw_ctx_formal`` instantiates the whole ``sdw_ctx`` as written, at the
+package sizes (64 sets of four ways, sixteen RAMs), with ``TICK_CYCLES`` = 2
+and ``SWEEP_LOG2`` = 4, so a wrap sweep comes every 32 cycles. The merge
+arithmetic, the matrix RAMs and the scale divider do not reach any property,
+so Yosys drops them, and only the control logic, the tag RAMs and the flop
+tables are left.
+
+Data is abstracted to a stamp. The property module ``sdw_ctx_prop`` numbers
+every lookup commit and keeps, per tag, the stamp of its latest lookup. It
+follows the stamps of the front job, the back job and the merge buffer, stamps
+every matrix word written by write-back (per way and per group), and copies
+the stamps of the words read by the matrix read. A merge is then correct when
+the stamps it takes are those of the tag's previous lookup.
+
+Reductions
+~~~~~~~~~~
+
+- Every device address folds to set 0, and it carries a 3-bit tag number, so
+  eight tags compete for the four ways of one set. The other sets are never
+  addressed.
+- Timestamps are 0, so a way is stale only by its epoch. The epoch has two
+  free bits per job table slot, bit 15 (late jobs after a wrap) and bit 0.
+- The minimum count is 0, so ``force_acc`` alone decides whether a job
+  solves. The channel scales are 0.
+- Reset is applied in the first cycle only.
+- The two tag RAMs start at 0. Their contents before the first write of a
+  way cannot be seen, because every valid bit is reset.
+- Input beats, the abort, the epoch wrap, jac's ready and the job table
+  fields are free in every cycle.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assertion
+     - Statement
+     - Result
+   * - ``a_merge_reads_latest``
+     - A merging job (h = 1) takes, in every cycle in which it uses the old
+       context, the stamp of its tag's previous lookup, from the merge
+       buffer when it forwards and from every one of the fourteen words read
+       otherwise.
+     - bounded, depth 112
+   * - ``a_pinned_same_tag``
+     - A lookup that commits to the way pinned by the job in merge or
+       write-back has that job's tag.
+     - proved (PDR)
+   * - ``a_pinned_not_victim``
+     - A lookup that commits to the pinned way is a hit.
+     - proved (PDR)
+   * - ``a_abort_drops_front``, ``a_abort_drops_back``
+     - After an abort, the context of a job between lookup and merge, and of a
+       job whose write-back had not started, is invalid.
+     - proved (PDR)
+   * - ``a_read_port_free``
+     - The matrix read never meets a write-back write.
+     - proved (PDR)
+   * - ``a_read_in_set``, ``a_write_in_set``
+     - The matrix read and the write-back stay in set 0, so the stamps cover
+       every word.
+     - proved (PDR)
+
+Every proved assertion is proved under the reductions above. The checker
+``sdw_ctx_chk`` carries the concurrent form that runs in every unit test:
+``a_pinned_not_victim`` for both pinning assertions, ``a_abort_drops_front``,
+``a_abort_drops_back`` and ``a_read_port_free`` under the same names, and
+``a_same_tag_forward`` (a merging job whose read was taken while the
+write-back of its context was pending forwards) for the forwarding decision
+of ``a_merge_reads_latest``. The stamp comparison itself is not in the
+checker, and the two set assertions only guard the reduction.
+
+Tasks and run time
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Assertions
+     - Run time
+   * - ``prove`` (CI)
+     - abc pdr, unbounded
+     - the seven marked proved
+     - 92 s
+   * - ``bmc`` (CI)
+     - smtbmc yices, depth 48
+     - all eight
+     - 26 to 83 s
+   * - ``deep`` (run by hand)
+     - abc bmc3, depth 112
+     - all eight
+     - 12 minutes
+
+The times were taken on an 8-core host shared with other builds, at a load
+between 7 and 14. ``prove`` and ``bmc`` run in parallel, and the two took
+93 s together at a load of 9.
+
+The first merge that takes a context from an earlier lookup of its tag can
+happen at step 101, because a job spends 17 cycles on input, five on lookup
+and 73 on merge and write-back. The CI depth of 48 therefore checks only
+the first job, and ``a_merge_reads_latest`` holds there without being
+exercised. It is checked to depth 112 by the ``deep`` task, which you run
+with ``sby -f ctx.sby deep``. That covers one pair of jobs of a tag, with
+any interleaving of other tags, aborts, wraps and sweeps, but not a third
+job that reaches merge. A k-induction of it was not attempted, and PDR did
+not close it in 12 minutes.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault was put into a copy of the RTL and run against the proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failing assertion
+     - Step
+   * - No forwarding (``forward_q`` set to 0)
+     - ``a_merge_reads_latest``
+     - 101 (abc bmc3)
+   * - Pinned way not excluded from the victim choice (``set_pinned`` 0)
+     - ``a_pinned_not_victim``, ``a_pinned_same_tag``
+     - 74 (abc bmc3, smtbmc yices)
+   * - Abort does not drop the back job's context (``drop_back_valid`` 0)
+     - ``a_abort_drops_back``
+     - 32 (abc pdr)
+
+In the counterexample of the forwarding fault the second job of a tag reads
+its context while the first job's write-back is at its last beats, and
+merges once that write-back is done, so without forwarding it takes words
+that predate the first job's merge. Both the forwarding and the pinning
+fault lie beyond the CI depth and were found with the ``deep`` settings. A
+``prove`` run on the pinning fault, with ``a_pinned_same_tag`` still
+bounded at the time, was stopped after about three minutes without a
+result.
+
+What the proof leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- More than one set, ages and timestamps, counts and the solve threshold.
+- The merge data. The stamps show which copy a merge takes, not that the
+  merge reads every entry of the merge buffer before it overwrites it.
+- The RAM wrapper holding its read data across writes, which the RTL relies
+  on. The read stamps change only at a matrix read, as the simulation model
+  of the wrapper does.
+- A reset after the first cycle.
+- A third job of one tag, and any run longer than 112 cycles.

@@ -110,26 +110,28 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Build every testbench
+    # Build every testbench and run each unit's cases as soon as it is built
     units = sorted({row[0] for row in tests})
-    built = {}
     per_build = max(1, args.jobs // max(1, len(units)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {unit: pool.submit(build, unit, build_dir, per_build) for unit in units}
-        for unit, future in futures.items():
-            built[unit] = future.result()
-
-    # Run the cases
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = []
-        for unit, case, seed_name, *_ in tests:
-            if not built[unit]:
-                results.append((unit, case, seed_name, False, "testbench did not build"))
-                continue
-            futures.append(((unit, case, seed_name),
-                            pool.submit(run_case, unit, case, seed_name, build_dir, args.timeout)))
-        for (unit, case, seed_name), future in futures:
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
+        builds = {build_pool.submit(build, unit, build_dir, per_build): unit for unit in units}
+        runs = []
+        for future in concurrent.futures.as_completed(builds):
+            unit = builds[future]
+            built = future.result()
+            for row_unit, case, seed_name, *_ in tests:
+                if row_unit != unit:
+                    continue
+                if not built:
+                    results.append((unit, case, seed_name, False, "testbench did not build"))
+                    print(f"{'FAIL':10} {unit} {case} {seed_name} testbench did not build", flush=True)
+                    continue
+                runs.append(((unit, case, seed_name),
+                             run_pool.submit(run_case, unit, case, seed_name, build_dir,
+                                             args.timeout)))
+        for (unit, case, seed_name), future in runs:
             ok, reason = future.result()
             results.append((unit, case, seed_name, ok, reason))
             state = "PASS" if ok else ("KNOWN FAIL" if (unit, case) in known else "FAIL")

@@ -17,7 +17,8 @@ while read -r sby_file tasks; do
   rm -rf "$build/$name"*
   start=$SECONDS
   # shellcheck disable=SC2086
-  (cd "$dir" && sby -f "$(basename "$sby_file")" --prefix "$build/$name" $tasks > "$log" 2>&1)
+  # A proof that runs past ten minutes is a failure, not a pass
+  (cd "$dir" && timeout 600 sby -f "$(basename "$sby_file")" --prefix "$build/$name" $tasks > "$log" 2>&1)
   rc=$?
   passes=$(grep -c "DONE (PASS" "$log")
   wanted=$(echo $tasks | wc -w)

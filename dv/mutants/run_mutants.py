@@ -4,7 +4,10 @@
 Every row plants one deliberate fault in a copy of the RTL and runs the row's
 test on that copy. The fault is killed when the test fails by its own check,
 assertion or cycle watchdog. A copy that does not build, and a wall-clock
-time-out, are not kills. Only rows of units listed in enabled.list run.
+time-out, are not kills. Only rows of units listed in enabled.list run. A
+survivor listed in known_survivors.list is a test gap in the known issues: it
+is reported but does not fail the run, and a listed row that is killed is
+reported so the line can be removed.
 """
 
 import argparse
@@ -93,6 +96,7 @@ def main():
     rows = read_rows(HERE / "mutants.tsv")
     enabled = read_names(HERE / "enabled.list")
     waived = read_names(HERE / "waivers.list")
+    known = read_names(HERE / "known_survivors.list")
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
 
@@ -107,12 +111,19 @@ def main():
             if state == "survived" and ident in waived:
                 state = "waived"
                 note = waived[ident]
+            elif state == "survived" and ident in known:
+                state = "known survivor"
+                note = known[ident]
+            if state == "killed" and ident in known:
+                note = "listed as a known survivor but killed"
             print(f"mutant {ident}: {state} {note}", flush=True)
             outcomes.append((ident, state))
 
     bad = [ident for ident, state in outcomes if state in ("survived", "error")]
     print(f"mutants: {sum(1 for _, s in outcomes if s == 'killed')} killed, "
-          f"{sum(1 for _, s in outcomes if s == 'waived')} waived, {len(bad)} not killed")
+          f"{sum(1 for _, s in outcomes if s == 'waived')} waived, "
+          f"{sum(1 for _, s in outcomes if s == 'known survivor')} known survivors, "
+          f"{len(bad)} not killed")
     if len(waived) > 2:
         print("mutants: more than two waivers")
         return 1

@@ -33,6 +33,7 @@ CASES = {
     "saturation": "one sample at +32767, one at -32768, one reference at full scale, then a good packet",
     "all_zero": "an all-zero packet, then a good packet",
     "low_power": "reference power and switched power below POWER_MIN in turn, then a good packet",
+    "power_floor_first": "the first job after reset with its reference power one step below POWER_MIN",
     "offset_limit": "offsets from the tone beyond OFFSET_MAX in both directions, and within it",
     "incoherent": "reference samples of random phase, then a good packet",
     "ingest_error": "markers carrying ingest errors after some forwarded samples, then a good packet",
@@ -121,6 +122,14 @@ def build(case, seed):
             if not smp["ref_smp"]:
                 set_iq(job, where, smp["i"] >> 10, smp["q"] >> 10)
         add(3)
+    elif case == "power_floor_first":
+        job = add(0, snr_db=30.0)
+        for where, smp in enumerate(job.samples[:-1]):
+            if not smp["ref_smp"]:
+                set_iq(job, where, smp["i"] * 2, smp["q"] * 2)
+        p_ref = sum(smp["i"] ** 2 + smp["q"] ** 2 for smp in job.samples[:-1] if smp["ref_smp"])
+        job.desc["param"] = dict(job.desc["param"], power_min=p_ref // 8 + 1)
+        add(1)
     elif case == "offset_limit":
         add(0, step=0.45, param={"offset_max": 0x2000}, snr_db=30.0)
         add(1, step=0.05, param={"offset_max": 0x2000}, snr_db=30.0)

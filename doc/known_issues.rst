@@ -1,0 +1,64 @@
+Known issues
+============
+
+Each line below is a failing test, a missed or unmeasured target, a feature
+not yet built, or a weakness found by a probe or by reasoning, with its reason.
+A release needs every feature and no known data corruption or hang.
+
+Accuracy
+--------
+
+- A packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to 17 with
+  2 us slots) keeps the carrier offset of the eight reference samples, because
+  no same-element pair one snapshot apart exists. In a floating-point study of
+  the offset estimate at 20 dB, 37% (1 us slots) and 19% (2 us slots) of such
+  packets stay within 1 degree. Averaging in the context store helps only
+  after several packets of the tag.
+- The offset refinement assumes that every source of a packet is a path of one
+  transmitter's tone, so the sources keep fixed relative phases. Two sources
+  whose relative phase changes between snapshots (two transmitters at once)
+  bias the refined step: on 40 such packets of the two-source case (25 degrees
+  apart, 20 dB), 13 had both angles within 1 degree, against 36 with the true
+  step. ``dv/accuracy/use_case_4.py`` keeps this measurement.
+- Three coherent paths cannot be resolved in one packet. The transformed
+  matrix of one tone has rank two at most, so order finds at most two
+  sources. Spatial smoothing over subarrays, which would restore the rank, is
+  not built.
+- When the reference antenna is switched late in each snapshot (positions 12
+  to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
+  the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such
+  packets stay within 1 degree. At 15 dB and above at least 95.8% do. The
+  reference antenna should be switched early in the snapshot.
+- Sources above about 89.6 degrees elevation can be 0.3 to 0.4 degree off,
+  because the cost changes very little there.
+
+Verification
+------------
+
+- ``make coverage`` (90% of lines and branches with the test plan's cover
+  points) is not built yet.
+- The control-plane proofs (``formal/ctrl``) are bounded: the check passes at
+  depth 50 and the covers are reached, but the bounded run takes over 15
+  minutes, so CI does not run it. The unbounded attempt (abc pdr) did not
+  finish in 25 minutes and is undecided.
+- The context store's read-modify-write ordering property is proved only to
+  depth 112 by hand (``formal/ctx``, task ``deep``). CI runs it to depth 48,
+  which does not reach the first merge of a second job of one tag.
+- The control-plane testbench (``dv/unit/ctrl``) computes its expected
+  records from the interface specification itself, not from the bit-true
+  model.
+- Mutant M06 is waived: no test runs the first job after a reset with its
+  reference power at the ``POWER_MIN`` or ``COHERENCE_MIN`` boundary.
+- The full 2,000-case accuracy run of use case 1 through the RTL has not been
+  run. The CI-sized runs and the model-level runs are listed in
+  :doc:`verification`.
+
+Implementation
+--------------
+
+- ``make pnr`` has not completed. The Jacobi array at N = 8 is estimated at
+  about 120,000 cells, and cov, steer and search are each well over the
+  40,000-cell size at which units are laid out whole, so they need reduced
+  sizes. Routed timing at both corners is therefore not measured.
+- ``make elab`` takes about four and a half minutes, most of it in flattening
+  the full-size Jacobi array.

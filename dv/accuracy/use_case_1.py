@@ -1,0 +1,213 @@
+#!/usr/bin/env python3
+"""Use case 1 accuracy: one fix per CTE
+
+Draws single-source CTEs with the scenario generator (random direction on
+the upper hemisphere, 10 to 30 dB SNR, random channel and carrier offset,
+and the element gain and phase errors of the run's bank, which its
+calibration table removes).  Each packet goes through the bit-true model and
+its first peak is compared with double-precision MUSIC on the 0.05 degree
+grid.  A case passes when the elevation error and the azimuth error along
+the sphere (times the sine of the elevation) are both at most 0.25 degree.
+The run fails below a 98% pass rate, and every miss is printed.
+
+The MUSIC truth de-rotates the samples with the true carrier offset and
+calibrates them with the exact inverse of the element errors, so it shares
+neither the design's offset estimate nor its rounding.
+
+Modes:
+    use_case_1.py [--count 2000] [--seed-name NAME] [--cte mixed|full] [--jobs 3]
+        model angles against MUSIC
+    use_case_1.py --write-top DIR [--count 20] [--seed-name NAME]
+        a top-level vector folder of the same packets, back to back
+    use_case_1.py --records DIR/records_out.hex
+        the angles the design wrote in a top-level run of that folder
+
+With ``--cte full`` (the default) every packet is a 160 us CTE with 1 us
+slots (4 snapshots).  With ``--cte mixed`` the CTE length and slot duration
+are drawn for every packet from every legal combination (1 to 4 snapshots,
+1 and 2 us slots).
+"""
+
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import measure  # noqa: E402
+from measure import scenario  # noqa: E402
+from sdw_model import rng  # noqa: E402
+
+TOLERANCE = 0.25
+TARGET = 0.98
+ENGINES = {}
+
+
+def packet_shape(seed_name, index, attempt, mix):
+    """CTE length in 8 us units and slot duration in us of one packet."""
+    if mix == "full":
+        return 20, 1
+    generator = rng("use_case_1_shape", seed_name, index, attempt)
+    slot_us = int(generator.integers(1, 3))
+    shortest = 6 if slot_us == 1 else 10
+    return int(generator.integers(shortest, 21)), slot_us
+
+
+def draw(seed_name, mix, bank, index, attempt=0):
+    cte_len, slot_us = packet_shape(seed_name, index, attempt, mix)
+    return scenario.random_cte("use_case_1/%s/%d" % (seed_name, attempt), index, error=bank.error,
+                               switching=bank.switching, cte_len=cte_len, slot_us=slot_us)
+
+
+def engine_for(seed_name):
+    if seed_name not in ENGINES:
+        bank = measure.run_bank(seed_name)
+        ENGINES[seed_name] = (bank, measure.model_engine(bank))
+    return ENGINES[seed_name]
+
+
+def judge(cte, record, index):
+    """Compare the first peak of a record with MUSIC; returns a result row."""
+    source = cte.sources[0]
+    truth = measure.truth_peaks(cte, 1)[0]
+    row = {"index": index, "true": (source.el, source.az), "truth": truth[:2], "snr": cte.snr_db,
+           "channel": cte.channel, "cte_len": cte.cte_len, "slot_us": cte.slot_us, "step": cte.step,
+           "status": record["status_name"], "n_src": record["n_src"], "n_snap": record["n_snap"],
+           "found": None, "el_error": None, "az_error": None, "passed": False}
+    if record["status"] == measure.STATUS["ST_OK"] and record["n_src"] >= 1:
+        found = record["peaks"][0][:2]
+        el_error, az_error = measure.errors(found, truth)
+        row.update(found=found, el_error=el_error, az_error=az_error,
+                   passed=el_error <= TOLERANCE and az_error <= TOLERANCE)
+    return row
+
+
+def evaluate(task):
+    """Model angles of packet `index` against MUSIC."""
+    seed_name, mix, index = task
+    bank, engine = engine_for(seed_name)
+    cte = draw(seed_name, mix, bank, index)
+    engine.settle()
+    record = measure.decode_record(engine.packet(list(cte.beats)))
+    return judge(cte, record, index)
+
+
+def describe(row):
+    text = "packet %d: true el %.2f az %.2f, MUSIC el %.2f az %.2f, " % (
+        row["index"], row["true"][0], row["true"][1], row["truth"][0], row["truth"][1])
+    if row["found"] is None:
+        text += "engine %s with %d sources" % (row["status"], row["n_src"])
+    else:
+        text += "engine el %.1f az %.1f (error el %.3f, az along the sphere %.3f), %d sources" % (
+            row["found"][0], row["found"][1], row["el_error"], row["az_error"], row["n_src"])
+    text += "; SNR %.1f dB, channel %d, CTE %d x 8 us, %d us slots, %d snapshots, offset %+.4f turn/us" % (
+        row["snr"], row["channel"], row["cte_len"], row["slot_us"], row["n_snap"],
+        row["step"] - scenario.TONE_TURNS_PER_US)
+    return text
+
+
+def summarize(rows, label):
+    """Print misses and statistics; returns True when the pass rate meets the target."""
+    misses = [row for row in rows if not row["passed"]]
+    for row in misses:
+        print("MISS " + describe(row))
+    solved = [row for row in rows if row["found"] is not None]
+    counts = {}
+    for row in rows:
+        counts[row["n_src"]] = counts.get(row["n_src"], 0) + 1
+    print("%s: source count of the records: %s" % (
+        label, ", ".join("%d sources in %d" % (key, counts[key]) for key in sorted(counts))))
+    if solved:
+        el_errors = sorted(row["el_error"] for row in solved)
+        az_errors = sorted(row["az_error"] for row in solved)
+        for name, values in (("elevation", el_errors), ("azimuth along the sphere", az_errors)):
+            print("%s: %s error against MUSIC: mean %.3f, 95th percentile %.3f, max %.3f degree" % (
+                label, name, sum(values) / len(values), values[int(0.95 * (len(values) - 1))], values[-1]))
+    bands = ((0.0, 60.0), (60.0, 80.0), (80.0, 85.0), (85.0, 90.01))
+    for low, high in bands:
+        inside = [row for row in rows if low <= row["truth"][0] < high]
+        lost = sum(1 for row in inside if not row["passed"])
+        print("%s: MUSIC elevation %.0f to %.0f degree: %d cases, %d misses" % (label, low, min(high, 90.0),
+                                                                             len(inside), lost))
+    for snapshots in sorted({row["n_snap"] for row in rows}):
+        inside = [row for row in rows if row["n_snap"] == snapshots]
+        lost = sum(1 for row in inside if not row["passed"])
+        print("%s: %d snapshots: %d cases, %d misses" % (label, snapshots, len(inside), lost))
+    rate = (len(rows) - len(misses)) / max(1, len(rows))
+    passed = bool(rows) and rate >= TARGET
+    print("%s: %d of %d within %.2f degree (%.2f%%), %d misses, target %.0f%%" % (
+        label, len(rows) - len(misses), len(rows), TOLERANCE, 100 * rate, len(misses), 100 * TARGET))
+    print("%s %s" % ("PASS" if passed else "FAIL", label))
+    return passed
+
+
+def check_records(path):
+    """Judge the records of a top-level run against MUSIC."""
+    folder = os.path.dirname(os.path.abspath(path))
+    settings, manifest = measure.read_manifest(folder)
+    seed_name, mix = settings["seed_name"], settings["cte"]
+    records = measure.read_records(path)
+    expected = measure.read_records(os.path.join(folder, "records.hex"))
+    print("use case 1 records: %d written, %d packets in the manifest" % (len(records), len(manifest)))
+    ok = len(records) == len(manifest)
+    if not ok:
+        print("FAIL use case 1 records: %d records for %d packets" % (len(records), len(manifest)))
+    differ = sum(1 for got, want in zip(records, expected) if got != want)
+    if differ:
+        ok = False
+        print("FAIL use case 1 records: %d records differ from the bit-true model" % differ)
+    else:
+        print("PASS use case 1 records: %d records equal the bit-true model" % min(len(records), len(expected)))
+    bank = measure.run_bank(seed_name)
+    rows = []
+    for number, (words, (index, attempt)) in enumerate(zip(records, manifest)):
+        record = measure.decode_record(words)
+        cte = draw(seed_name, mix, bank, index, attempt)
+        if record["seq"] != number or record["dev_addr"] != cte.dev_addr:
+            print("FAIL use case 1 records: record %d has sequence %d and address %012x, packet %012x" % (
+                number, record["seq"], record["dev_addr"], cte.dev_addr))
+            ok = False
+        rows.append(judge(cte, record, index))
+    return summarize(rows, "use case 1 hardware") and ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Use case 1 accuracy against double-precision MUSIC.")
+    parser.add_argument("--count", type=int)
+    parser.add_argument("--seed-name", default="single_source_walk")
+    parser.add_argument("--cte", choices=("mixed", "full"), default="full")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--write-top", metavar="DIR")
+    parser.add_argument("--records", metavar="FILE")
+    parser.add_argument("--table", metavar="FILE", help="also write every case as one line of JSON")
+    args = parser.parse_args()
+
+    # Judge a top-level run
+    if args.records:
+        return 0 if check_records(args.records) else 1
+
+    # Write a top-level vector folder
+    if args.write_top:
+        count = args.count or 20
+        bank = measure.run_bank(args.seed_name)
+        print("use case 1: writing %d packets, seed %s, %s CTEs, to %s" % (count, args.seed_name, args.cte,
+                                                                        args.write_top), flush=True)
+        measure.write_top(args.write_top, "use_case_1_" + args.seed_name, bank,
+                          lambda index, attempt: draw(args.seed_name, args.cte, bank, index, attempt), count,
+                          settings={"seed_name": args.seed_name, "cte": args.cte})
+        print("use case 1: vectors written")
+        return 0
+
+    # Run the model
+    count = args.count or 2000
+    print("use case 1: %d packets, seed %s, %s CTEs, %d jobs" % (count, args.seed_name, args.cte, args.jobs),
+          flush=True)
+    tasks = [(args.seed_name, args.cte, index) for index in range(count)]
+    rows = measure.run_all(evaluate, tasks, args.jobs, "use case 1")
+    if args.table:
+        measure.write_table(args.table, rows)
+    return 0 if summarize(rows, "use case 1 model") else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,52 @@
+# OpenROAD flow configuration for every block
+#   SDW_BLOCK selects the top: top (synthesis only), jac8, or a unit name
+
+SDW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SDW_BLOCK ?= top
+
+export PLATFORM = asap7
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+# Map with the area script of ABC, because the speed script spent 8 minutes on
+# 100,000 cells and would not finish the full design in an hour
+export ABC_AREA ?= 1
+export VERILOG_DEFINES = -DSDW_ASAP7
+export SDC_FILE = $(SDW_ROOT)/syn/constraint.sdc
+export ADDER_MAP_FILE :=
+
+# Source files of the selected block
+ifeq ($(SDW_BLOCK),top)
+  export DESIGN_NAME = sdw_top
+  SDW_FILES = $(addprefix $(SDW_ROOT)/,$(shell grep -v -e '^\s*$$' -e '^-' $(SDW_ROOT)/rtl/sdw.f))
+else ifeq ($(SDW_BLOCK),jac8)
+  export DESIGN_NAME = sdw_jac8_top
+  SDW_FILES = $(addprefix $(SDW_ROOT)/,$(shell grep -v -e '^\s*$$' -e '^-' $(SDW_ROOT)/rtl/sdw_jac8.f))
+else
+  # Take a unit with the common blocks and its own files (sdw_<unit>*.sv).
+  # The sine table is added too, because steer reads it from outside its prefix.
+  export DESIGN_NAME = sdw_$(SDW_BLOCK)
+  SDW_FILES = $(SDW_ROOT)/rtl/common/sdw_pkg.sv $(SDW_ROOT)/rtl/common/sdw_cordic_pkg.sv \
+    $(filter-out %_pkg.sv,$(wildcard $(SDW_ROOT)/rtl/common/*.sv)) \
+    $(wildcard $(SDW_ROOT)/rtl/units/sdw_$(SDW_BLOCK).sv $(SDW_ROOT)/rtl/units/sdw_$(SDW_BLOCK)_*.sv) \
+    $(SDW_ROOT)/rtl/units/sdw_sine_rom.sv
+endif
+export DESIGN_NICKNAME = sdw_$(SDW_BLOCK)
+export VERILOG_FILES = $(SDW_FILES)
+
+# Memory macros of the context store and the calibration banks
+SDW_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram_256x128
+export ADDITIONAL_LEFS = $(foreach m,$(SDW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(SDW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Corners, slow one first
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION ?= 45
+export PLACE_DENSITY ?= 0.55
+export HOLD_SLACK_MARGIN ?= 20

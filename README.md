@@ -1,0 +1,74 @@
+# Sundowner-AOA
+
+Sundowner-AOA is an angle-of-arrival engine for Bluetooth LE locators. It takes
+the IQ samples of a 16-element 4x4 rectangular array, builds each packet's
+covariance, averages it per tag over 256 tags, makes it real with the unitary
+transform, solves it with a Brent-Luk Jacobi array, counts the sources by MDL
+and searches azimuth and elevation. Every packet gives one 64-byte record in a
+ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
+ASAP7 as the reference flow.
+
+```
+ IQ (AXI4-Stream)
+   |
+ ingest -> drift -> cov -> rvt -> ctx -> jac -> order -> search -> wr -> AXI4 writes (ring)
+   |         |                     |               steer --'     |
+   |      calibration            SRAM                            |
+   v                                                             v
+ sched (four-entry job table, in-order retirement) <-------------'
+ APB4 -> cfg (registers, banks A and B, table loader) -> AXI4 reads, irq
+```
+
+## Features
+
+- AXI4-Stream IQ input with header parse, antenna-switching map, snapshot
+  checks and malformed-packet records.
+- Carrier-offset removal: CORDIC estimate from the reference period, refined
+  from same-element samples one snapshot apart, then per-channel, per-element
+  calibration.
+- Covariance by sixteen complex MACs with block-floating normalization, and
+  the multiplier-free unitary transform with forward-backward averaging.
+- Per-tag context store: 256 contexts in 64 sets of 4 ways, forgetting-factor
+  merge, same-tag forwarding, LRU eviction, ageing, epoch restart and a merged
+  wavelength scale across channel hops.
+- Brent-Luk Jacobi array of sign-broadcasting CORDIC PEs (8 diagonal, 28
+  off-diagonal, 64 vector PEs), 4 to 8 sweeps, fixed shift schedule.
+- MDL or threshold source count, up to three sources, and a coarse 3-degree
+  search with two 7x7 zooms to 0.1 degree.
+- Two configuration banks loaded over AXI4 and committed as epochs between
+  packets, drain and abort, and a ring writer with stall or drop modes.
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | RTL, one module per file; `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers) |
+| `dv/` | bit-true model (`dv/model`), unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), mutants, accuracy scripts |
+| `doc/` | specification: `interface.rst` (ports and registers), `units.rst`, `microarchitecture.rst`, verification, design review, known issues |
+| `formal/` | SymbiYosys proofs and the context store's Murphi models |
+| `syn/` | OpenROAD flow configuration and constraints |
+| `sw/sdw_regs.h` | register header for software |
+
+## Building and testing
+
+The test command, which CI runs, is:
+
+```
+make ci
+```
+
+It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
+`make elab` (Yosys elaboration: no latch, loop, undriven or multiply driven
+net), `make mutants` (the mutant table of `dv/mutants`) and `make test` (the
+model's self-tests and every case of `dv/tests.list`). Other targets:
+`make formal` (SymbiYosys), `make model` (Murphi models, outside CI),
+`make synth` and `make pnr` (OpenROAD flow, outside CI).
+
+The tools are those of the machine: Verilator 5.052, slang, Yosys with
+read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
+Python needs NumPy, SciPy and pytest.
+
+## Measured results
+
+| Figure | Value | Target | Measured by |
+| --- | --- | --- | --- |
