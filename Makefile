@@ -12,7 +12,8 @@ BUILDS := sdw:sdw_top sdw_jac8:sdw_jac8_top
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
-.PHONY: all lint test test-model test-sim elab model formal mutants synth pnr clean ci
+.PHONY: all lint test test-model test-sim elab model formal mutants synth pnr clean ci \
+	use-case-1 use-case-1-rtl use-case-4
 
 all: lint test elab
 
@@ -53,6 +54,24 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+# Accuracy of the bit-true model against double-precision MUSIC (outside CI)
+use-case-1:
+	$(PYTHON) dv/accuracy/use_case_1.py --count $(or $(COUNT),2000) --jobs $(JOBS)
+
+use-case-4:
+	$(PYTHON) dv/accuracy/use_case_4.py --count $(or $(COUNT),500) --jobs $(JOBS)
+
+# Use case 1 through the RTL: every record compared with the model, then scored
+use-case-1-rtl:
+	@mkdir -p $(BUILD)/use_case_1
+	$(PYTHON) dv/accuracy/use_case_1.py --write-top $(BUILD)/use_case_1/vec --count $(or $(COUNT),200)
+	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/use_case_1/obj
+	$(BUILD)/use_case_1/obj/Vtb_top +vec_dir=$(BUILD)/use_case_1/vec +seed=1 \
+	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/use_case_1/sim.log
+	grep -q "TEST PASSED" $(BUILD)/use_case_1/sim.log
+	$(PYTHON) dv/accuracy/use_case_1.py --records $(BUILD)/use_case_1/vec/records_out.hex
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

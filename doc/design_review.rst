@@ -148,3 +148,11 @@ Second review
        store every 2^30 us, invalidating unpinned ways not used since the
        last sweep, so any context that can merge is younger than 2^31 us.
      - ctx unit tests timestamp_wrap and sweep.
+   * - Bank B is ready with image 1 and a commit of it waits for the packet
+       boundary. Software then starts loading image 2 into B. The flip would
+       either use a half-loaded bank, carry image 2 under the new epoch, or
+       lose an accepted commit.
+     - wrong result
+     - A bank with a pending commit is locked. A load of it is refused with
+       PSLVERR and ``LOAD_ERR`` until the flip has happened.
+     - control-plane test pending_commit_lock.

@@ -11,6 +11,8 @@ writes one 64-byte record per packet to a ring in system memory.
    interface
    units
    microarchitecture
+   ctx_ordering
    verification
+   implementation
    design_review
    known_issues

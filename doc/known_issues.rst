@@ -8,6 +8,17 @@ A release needs every feature and no known data corruption or hang.
 Accuracy
 --------
 
+- Use case 4 misses its target: on 500 packets of two equal sources 25
+  degrees apart at 20 dB, 35.0% have both angles within 1 degree against the
+  90% required (``make use-case-4``). Most misses report three sources,
+  because of the offset bias of the next-but-one line.
+- Use case 1 meets its target only for full-length CTEs (98.10% of 2,000
+  packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.3% of
+  300 packets are within 0.25 degree, because of the one-snapshot limit in the
+  next line. Every miss of the full-length run is an elevation error between
+  75 and 90 degrees, where a residual offset step of about 1e-4 turn/us moves
+  the direction cosine most.
+
 - A packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to 17 with
   2 us slots) keeps the carrier offset of the eight reference samples, because
   no same-element pair one snapshot apart exists. In a floating-point study of
@@ -55,6 +66,19 @@ Verification
 
 Implementation
 --------------
+
+- sdw_steer cannot be synthesized by the flow: Yosys turns the case table of
+  ``sdw_sine_rom`` into a 27,648-bit ROM in 38 places, over the flow's
+  4,096-bit memory limit. The table must become logic or a shared constant.
+- sdw_search did not map: ABC stopped with status F after 19 minutes.
+  Full-design synthesis (``make synth``) therefore has not run.
+- A block laid out alone fails hold at its inputs, because the minimum input
+  delay is counted from the ideal clock while the capturing flops see the
+  clock-tree delay. The wr layout stopped in clock-tree synthesis for this
+  reason. The constraints for blocks laid out alone must be settled before
+  ``make pnr`` can complete.
+- The control-plane testbench takes about 12 minutes to compile in Verilator,
+  which sets most of the test stage's time.
 
 - ``make pnr`` has not completed. The Jacobi array at N = 8 is estimated at
   about 120,000 cells, and cov, steer and search are each well over the
