@@ -58,8 +58,17 @@ Verification
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- Mutant M06 is waived: no test runs the first job after a reset with its
-  reference power at the ``POWER_MIN`` or ``COHERENCE_MIN`` boundary.
+- Mutant M06 is waived without an equivalence proof. The drift case
+  power_floor_first runs the first job after reset with its reference power
+  one step below ``POWER_MIN`` and still does not catch it. Mutants M13 (a
+  stage-valid reset value in cov) and M20 (ranking of two minima of equal
+  cost in search) survive and are listed in ``dv/mutants/known_survivors.list``
+  until a test or an equivalence proof covers them.
+- Five control-plane mutants survive the control-plane testbench and are
+  listed there too: M23 (which entry an issued record marks before an abort),
+  M26 (calibration beat gathering), M27 (PRDATA on a refused read), M29
+  (RING_FULL_EVENTS counting) and M30 (RING_STALL_CYCLES after reset). Each
+  is a check the control-plane cases do not make yet.
 - The full 2,000-case accuracy run of use case 1 through the RTL has not been
   run. The CI-sized runs and the model-level runs are listed in
   :doc:`verification`.
