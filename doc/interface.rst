@@ -566,14 +566,19 @@ A bank is loaded from a 4,352-byte image in memory. The image is read as 544
    * - 0x000
      - 8
      - Control word: sweep count 4 to 8 in 3:0, elevation field of view in 3
-       degree steps 1 to 30 in 12:8, reference antenna index in 20:16, other
-       bits ignored
+       degree steps 1 to 30 in 12:8, reference antenna index in 20:16,
+       ``SMOOTH`` in 24, other bits ignored
    * - 0x008
      - 32
      - Geometry: element k (0 to 7) at 0x008 + 4k, X in 15:0 and Y in 31:16,
        signed Q4.12 in half-wavelengths at the reference frequency
    * - 0x028
-     - 24
+     - 16
+     - Subarray geometry: subarray element m (0 to 3) at 0x028 + 4m, X in 15:0
+       and Y in 31:16, signed Q4.12 in half-wavelengths from the subarray
+       centre
+   * - 0x038
+     - 8
      - Ignored
    * - 0x040
      - 128
@@ -593,6 +598,18 @@ A bank is loaded from a 4,352-byte image in memory. The image is read as 544
 Elements are numbered row-major on the 4x4 grid from the array centre, and
 element 15 - k sits at minus the position of element k, so only elements 0 to
 7 are stored.
+
+With ``SMOOTH`` set, the bank solves in spatial smoothing mode. The
+covariance is averaged over the four 3x3 subarrays at row and column offsets
+0 and 1 before the real transform, which restores the rank that coherent
+paths of one tag's tone take away. Subarray elements are numbered row-major 0
+to 8, element 8 - m sits at minus the position of element m, and element 4 is
+the subarray centre, so only elements 0 to 3 are stored. Smoothing is defined
+for a uniform rectangular array, and the subarray geometry must be the 3x3
+corner of the array geometry. The mode changes only with the epoch, so a
+context never holds matrices of both modes. In smoothing mode a job counts
+at most three sources from at most min(9, 8 x count) eigenvalues, and the
+record has the same fields as in the normal mode.
 
 The loader reads the image in INCR bursts of at most 16 beats that never cross
 a 4 KB boundary: a burst ends at the earlier of the 16th beat, the image end
@@ -696,6 +713,38 @@ Requests that meet
    * - An event and a W1C clear of the same ``IRQ_STATUS`` bit at one edge
      - The bit stays set
 
+Context store
+-------------
+
+Every packet that passes drift is merged into the context of its device
+address, and the record's ``CTX_RESTART`` and ``COUNT`` show the outcome. The
+store holds 256 contexts in 64 sets of four ways. The set of an address is
+the XOR of its eight 6-bit slices, a[5:0] ^ a[11:6] ^ ... ^ a[47:42]. Lookups
+are made in packet order, and each decision depends only on the lookups
+before it, never on how far an earlier job has got:
+
+- A valid way that holds the job's address is chosen. The job merges when
+  the way's epoch equals the job's and its age (job timestamp minus stored
+  timestamp, modulo 2^32) is at most ``AGE_LIMIT``. Otherwise it restarts.
+- Otherwise the job restarts in a victim way: the lowest-numbered invalid
+  way, else the lowest-numbered way whose epoch differs or whose age exceeds
+  ``AGE_LIMIT``, else the least recently used way. The choice is made over
+  all four ways. When it falls on a way whose earlier write-back has not
+  completed, the lookup waits for that write-back.
+- The chosen way becomes the most recently used way of its set.
+
+A merge forms a * C + P with a = 1 - 2^-``FORGET_SHIFT``, and the count
+becomes min(a * count + 256 * snapshots, 65535) in units of 1/256. A restart
+takes P and 256 * snapshots. The exact arithmetic is given in the context
+store's microarchitecture document.
+
+An abort finishes a context write-back that has started. Every context
+whose lookup was made and whose write-back had not started is invalidated,
+so the tag's next packet restarts. Then no way waits on a write-back any
+more. Reset and an epoch wrap invalidate every context. A context that is
+not looked up for two periods of 2^30 microseconds is invalidated by the
+wrap sweep, so its age can never alias.
+
 Job control
 -----------
 
@@ -714,7 +763,7 @@ Writing 1 to ``ABORT`` stops the engine. In the cycle after the write:
   its normal status;
 - every other job in the table retires with an ``ST_ABORTED`` record, in
   order, with ``CTX_WRITTEN`` telling whether its context write-back had
-  completed;
+  completed and ``CTX_LOOKUP`` whether its context lookup had been made;
 - the packet being received is consumed to its TLAST and gets an
   ``ST_ABORTED`` record like the others.
 
@@ -768,6 +817,9 @@ byte 8b of the record, and fields are little-endian. Reserved fields are zero.
    * - 0
      - 59
      - ``SLOT_2US``
+   * - 0
+     - 60
+     - ``CTX_LOOKUP``, the context lookup was made
    * - 1
      - 47:0
      - ``DEV_ADDR``

@@ -121,6 +121,7 @@ enum sdw_load_cause {
 /* Bank image byte offsets */
 #define SDW_IMG_CTRL_OFS  0x000u
 #define SDW_IMG_GEOM_OFS  0x008u
+#define SDW_IMG_SUB_OFS   0x028u
 #define SDW_IMG_SCALE_OFS 0x040u
 #define SDW_IMG_MAP_OFS   0x0C0u
 #define SDW_IMG_CAL_OFS   0x100u
@@ -133,6 +134,7 @@ enum sdw_load_cause {
 #define SDW_IMG_EL_STEPS_MASK  0x1Fu
 #define SDW_IMG_REF_ANT_SHIFT  16
 #define SDW_IMG_REF_ANT_MASK   0x1Fu
+#define SDW_IMG_SMOOTH         (1u << 24)
 #define SDW_IMG_MAP_VALID      0x80u
 #define SDW_IMG_MAP_ELEM_MASK  0x0Fu
 
@@ -143,7 +145,11 @@ struct sdw_image {
     int16_t x;
     int16_t y;
   } geometry[8];
-  uint8_t reserved0[24];
+  struct {
+    int16_t x;
+    int16_t y;
+  } sub_geometry[4];
+  uint8_t reserved0[8];
   uint16_t scale[64];
   uint8_t map[32];
   uint8_t reserved1[32];
@@ -183,6 +189,7 @@ enum sdw_status {
 #define SDW_REC_CHANNEL(w0)     ((unsigned)(((w0) >> 48) & 0x3Fu))
 #define SDW_REC_CTE_LEN(w0)     ((unsigned)(((w0) >> 54) & 0x1Fu))
 #define SDW_REC_SLOT_2US(w0)    ((unsigned)(((w0) >> 59) & 0x1u))
+#define SDW_REC_CTX_LOOKUP(w0)  ((unsigned)(((w0) >> 60) & 0x1u))
 
 #define SDW_REC_DEV_ADDR(w1)    ((w1) & 0xFFFFFFFFFFFFull)
 #define SDW_REC_OFFSET_STEP(w1) ((int16_t)(((w1) >> 48) & 0xFFFFu))

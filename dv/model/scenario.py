@@ -395,8 +395,15 @@ def random_cte(name, index=0, n_sources=1, **overrides):
     return make_cte(generator, sources, snr_db=snr, **overrides)
 
 
+def sub_geometry_words():
+    """Q4.12 positions of subarray elements 0 to 3 from the centre of a 3x3 half-wavelength subarray."""
+    words_x = [int(round(((m % 3) - 1) * 4096)) for m in range(4)]
+    words_y = [int(round(((m // 3) - 1) * 4096)) for m in range(4)]
+    return words_x, words_y
+
+
 def bank_image(cte=None, sweeps=8, fov_steps=30, ant_of_elem=None, ref_ant=None, cal_words=None,
-               pos_x=None, pos_y=None):
+               pos_x=None, pos_y=None, smooth=False):
     """Bank image bytes (4,352) for the table loader.
 
     Layout of the bank image table in the port specification: control word,
@@ -408,12 +415,16 @@ def bank_image(cte=None, sweeps=8, fov_steps=30, ant_of_elem=None, ref_ant=None,
         ref_ant = cte.ref_ant if ref_ant is None else ref_ant
         cal_words = cte.cal_words if cal_words is None else cal_words
     image = bytearray(0x1100)
-    control = (sweeps & 0xF) | ((fov_steps & 0x1F) << 8) | ((ref_ant & 0x1F) << 16)
+    control = (sweeps & 0xF) | ((fov_steps & 0x1F) << 8) | ((ref_ant & 0x1F) << 16) | (int(smooth) << 24)
     image[0:8] = control.to_bytes(8, "little")
     words_x, words_y = geometry_words(pos_x, pos_y)
     for k in range(N_HALF):
         word = (words_x[k] & 0xFFFF) | ((words_y[k] & 0xFFFF) << 16)
         image[0x008 + 4 * k:0x00C + 4 * k] = word.to_bytes(4, "little")
+    sub_x, sub_y = sub_geometry_words()
+    for m in range(4):
+        word = (sub_x[m] & 0xFFFF) | ((sub_y[m] & 0xFFFF) << 16)
+        image[0x028 + 4 * m:0x02C + 4 * m] = word.to_bytes(4, "little")
     for channel, word in enumerate(scale_words()):
         image[0x040 + 2 * channel:0x042 + 2 * channel] = word.to_bytes(2, "little")
     for antenna, (valid, elem) in enumerate(bank_map(ant_of_elem)):

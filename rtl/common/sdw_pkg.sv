@@ -11,6 +11,12 @@ package sdw_pkg;
   localparam int unsigned MAT_BEATS = N_UPPER / MAT_LANES;
   localparam int unsigned MAT_BEAT_W = $clog2(MAT_BEATS);
 
+  // Smoothing subarrays, 3x3 elements at row and column offsets 0 and 1
+  localparam int unsigned SUB_N = 9;
+  localparam int unsigned SUB_HALF = 4;
+  localparam int unsigned SUB_CENTRE = 4;
+  localparam int unsigned N_SUBARRAYS = 4;
+
   // IQ stream
   localparam int unsigned IQ_W = 16;
   localparam int unsigned TDATA_W = 2 * IQ_W;
@@ -180,11 +186,18 @@ package sdw_pkg;
   // Bank image byte offsets
   localparam int unsigned IMG_CTRL_OFS = 'h000;
   localparam int unsigned IMG_GEOM_OFS = 'h008;
+  localparam int unsigned IMG_SUB_OFS = 'h028;
   localparam int unsigned IMG_SCALE_OFS = 'h040;
   localparam int unsigned IMG_MAP_OFS = 'h0C0;
   localparam int unsigned IMG_CAL_OFS = 'h100;
   localparam int unsigned IMG_BYTES = 'h1100;
   localparam int unsigned IMG_BEATS = IMG_BYTES / (AXI_DATA_W / 8);
+  localparam int unsigned IMG_SMOOTH_BIT = 24;
+
+  // Record beat 0 flags
+  localparam int unsigned REC_CTX_RESTART_BIT = 29;
+  localparam int unsigned REC_CTX_WRITTEN_BIT = 30;
+  localparam int unsigned REC_CTX_LOOKUP_BIT = 60;
 
   // Job identity carried beside every payload
   typedef struct packed {
@@ -237,6 +250,7 @@ package sdw_pkg;
     sdw_status_e                   status;
     logic                          ctx_restart;
     logic                          ctx_written;
+    logic                          ctx_lookup;
     logic [SNAP_W-1:0]             n_snap;
     logic [COUNT_W-1:0]            count;
     logic signed [PHASE_W-1:0]     offset_step;
@@ -252,10 +266,13 @@ package sdw_pkg;
   typedef struct packed {
     logic [SWEEP_W-1:0]                       sweeps;
     logic [EL_STEP_W-1:0]                     el_steps;
+    logic                                     smooth;
     logic [ANT_W-1:0]                         ref_ant;
     sdw_map_entry_t [N_ANT-1:0]               map;
     logic [N_HALF-1:0][POS_W-1:0]             pos_x;
     logic [N_HALF-1:0][POS_W-1:0]             pos_y;
+    logic [SUB_HALF-1:0][POS_W-1:0]           sub_x;
+    logic [SUB_HALF-1:0][POS_W-1:0]           sub_y;
     logic [N_CHAN-1:0][SCALE_W-1:0]           scale;
   } sdw_bank_tab_t;
 
@@ -321,6 +338,7 @@ package sdw_pkg;
     logic [ELEM_W-1:0]               col;
     logic                            last;
     logic [SWEEP_W-1:0]              sweeps;
+    logic                            smooth;
     logic [COUNT_W-1:0]              count;
     logic [SCALE_W-1:0]              scale;
     logic signed [EIGVAL_W-1:0]      eigval;
@@ -339,6 +357,7 @@ package sdw_pkg;
   typedef struct packed {
     sdw_job_tag_t                                  tag;
     logic [SRC_W-1:0]                              n_src;
+    logic                                          smooth;
     logic [SCALE_W-1:0]                            scale;
     sdw_quality_t                                  quality;
     logic [MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0]  vec;

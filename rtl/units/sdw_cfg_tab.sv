@@ -33,6 +33,8 @@ module sdw_cfg_tab
   localparam int unsigned BEAT_MAP = IMG_MAP_OFS / 8;
   localparam int unsigned BEAT_CAL = IMG_CAL_OFS / 8;
   localparam int unsigned GEOM_BEATS = N_HALF / 2;
+  localparam int unsigned BEAT_SUB = IMG_SUB_OFS / 8;
+  localparam int unsigned SUB_BEATS = SUB_HALF / 2;
   localparam int unsigned SCALE_PER_BEAT = AXI_DATA_W / SCALE_W;
   localparam int unsigned SCALE_BEATS = N_CHAN / SCALE_PER_BEAT;
   localparam int unsigned MAP_PER_BEAT = AXI_DATA_W / 8;
@@ -64,6 +66,7 @@ module sdw_cfg_tab
           tab_q[b].sweeps   <= beat_data[CW_SWEEP_LSB+:SWEEP_W];
           tab_q[b].el_steps <= beat_data[CW_EL_LSB+:EL_STEP_W];
           tab_q[b].ref_ant  <= beat_data[CW_REF_LSB+:ANT_W];
+          tab_q[b].smooth   <= beat_data[IMG_SMOOTH_BIT];
         end
         for (int j = 0; j < GEOM_BEATS; j++) begin
           if (beat_index == BEAT_IDX_W'(BEAT_GEOM + j)) begin
@@ -71,6 +74,14 @@ module sdw_cfg_tab
             tab_q[b].pos_y[2*j]   <= beat_data[16+:POS_W];
             tab_q[b].pos_x[2*j+1] <= beat_data[32+:POS_W];
             tab_q[b].pos_y[2*j+1] <= beat_data[48+:POS_W];
+          end
+        end
+        for (int j = 0; j < SUB_BEATS; j++) begin
+          if (beat_index == BEAT_IDX_W'(BEAT_SUB + j)) begin
+            tab_q[b].sub_x[2*j]   <= beat_data[0+:POS_W];
+            tab_q[b].sub_y[2*j]   <= beat_data[16+:POS_W];
+            tab_q[b].sub_x[2*j+1] <= beat_data[32+:POS_W];
+            tab_q[b].sub_y[2*j+1] <= beat_data[48+:POS_W];
           end
         end
         for (int j = 0; j < SCALE_BEATS; j++) begin

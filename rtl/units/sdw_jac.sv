@@ -28,6 +28,7 @@ module sdw_jac
   sdw_job_tag_t                                tag_q;
   logic         [   COUNT_W-1:0]               count_q;
   logic         [   SCALE_W-1:0]               scale_q;
+  logic                                        smooth_q;
 
   logic                                        array_load;
   logic         [MAT_BEAT_W-1:0]               array_beat;
@@ -58,6 +59,7 @@ module sdw_jac
       tag_q   <= ctx_jac_beat.tag;
       count_q <= ctx_jac_beat.count;
       scale_q <= ctx_jac_beat.scale;
+      smooth_q <= cfg_all_tab[sched_all_desc[ctx_jac_beat.tag.slot].bank].smooth;
     end
   end
 
@@ -125,6 +127,7 @@ module sdw_jac
       out_beat_q.last   <= out_col == ELEM_W'(N - 1);
       out_beat_q.sweeps <= out_sweeps;
       out_beat_q.count  <= count_q;
+      out_beat_q.smooth <= smooth_q;
       out_beat_q.scale  <= scale_q;
       out_beat_q.eigval <= array_eigval;
       out_beat_q.vec    <= '0;

@@ -49,6 +49,7 @@ module sdw_order
   logic          [   COUNT_W-1:0]               count_q;
   logic          [   SWEEP_W-1:0]               sweeps_q;
   logic          [   SCALE_W-1:0]               scale_q;
+  logic                                         smooth_q;
   logic                                         mode_threshold_q;
   logic          [    LOG2_W-1:0]               threshold_q;
 
@@ -136,6 +137,7 @@ module sdw_order
       count_q          <= jac_order_beat.count;
       sweeps_q         <= jac_order_beat.sweeps;
       scale_q          <= jac_order_beat.scale;
+      smooth_q         <= jac_order_beat.smooth;
       mode_threshold_q <= sched_all_desc[jac_order_beat.tag.slot].param.src_threshold;
       threshold_q      <= sched_all_desc[jac_order_beat.tag.slot].param.threshold;
     end
@@ -263,6 +265,7 @@ module sdw_order
     if (state_q == S_COUNT && count_done) begin
       payload_q.tag     <= tag_q;
       payload_q.n_src   <= count_n_src;
+      payload_q.smooth  <= smooth_q;
       payload_q.scale   <= scale_q;
       payload_q.quality <= count_quality;
       for (int d = 0; d < MAX_SRC; d++) begin

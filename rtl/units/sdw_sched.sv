@@ -206,6 +206,7 @@ module sdw_sched
             if (ctx_sched_evt_valid && ctx_sched_evt.slot == JOB_W'(j) &&
                 ctx_sched_evt.kind == CTX_EVT_LOOKUP) begin
               stat_q[j].ctx_restart <= ctx_sched_evt.restart;
+              stat_q[j].ctx_lookup  <= 1'b1;
               stat_q[j].count       <= ctx_sched_evt.count;
               if (ctx_sched_evt.solve_job) begin
                 stat_q[j].state <= JOB_SOLVE;

@@ -132,8 +132,9 @@ module sdw_wr
     end
     record_next[0][25:24] = n_src;
     record_next[0][28:26] = sched_wr_head_stat.n_snap;
-    record_next[0][29]    = sched_wr_head_stat.ctx_restart;
-    record_next[0][30]    = sched_wr_head_stat.ctx_written;
+    record_next[0][REC_CTX_RESTART_BIT] = sched_wr_head_stat.ctx_restart;
+    record_next[0][REC_CTX_WRITTEN_BIT] = sched_wr_head_stat.ctx_written;
+    record_next[0][REC_CTX_LOOKUP_BIT] = sched_wr_head_stat.ctx_lookup;
     record_next[0][31]    = sched_wr_head_desc.bank;
     record_next[0][47:32] = sched_wr_head_desc.epoch;
     record_next[0][53:48] = sched_wr_head_desc.hdr.channel;

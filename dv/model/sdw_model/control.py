@@ -60,7 +60,14 @@ def default_scales():
     return [int(word) for word in scenario_module().scale_words()]
 
 
-def make_tab(ant_of_elem=None, ref_ant=0, sweeps=8, el_steps=30, pos=None, scales=None):
+def default_sub_positions():
+    """Q4.12 positions of subarray elements 0 to 3 from the subarray centre."""
+    sub_x = [int(round(((m % 3) - 1) * (1 << P("POS_FRAC")))) for m in range(P("SUB_HALF"))]
+    sub_y = [int(round(((m // 3) - 1) * (1 << P("POS_FRAC")))) for m in range(P("SUB_HALF"))]
+    return sub_x, sub_y
+
+
+def make_tab(ant_of_elem=None, ref_ant=0, sweeps=8, el_steps=30, pos=None, scales=None, smooth=0, sub=None):
     """sdw_bank_tab_t with the switching map given as the antenna index of each element."""
     if ant_of_elem is None:
         ant_of_elem = list(range(P("N_ELEM")))
@@ -68,8 +75,10 @@ def make_tab(ant_of_elem=None, ref_ant=0, sweeps=8, el_steps=30, pos=None, scale
     for elem, antenna in enumerate(ant_of_elem):
         entries[int(antenna)] = {"valid": 1, "elem": elem}
     pos_x, pos_y = pos if pos is not None else default_positions()
-    return {"sweeps": sweeps, "el_steps": el_steps, "ref_ant": int(ref_ant), "map": entries,
-            "pos_x": list(pos_x), "pos_y": list(pos_y),
+    sub_x, sub_y = sub if sub is not None else default_sub_positions()
+    return {"sweeps": sweeps, "el_steps": el_steps, "smooth": int(smooth), "ref_ant": int(ref_ant),
+            "map": entries, "pos_x": list(pos_x), "pos_y": list(pos_y), "sub_x": list(sub_x),
+            "sub_y": list(sub_y),
             "scale": list(scales) if scales is not None else default_scales()}
 
 
@@ -138,13 +147,16 @@ def image_tables(image):
     ok = P("SWEEP_MIN") <= sweeps <= P("SWEEP_MAX") and 1 <= el_steps <= 30
     pos_x = [signed16(word(P("IMG_GEOM_OFS") + 4 * k, 2)) for k in range(P("N_HALF"))]
     pos_y = [signed16(word(P("IMG_GEOM_OFS") + 4 * k + 2, 2)) for k in range(P("N_HALF"))]
+    sub_x = [signed16(word(P("IMG_SUB_OFS") + 4 * m, 2)) for m in range(P("SUB_HALF"))]
+    sub_y = [signed16(word(P("IMG_SUB_OFS") + 4 * m + 2, 2)) for m in range(P("SUB_HALF"))]
     scales = [word(P("IMG_SCALE_OFS") + 2 * ch, 2) for ch in range(P("N_CHAN"))]
     entries = []
     for antenna in range(P("N_ANT")):
         byte = image[P("IMG_MAP_OFS") + antenna]
         entries.append({"valid": byte >> 7, "elem": byte & 0xF})
-    tab = {"sweeps": sweeps, "el_steps": el_steps, "ref_ant": (control_word >> 16) & 0x1F, "map": entries,
-           "pos_x": pos_x, "pos_y": pos_y, "scale": scales}
+    tab = {"sweeps": sweeps, "el_steps": el_steps, "smooth": (control_word >> P("IMG_SMOOTH_BIT")) & 1,
+           "ref_ant": (control_word >> 16) & 0x1F, "map": entries, "pos_x": pos_x, "pos_y": pos_y,
+           "sub_x": sub_x, "sub_y": sub_y, "scale": scales}
     cal = []
     for entry in range(P("CAL_ENTRIES")):
         value = word(P("IMG_CAL_OFS") + 4 * entry, 4)
@@ -160,6 +172,7 @@ def record_words(desc, stat, result=None):
     n_src = result["n_src"] if result is not None else 0
     w0 = (desc["seq"] | (stat["status"] << 16) | (n_src << 24) | (stat["n_snap"] << 26)
           | (stat["ctx_restart"] << 29) | (stat["ctx_written"] << 30) | (desc["bank"] << 31)
+          | (stat.get("ctx_lookup", 0) << P("REC_CTX_LOOKUP_BIT"))
           | (desc["epoch"] << 32) | (hdr["channel"] << 48) | (hdr["cte_len"] << 54) | (hdr["slot_2us"] << 59))
     w1 = hdr["dev_addr"] | ((stat["offset_step"] & 0xFFFF) << 48)
     w2 = hdr["timestamp"] | (stat["count"] << 32)

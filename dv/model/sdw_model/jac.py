@@ -331,14 +331,14 @@ def input_payloads(upper, n, tag, count, scale, exponent=0):
     return beats
 
 
-def output_payloads(result, n, tag, count, scale):
+def output_payloads(result, n, tag, count, scale, smooth=0):
     """sdw_eig_beat_t beats of one job (16 vector lanes, zero past N)."""
     sweeps, eigvals, vecs = result
     beats = []
     for p in range(n):
         vec = list(vecs[p]) + [0] * (16 - n)
-        beats.append({"tag": dict(tag), "col": p, "last": int(p == n - 1), "sweeps": sweeps, "count": count,
-                      "scale": scale, "eigval": eigvals[p], "vec": vec})
+        beats.append({"tag": dict(tag), "col": p, "last": int(p == n - 1), "sweeps": sweeps, "smooth": smooth,
+                      "count": count, "scale": scale, "eigval": eigvals[p], "vec": vec})
     return beats
 
 

@@ -135,6 +135,7 @@ def run(beats, threshold_mode, threshold):
     vectors = [beat["vec"] for beat in beats]
     detail = source_count(eigvals, first["count"], threshold_mode, threshold)
     vec = signal_vectors(vectors, detail["order"], detail["d"], first["sweeps"])
-    payload = {"tag": dict(first["tag"]), "n_src": detail["d"], "scale": first["scale"],
+    payload = {"tag": dict(first["tag"]), "n_src": detail["d"], "smooth": first.get("smooth", 0),
+               "scale": first["scale"],
                "quality": detail["quality"], "vec": vec}
     return payload, detail

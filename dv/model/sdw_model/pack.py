@@ -142,12 +142,13 @@ STRUCTS = {
         _f("hdr", "sdw_hdr_t")],
     "sdw_job_stat_t": [
         _f("state", "sdw_job_state_e"), _f("status", "sdw_status_e"), _f("ctx_restart", 1), _f("ctx_written", 1),
-        _f("n_snap", P["SNAP_W"]), _f("count", P["COUNT_W"]), _f("offset_step", P["PHASE_W"], signed=True)],
+        _f("ctx_lookup", 1), _f("n_snap", P["SNAP_W"]), _f("count", P["COUNT_W"]), _f("offset_step", P["PHASE_W"], signed=True)],
     "sdw_map_entry_t": [_f("valid", 1), _f("elem", P["ELEM_W"])],
     "sdw_bank_tab_t": [
-        _f("sweeps", P["SWEEP_W"]), _f("el_steps", P["EL_STEP_W"]), _f("ref_ant", P["ANT_W"]),
+        _f("sweeps", P["SWEEP_W"]), _f("el_steps", P["EL_STEP_W"]), _f("smooth", 1), _f("ref_ant", P["ANT_W"]),
         _f("map", "sdw_map_entry_t", [P["N_ANT"]]), _f("pos_x", P["POS_W"], [P["N_HALF"]], True),
-        _f("pos_y", P["POS_W"], [P["N_HALF"]], True), _f("scale", P["SCALE_W"], [P["N_CHAN"]])],
+        _f("pos_y", P["POS_W"], [P["N_HALF"]], True), _f("sub_x", P["POS_W"], [P["SUB_HALF"]], True),
+        _f("sub_y", P["POS_W"], [P["SUB_HALF"]], True), _f("scale", P["SCALE_W"], [P["N_CHAN"]])],
     "sdw_ing_smp_t": [
         _f("tag", "sdw_job_tag_t"), _f("eop", 1), _f("err", "sdw_status_e"), _f("n_snap", P["SNAP_W"]),
         _f("ref_smp", 1), _f("index", P["SW_IDX_W"]), _f("elem", P["ELEM_W"]), _f("q", P["IQ_W"], signed=True),
@@ -169,14 +170,14 @@ STRUCTS = {
         _f("val", P["MANT_W"], [P["MAT_LANES"]], True)],
     "sdw_eig_beat_t": [
         _f("tag", "sdw_job_tag_t"), _f("col", P["ELEM_W"]), _f("last", 1), _f("sweeps", P["SWEEP_W"]),
-        _f("count", P["COUNT_W"]), _f("scale", P["SCALE_W"]), _f("eigval", P["EIGVAL_W"], signed=True),
+        _f("smooth", 1), _f("count", P["COUNT_W"]), _f("scale", P["SCALE_W"]), _f("eigval", P["EIGVAL_W"], signed=True),
         _f("vec", P["EIGVEC_W"], [P["N_ELEM"]], True)],
     "sdw_quality_t": [
         _f("log2_lmax", P["LOG2_W"], signed=True), _f("log2_lnext", P["LOG2_W"], signed=True),
         _f("log2_noise", P["LOG2_W"], signed=True), _f("mdl_margin", P["LOG2_W"], signed=True)],
     "sdw_subspace_t": [
-        _f("tag", "sdw_job_tag_t"), _f("n_src", P["SRC_W"]), _f("scale", P["SCALE_W"]),
-        _f("quality", "sdw_quality_t"), _f("vec", P["SUBVEC_W"], [P["MAX_SRC"], P["N_ELEM"]], True)],
+        _f("tag", "sdw_job_tag_t"), _f("n_src", P["SRC_W"]), _f("smooth", 1),
+        _f("scale", P["SCALE_W"]), _f("quality", "sdw_quality_t"), _f("vec", P["SUBVEC_W"], [P["MAX_SRC"], P["N_ELEM"]], True)],
     "sdw_peak_t": [_f("cost", P["COST_W"]), _f("el", P["EL_W"]), _f("az", P["AZ_W"])],
     "sdw_result_t": [
         _f("tag", "sdw_job_tag_t"), _f("n_src", P["SRC_W"]), _f("quality", "sdw_quality_t"),

@@ -65,7 +65,8 @@ class Engine:
         desc = {"seq": self.seq, "bank": bank, "epoch": self.banks.epoch, "param": dict(self.param),
                 "hdr": control.make_hdr()}
         self.seq = (self.seq + 1) & 0xFFFF
-        stat = {"status": ST["ST_OK"], "n_snap": 0, "ctx_restart": 0, "ctx_written": 0, "count": 0,
+        stat = {"status": ST["ST_OK"], "n_snap": 0, "ctx_restart": 0, "ctx_written": 0, "ctx_lookup": 0,
+                "count": 0,
                 "offset_step": 0}
 
         # Ingest and drift
@@ -99,7 +100,8 @@ class Engine:
         merged, merged_exponent, sent = self.store.merge_job(decision, entries, exponent, scale,
                                                              desc["param"]["forget_shift"])
         self.previous_ctx = decision["ctx"]
-        stat.update(ctx_restart=int(not decision["h"]), ctx_written=1, count=decision["count"])
+        stat.update(ctx_restart=int(not decision["h"]), ctx_written=1, ctx_lookup=1,
+                    count=decision["count"])
         if not decision["solve"]:
             stat["status"] = ST["ST_ACCUMULATED"]
             self.trace.append({"desc": desc, "stat": stat})
@@ -117,7 +119,7 @@ class Engine:
     def _finish(self, job, solved):
         desc, stat, tab = job["desc"], job["stat"], job["tab"]
         tag = control.job_tag(desc["seq"])
-        eig_beats = jac.output_payloads(solved, P("N_ELEM"), tag, job["count"], job["scale"])
+        eig_beats = jac.output_payloads(solved, P("N_ELEM"), tag, job["count"], job["scale"], tab["smooth"])
         subspace, _ = order.run(eig_beats, desc["param"]["src_threshold"], desc["param"]["threshold"])
         result, _ = search.run(subspace, tab["el_steps"], tab["pos_x"], tab["pos_y"])
         stat["status"] = ST["ST_OK"] if result["n_src"] else ST["ST_NO_SOURCE"]

@@ -22,7 +22,7 @@ import sys
 
 import numpy as np
 
-from . import jac, pack, rng
+from . import control, jac, pack, rng
 
 # Reach the scenario generator and the truth beside the package
 MODEL_DIR = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -67,7 +67,8 @@ def default_desc(slot, bank, param=None):
 def bank_tab(sweeps=8, el_steps=30):
     pos_x, pos_y = scenario.geometry_words()
     table = scenario.bank_map(np.arange(16))
-    return {"sweeps": sweeps, "el_steps": el_steps, "ref_ant": 0,
+    sub_x, sub_y = control.default_sub_positions()
+    return {"sweeps": sweeps, "el_steps": el_steps, "smooth": 0, "sub_x": sub_x, "sub_y": sub_y, "ref_ant": 0,
             "map": [{"valid": valid, "elem": elem} for valid, elem in table],
             "pos_x": pos_x, "pos_y": pos_y, "scale": scenario.scale_words()}
 

@@ -518,6 +518,7 @@ module tb_ctrl;
     r[0][28:26] = j.n_snap;
     r[0][29] = j.restart;
     r[0][30] = j.written;
+    r[0][60] = j.lookup;
     r[0][31] = j.bank;
     r[0][53:48] = j.hdr.channel;
     r[0][58:54] = j.hdr.cte_len;
