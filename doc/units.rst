@@ -77,6 +77,30 @@ Matrix beats carry the upper triangle of a 16x16 matrix in row-major order:
 entry (i, j) with i <= j has index k = 16i - i(i-1)/2 + (j - i), and beat b
 carries entries 8b to 8b+7 in lanes 0 to 7.
 
+Smoothing mode
+~~~~~~~~~~~~~~
+
+The bank's ``smooth`` bit selects spatial smoothing for every job of its
+epoch. The streams keep their widths and beat counts in that mode:
+
+- rvt sends the 9x9 smoothed real matrix in rows and columns 0 to 8 of the
+  16x16 frame, with rows and columns 9 to 15 zero. Index 4 is the subarray
+  centre, indices 0 to 3 the cosine half and 5 to 8 the sine half. ctx and
+  jac treat it as any other matrix.
+- jac copies the bank's ``smooth`` bit into every ``sdw_eig_beat_t``.
+- order copies it into ``sdw_subspace_t`` and places the entries of each
+  selected eigenvector in steering lane order: entries 0 to 4 in lanes 0 to
+  4, entries 5 to 8 in lanes 8 to 11, and zero in lanes 5 to 7 and 12 to 15.
+  Entries 9 to 15 of the eigenvector are dropped.
+- steer sends cos psi of subarray elements 0 to 3 in ``cos_psi`` lanes 0 to
+  3, the constant 92682 (1/sqrt 2 rounded to ``STEER_FRAC`` fraction bits)
+  in ``cos_psi`` lane 4, sin psi of subarray elements 0 to 3 in ``sin_psi``
+  lanes 0 to 3, and zero in every other lane. psi uses the bank's subarray
+  positions ``sub_x`` and ``sub_y`` in place of ``pos_x`` and ``pos_y``.
+- search forms p and q from the same lanes in both modes, so the point
+  az + 180 still negates only q. The norm of the steering vector is 4.5 in
+  place of 8, in the same fixed point.
+
 Job table and events
 --------------------
 

@@ -119,6 +119,64 @@ Trace
 The all-zero matrix from cov (exponent -21) gives an all-zero T with
 exponent -20.
 
+Smoothing mode
+--------------
+
+When the bank of the job has ``smooth`` set, the unit averages the
+covariances of the four 3x3 subarrays before the transform. Subarray k
+(0 to 3) has row offset dr = k / 2 and column offset dc = k mod 2, and its
+element m (0 to 8, row-major, r = m / 3, c = m mod 3) is element
+E(k, m) = 4 (r + dr) + (c + dc) of the array. Subarray 3 - k is the mirror of
+subarray k, because E(3 - k, 8 - m) = 15 - E(k, m). The subarray sum of
+entry (a, b), with a and b in 0 to 8, is the exact complex sum
+
+   U(a, b) = P(E(0, a), E(0, b)) + P(E(1, a), E(1, b)) + P(E(2, a), E(2, b)) + P(E(3, a), E(3, b))
+
+which is four times the smoothed covariance. With Q9 = (1/sqrt 2)
+[[I4, 0, iI4], [0, sqrt 2, 0], [J4, 0, -iJ4]], the smoothed real matrix is
+T9 = Re(Q9^H (U / 4) Q9). For an output entry (r, c) with r <= c <= 8, the
+exact sum V (equal to 8 T9(r, c)) is, with p and q in 0 to 3:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - p, q
+     - V
+   * - r <= c < 4
+     - p = r, q = c
+     - Re U(p, q) + Re U(p, 8-q) + Re U(8-p, q) + Re U(8-p, 8-q)
+   * - r < 4, 5 <= c
+     - p = r, q = c - 5
+     - -Im U(p, q) + Im U(p, 8-q) - Im U(8-p, q) + Im U(8-p, 8-q)
+   * - 5 <= r <= c
+     - p = r - 5, q = c - 5
+     - Re U(p, q) - Re U(p, 8-q) - Re U(8-p, q) + Re U(8-p, 8-q)
+   * - r = c = 4
+     - 
+     - 2 Re U(4, 4)
+   * - r < 4, c = 4
+     - p = r
+     - sqrt 2 W with W = Re U(p, 4) + Re U(8-p, 4)
+   * - r = 4, 5 <= c
+     - q = c - 5
+     - sqrt 2 W with W = Im U(4, 8-q) - Im U(4, q)
+
+The output mantissa and exponent are
+
+- t(r, c) = floor((V + 8) / 16) for the entries without sqrt 2;
+- t(r, c) = floor((W K + 2^27) / 2^28) for the six entries of the centre row
+  and column off the diagonal, with K = 23726566 = round(sqrt 2 2^24), a
+  constant shift-add;
+- t = 0 for every entry with r > 8 or c > 8;
+- exponent = e + 1, as in the normal mode.
+
+So t 2^(e+1) is T9 rounded to the nearest multiple of 2^(e+1), and the
+constant K adds at most 0.03 of an LSB. Every U and V is formed exactly:
+abs(U) <= 2^24, abs(V) <= 2^26 and abs(W) <= 2^25, so t lies in
+[-2^22, 2^22] as in the normal mode. The mode is read from the bank of the
+job when the matrix's first beat enters the add network.
+
 Output
 ------
 
