@@ -14,6 +14,7 @@ rtl/units/sdw_drift_cal.sv
 rtl/units/sdw_drift.sv
 rtl/units/sdw_cov_array.sv
 rtl/units/sdw_cov.sv
+rtl/units/sdw_rvt_root2.sv
 rtl/units/sdw_rvt.sv
 rtl/units/sdw_ctx_lookup.sv
 rtl/units/sdw_ctx_lane.sv

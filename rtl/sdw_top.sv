@@ -207,6 +207,8 @@ module sdw_top
       .clk            (clk),
       .rst_n          (rst_sync_n),
       .sched_all_abort(sched_all_abort),
+      .sched_all_desc (sched_all_desc),
+      .cfg_all_tab    (cfg_all_tab),
       .cov_rvt_valid  (cov_rvt_valid),
       .rvt_cov_ready  (rvt_cov_ready),
       .cov_rvt_beat   (cov_rvt_beat),

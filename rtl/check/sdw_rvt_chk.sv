@@ -3,15 +3,17 @@
 module sdw_rvt_chk
   import sdw_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          sched_all_abort,
-    input logic          cov_rvt_valid,
-    input logic          rvt_cov_ready,
-    input sdw_cov_beat_t cov_rvt_beat,
-    input logic          rvt_ctx_valid,
-    input logic          ctx_rvt_ready,
-    input sdw_mat_beat_t rvt_ctx_beat
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        sched_all_abort,
+    input sdw_job_desc_t [ N_JOBS-1:0] sched_all_desc,
+    input sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab,
+    input logic                        cov_rvt_valid,
+    input logic                        rvt_cov_ready,
+    input sdw_cov_beat_t               cov_rvt_beat,
+    input logic                        rvt_ctx_valid,
+    input logic                        ctx_rvt_ready,
+    input sdw_mat_beat_t               rvt_ctx_beat
 );
 
   localparam int unsigned PEND_DEPTH = 4;
@@ -21,6 +23,8 @@ module sdw_rvt_chk
   localparam logic signed [MANT_W-1:0] MANT_MIN = -MANT_MAX;
   localparam logic signed [TRACE_W-1:0] TRACE_LOW = -TRACE_W'(8);
   localparam logic signed [TRACE_W-1:0] TRACE_HIGH = TRACE_W'(16);
+  localparam logic signed [TRACE_W-1:0] SMOOTH_TRACE_LOW = -TRACE_W'(63);
+  localparam logic signed [TRACE_W-1:0] SMOOTH_TRACE_HIGH = TRACE_W'(72);
 
   // Matrix seen at the input, waiting for its output
   typedef struct packed {
@@ -28,6 +32,8 @@ module sdw_rvt_chk
     logic signed [EXP_W-1:0]   exponent;
     logic [SNAP_W-1:0]         n_snap;
     logic signed [TRACE_W-1:0] trace;
+    logic                      smooth;
+    logic signed [TRACE_W-1:0] sub_trace;
   } sdw_rvt_pend_t;
 
   // Diagonal lanes of every beat
@@ -42,7 +48,31 @@ module sdw_rvt_chk
     return mask;
   endfunction
 
+  // Lanes outside the 9x9 smoothed matrix
+  function automatic logic [MAT_BEATS-1:0][MAT_LANES-1:0] pad_mask();
+    logic [MAT_BEATS-1:0][MAT_LANES-1:0] mask;
+    int unsigned k;
+    mask = '0;
+    for (int unsigned row = 0; row < N_ELEM; row++) begin
+      for (int unsigned col = row; col < N_ELEM; col++) begin
+        k = N_ELEM * row - (row * (row - 1)) / 2 + (col - row);
+        mask[k/MAT_LANES][k%MAT_LANES] = (col >= SUB_N);
+      end
+    end
+    return mask;
+  endfunction
+
+  // Number of subarrays that hold each array element
+  function automatic int unsigned sub_weight(input int unsigned e);
+    int unsigned row;
+    int unsigned col;
+    row = e / 4;
+    col = e % 4;
+    return ((row == 0 || row == 3) ? 1 : 2) * ((col == 0 || col == 3) ? 1 : 2);
+  endfunction
+
   localparam logic [MAT_BEATS-1:0][MAT_LANES-1:0] DIAG = diag_mask();
+  localparam logic [MAT_BEATS-1:0][MAT_LANES-1:0] PAD = pad_mask();
 
   logic in_fire;
   logic out_fire;
@@ -56,6 +86,11 @@ module sdw_rvt_chk
   logic signed [TRACE_W-1:0] in_trace;
   logic signed [TRACE_W-1:0] out_trace;
   logic signed [TRACE_W-1:0] in_beat_diag;
+  logic signed [TRACE_W-1:0] in_beat_sub;
+  logic signed [TRACE_W-1:0] in_sub_trace_q;
+  logic signed [TRACE_W-1:0] in_sub_trace;
+  logic in_smooth;
+  logic out_pad_zero;
   logic signed [TRACE_W-1:0] out_beat_diag;
   logic out_in_range;
   logic out_diag_ok;
@@ -94,9 +129,11 @@ module sdw_rvt_chk
   // Sum the diagonal of each beat on both sides
   always_comb begin
     in_beat_diag  = '0;
+    in_beat_sub   = '0;
     out_beat_diag = '0;
     out_in_range  = 1'b1;
     out_diag_ok   = 1'b1;
+    out_pad_zero  = 1'b1;
     for (int l = 0; l < MAT_LANES; l++) begin
       logic signed [MANT_W-1:0] value;
       value = rvt_ctx_beat.val[l];
@@ -105,14 +142,31 @@ module sdw_rvt_chk
         out_beat_diag = out_beat_diag + TRACE_W'(value);
         out_diag_ok   = out_diag_ok && (value >= 0);
       end
+      if (PAD[rvt_ctx_beat.beat][l]) begin
+        out_pad_zero = out_pad_zero && (value == '0);
+      end
       if (DIAG[cov_rvt_beat.beat][l]) begin
         in_beat_diag = in_beat_diag + TRACE_W'($signed(cov_rvt_beat.re[l]));
       end
     end
+
+    // Weight each input diagonal by the subarrays that hold it
+    for (int unsigned e = 0; e < N_ELEM; e++) begin
+      int unsigned k;
+      k = N_ELEM * e - (e * (e - 1)) / 2;
+      if (cov_rvt_beat.beat == MAT_BEAT_W'(k / MAT_LANES)) begin
+        in_beat_sub = in_beat_sub +
+            TRACE_W'(sub_weight(e)) * TRACE_W'($signed(cov_rvt_beat.re[k%MAT_LANES]));
+      end
+    end
   end
 
-  assign in_trace  = ((cov_rvt_beat.beat == '0) ? '0 : in_trace_q) + in_beat_diag;
+  assign in_trace = ((cov_rvt_beat.beat == '0) ? '0 : in_trace_q) + in_beat_diag;
   assign out_trace = ((rvt_ctx_beat.beat == '0) ? '0 : out_trace_q) + out_beat_diag;
+  assign in_sub_trace = ((cov_rvt_beat.beat == '0) ? '0 : in_sub_trace_q) + in_beat_sub;
+
+  // The bank of a job is fixed for its life, so the mode can be read at the input
+  assign in_smooth = cfg_all_tab[sched_all_desc[cov_rvt_beat.tag.slot].bank].smooth;
 
   // Follow beat numbers and headers
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,17 +202,20 @@ module sdw_rvt_chk
 
   always_ff @(posedge clk) begin
     if (in_fire) begin
-      in_trace_q <= in_trace;
+      in_trace_q     <= in_trace;
+      in_sub_trace_q <= in_sub_trace;
       if (cov_rvt_beat.beat == '0) begin
         in_tag_q    <= cov_rvt_beat.tag;
         in_exp_q    <= cov_rvt_beat.exponent;
         in_n_snap_q <= cov_rvt_beat.n_snap;
       end
       if (cov_rvt_beat.last) begin
-        pend_q[pend_wr_q].tag      <= cov_rvt_beat.tag;
-        pend_q[pend_wr_q].exponent <= cov_rvt_beat.exponent;
-        pend_q[pend_wr_q].n_snap   <= cov_rvt_beat.n_snap;
-        pend_q[pend_wr_q].trace    <= in_trace;
+        pend_q[pend_wr_q].tag       <= cov_rvt_beat.tag;
+        pend_q[pend_wr_q].exponent  <= cov_rvt_beat.exponent;
+        pend_q[pend_wr_q].n_snap    <= cov_rvt_beat.n_snap;
+        pend_q[pend_wr_q].trace     <= in_trace;
+        pend_q[pend_wr_q].smooth    <= in_smooth;
+        pend_q[pend_wr_q].sub_trace <= in_sub_trace;
       end
     end
     if (out_fire) begin
@@ -204,10 +261,22 @@ module sdw_rvt_chk
 
   a_trace :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_fire && rvt_ctx_beat.last |->
+      out_fire && rvt_ctx_beat.last && !pend_head.smooth |->
           ((2 * out_trace - pend_head.trace) >= TRACE_LOW) &&
           ((2 * out_trace - pend_head.trace) <= TRACE_HIGH))
   else $error("trace of T departs from the trace of R");
+
+  a_smooth_pad :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && pend_head.smooth |-> out_pad_zero)
+  else $error("smoothed matrix has a non-zero entry past row or column 8");
+
+  a_smooth_trace :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_fire && rvt_ctx_beat.last && pend_head.smooth |->
+          ((16 * out_trace - 2 * pend_head.sub_trace) >= SMOOTH_TRACE_LOW) &&
+          ((16 * out_trace - 2 * pend_head.sub_trace) <= SMOOTH_TRACE_HIGH))
+  else $error("trace of the smoothed matrix departs from the subarray traces of R");
 
   a_quiet_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) sched_all_abort |=> !rvt_ctx_valid)
@@ -223,6 +292,8 @@ bind sdw_rvt sdw_rvt_chk u_sdw_rvt_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .sched_all_abort(sched_all_abort),
+    .sched_all_desc (sched_all_desc),
+    .cfg_all_tab    (cfg_all_tab),
     .cov_rvt_valid  (cov_rvt_valid),
     .rvt_cov_ready  (rvt_cov_ready),
     .cov_rvt_beat   (cov_rvt_beat),

@@ -11,6 +11,8 @@ module tb_rvt;
   logic clk;
   logic rst_n;
   logic sched_all_abort;
+  sdw_job_desc_t [N_JOBS-1:0] sched_all_desc;
+  sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab;
   logic cov_rvt_valid;
   logic rvt_cov_ready;
   sdw_cov_beat_t cov_rvt_beat;
@@ -37,6 +39,8 @@ module tb_rvt;
       .clk            (clk),
       .rst_n          (rst_n),
       .sched_all_abort(sched_all_abort),
+      .sched_all_desc (sched_all_desc),
+      .cfg_all_tab    (cfg_all_tab),
       .cov_rvt_valid  (cov_rvt_valid),
       .rvt_cov_ready  (rvt_cov_ready),
       .cov_rvt_beat   (cov_rvt_beat),
@@ -117,6 +121,17 @@ module tb_rvt;
     foreach (rows[r]) exp_beats.push_back(rows[r][OUT_W-1:0]);
     read_hex("abort.hex", 32, rows);
     foreach (rows[r]) abort_lines.push_back(int'(rows[r][31:0]));
+
+    // Point every job slot at the normal bank 0 or the smoothing bank 1
+    read_hex("slot_smooth.hex", 1, rows);
+    if (rows.size() != N_JOBS) fail("slot_smooth.hex needs one line per job slot");
+    cfg_all_tab = '0;
+    cfg_all_tab[1].smooth = 1'b1;
+    sched_all_desc = '0;
+    foreach (rows[r]) begin
+      sched_all_desc[r].bank = rows[r][0];
+      if (rows[r][0]) $display("tb_rvt: job slot %0d solves in smoothing mode", r);
+    end
     $display("tb_rvt: case %s seed %0d: %0d input beats, %0d output beats, %0d aborts", case_name,
              seed, in_lines.size(), exp_beats.size(), abort_lines.size());
   end
