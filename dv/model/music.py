@@ -17,6 +17,14 @@ direction is 1 - |E_s^T a|^2 / |a|^2 with the real steering vector
 a = [cos psi(0..7), sin psi(0..7)] (the sqrt 2 cancels).  The spectrum is the
 inverse of the cost.
 
+With ``smooth`` set the truth follows the engine's smoothing mode: the
+covariances of the four 3x3 subarrays (row and column offsets 0 and 1) are
+averaged, forward-backward averaged with the 9x9 exchange matrix and turned
+into the real 9x9 matrix with Q9 = (1/sqrt 2) [[I4, 0, iI4], [0, sqrt 2, 0],
+[J4, 0, -iJ4]].  The real steering vector is then [cos psi(0..3), 1/sqrt 2,
+sin psi(0..3)] over subarray elements 0 to 3, positions taken from the
+subarray centre, with squared norm 4.5.
+
 The cost is evaluated on a 0.05 degree grid over azimuth 0 to 360 and
 elevation 0 to 90 (``grid="full"``); ``grid="fast"`` evaluates a 0.5 degree
 grid and then the 0.05 degree grid only within 1.5 degrees of its minima,
@@ -64,9 +72,46 @@ def forward_backward(matrix):
     return 0.5 * (matrix + flip @ matrix.conj() @ flip)
 
 
-def real_transform(matrix):
-    """Return Q^H R_fb Q, which is real and symmetric."""
-    q = unitary_q()
+SUB_SIDE = 3
+SUB_N = 9
+SUB_HALF = 4
+
+
+def subarray_elements(k):
+    """Array elements of subarray k (row offset k // 2, column offset k % 2), row-major."""
+    return [4 * (m // SUB_SIDE + k // 2) + (m % SUB_SIDE + k % 2) for m in range(SUB_N)]
+
+
+def subarray_positions():
+    """X, Y of subarray elements 0 to 8 from the subarray centre, in half-wavelengths."""
+    index = np.arange(SUB_N)
+    return (index % SUB_SIDE) - 1.0, (index // SUB_SIDE) - 1.0
+
+
+def smoothed_covariance(matrix):
+    """Mean of the four 3x3 subarray covariances (9x9)."""
+    total = np.zeros((SUB_N, SUB_N), dtype=complex)
+    for k in range(4):
+        elements = subarray_elements(k)
+        total += matrix[np.ix_(elements, elements)]
+    return total / 4.0
+
+
+def unitary_q9():
+    eye = np.eye(SUB_HALF)
+    flip = exchange(SUB_HALF)
+    zero = np.zeros((SUB_HALF, 1))
+    centre = np.full((1, 1), math.sqrt(2.0))
+    return np.block([[eye, zero, 1j * eye], [zero.T, centre, zero.T], [flip, zero, -1j * flip]]) / math.sqrt(2.0)
+
+
+def real_transform(matrix, smooth=False):
+    """Return Q^H R_fb Q, which is real and symmetric (9x9 from the smoothed covariance when smooth)."""
+    if smooth:
+        matrix = smoothed_covariance(matrix)
+        q = unitary_q9()
+    else:
+        q = unitary_q()
     result = q.conj().T @ forward_backward(matrix) @ q
     if np.max(np.abs(result.imag)) > 1e-9 * max(1.0, np.max(np.abs(result.real))):
         raise ValueError("real transform left an imaginary part")
@@ -91,22 +136,38 @@ def real_steering(el_deg, az_deg, scale, pos_x=None, pos_y=None):
 
 
 class Music:
-    """MUSIC cost of one real covariance with a known source count."""
+    """MUSIC cost of one real covariance with a known source count.
 
-    def __init__(self, real_matrix, n_sources, scale, pos_x=None, pos_y=None):
+    With ``smooth`` the matrix is the 9x9 smoothed one and pos_x, pos_y are
+    subarray element positions from the subarray centre.
+    """
+
+    def __init__(self, real_matrix, n_sources, scale, pos_x=None, pos_y=None, smooth=False):
         if pos_x is None:
-            pos_x, pos_y = scenario.element_positions()
-        self.pos_x = np.asarray(pos_x, dtype=float)
-        self.pos_y = np.asarray(pos_y, dtype=float)
+            pos_x, pos_y = subarray_positions() if smooth else scenario.element_positions()
+        self.half = SUB_HALF if smooth else N_HALF
+        self.pos_x = np.asarray(pos_x, dtype=float)[:self.half]
+        self.pos_y = np.asarray(pos_y, dtype=float)[:self.half]
         self.scale = scale
         self.n_sources = n_sources
+        self.smooth = smooth
         self.subspace, self.eigenvalues = signal_subspace(real_matrix, n_sources)
+        if smooth:
+            self.centre = self.subspace[SUB_HALF] / math.sqrt(2.0)
+            self.norm = SUB_HALF + 0.5
+        else:
+            self.centre = np.zeros(n_sources)
+            self.norm = float(N_HALF)
+        self.cos_part = self.subspace[:self.half]
+        self.sin_part = self.subspace[-self.half:]
+
+    def project(self, psi):
+        projection = np.cos(psi) @ self.cos_part + np.sin(psi) @ self.sin_part + self.centre
+        return 1.0 - np.sum(projection ** 2, axis=-1) / self.norm
 
     def cost_uv(self, u, v):
-        psi = math.pi * self.scale * (np.multiply.outer(u, self.pos_x[:N_HALF])
-                                      + np.multiply.outer(v, self.pos_y[:N_HALF]))
-        projection = np.cos(psi) @ self.subspace[:N_HALF] + np.sin(psi) @ self.subspace[N_HALF:]
-        return 1.0 - np.sum(projection ** 2, axis=-1) / N_HALF
+        psi = math.pi * self.scale * (np.multiply.outer(u, self.pos_x) + np.multiply.outer(v, self.pos_y))
+        return self.project(psi)
 
     def cost(self, el_deg, az_deg):
         u, v = scenario.direction_uv(np.asarray(el_deg, dtype=float), np.asarray(az_deg, dtype=float))
@@ -117,13 +178,12 @@ class Music:
         el_values = np.asarray(el_values, dtype=float)
         az = np.radians(np.asarray(az_values, dtype=float))
         cos_az, sin_az = np.cos(az), np.sin(az)
-        radial = np.multiply.outer(cos_az, self.pos_x[:N_HALF]) + np.multiply.outer(sin_az, self.pos_y[:N_HALF])
+        radial = np.multiply.outer(cos_az, self.pos_x) + np.multiply.outer(sin_az, self.pos_y)
         out = np.empty((len(el_values), len(az)))
         for start in range(0, len(el_values), rows):
             sine = np.sin(np.radians(el_values[start:start + rows]))
             psi = math.pi * self.scale * sine[:, None, None] * radial[None, :, :]
-            projection = np.cos(psi) @ self.subspace[:N_HALF] + np.sin(psi) @ self.subspace[N_HALF:]
-            out[start:start + rows] = 1.0 - np.sum(projection ** 2, axis=-1) / N_HALF
+            out[start:start + rows] = self.project(psi)
         return out
 
     def spectrum(self, el_deg, az_deg):
@@ -210,16 +270,16 @@ def find_peaks(music, n_peaks, grid="fast", candidates=8, separation=1.0):
     return peaks[:n_peaks]
 
 
-def music_truth(cte, n_sources=None, grid="fast"):
+def music_truth(cte, n_sources=None, grid="fast", smooth=False):
     """MUSIC angles of a scenario packet: list of (el, az, cost), best first."""
     if n_sources is None:
         n_sources = len(cte.sources)
-    real = real_transform(covariance(scenario.truth_snapshots(cte)))
-    return find_peaks(Music(real, n_sources, cte.scale), n_sources, grid=grid)
+    real = real_transform(covariance(scenario.truth_snapshots(cte)), smooth)
+    return find_peaks(Music(real, n_sources, cte.scale, smooth=smooth), n_sources, grid=grid)
 
 
-def music_from_real(real_matrix, n_sources, scale, grid="fast"):
-    return find_peaks(Music(real_matrix, n_sources, scale), n_sources, grid=grid)
+def music_from_real(real_matrix, n_sources, scale, grid="fast", smooth=False):
+    return find_peaks(Music(real_matrix, n_sources, scale, smooth=smooth), n_sources, grid=grid)
 
 
 def wrap180(angle):

@@ -33,13 +33,14 @@ the CTE) plus a random carrier offset.
 
 Sources.  One to three plane waves with powers.  Source 0 is the tag's
 continuous tone.  By default sources 1 and 2 get an independent random phase
-relative to it in every snapshot (uncorrelated sources); with
-``coherent=True`` their phases are random but held for the packet (coherent
-multipath).  The reference period uses the phases of snapshot 0.
-The engine assumes one transmitter per packet, so its offset refinement
-expects coherent paths; the uncorrelated default measures what happens
-outside that assumption.  Complex white noise is added at the given SNR, defined as the power of the
-strongest source over the noise power, per sample.
+relative to it in every snapshot (uncorrelated sources, as in a collision of
+two transmitters).  With ``coherent=True`` they are paths of the same tone:
+every path shares the carrier offset, and its phase relative to source 0 is
+drawn uniformly over the whole circle once per packet and held for all its
+samples (``path_phases`` fixes it instead, in radians).  The reference period
+uses the phases of snapshot 0.  Complex white noise is added at the given
+SNR, defined as the power of the strongest source over the noise power, per
+sample.
 
 Element errors.  Each element has a gain and a phase error, and a small
 delay that makes the phase error depend on the channel.  The calibration table
@@ -247,7 +248,7 @@ def scale_words():
 
 def make_cte(generator, sources, channel=None, cte_len=20, slot_us=1, snr_db=20.0,
              step=None, offset_range=0.1, amplitude=8000.0, coherent=False, error=None,
-             switching=None, dev_addr=None, timestamp=None, noiseless=False, pattern=None):
+             switching=None, dev_addr=None, timestamp=None, noiseless=False, pattern=None, path_phases=None):
     """Draw one packet.
 
     ``sources`` is a list of Source.  Unset fields are drawn from
@@ -279,7 +280,10 @@ def make_cte(generator, sources, channel=None, cte_len=20, slot_us=1, snr_db=20.
     powers = np.array([source.power for source in sources], dtype=float)
     amps = np.sqrt(powers / powers.max())
     n_groups = n_sw // N_ELEM + 1
-    if coherent:
+    if path_phases is not None:
+        coherent = True
+        phases = np.tile(np.concatenate([[0.0], np.asarray(path_phases, dtype=float)]), (n_groups, 1))
+    elif coherent:
         phases = np.tile(generator.uniform(0, 2 * math.pi, len(sources)), (n_groups, 1))
     else:
         phases = generator.uniform(0, 2 * math.pi, (n_groups, len(sources)))

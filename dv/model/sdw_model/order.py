@@ -69,30 +69,50 @@ def to_eight_fraction(value):
     return (value + 8) >> 4
 
 
-def effective_size(count):
-    n = count >> COUNT_FRAC
-    size = 2 if n == 0 else min(16, 2 * n)
+SMOOTH_SIZE = 9
+SMOOTH_RANK = 8
+SMOOTH_SAMPLE_LOG2 = 3
+
+
+def effective_size(count, smooth=0):
+    """(N, Kmax, c): a count below one is taken as one snapshot."""
+    n = max(1, count >> COUNT_FRAC)
+    if smooth:
+        size = min(SMOOTH_SIZE, SMOOTH_RANK * n)
+    else:
+        size = min(16, 2 * n)
     return size, min(3, size - 1), max(count, 1)
 
 
-def source_count(eigvals, count, threshold_mode, threshold):
-    """Return a dict with the sort, D, the metrics and the MDL values."""
+def sample_log2(smooth=0, override=None):
+    """log2 of the sample size per count step: T = 2^s * c / 256."""
+    if override is not None:
+        return override
+    return SMOOTH_SAMPLE_LOG2 if smooth else 1
+
+
+def source_count(eigvals, count, threshold_mode, threshold, smooth=0, sample=None):
+    """Return a dict with the sort, D, the metrics and the MDL values.
+
+    ``sample`` overrides the log2 sample-size factor of the mode, for the sample-size study only.
+    """
     # Clamp and sort, ties in arrival order
     lam = [value if value >= 1 else 1 for value in eigvals]
     order = sorted(range(N_ELEM), key=lambda index: (-lam[index], index))
     lam_sorted = [lam[index] for index in order]
-    size, kmax, code = effective_size(count)
+    size, kmax, code = effective_size(count, smooth)
+    shift = sample_log2(smooth, sample)
 
     # Evaluate MDL for k = 0 to Kmax
     log_lam = [log2_fixed(lam_sorted[i]) for i in range(size)]
     tail_sum = [sum(lam_sorted[k:size]) for k in range(size)]
     tail_log = [sum(log_lam[k:size]) for k in range(size)]
     mean_log = [log2_fixed(tail_sum[k]) - LN[size - k] for k in range(size)]
-    log_t = log2_fixed(code) - 7 * (1 << 12)
+    log_t = log2_fixed(code) + (shift - 8) * (1 << 12)
     mdl = []
     for k in range(kmax + 1):
         a_k = (size - k) * log2_fixed(tail_sum[k]) - tail_log[k] - NLN[size - k]
-        mdl.append(2 * code * a_k + (1 << 7) * k * (2 * size - k) * log_t)
+        mdl.append((code << shift) * a_k + (1 << 7) * k * (2 * size - k) * log_t)
 
     # Count sources
     if threshold_mode:
@@ -113,7 +133,20 @@ def source_count(eigvals, count, threshold_mode, threshold):
             "quality": quality}
 
 
-def signal_vectors(vectors, order, d, sweeps):
+SMOOTH_LANES = [0, 1, 2, 3, 4, 8, 9, 10, 11]
+
+
+def steering_lanes(entries, smooth):
+    """Place eigenvector entries in steering lane order; in smoothing mode entries 9 to 15 are dropped."""
+    if not smooth:
+        return list(entries)
+    lanes = [0] * N_ELEM
+    for index, lane in enumerate(SMOOTH_LANES):
+        lanes[lane] = entries[index]
+    return lanes
+
+
+def signal_vectors(vectors, order, d, sweeps, smooth=0):
     """vec[src][k] with the residual gain removed, zero for src >= d."""
     gain = inv_gain(sweeps)
     shift = jac.F_V + INV_FRAC - 16
@@ -122,20 +155,26 @@ def signal_vectors(vectors, order, d, sweeps):
     for src in range(MAX_SRC):
         if src < d:
             column = vectors[order[src]]
-            out.append([sat((column[k] * gain + (1 << (shift - 1))) >> shift, SUBVEC_W) for k in range(N_ELEM)])
+            entries = [sat((column[k] * gain + (1 << (shift - 1))) >> shift, SUBVEC_W) for k in range(N_ELEM)]
+            out.append(steering_lanes(entries, smooth))
         else:
             out.append([0] * N_ELEM)
     return out
 
 
-def run(beats, threshold_mode, threshold):
-    """One job: 16 sdw_eig_beat_t dicts in arrival order -> sdw_subspace_t dict and details."""
+def run(beats, threshold_mode, threshold, smooth=None):
+    """One job: 16 sdw_eig_beat_t dicts in arrival order -> sdw_subspace_t dict and details.
+
+    The mode is the ``smooth`` bit of the first beat unless ``smooth`` is given.
+    """
     first = beats[0]
+    if smooth is None:
+        smooth = first.get("smooth", 0)
     eigvals = [beat["eigval"] for beat in beats]
     vectors = [beat["vec"] for beat in beats]
-    detail = source_count(eigvals, first["count"], threshold_mode, threshold)
-    vec = signal_vectors(vectors, detail["order"], detail["d"], first["sweeps"])
-    payload = {"tag": dict(first["tag"]), "n_src": detail["d"], "smooth": first.get("smooth", 0),
+    detail = source_count(eigvals, first["count"], threshold_mode, threshold, smooth)
+    vec = signal_vectors(vectors, detail["order"], detail["d"], first["sweeps"], smooth)
+    payload = {"tag": dict(first["tag"]), "n_src": detail["d"], "smooth": int(smooth),
                "scale": first["scale"],
                "quality": detail["quality"], "vec": vec}
     return payload, detail

@@ -52,8 +52,77 @@ def quarter(total):
     return (total + 2) >> 2
 
 
-def transform(mant, exponent):
-    """Return (T upper-triangle mantissas, exponent + 1)."""
+SUB_SIDE = 3
+SUB_N = pack.param("SUB_N")
+SUB_HALF = pack.param("SUB_HALF")
+SUB_CENTRE = pack.param("SUB_CENTRE")
+ROOT_TWO = 23726566
+
+
+def sub_element(k, m):
+    """Array element of subarray element m (row-major 3x3) in subarray k (row offset k // 2, column k % 2)."""
+    return 4 * (m // SUB_SIDE + k // 2) + (m % SUB_SIDE + k % 2)
+
+
+def subarray_sums(mant):
+    """U(a, b): exact complex sum of the four subarray covariances, as (re, im), for a, b in 0 to 8."""
+    sums = {}
+    for a in range(SUB_N):
+        for b in range(SUB_N):
+            re_total = im_total = 0
+            for k in range(4):
+                re, im = entry(mant, sub_element(k, a), sub_element(k, b))
+                re_total += re
+                im_total += im
+            sums[(a, b)] = (re_total, im_total)
+    return sums
+
+
+def smooth_entry(sums, r, c):
+    """t(r, c) of the smoothed 9x9 matrix for r <= c <= 8."""
+    m = SUB_N - 1
+
+    def re(a, b):
+        return sums[(a, b)][0]
+
+    def im(a, b):
+        return sums[(a, b)][1]
+
+    centre = SUB_CENTRE
+    if r == centre and c == centre:
+        return (2 * re(centre, centre) + 8) >> 4
+    if c == centre:
+        w = re(r, centre) + re(m - r, centre)
+        return (w * ROOT_TWO + (1 << 27)) >> 28
+    if r == centre:
+        q = c - centre - 1
+        w = im(centre, m - q) - im(centre, q)
+        return (w * ROOT_TWO + (1 << 27)) >> 28
+    if c < centre:
+        p, q = r, c
+        v = re(p, q) + re(p, m - q) + re(m - p, q) + re(m - p, m - q)
+    elif r < centre:
+        p, q = r, c - centre - 1
+        v = -im(p, q) + im(p, m - q) - im(m - p, q) + im(m - p, m - q)
+    else:
+        p, q = r - centre - 1, c - centre - 1
+        v = re(p, q) - re(p, m - q) - re(m - p, q) + re(m - p, m - q)
+    return (v + 8) >> 4
+
+
+def smooth_transform(mant):
+    """Smoothed real matrix in the 16x16 frame, rows and columns 9 to 15 zero."""
+    sums = subarray_sums(mant)
+    values = {}
+    for r, c in cov.UPPER:
+        values[(r, c)] = cov.wrap(smooth_entry(sums, r, c), MANT_W) if c < SUB_N else 0
+    return values
+
+
+def transform(mant, exponent, smooth=0):
+    """Return (T upper-triangle mantissas, exponent + 1); smooth selects the subarray-averaged 9x9 form."""
+    if smooth:
+        return smooth_transform(mant), exponent + 1
     return {key: cov.wrap(quarter(total), MANT_W) for key, total in full_sums(mant).items()}, exponent + 1
 
 
@@ -75,8 +144,8 @@ def from_beats(beat_list):
     return values, beat_list[0]["exponent"]
 
 
-def run(cov_beats):
+def run(cov_beats, smooth=0):
     """Seventeen cov beats in, seventeen real matrix beats out (tag and n_snap of beat 16)."""
     mant, exponent = cov.from_beats(cov_beats)
-    values, exponent = transform(mant, cov_beats[-1]["exponent"])
+    values, exponent = transform(mant, cov_beats[-1]["exponent"], smooth)
     return beats(values, exponent, cov_beats[-1]["tag"], cov_beats[-1]["n_snap"])

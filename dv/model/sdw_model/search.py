@@ -36,14 +36,19 @@ def raster(row, column):
     return 0 if row == 0 else 1 + ROW * (row - 1) + column
 
 
-def coarse_scan(vec, constants, rows):
+def steering(smooth):
+    return steer.smooth_vector if smooth else steer.vector
+
+
+def coarse_scan(vec, constants, rows, smooth=0):
     """Costs in raster order: index 0 the zenith, then rows 1 to E of 120 points."""
+    vector = steering(smooth)
     grid = [0] * (1 + ROW * rows)
-    cos_psi, sin_psi = steer.vector(0, 0, constants)
+    cos_psi, sin_psi = vector(0, 0, constants)
     grid[0] = costs(vec, cos_psi, sin_psi)[0]
     for row in range(1, rows + 1):
         for column in range(ROW // 2):
-            cos_psi, sin_psi = steer.vector(COARSE * row, COARSE * column, constants)
+            cos_psi, sin_psi = vector(COARSE * row, COARSE * column, constants)
             plus, minus = costs(vec, cos_psi, sin_psi)
             grid[raster(row, column)] = plus
             grid[raster(row, column + ROW // 2)] = minus
@@ -97,14 +102,16 @@ def norm(el, az):
     return el, az
 
 
-def zoom(vec, constants, centre, step):
+def zoom(vec, constants, centre, step, smooth=0):
+    vector = steering(smooth)
+
     # Keep the window below the horizon instead of folding it back
     el_c = min(centre[0], 900 - 3 * step)
     best = None
     for i in range(7):
         for j in range(7):
             el, az = norm(el_c + step * (i - 3), centre[1] + step * (j - 3))
-            cos_psi, sin_psi = steer.vector(el, az, constants)
+            cos_psi, sin_psi = vector(el, az, constants)
             cost = costs(vec, cos_psi, sin_psi)[0]
             if best is None or cost < best[2]:
                 best = (el, az, cost)
@@ -115,8 +122,11 @@ def to_word(cost):
     return cost & ((1 << COST_W) - 1)
 
 
-def run(sub, el_steps, pos_x, pos_y, trace=None):
-    """One job: sdw_subspace_t dict and bank tables -> (sdw_result_t dict, coarse costs or None)."""
+def run(sub, el_steps, pos_x, pos_y, trace=None, sub_x=None, sub_y=None):
+    """One job: sdw_subspace_t dict and bank tables -> (sdw_result_t dict, coarse costs or None).
+
+    A payload with ``smooth`` set is steered with the subarray positions sub_x, sub_y.
+    """
     d = sub["n_src"]
     empty = {"cost": 0, "el": 0, "az": 0}
     if d == 0:
@@ -124,10 +134,16 @@ def run(sub, el_steps, pos_x, pos_y, trace=None):
                  "peak": [dict(empty) for _ in range(MAX_SRC)]}, None)
 
     # Scan the coarse grid and rank its minima
-    constants = steer.job_constants(sub["scale"], pos_x, pos_y)
+    smooth = sub.get("smooth", 0)
+    if smooth:
+        if sub_x is None or sub_y is None:
+            raise ValueError("smoothing-mode payload without subarray positions")
+        constants = steer.job_constants(sub["scale"], sub_x, sub_y)
+    else:
+        constants = steer.job_constants(sub["scale"], pos_x, pos_y)
     vec = sub["vec"]
     rows = field_rows(el_steps)
-    grid = coarse_scan(vec, constants, rows)
+    grid = coarse_scan(vec, constants, rows, smooth)
     minima = local_minima(grid, rows)[:MAX_SRC]
     row_one = min(range(1, 1 + ROW), key=lambda index: (grid[index], index))
     az_b = point_of(row_one)[1]
@@ -137,8 +153,8 @@ def run(sub, el_steps, pos_x, pos_y, trace=None):
     peaks = []
     for rank in range(n_src):
         centre = (15, az_b) if minima[rank] == 0 else point_of(minima[rank])
-        first = zoom(vec, constants, centre, ZOOM_STEPS[0])
-        second = zoom(vec, constants, first[:2], ZOOM_STEPS[1])
+        first = zoom(vec, constants, centre, ZOOM_STEPS[0], smooth)
+        second = zoom(vec, constants, first[:2], ZOOM_STEPS[1], smooth)
         peaks.append((second[2], rank, second))
         if trace is not None:
             trace.append({"rank": rank, "minimum": minima[rank], "zoom1": first, "zoom2": second})

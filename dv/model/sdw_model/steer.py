@@ -65,3 +65,16 @@ def vector(el, az, constants):
         cos_psi.append(cos_fixed(phi))
         sin_psi.append(sin_fixed(phi))
     return cos_psi, sin_psi
+
+
+CENTRE_LANE = 4
+CENTRE_VALUE = 92682
+
+
+def smooth_vector(el, az, constants):
+    """(cos_psi[8], sin_psi[8]) of the nine-element subarray vector in steering lane order."""
+    cos_sub, sin_sub = vector(el, az, constants)
+    cos_psi = list(cos_sub) + [0] * (8 - len(cos_sub))
+    sin_psi = list(sin_sub) + [0] * (8 - len(sin_sub))
+    cos_psi[CENTRE_LANE] = CENTRE_VALUE
+    return cos_psi, sin_psi

@@ -86,7 +86,7 @@ class Engine:
             stat["status"] = end["status"]
             self.trace.append({"desc": desc, "stat": stat})
             return control.record_words(desc, stat)
-        mat_beats = rvt.run(cov_beats)
+        mat_beats = rvt.run(cov_beats, tab["smooth"])
         values, exponent = rvt.from_beats(mat_beats)
         entries = [values[key] for key in cov.UPPER]
 
@@ -121,7 +121,8 @@ class Engine:
         tag = control.job_tag(desc["seq"])
         eig_beats = jac.output_payloads(solved, P("N_ELEM"), tag, job["count"], job["scale"], tab["smooth"])
         subspace, _ = order.run(eig_beats, desc["param"]["src_threshold"], desc["param"]["threshold"])
-        result, _ = search.run(subspace, tab["el_steps"], tab["pos_x"], tab["pos_y"])
+        result, _ = search.run(subspace, tab["el_steps"], tab["pos_x"], tab["pos_y"], sub_x=tab["sub_x"],
+                               sub_y=tab["sub_y"])
         stat["status"] = ST["ST_OK"] if result["n_src"] else ST["ST_NO_SOURCE"]
         job["result"] = result
         return control.record_words(desc, stat, result)
