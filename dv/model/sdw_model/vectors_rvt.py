@@ -2,8 +2,9 @@
 
 Files (names of the rvt unit specification, Unit test vectors): in_beat.hex
 (sdw_cov_beat_t), abort.hex (input line numbers in hex before which an abort
-is pulsed), out_beat.hex (sdw_mat_beat_t).  Every input matrix is a cov
-output (positive semidefinite, diagonal imaginary parts zero).
+is pulsed), out_beat.hex (sdw_mat_beat_t) and slot_smooth.hex (the smoothing
+bit of the bank of each job slot, one line per slot).  Every input matrix is a
+cov output (positive semidefinite, diagonal imaginary parts zero).
 """
 
 import os
@@ -11,6 +12,7 @@ import os
 from . import control, cov, pack, rng, rvt
 
 N = pack.param("N_ELEM")
+P_JOBS = pack.param("N_JOBS")
 
 CASES = {
     "random": "eight matrices from random snapshots of random amplitude",
@@ -19,6 +21,22 @@ CASES = {
     "extreme_imag": "matrices with large negative and positive imaginary parts (quarter-turn phase ramps)",
     "back_to_back": "sixteen matrices back to back, scenario covariances",
     "abort_mid_matrix": "a matrix cut after nine beats by an abort, then two matrices",
+    "smooth_random": "smoothing mode, eight matrices from random snapshots of random amplitude",
+    "smooth_carry": "smoothing mode, every entry 2^22, the first diagonal of the 9x9 matrix reaches 2^22",
+    "smooth_all_zero": "smoothing mode, the all-zero matrix with exponent -21, then a random one",
+    "smooth_extreme_imag": "smoothing mode, large imaginary parts of both signs (quarter-turn phase ramps)",
+    "smooth_mode_switch": "sixteen scenario matrices back to back, job slots 1 and 3 smoothing, 0 and 2 not",
+    "smooth_abort": "smoothing mode, a matrix cut after nine beats by an abort, then two matrices",
+}
+
+# Smoothing bit of the bank of job slots 0 to 3
+SLOT_MODES = {
+    "smooth_random": [1, 1, 1, 1],
+    "smooth_carry": [1, 1, 1, 1],
+    "smooth_all_zero": [1, 1, 1, 1],
+    "smooth_extreme_imag": [1, 1, 1, 1],
+    "smooth_mode_switch": [0, 1, 0, 1],
+    "smooth_abort": [1, 1, 1, 1],
 }
 
 
@@ -59,6 +77,17 @@ def build(case, seed):
     generator = rng("rvt", case, seed)
     matrices = []
     cut = {}
+    if case.startswith("smooth_") and case != "smooth_mode_switch":
+        base = {"smooth_abort": "abort_mid_matrix"}.get(case, case[len("smooth_"):])
+        return build_normal(base, generator, seed)
+    if case == "smooth_mode_switch":
+        return build_normal("back_to_back", generator, seed)
+    return build_normal(case, generator, seed)
+
+
+def build_normal(case, generator, seed):
+    matrices = []
+    cut = {}
     if case == "random":
         for job in range(8):
             amplitude = int(2 ** generator.uniform(1, 15))
@@ -89,6 +118,7 @@ def build(case, seed):
 
 def write(case, out_dir, seed):
     matrices, cut = build(case, seed)
+    slot_modes = SLOT_MODES.get(case, [0] * P_JOBS)
     stream = []
     aborts = []
     out = []
@@ -98,9 +128,12 @@ def write(case, out_dir, seed):
             aborts.append(len(stream))
             continue
         stream.extend(beats)
-        out.extend(rvt.run(beats))
+        out.extend(rvt.run(beats, slot_modes[beats[-1]["tag"]["slot"]]))
     pack.write_hex(os.path.join(out_dir, "in_beat.hex"), "sdw_cov_beat_t", stream)
     pack.write_hex(os.path.join(out_dir, "out_beat.hex"), "sdw_mat_beat_t", out)
     with open(os.path.join(out_dir, "abort.hex"), "w") as handle:
         for line in aborts:
             handle.write("%x\n" % line)
+    with open(os.path.join(out_dir, "slot_smooth.hex"), "w") as handle:
+        for mode in slot_modes:
+            handle.write("%x\n" % mode)
