@@ -23,6 +23,7 @@ module sdw_order
   localparam int unsigned BEAT_W = ELEM_W;
   localparam int signed SUB_MAX = 2 ** (SUBVEC_W - 1) - 1;
   localparam int signed SUB_MIN = -(2 ** (SUBVEC_W - 1));
+  localparam int unsigned SMOOTH_RANK = 8;
 
   // round(2^23 / G(s)) for sweep counts 4 to 8
   localparam logic [GAIN_W-1:0] INV_GAIN[SWEEP_MAX-SWEEP_MIN+1] = '{
@@ -72,6 +73,7 @@ module sdw_order
   logic          [    GAIN_W-1:0]               inv_gain_q;
   logic signed   [VEC_PROD_W-1:0]               vec_prod_q       [ N_ELEM];
   logic          [  SUBVEC_W-1:0]               vec_scaled_q     [MAX_SRC] [N_ELEM];
+  logic          [  SUBVEC_W-1:0]               lane_vec         [MAX_SRC] [N_ELEM];
 
   sdw_subspace_t                                payload_q;
   logic                                         push_valid_q;
@@ -187,6 +189,11 @@ module sdw_order
     end else begin
       n_eff = NEFF_W'({count_q[COUNT_W-1:COUNT_FRAC], 1'b0});
     end
+
+    // Take the 9x9 size in smoothing mode, 8 below two snapshots
+    if (smooth_q) begin
+      n_eff = (count_q[COUNT_W-1:COUNT_FRAC+1] == '0) ? NEFF_W'(SMOOTH_RANK) : NEFF_W'(SUB_N);
+    end
     k_max = (n_eff > NEFF_W'(MAX_SRC)) ? SRC_W'(MAX_SRC) : SRC_W'(n_eff - 1'b1);
     count_code = (count_q == '0) ? COUNT_W'(1) : count_q;
   end
@@ -200,6 +207,7 @@ module sdw_order
       .n_eff         (n_eff),
       .k_max         (k_max),
       .count_code    (count_code),
+      .smooth        (smooth_q),
       .mode_threshold(mode_threshold_q),
       .threshold     (threshold_q),
       .done          (count_done),
@@ -260,6 +268,23 @@ module sdw_order
     end
   end
 
+  // Move subarray entries 5 to 8 to steering lanes 8 to 11 in smoothing mode
+  always_comb begin
+    for (int d = 0; d < MAX_SRC; d++) begin
+      for (int k = 0; k < N_ELEM; k++) begin
+        if (!smooth_q) begin
+          lane_vec[d][k] = vec_scaled_q[d][k];
+        end else if (k <= SUB_CENTRE) begin
+          lane_vec[d][k] = vec_scaled_q[d][k];
+        end else if (k >= N_HALF && k < N_HALF + SUB_HALF) begin
+          lane_vec[d][k] = vec_scaled_q[d][k-N_HALF+SUB_CENTRE+1];
+        end else begin
+          lane_vec[d][k] = '0;
+        end
+      end
+    end
+  end
+
   // Build the payload
   always_ff @(posedge clk) begin
     if (state_q == S_COUNT && count_done) begin
@@ -270,7 +295,7 @@ module sdw_order
       payload_q.quality <= count_quality;
       for (int d = 0; d < MAX_SRC; d++) begin
         for (int k = 0; k < N_ELEM; k++) begin
-          payload_q.vec[d][k] <= (SRC_W'(d) < count_n_src) ? vec_scaled_q[d][k] : '0;
+          payload_q.vec[d][k] <= (SRC_W'(d) < count_n_src) ? lane_vec[d][k] : '0;
         end
       end
     end

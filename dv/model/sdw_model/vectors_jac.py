@@ -22,7 +22,7 @@ import sys
 
 import numpy as np
 
-from . import control, jac, pack, rng
+from . import control, cov, jac, pack, rng, rvt
 
 # Reach the scenario generator and the truth beside the package
 MODEL_DIR = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -47,6 +47,7 @@ CASES = {
     "random_psd_n8": "random PSD 8 x 8 matrices, 8 and 4 sweeps",
     "single_source_n8": "rank-one 8 x 8 matrices and a zero matrix",
     "last_beat_fields": "count, scale and exponent differ on every beat but the last, which sets them",
+    "padded_smooth": "smoothed 9x9 matrices padded to 16x16 (rows 9 to 15 zero), coherent paths and random PSD",
 }
 
 
@@ -97,6 +98,32 @@ def scenario_matrix(generator, n_sources, n_snap, snr_db=None):
     cte = scenario.make_cte(generator, sources, cte_len=cte_len, slot_us=1, snr_db=snr)
     real = music.real_transform(music.covariance(scenario.truth_snapshots(cte)))
     return design_matrix(real)[0], cte
+
+
+def smooth_matrix(generator, n_paths, n_snap, snr_db=None):
+    """Padded smoothed real matrix of a packet with coherent paths, through the cov and rvt models."""
+    sources = []
+    for _ in range(n_paths):
+        el, az = scenario.random_direction(generator)
+        sources.append(scenario.Source(el, az, float(generator.uniform(0.5, 1.0))))
+    cte_len = {1: 6, 2: 10, 3: 14, 4: 20}[n_snap]
+    snr = float(generator.uniform(15.0, 30.0)) if snr_db is None else snr_db
+    cte = scenario.make_cte(generator, sources, cte_len=cte_len, slot_us=1, snr_db=snr, coherent=True)
+    truth = scenario.truth_snapshots(cte)
+    snaps = [[(int(round(truth[e, s].real)), int(round(truth[e, s].imag))) for e in range(16)]
+             for s in range(truth.shape[1])]
+    mant, exponent = cov.normalize(cov.accumulate(snaps))
+    values, _ = rvt.transform(mant, exponent, smooth=1)
+    return padded(values), cte
+
+
+def padded(values):
+    """Full symmetric 16x16 matrix from upper-triangle values keyed (row, col)."""
+    matrix = np.zeros((16, 16), dtype=np.int64)
+    for (row, col), value in values.items():
+        matrix[row, col] = value
+        matrix[col, row] = value
+    return matrix
 
 
 def random_psd(generator, n, rank=None):
@@ -156,6 +183,13 @@ def _jobs(case, generator):
         return 8, (8, 4), jobs
     if case == "last_beat_fields":
         return 16, (8, 4), [(1, random_psd(generator, 16)), (3, random_psd(generator, 16, rank=2))]
+    if case == "padded_smooth":
+        nine = np.zeros((16, 16), dtype=np.int64)
+        nine[:9, :9] = random_psd(generator, 9)
+        for slot, n_paths, n_snap in [(2, 2, 4), (3, 3, 4), (2, 1, 2), (3, 2, 1), (0, 3, 2)]:
+            jobs.append((slot, smooth_matrix(generator, n_paths, n_snap)[0]))
+        jobs.append((3, nine))
+        return 16, (8, 6), jobs
     raise KeyError(case)
 
 
@@ -163,6 +197,8 @@ def write(case, out_dir, seed="nominal"):
     generator = rng("jac", case, seed)
     size, sweeps, jobs = _jobs(case, generator)
     banks = [bank_tab(sweeps=sweeps[0]), bank_tab(sweeps=sweeps[1])]
+    if case == "padded_smooth":
+        banks[1]["smooth"] = 1
     descs = [default_desc(slot, 0 if slot < 2 else 1) for slot in range(N_JOBS)]
     in_lines, out_lines = [], []
     for number, (slot, matrix) in enumerate(jobs):
@@ -179,7 +215,8 @@ def write(case, out_dir, seed="nominal"):
                 beat["exponent"] = int(generator.integers(-128, 128))
         in_lines += [pack.hex_line("sdw_jac_in_t", beat) for beat in beats]
         out_lines += [pack.hex_line("sdw_eig_beat_t", beat)
-                      for beat in jac.output_payloads(result, size, tag, count, scale)]
+                      for beat in jac.output_payloads(result, size, tag, count, scale,
+                                                      banks[descs[slot]["bank"]]["smooth"])]
     pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", descs)
     pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", banks)
     with open(os.path.join(out_dir, "jac_in.hex"), "w") as handle:

@@ -9,7 +9,9 @@ Files written to the vector folder, as the order specification lists them:
 Slots 0 and 1 select MDL, slot 2 the threshold mode with the reset THRESHOLD
 (0x352) and slot 3 the threshold mode with THRESHOLD 0x100.  Realistic jobs
 run a scenario covariance through the bit-true Jacobi array; synthetic jobs
-set eigenvalues and vectors directly to reach the corners.
+set eigenvalues and vectors directly to reach the corners.  The smoothing
+cases set the ``smooth`` bit of every input beat and take their realistic jobs
+from padded smoothed matrices of packets with coherent paths.
 """
 
 import os
@@ -17,7 +19,7 @@ import os
 import numpy as np
 
 from . import jac, order, pack, rng
-from .vectors_jac import default_desc, default_param, scenario_matrix
+from .vectors_jac import default_desc, default_param, scenario_matrix, smooth_matrix
 
 N_JOBS = 4
 MDL_SLOTS = (0, 1)
@@ -31,7 +33,13 @@ CASES = {
     "gain_removal": "every sweep count 4 to 8 with full-range eigenvector entries",
     "random_spectra": "40 random eigenvalue spectra and counts, both modes",
     "first_beat_fields": "count, sweeps and scale differ on every beat but the first, which sets them",
+    "smooth_coherent": "smoothing mode, two and three coherent paths at 1 to 4 snapshots through the Jacobi model",
+    "smooth_size": "smoothing mode, counts 0 to 255.99 (N = 8 below two snapshots, 9 from two) on two spectra",
+    "smooth_lanes": "smoothing mode, three sources with every eigenvector entry non-zero, for the lane remap",
 }
+
+# Cases whose jobs are all in smoothing mode
+SMOOTH_CASES = ("smooth_coherent", "smooth_size", "smooth_lanes")
 
 
 def descs():
@@ -65,9 +73,37 @@ def synthetic_job(eigvals, generator, sweeps=8, full_range=False):
     return sweeps, [int(x) for x in eigvals], vecs
 
 
+def smooth_job(generator, n_paths, n_snap, sweeps=8):
+    matrix, cte = smooth_matrix(generator, n_paths, n_snap)
+    result = jac.solve(jac.upper_entries(matrix), sweeps)
+    return result, 0x100 * n_snap, int(round(cte.scale * (1 << 14)))
+
+
 def _jobs(case, generator):
     """List of (slot, jac result, count, scale)."""
     jobs = []
+    if case == "smooth_coherent":
+        plan = [(2, 4), (3, 4), (2, 2), (3, 2), (2, 1), (3, 1), (1, 4), (3, 3)]
+        for index, (n_paths, n_snap) in enumerate(plan):
+            result, count, scale = smooth_job(generator, n_paths, n_snap)
+            jobs.append(((0, 1, 0, 2)[index % 4], result, count, scale))
+        return jobs
+    if case == "smooth_size":
+        # Two strong values, six at the noise floor, a ninth above or far below it, seven near zero
+        for ninth in (1 << 17, 3):
+            eigvals = [1 << 26, 1 << 24] + [1 << 14] * 6 + [ninth] + [3] * 7
+            eigvals = [int(x) for x in generator.permutation(eigvals)]
+            for count in (0x0000, 0x0080, 0x0100, 0x01FF, 0x0200, 0x0280, 0x0400, 0xFFFF):
+                for slot in (0, 3):
+                    jobs.append((slot, synthetic_job(eigvals, generator), count, 16384))
+        return jobs
+    if case == "smooth_lanes":
+        eigvals = [1 << 25, 1 << 24, 1 << 23] + [1 << 12] * 6 + [1] * 7
+        for sweeps in (8, 5):
+            jobs.append((0, synthetic_job(generator.permutation(eigvals), generator, sweeps=sweeps,
+                                          full_range=True), 0x400, 16384))
+            jobs.append((1, synthetic_job(generator.permutation(eigvals), generator, sweeps=sweeps), 0x180, 16390))
+        return jobs
     if case in ("mdl_snapshots", "threshold_mode"):
         slots = MDL_SLOTS if case == "mdl_snapshots" else THRESHOLD_SLOTS
         plan = [(1, 1), (1, 2), (1, 3), (1, 4), (2, 2), (2, 4), (3, 2), (3, 4)]
@@ -129,7 +165,7 @@ def write(case, out_dir, seed="nominal"):
     in_lines, out_lines = [], []
     for number, (slot, result, count, scale) in enumerate(_jobs(case, generator)):
         tag = {"slot": slot, "seq": number % 16}
-        beats = jac.output_payloads(result, 16, tag, count, scale)
+        beats = jac.output_payloads(result, 16, tag, count, scale, int(case in SMOOTH_CASES))
         param = table[slot]["param"]
         payload, _ = order.run(beats, param["src_threshold"], param["threshold"])
         if case == "first_beat_fields":
