@@ -50,10 +50,14 @@ the image is at byte 8i):
    * - Beats
      - Field
    * - 0
-     - ``sweeps`` from bits 3:0, ``el_steps`` from 12:8, ``ref_ant`` from 20:16
+     - ``sweeps`` from bits 3:0, ``el_steps`` from 12:8, ``ref_ant`` from
+       20:16, ``smooth`` from 24
    * - 1 to 4
      - ``pos_x[2j]``, ``pos_y[2j]``, ``pos_x[2j+1]``, ``pos_y[2j+1]`` from bits
        15:0, 31:16, 47:32, 63:48 of beat 1 + j
+   * - 5 and 6
+     - ``sub_x[2j]``, ``sub_y[2j]``, ``sub_x[2j+1]``, ``sub_y[2j+1]`` from bits
+       15:0, 31:16, 47:32, 63:48 of beat 5 + j
    * - 8 to 23
      - ``scale[4j+m]`` from bits 16m+15:16m of beat 8 + j
    * - 24 to 27
@@ -62,7 +66,10 @@ the image is at byte 8i):
    * - 32 to 543
      - calibration, see below
 
-Beats 5 to 7 and 28 to 31 are read and ignored.
+Beats 7 and 28 to 31 are read and ignored. The control word check of the
+loader does not look at ``smooth``, so either value loads. The ctrl
+testbench compares ``smooth``, ``sub_x`` and ``sub_y`` of every loaded bank
+with its random image, as it does the other fields.
 
 Calibration
 -----------

@@ -456,6 +456,19 @@ state, step and phase.
 
 Run it from ``formal/jac`` with ``sby -f jac_ctrl.sby -d <work folder> prove``.
 
+Padded matrices
+~~~~~~~~~~~~~~~
+
+In smoothing mode the array receives the 9x9 smoothed matrix in rows and
+columns 0 to 8, with rows and columns 9 to 15 zero. The array treats it as
+any other matrix and needs no change. The unit case ``padded_smooth`` runs
+five such matrices built by the cov and rvt models from packets with one to
+three coherent paths, and one random 9x9 positive semidefinite matrix. Its
+bank 1 has ``smooth`` set, so it also checks that the bit reaches every
+output beat. The testbench compares every beat with the bit-true model and
+checks the trace, the Frobenius norm and the orthonormality of each job
+against the limits above.
+
 Implementation
 --------------
 

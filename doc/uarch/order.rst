@@ -227,6 +227,27 @@ collected or computed. Order accepts the first beat of a new job in the
 cycle after the abort. A reset has the same effect, and ``order_jac_ready``
 stays low in the first cycle after the reset ends.
 
+Smoothing mode implementation
+-----------------------------
+
+The mode is the ``smooth`` bit of the job's first beat. It changes three
+things, and the cycle count of a job stays the same (38 cycles in the unit
+testbench, in both modes).
+
+- ``n_eff`` is 8 when ``count >> 8`` is 0 or 1, and 9 from two snapshots
+  on. Kmax follows from it as in the normal mode, so D is at most 3.
+- ``sdw_order_count`` multiplies A(k) by ``c << s`` in place of ``c << 1``
+  and subtracts ``(8 - s) * 2^12`` from L(c) for LT. The shift s is the
+  named constant ``SMOOTH_SAMPLE_LOG2`` = 3 of that module, the value the
+  bit-true model uses. With N at most 9, A(k) stays below 2^21, so the
+  larger sample keeps MDL(k) inside the 44-bit register.
+- The payload places entries 0 to 4 of each eigenvector in lanes 0 to 4 and
+  entries 5 to 8 in lanes 8 to 11, and sets lanes 5 to 7 and 12 to 15 to 0.
+  This is a multiplexer in front of the payload register.
+
+The bound checker asserts that the zero lanes are 0 in every smoothing-mode
+payload.
+
 Test vectors
 ------------
 
@@ -244,6 +265,14 @@ a line in hex:
      - ``sdw_eig_beat_t``, 16 lines a job, jobs in order
    * - ``order_out.hex``
      - ``sdw_subspace_t``, one line a job
+
+The smoothing cases (``smooth_coherent``, ``smooth_size`` and
+``smooth_lanes``) set ``smooth`` on every beat. ``smooth_coherent`` takes
+its eigenpairs from the bit-true Jacobi model on padded smoothed matrices
+of packets with two and three coherent paths at one to four snapshots.
+``smooth_size`` runs two spectra at counts from 0 to 255.99, across the
+change from N = 8 to N = 9 at count 2, and ``smooth_lanes`` gives three
+sources with every eigenvector entry non-zero.
 
 The testbench cuts every fourth job with an abort or a reset at a random
 cycle and sends it again in full, so the expected files need no entries for

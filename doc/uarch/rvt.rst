@@ -31,6 +31,14 @@ Ports
      - in
      - bit
      - Abort pulse.
+   * - ``sched_all_desc``
+     - in
+     - ``sdw_job_desc_t [N_JOBS]``
+     - ``bank`` of the job, by ``tag.slot``.
+   * - ``cfg_all_tab``
+     - in
+     - ``sdw_bank_tab_t [N_BANKS]``
+     - ``smooth`` of the job's bank.
    * - ``cov_rvt_valid``, ``rvt_cov_ready``, ``cov_rvt_beat``
      - in, out, in
      - ``sdw_cov_beat_t``
@@ -165,17 +173,91 @@ exact sum V (equal to 8 T9(r, c)) is, with p and q in 0 to 3:
 The output mantissa and exponent are
 
 - t(r, c) = floor((V + 8) / 16) for the entries without sqrt 2;
-- t(r, c) = floor((W K + 2^27) / 2^28) for the six entries of the centre row
-  and column off the diagonal, with K = 23726566 = round(sqrt 2 2^24), a
+- t(r, c) = floor((W K + 2^27) / 2^28) for the eight entries of the centre
+  row and column off the diagonal, with K = 23726566 = round(sqrt 2 2^24), a
   constant shift-add;
 - t = 0 for every entry with r > 8 or c > 8;
 - exponent = e + 1, as in the normal mode.
 
 So t 2^(e+1) is T9 rounded to the nearest multiple of 2^(e+1), and the
-constant K adds at most 0.03 of an LSB. Every U and V is formed exactly:
+constant K, which is 0.406 below sqrt 2 2^24, adds at most
+2^25 x 0.406 / 2^28 = 0.051 of an LSB. Every U and V is formed exactly:
 abs(U) <= 2^24, abs(V) <= 2^26 and abs(W) <= 2^25, so t lies in
 [-2^22, 2^22] as in the normal mode. The mode is read from the bank of the
 job when the matrix's first beat enters the add network.
+
+Smoothing datapath
+~~~~~~~~~~~~~~~~~~
+
+The smoothing mode runs the matrix through the add network twice, with
+a small sqrt 2 datapath beside it.
+
+Pass 1
+   The network forms the 81 real parts of U (45 real parts, and the 36
+   imaginary parts off the diagonal, since Im U(a, a) is 0), eight a step
+   over steps 0 to 10. Each part is a plain four-term sum of entries of the
+   buffer, one term per subarray, with the conjugate folding of the normal
+   mode. The sums are written, unrounded, into a part buffer of 81 flopped
+   27-bit registers at the end of the add stage. The 16 parts that the centre
+   row and column need (Re U(p, 4), Im U(p, 4), Re U(4, c) and Im U(4, c)
+   for p = 0 to 3 and c = 5 to 8) are formed first, in steps 0 and 1. The
+   entry buffer is free again after step 10.
+
+Centre entries
+   Two ``sdw_rvt_root2`` lanes scale the eight W values by K, two a step. In
+   steps 3 to 6 each lane adds its two parts into a 28-bit W. In the next
+   step the ten signed digits of K (2^25 - 2^23 - 2^21 + 2^19 + 2^17 + 2^11
+   + 2^9 - 2^5 + 2^3 - 2^1), the rounding half and the +1 of every negated
+   digit are reduced to two 54-bit vectors by five levels of full adders.
+   In the step after that, one carry-propagate add and the shift by 28 give
+   t, which is written into an eight-entry centre buffer in steps 5 to 8.
+
+Pass 2
+   Steps 12 to 28 send the 17 output beats. Each lane selects four signed
+   parts from the part buffer and the add stage gives floor((V + 8) / 16).
+   A lane that carries a centre entry passes the centre buffer's t through
+   unchanged, and the lanes of entries past row or column 8 select four
+   zero operands. Step 11 is empty so that the last parts of step 10 are in
+   the buffer before pass 2 reads them.
+
+The step counter advances only in cycles in which the skid buffer can take
+a beat, as the two stages of the normal mode do, so backpressure stalls the
+whole schedule and the centre datapath with it. Every output value is
+therefore independent of the timing of ``ctx_rvt_ready``.
+
+Widths and rounding
+~~~~~~~~~~~~~~~~~~~
+
+The figures below assume cov's range, [-2^22, 2^22], for every input
+mantissa m. The datapath widths hold the exact values for any 24-bit input
+(abs(U) <= 2^25 in 27 bits, abs(V) <= 2^27 in the 29-bit add stage and
+abs(W) <= 2^26 in 28 bits), so nothing wraps before the final 24-bit
+mantissa.
+
+Range
+   abs(U) <= 4 x 2^22 = 2^24, abs(V) <= 2^26 and abs(W) <= 2^25, so
+   t = floor((V + 8) / 16) lies in [-2^22, 2^22] and the centre values lie
+   within 2^25 x sqrt 2 / 2^4 < 1.42 x 2^21. The bound is reached: with
+   every entry of R at 2^22 (the carry case of the normal mode), every U is
+   2^24, V of entry (0, 0) is 2^26 and t is 2^22.
+
+Diagonal
+   A diagonal entry of the smoothed matrix is never negative. For p = 0 to
+   3, V of (p, p) is U(p, p) + U(8-p, 8-p) + 2 Re U(p, 8-p), and V of
+   (p+5, p+5) has the minus sign on the last term. The exact U is a sum of
+   principal submatrices of a positive semidefinite matrix, so
+   U(a, a) + U(b, b) >= 2 abs(Re U(a, b)). Each mantissa is within
+   (-1/2, 1/2] of its exact value, so each part of U is within (-2, 2] and V
+   is more than its exact value minus 8. Then V >= -7 and
+   t >= floor(1/16) = 0. V of the centre (4, 4) is twice a sum of diagonal
+   mantissas, each of which is at least 0.
+
+Trace
+   The nine diagonal sums V add to 2 (U(0, 0) + ... + U(8, 8)) =
+   2 sum w(i) m(i, i), where w(i) is the number of subarrays that contain
+   element i (1 for the four corners, 4 for elements 5, 6, 9 and 10 and 2
+   for the others). The rounding error t - V/16 lies in [-7/16, 1/2], so
+   16 trace(t) - 2 sum w(i) m(i, i) lies in [-63, 72].
 
 Output
 ------
@@ -227,15 +309,28 @@ output beat 0 in cycle a+4 and beat 16 in cycle a+20, and ``rvt_cov_ready``
 is low in cycles a+1 to a+17. A matrix therefore occupies the input for 34
 cycles.
 
+Smoothing mode
+   The network takes 29 steps a matrix. With no backpressure, when input
+   beat 16 is accepted in cycle a, output beat 0 leaves in cycle a+16 and
+   beat 16 in cycle a+32, and ``rvt_cov_ready`` is low in cycles a+1 to
+   a+11. The next matrix loads during pass 2, and its header is kept apart
+   from the running one. Back-to-back smoothed matrices therefore take 29
+   cycles each, against 34 in the normal mode. A matrix whose beat 16
+   arrives while the network is still in pass 2 waits for step 28 to end.
+   After a smoothed matrix this can delay a normal one by one cycle (output
+   beat 0 in a+5).
+
 Abort and reset
 ---------------
 
-``sched_all_abort`` clears the input count, the buffer's full flag, both
-stages and the skid buffer at the edge that ends the abort cycle, so
+``sched_all_abort`` clears the input count, the buffer's full flag, the
+step counter, both stages and the skid buffer at the edge that ends the
+abort cycle, so
 ``rvt_ctx_valid`` is low in the next cycle and a partly received matrix is
 dropped. A transfer accepted in the abort cycle, on either port, is dropped
 with the rest. Reset does the same, and keeps ``rvt_cov_ready`` low as stated
-above. The entry buffer and the stage data are not reset.
+above. The entry, part and centre buffers and the stage data are not reset,
+because every value is written before a matrix reads it.
 
 Checks
 ------
@@ -249,7 +344,14 @@ The checker ``sdw_rvt_chk`` is bound to the unit and asserts:
   one;
 - that every output mantissa lies in [-2^22, 2^22] and every diagonal one is
   at least 0;
-- that 2 trace(t) - trace(m) lies in [-8, 16] for every matrix.
+- that 2 trace(t) - trace(m) lies in [-8, 16] for every matrix in the
+  normal mode;
+- in smoothing mode, that every entry past row or column 8 is 0 and that
+  16 trace(t) - 2 sum w(i) m(i, i) lies in [-63, 72].
+
+The checker reads the mode from the bank of the job when the matrix's last
+input beat is accepted. The bank of a job does not change during its life,
+so this is the same mode as the unit reads one cycle or more later.
 
 Unit test vectors
 -----------------
@@ -269,6 +371,10 @@ The testbench ``tb_rvt`` reads these files from ``+vec_dir``:
        line starts a matrix (its ``beat`` is 0).
    * - ``out_beat.hex``
      - Expected ``sdw_mat_beat_t`` beats.
+   * - ``slot_smooth.hex``
+     - Four lines, the ``smooth`` bit for job slots 0 to 3. The testbench
+       points a slot with the bit set at bank 1 (``smooth`` set) and the
+       others at bank 0.
 
 Before an abort the testbench stops the input, waits until every expected
 beat of the matrices completed so far has been seen, waits a random number of
@@ -277,4 +383,8 @@ cut is made by a three-cycle reset instead, which has the same effect. Input
 lines after the last complete matrix and before the listed line form a matrix
 cut by the abort, with no expected output. The cases must cover random matrices, the carry case above
 (every entry 2^22), the all-zero matrix, matrices with negative and extreme
-imaginary parts, back-to-back matrices and an abort in mid-matrix.
+imaginary parts, back-to-back matrices and an abort in mid-matrix. The
+smoothing mode has the same set (cases ``smooth_random``, ``smooth_carry``,
+``smooth_all_zero``, ``smooth_extreme_imag`` and ``smooth_abort``), and
+``smooth_mode_switch`` alternates normal and smoothed matrices back to
+back.

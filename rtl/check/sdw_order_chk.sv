@@ -89,6 +89,17 @@ module sdw_order_chk
         order_search_sub.vec[d] == '0);
   end
 
+  // Smoothing mode keeps to the subarray lanes
+  for (genvar d = 0; d < MAX_SRC; d++) begin : g_smooth_src
+    for (genvar k = 0; k < N_ELEM; k++) begin : g_lane
+      if (!((k <= SUB_CENTRE) || (k >= N_HALF && k < N_HALF + SUB_HALF))) begin : g_off
+        a_smooth_lane_zero :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            order_search_valid && order_search_sub.smooth |-> order_search_sub.vec[d][k] == '0);
+      end
+    end
+  end
+
   // Output buffer never past two payloads
   a_buffer_depth :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);

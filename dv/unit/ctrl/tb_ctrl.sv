@@ -344,8 +344,15 @@ module tb_ctrl;
     logic [63:0] w;
     t = cfg_all_tab[b];
     w = image_word[k][0];
-    if (t.sweeps != w[3:0] || t.el_steps != w[12:8] || t.ref_ant != w[20:16])
+    if (t.sweeps != w[3:0] || t.el_steps != w[12:8] || t.ref_ant != w[20:16] ||
+        t.smooth != w[IMG_SMOOTH_BIT])
       fail($sformatf("bank %0d control fields differ from image %0d", b, k));
+    for (int m = 0; m < SUB_HALF; m++) begin
+      w = image_word[k][IMG_SUB_OFS/8+m/2];
+      if (t.sub_x[m] != w[32*(m%2)+:16] || t.sub_y[m] != w[32*(m%2)+16+:16])
+        fail($sformatf("bank %0d subarray geometry of element %0d differs from image %0d", b, m, k
+             ));
+    end
     for (int e = 0; e < 8; e++) begin
       w = image_word[k][1+e/2];
       if (t.pos_x[e] != w[32*(e%2)+:16] || t.pos_y[e] != w[32*(e%2)+16+:16])
