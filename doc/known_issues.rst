@@ -31,10 +31,12 @@ Accuracy
   bias the refined step: on 40 such packets of the two-source case (25 degrees
   apart, 20 dB), 13 had both angles within 1 degree, against 36 with the true
   step. ``dv/accuracy/use_case_4.py`` keeps this measurement.
-- Three coherent paths cannot be resolved in one packet. The transformed
-  matrix of one tone has rank two at most, so order finds at most two
-  sources. Spatial smoothing over subarrays, which would restore the rank, is
-  not built.
+- Three coherent paths cannot be resolved in one packet in the normal mode.
+  The transformed matrix of one tone has rank two at most, so order finds at
+  most two sources. The smoothing mode restores the rank. Its real
+  transform, Jacobi input and source count are built and pass their unit
+  cases against the bit-true model, but its whole-block accuracy has not
+  been measured through the RTL.
 - When the reference antenna is switched late in each snapshot (positions 12
   to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
   the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such
@@ -95,3 +97,22 @@ Implementation
   sizes. Routed timing at both corners is therefore not measured.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
+- The smoothing sample size of the source count is the named constant
+  ``SMOOTH_SAMPLE_LOG2`` = 3 in ``sdw_order_count``, the value the bit-true
+  model uses. It has to follow any other value that the sample-size study
+  settles for the order specification.
+- The 400 MHz timing of the smoothing datapath in sdw_rvt is an estimate,
+  not a synthesis result. The longest paths are the 64-way operand select
+  (mode and step) ahead of the first stage, and the 54-bit carry-propagate
+  add in ``sdw_rvt_root2`` that writes the centre buffer.
+- In smoothing mode the whole rvt schedule, pass 1 included, holds while
+  the skid buffer is full, although pass 1 writes only the part buffer. This
+  costs throughput only under backpressure from ctx. A normal matrix that
+  arrives while a smoothed one is still in pass 2 starts one cycle later
+  than it would after a normal matrix.
+- The rvt checker reads the mode of a matrix when its last input beat is
+  accepted, while the unit reads it when the matrix enters the add network.
+  Both rely on the bank of a job staying the same for the job's life.
+- ``make lint`` reports an unused bit of ``order_search_sub`` in sdw_search
+  (the new ``smooth`` field), so the lint target is not clean until search
+  reads the field.

@@ -464,8 +464,8 @@ columns 0 to 8, with rows and columns 9 to 15 zero. The array treats it as
 any other matrix and needs no change. The unit case ``padded_smooth`` runs
 five such matrices built by the cov and rvt models from packets with one to
 three coherent paths, and one random 9x9 positive semidefinite matrix. Its
-bank 1 has ``smooth`` set, so it also checks that the bit reaches every
-output beat. The testbench compares every beat with the bit-true model and
+bank 1 has ``smooth`` set and bank 0 has not, and one job runs in bank 0, so
+the case also checks the ``smooth`` bit of the output beats both ways. The testbench compares every beat with the bit-true model and
 checks the trace, the Frobenius norm and the orthonormality of each job
 against the limits above.
 
