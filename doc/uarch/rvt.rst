@@ -347,7 +347,10 @@ The checker ``sdw_rvt_chk`` is bound to the unit and asserts:
 - that 2 trace(t) - trace(m) lies in [-8, 16] for every matrix in the
   normal mode;
 - in smoothing mode, that every entry past row or column 8 is 0 and that
-  16 trace(t) - 2 sum w(i) m(i, i) lies in [-63, 72].
+  16 trace(t) - 2 sum w(i) m(i, i) lies in [-63, 72];
+- in smoothing mode, that every part of U written into the part buffer lies
+  in [-2^24, 2^24] and every pass 2 sum V lies in [-2^26, 2^26], from the
+  internal sums of the add stage.
 
 The checker reads the mode from the bank of the job when the matrix's last
 input beat is accepted. The bank of a job does not change during its life,

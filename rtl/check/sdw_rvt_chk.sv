@@ -3,17 +3,23 @@
 module sdw_rvt_chk
   import sdw_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        sched_all_abort,
-    input sdw_job_desc_t [ N_JOBS-1:0] sched_all_desc,
-    input sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab,
-    input logic                        cov_rvt_valid,
-    input logic                        rvt_cov_ready,
-    input sdw_cov_beat_t               cov_rvt_beat,
-    input logic                        rvt_ctx_valid,
-    input logic                        ctx_rvt_ready,
-    input sdw_mat_beat_t               rvt_ctx_beat
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          sched_all_abort,
+    input sdw_job_desc_t [   N_JOBS-1:0] sched_all_desc,
+    input sdw_bank_tab_t [  N_BANKS-1:0] cfg_all_tab,
+    input logic                          cov_rvt_valid,
+    input logic                          rvt_cov_ready,
+    input sdw_cov_beat_t                 cov_rvt_beat,
+    input logic                          rvt_ctx_valid,
+    input logic                          ctx_rvt_ready,
+    input sdw_mat_beat_t                 rvt_ctx_beat,
+    input logic                          part_write,
+    input logic                          e1_valid_s1,
+    input logic                          e1_part_s1,
+    input logic                          e1_smooth_s1,
+    input logic          [MAT_LANES-1:0] e1_direct_s1,
+    input logic signed   [   MANT_W+4:0] lane_sum       [MAT_LANES]
 );
 
   localparam int unsigned PEND_DEPTH = 4;
@@ -278,6 +284,22 @@ module sdw_rvt_chk
           ((16 * out_trace - 2 * pend_head.sub_trace) <= SMOOTH_TRACE_HIGH))
   else $error("trace of the smoothed matrix departs from the subarray traces of R");
 
+  // Pass 1 and pass 2 sums stay inside the smoothing ranges
+  for (genvar l = 0; l < MAT_LANES; l++) begin : g_lane
+    a_part_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        part_write |-> (lane_sum[l] >= -(MANT_W + 5)'(1 << 24)) &&
+            (lane_sum[l] <= (MANT_W + 5)'(1 << 24)))
+    else $error("subarray sum U out of range");
+
+    a_smooth_sum_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        e1_valid_s1 && !e1_part_s1 && e1_smooth_s1 && !e1_direct_s1[l] |->
+            (lane_sum[l] >= -(MANT_W + 5)'((1 << 26) - 8)) &&
+            (lane_sum[l] <= (MANT_W + 5)'((1 << 26) + 8)))
+    else $error("smoothed sum V out of range");
+  end
+
   a_quiet_after_abort :
   assert property (@(posedge clk) disable iff (!rst_n) sched_all_abort |=> !rvt_ctx_valid)
   else $error("output after abort");
@@ -299,5 +321,11 @@ bind sdw_rvt sdw_rvt_chk u_sdw_rvt_chk (
     .cov_rvt_beat   (cov_rvt_beat),
     .rvt_ctx_valid  (rvt_ctx_valid),
     .ctx_rvt_ready  (ctx_rvt_ready),
-    .rvt_ctx_beat   (rvt_ctx_beat)
+    .rvt_ctx_beat   (rvt_ctx_beat),
+    .part_write     (part_write),
+    .e1_valid_s1    (e1_valid_s1),
+    .e1_part_s1     (e1_part_s1),
+    .e1_smooth_s1   (e1_smooth_s1),
+    .e1_direct_s1   (e1_direct_s1),
+    .lane_sum       (lane_sum)
 );
