@@ -180,8 +180,8 @@ The output mantissa and exponent are
 - exponent = e + 1, as in the normal mode.
 
 So t 2^(e+1) is T9 rounded to the nearest multiple of 2^(e+1), and the
-constant K, which is 0.406 below sqrt 2 2^24, adds at most
-2^25 x 0.406 / 2^28 = 0.051 of an LSB. Every U and V is formed exactly:
+constant K, which is 0.406 below sqrt 2 2^24, moves a centre value by at
+most 2^25 x 0.406 / 2^28 = 0.051 of an LSB. Every U and V is formed exactly:
 abs(U) <= 2^24, abs(V) <= 2^26 and abs(W) <= 2^25, so t lies in
 [-2^22, 2^22] as in the normal mode. The mode is read from the bank of the
 job when the matrix's first beat enters the add network.
@@ -193,9 +193,9 @@ The smoothing mode runs the matrix through the add network twice, with
 a small sqrt 2 datapath beside it.
 
 Pass 1
-   The network forms the 81 real parts of U (45 real parts, and the 36
-   imaginary parts off the diagonal, since Im U(a, a) is 0), eight a step
-   over steps 0 to 10. Each part is a plain four-term sum of entries of the
+   The network forms the 81 parts of U that can be non-zero (45 real
+   parts, and 36 imaginary parts off the diagonal, since Im U(a, a) is 0),
+   eight a step over steps 0 to 10. Each part is a plain four-term sum of entries of the
    buffer, one term per subarray, with the conjugate folding of the normal
    mode. The sums are written, unrounded, into a part buffer of 81 flopped
    27-bit registers at the end of the add stage. The 16 parts that the centre
