@@ -45,8 +45,8 @@ width is given.
 Input capture
 -------------
 
-``tag``, ``count``, ``sweeps`` and ``scale`` are taken from the first beat of
-the job. The mode bit and ``THRESHOLD`` are read from
+``tag``, ``count``, ``sweeps``, ``scale`` and ``smooth`` are taken from the
+first beat of the job. The mode bit and ``THRESHOLD`` are read from
 ``sched_all_desc[tag.slot].param`` in the same cycle. Beats are numbered 0 to
 15 in arrival order, and ``col`` is not used for ordering.
 
@@ -67,14 +67,19 @@ Effective size
 --------------
 
 ``count`` is unsigned with ``COUNT_FRAC`` = 8 fraction bits. With
-``n = count >> 8``:
+``n = max(1, count >> 8)``:
 
-- ``N = min(16, 2n)``, and ``N = 2`` when n is 0;
+- ``N = min(16, 2n)``, or ``N = min(9, 8n)`` when ``smooth`` is set;
 - ``Kmax = min(3, N - 1)``;
 - ``c = max(count, 1)``, the count code used for the sample size. The sample
-  size is T = 2c / 256.
+  size is T = 2c / 256 in both modes.
 
-Only ``lam(0)`` to ``lam(N-1)`` take part in the source count.
+A count below one is taken as one snapshot, so N is 2 in the normal mode and
+8 in the smoothing mode. In the smoothing mode every snapshot gives eight
+subarray snapshots (four subarrays, each also taken backward), and the 9x9
+matrix in the 16x16 frame carries seven zero eigenvalues, which sort last and
+never take part. Only ``lam(0)`` to ``lam(N-1)`` take part in the source
+count.
 
 Fixed-point log2
 ----------------
@@ -143,6 +148,59 @@ always exists because k <= Kmax <= N - 1.
 
 In both modes D <= Kmax, so D is at most 3 and at most N - 1.
 
+Sample size in the smoothing mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each snapshot gives eight subarray snapshots in the smoothing mode, but they
+overlap and are far from independent, so the sample size of MDL was chosen
+from a model study rather than from the snapshot count. Packets of one, two
+and three coherent paths of one tone were drawn at 20 dB (paths 25 degrees
+apart, relative phases uniform over the circle, random channel, carrier
+offset and calibrated element errors, 160 us CTEs, a fresh context, so count
+is 4). Each packet was counted twice: by MDL on the eigenvalues of the
+double-precision smoothed matrix (true offset, exact calibration), and by
+this unit's integer MDL on the eigenvalues of the bit-true model after jac.
+Both used N = 9 and Kmax = 3 and differed only in T.
+
+.. list-table:: Right source counts, 100 packets of each path count
+   :header-rows: 1
+
+   * - T
+     - Arithmetic
+     - 1 path
+     - 2 paths
+     - 3 paths
+     - 2 and 3 paths
+   * - 8 count
+     - float and bit-true
+     - 100.0%
+     - 95.8%
+     - 99.0%
+     - 97.4%
+   * - 2 count
+     - float and bit-true
+     - 100.0%
+     - 98.9%
+     - 99.0%
+     - 99.0%
+   * - count
+     - float and bit-true
+     - 100.0%
+     - 98.9%
+     - 98.0%
+     - 98.5%
+
+The float and bit-true runs gave the same figures for every candidate. Five
+two-path packets and one three-path packet ended in a drift coherence error
+and never reached order, so the two-path and three-path columns are out of
+95 and 99 packets. T = 2 count counts two and three paths right most often
+and is therefore the sample size of both modes. The differences between the
+candidates rest on a few packets. You can repeat the study with:
+
+.. code-block:: sh
+
+   python3 dv/accuracy/smooth_sample_size.py --count 100 --jobs 3
+
 Quality metrics
 ---------------
 
@@ -204,11 +262,16 @@ where ``v(d, k)`` is entry k of the eigenvector of sorted position d and
 therefore have 16 fraction bits. ``vec[d]`` is all zero for d >= D, which
 search relies on.
 
+In the smoothing mode the entries are placed in steering lane order after the
+same multiply: entries 0 to 4 go to lanes 0 to 4 and entries 5 to 8 to lanes
+8 to 11 (``vec[d][8 + j] = entry 5 + j``), and lanes 5 to 7 and 12 to 15 are
+zero. Entries 9 to 15 are dropped.
+
 Payload
 -------
 
-``order_search_sub`` holds ``tag`` and ``scale`` of the job, ``n_src = D``,
-the quality metrics and ``vec``. When D is 0 the payload still goes to search,
+``order_search_sub`` holds ``tag``, ``scale`` and ``smooth`` of the job,
+``n_src = D``, the quality metrics and ``vec``. When D is 0 the payload still goes to search,
 which returns the no-source result.
 
 Cycle behaviour

@@ -44,14 +44,20 @@ jac.shift_schedule = functools.lru_cache(maxsize=None)(jac.shift_schedule)
 
 # Engine and bank
 
-def run_bank(seed_name, sweeps=8):
-    """The bank of a run: switching map, element errors and image."""
-    return vectors_top.Bank("accuracy_" + seed_name, 0, sweeps=sweeps)
+def run_bank(seed_name, sweeps=8, smooth=False):
+    """The bank of a run: switching map, element errors and image (SMOOTH set when smooth)."""
+    bank = vectors_top.Bank("accuracy_" + seed_name, 0, sweeps=sweeps)
+    bank.smooth = bool(smooth)
+    if smooth:
+        bank.image = scenario.bank_image(sweeps=sweeps, fov_steps=30, ant_of_elem=bank.switching[0],
+                                         ref_ant=bank.switching[1], cal_words=scenario.calibration_words(bank.error),
+                                         smooth=True)
+    return bank
 
 
-def model_engine(bank):
+def model_engine(bank, defer=False):
     """A bit-true engine with the test parameters and the bank committed."""
-    engine = top.Engine()
+    engine = top.Engine(defer=defer)
     for register, value in vectors_top.SETUP_PARAM.items():
         engine.set_param(**{vectors_top.PARAM_FIELD[register]: value})
     engine.load(0, bank.image)
@@ -102,11 +108,11 @@ class GridMusic(music.Music):
         return float(el_deg), float(az_deg), float(self.cost(el_deg, az_deg))
 
 
-def truth_peaks(cte, n_sources, grid="fast", refined=False):
+def truth_peaks(cte, n_sources, grid="fast", refined=False, smooth=False):
     """MUSIC peaks (el, az, cost) of a packet, best first, from the true offset and exact calibration."""
-    real = music.real_transform(music.covariance(scenario.truth_snapshots(cte)))
+    real = music.real_transform(music.covariance(scenario.truth_snapshots(cte)), smooth)
     kind = music.Music if refined else GridMusic
-    return music.find_peaks(kind(real, n_sources, cte.scale), n_sources, grid=grid)
+    return music.find_peaks(kind(real, n_sources, cte.scale, smooth=smooth), n_sources, grid=grid)
 
 
 def errors(found, truth):
