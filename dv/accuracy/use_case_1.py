@@ -40,6 +40,7 @@ from sdw_model import rng  # noqa: E402
 
 TOLERANCE = 0.25
 TARGET = 0.98
+RAW_AZIMUTH_EL = 10.0
 ENGINES = {}
 
 
@@ -73,11 +74,12 @@ def judge(cte, record, index):
     row = {"index": index, "true": (source.el, source.az), "truth": truth[:2], "snr": cte.snr_db,
            "channel": cte.channel, "cte_len": cte.cte_len, "slot_us": cte.slot_us, "step": cte.step,
            "status": record["status_name"], "n_src": record["n_src"], "n_snap": record["n_snap"],
-           "found": None, "el_error": None, "az_error": None, "passed": False}
+           "found": None, "el_error": None, "az_error": None, "raw_az_error": None, "passed": False}
     if record["status"] == measure.STATUS["ST_OK"] and record["n_src"] >= 1:
         found = record["peaks"][0][:2]
         el_error, az_error = measure.errors(found, truth)
         row.update(found=found, el_error=el_error, az_error=az_error,
+                   raw_az_error=abs(measure.music.wrap180(found[1] - truth[1])),
                    passed=el_error <= TOLERANCE and az_error <= TOLERANCE)
     return row
 
@@ -106,6 +108,20 @@ def describe(row):
     return text
 
 
+def raw_azimuth(rows, label):
+    """Azimuth figures at MUSIC elevations of RAW_AZIMUTH_EL and more, raw beside along the sphere."""
+    high = [row for row in rows if row["truth"][0] >= RAW_AZIMUTH_EL]
+    if not high:
+        print("%s: no case at elevation %.0f degree or more" % (label, RAW_AZIMUTH_EL))
+        return
+    for name, key in (("along the sphere", "az_error"), ("raw", "raw_az_error")):
+        values = sorted(row[key] if row["found"] is not None else float("inf") for row in high)
+        inside = sum(1 for value in values if value <= TOLERANCE)
+        print("%s: elevation %.0f degree or more: azimuth error %s within %.2f degree in %d of %d (%.2f%%), "
+              "95th percentile %.3f degree" % (label, RAW_AZIMUTH_EL, name, TOLERANCE, inside, len(values),
+                                               100.0 * inside / len(values), values[int(0.95 * (len(values) - 1))]))
+
+
 def summarize(rows, label):
     """Print misses and statistics; returns True when the pass rate meets the target."""
     misses = [row for row in rows if not row["passed"]]
@@ -123,6 +139,7 @@ def summarize(rows, label):
         for name, values in (("elevation", el_errors), ("azimuth along the sphere", az_errors)):
             print("%s: %s error against MUSIC: mean %.3f, 95th percentile %.3f, max %.3f degree" % (
                 label, name, sum(values) / len(values), values[int(0.95 * (len(values) - 1))], values[-1]))
+    raw_azimuth(rows, label)
     bands = ((0.0, 60.0), (60.0, 80.0), (80.0, 85.0), (85.0, 90.01))
     for low, high in bands:
         inside = [row for row in rows if low <= row["truth"][0] < high]
