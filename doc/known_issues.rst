@@ -97,10 +97,6 @@ Implementation
   sizes. Routed timing at both corners is therefore not measured.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
-- The smoothing sample size of the source count is the named constant
-  ``SMOOTH_SAMPLE_LOG2`` = 3 in ``sdw_order_count``, the value the bit-true
-  model uses. It has to follow any other value that the sample-size study
-  settles for the order specification.
 - The 400 MHz timing of the smoothing datapath in sdw_rvt is an estimate,
   not a synthesis result. The longest paths are the 64-way operand select
   (mode and step) ahead of the first stage, and the 54-bit carry-propagate

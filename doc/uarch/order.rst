@@ -293,23 +293,18 @@ stays low in the first cycle after the reset ends.
 Smoothing mode implementation
 -----------------------------
 
-The mode is the ``smooth`` bit of the job's first beat. It changes three
-things, and the cycle count of a job stays the same (38 cycles in the unit
-testbench, in both modes).
+The mode changes two things in the unit, and the cycle count of a job stays
+the same (38 cycles in the unit testbench, in both modes).
 
 - ``n_eff`` is 8 when ``count >> 8`` is 0 or 1, and 9 from two snapshots
-  on. Kmax follows from it as in the normal mode, so D is at most 3.
-- ``sdw_order_count`` multiplies A(k) by ``c << s`` in place of ``c << 1``
-  and subtracts ``(8 - s) * 2^12`` from L(c) for LT. The shift s is the
-  named constant ``SMOOTH_SAMPLE_LOG2`` = 3 of that module, the value the
-  bit-true model uses. With N at most 9, A(k) stays below 2^21, so the
-  larger sample keeps MDL(k) inside the 44-bit register.
-- The payload places entries 0 to 4 of each eigenvector in lanes 0 to 4 and
-  entries 5 to 8 in lanes 8 to 11, and sets lanes 5 to 7 and 12 to 15 to 0.
-  This is a multiplexer in front of the payload register.
+  on. Kmax follows from it as in the normal mode. The sample size and the
+  source count logic are those of the normal mode.
+- The payload register takes entries 0 to 4 of each eigenvector into lanes
+  0 to 4 and entries 5 to 8 into lanes 8 to 11, and zero into the other
+  lanes, through a multiplexer in front of it.
 
-The bound checker asserts that the zero lanes are 0 in every smoothing-mode
-payload.
+The bound checker asserts that lanes 5 to 7 and 12 to 15 are 0 in every
+smoothing-mode payload.
 
 Test vectors
 ------------

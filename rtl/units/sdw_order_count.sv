@@ -14,7 +14,6 @@ module sdw_order_count
     input  logic         [ NEFF_W-1:0] n_eff,
     input  logic         [  SRC_W-1:0] k_max,
     input  logic         [COUNT_W-1:0] count_code,
-    input  logic                       smooth,
     input  logic                       mode_threshold,
     input  logic         [ LOG2_W-1:0] threshold,
     output logic                       done,
@@ -37,11 +36,7 @@ module sdw_order_count
   localparam int unsigned A_W = 25;
   localparam int unsigned MDL_W = 44;
   localparam int unsigned PEN_SHIFT = 7;
-  localparam int unsigned SAMPLE_LOG2 = 1;
-  localparam int unsigned SMOOTH_SAMPLE_LOG2 = 3;
-  localparam int unsigned SAMPLE_W = COUNT_W + SMOOTH_SAMPLE_LOG2;
-  localparam int unsigned LOG_T_OFFSET = (8 - SAMPLE_LOG2) << LOG_FRAC;
-  localparam int unsigned SMOOTH_LOG_T_OFFSET = (8 - SMOOTH_SAMPLE_LOG2) << LOG_FRAC;
+  localparam int unsigned LOG_T_OFFSET = 7 << LOG_FRAC;
   localparam int unsigned Q_SHIFT = 4;
   localparam int unsigned MARGIN_SHIFT = 12;
   localparam int unsigned PHASES = 10;
@@ -264,8 +259,7 @@ module sdw_order_count
         pen_k_q[k] <= PEN_K_W'(2 * k) * PEN_K_W'(n_eff) - PEN_K_W'(k * k);
         mean_log_q[k] <= (LOG_W + 2)'(sum_log_q[k]) - (LOG_W + 2)'(LOG_N[ELEM_W'(n_eff-NEFF_W'(k+1))]);
       end
-      log_t_q <= (LOG_W + 1)'(count_log_q) -
-          (LOG_W + 1)'(smooth ? SMOOTH_LOG_T_OFFSET : LOG_T_OFFSET);
+      log_t_q <= (LOG_W + 1)'(count_log_q) - (LOG_W + 1)'(LOG_T_OFFSET);
     end
   end
 
@@ -296,13 +290,11 @@ module sdw_order_count
     end
   end
 
-  // Multiply by the sample size, T = 2^s c / 256 with s larger in smoothing mode
+  // Multiply by the sample size
   always_ff @(posedge clk) begin
     if (phase_q[PH_T]) begin
       for (int k = 0; k < KS; k++) begin
-        prod_t_q[k] <= $signed(
-            {1'b0, SAMPLE_W'(count_code) << (smooth ? SMOOTH_SAMPLE_LOG2 : SAMPLE_LOG2)}
-        ) * a_q[k];
+        prod_t_q[k] <= $signed({1'b0, count_code, 1'b0}) * a_q[k];
         pen_s4_q[k] <= pen_s3_q[k];
       end
     end
