@@ -122,10 +122,10 @@ Slack is the worst setup slack of any path, in ps.
      - 1,188
      - a flop of ``u_array`` to ``u_array/prod_ii_s2[4]``
    * - rvt
-     - 55,452
-     - 7,296
-     - 1,337
-     - ``e1_op_s1[438]`` to ``e2_val_s2[93]``
+     - 94,943
+     - 11,577
+     - 1,006
+     - ``e1_op_s1[81]`` to ``g_part[63].g_used.value_q[25]``
    * - ctx
      - 132,279
      - 59,174
@@ -167,6 +167,10 @@ Slack is the worst setup slack of any path, in ps.
      - 973
      - ``u_ctrl/ctrl_ope_shift_q[0]`` to ``u_ope/ope_all_val_q[18]`` of element (0, 1)
 
+The rvt row includes the smoothing mode. Before it, rvt had 55,452 cells
+and 1,337 ps of slack. Its worst path is now the add stage writing a part of
+U, and the sqrt 2 lanes have more than 1,400 ps of slack.
+
 ingest was mapped with the area script as well, and gave 2,579 cells and
 1,227 ps with the speed script. drift was mapped with the speed script only.
 
@@ -200,7 +204,7 @@ Full design
 From the units above, ``sdw_top`` is about 1.6 million cells before steer and
 search are counted: the Jacobi array at N = 16 (about 700,000 cells, from
 3.8 times the elements of jac8), cov (357,000), order (183,000), ctx (132,000),
-drift (100,000) and rvt (55,000). The area script of ABC mapped cov at about
+drift (100,000) and rvt (95,000). The area script of ABC mapped cov at about
 36,000 cells a minute here, so a full synthesis is expected to take 45 minutes
 or more, and it was not run to the end. ``make synth`` also stops at the
 memory check of steer, as described above.

@@ -97,10 +97,10 @@ Implementation
   sizes. Routed timing at both corners is therefore not measured.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
-- The 400 MHz timing of the smoothing datapath in sdw_rvt is an estimate,
-  not a synthesis result. The longest paths are the 64-way operand select
-  (mode and step) ahead of the first stage, and the 54-bit carry-propagate
-  add in ``sdw_rvt_root2`` that writes the centre buffer.
+- The smoothing mode raised sdw_rvt from 55,452 to 94,943 cells after
+  synthesis. Most of the growth is the operand select, which picks each of
+  the 32 operands from 64 schedule points (mode and step). Sharing the
+  selects of the two passes would save area but has not been tried.
 - In smoothing mode the whole rvt schedule, pass 1 included, holds while
   the skid buffer is full, although pass 1 writes only the part buffer. This
   costs throughput only under backpressure from ctx. A normal matrix that
