@@ -98,9 +98,12 @@ Implementation
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
 - The smoothing mode raised sdw_rvt from 55,452 to 94,943 cells after
-  synthesis. Most of the growth is the operand select, which picks each of
-  the 32 operands from 64 schedule points (mode and step). Sharing the
-  selects of the two passes would save area but has not been tried.
+  synthesis. The part and centre buffers add about 2,400 flops (10,119 in
+  all) and the two sqrt 2 lanes take 697 um^2 of the 11,577 um^2. The rest
+  is combinational. The operand select, which now picks each of the 32
+  operands from 64 schedule points (mode and step), is the largest new
+  piece of it by reasoning, but its share was not measured, and sharing the
+  selects of the normal mode and pass 1 has not been tried.
 - In smoothing mode the whole rvt schedule, pass 1 included, holds while
   the skid buffer is full, although pass 1 writes only the part buffer. This
   costs throughput only under backpressure from ctx. A normal matrix that
