@@ -74,18 +74,15 @@ def scenario_snaps(seed, index):
 
 
 def build(case, seed):
+    """Matrices and cuts of a case; a smoothing case reuses the inputs of its normal-mode twin."""
     generator = rng("rvt", case, seed)
-    matrices = []
-    cut = {}
-    if case.startswith("smooth_") and case != "smooth_mode_switch":
-        base = {"smooth_abort": "abort_mid_matrix"}.get(case, case[len("smooth_"):])
-        return build_normal(base, generator, seed)
-    if case == "smooth_mode_switch":
-        return build_normal("back_to_back", generator, seed)
-    return build_normal(case, generator, seed)
+    twin = {"smooth_abort": "abort_mid_matrix", "smooth_mode_switch": "back_to_back"}
+    if case.startswith("smooth_"):
+        return build_inputs(twin.get(case, case[len("smooth_"):]), generator, seed)
+    return build_inputs(case, generator, seed)
 
 
-def build_normal(case, generator, seed):
+def build_inputs(case, generator, seed):
     matrices = []
     cut = {}
     if case == "random":
