@@ -327,7 +327,7 @@ a line in hex:
 The smoothing cases (``smooth_coherent``, ``smooth_size`` and
 ``smooth_lanes``) set ``smooth`` on every beat. ``smooth_coherent`` takes
 its eigenpairs from the bit-true Jacobi model on padded smoothed matrices
-of packets with two and three coherent paths at one to four snapshots.
+of packets with one, two and three coherent paths at one to four snapshots.
 ``smooth_size`` runs two spectra at counts from 0 to 255.99, across the
 change from N = 8 to N = 9 at count 2, and ``smooth_lanes`` gives three
 sources with every eigenvector entry non-zero.
