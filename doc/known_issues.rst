@@ -109,10 +109,6 @@ Implementation
   costs throughput only under backpressure from ctx. A normal matrix that
   arrives while a smoothed one is still in pass 2 starts one cycle later
   than it would after a normal matrix.
-- The rvt unit testbench gives an abort only after every expected output
-  beat has left, so no unit case aborts the smoothing schedule in pass 1,
-  in pass 2 or while the sqrt 2 lanes run. That the abort clears the step
-  counter and both stages there rests on review of the RTL only.
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.

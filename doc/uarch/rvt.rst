@@ -371,7 +371,9 @@ The testbench ``tb_rvt`` reads these files from ``+vec_dir``:
    * - ``abort.hex``
      - Input line numbers (0-based, hex, one a line, ascending) before which
        an abort pulse is given. The file exists and may be empty. A listed
-       line starts a matrix (its ``beat`` is 0).
+       line starts a matrix (its ``beat`` is 0). With bit 31 set, the line
+       instead starts a matrix that is sent whole and then cut inside the
+       add network.
    * - ``out_beat.hex``
      - Expected ``sdw_mat_beat_t`` beats.
    * - ``slot_smooth.hex``
@@ -384,7 +386,17 @@ beat of the matrices completed so far has been seen, waits a random number of
 cycles (0 to 40) and gives the pulse. Depending on the seed, every second
 cut is made by a three-cycle reset instead, which has the same effect. Input
 lines after the last complete matrix and before the listed line form a matrix
-cut by the abort, with no expected output. The cases must cover random matrices, the carry case above
+cut by the abort, with no expected output.
+
+For a matrix cut inside the network, the testbench waits until every earlier
+expected beat has been seen, sends the matrix, and gives the abort (or the
+reset) 0 to 40 cycles after its last beat is accepted. All 17 beats of that
+matrix are in ``out_beat.hex``. The beats that leave before the cut are
+compared as usual, and the rest are skipped. The cases ``abort_in_network``
+and ``smooth_abort_in_network`` cut six of twelve matrices this way, which
+reaches every pass of the smoothing schedule across the listed seeds.
+
+The cases must cover random matrices, the carry case above
 (every entry 2^22), the all-zero matrix, matrices with negative and extreme
 imaginary parts, back-to-back matrices and an abort in mid-matrix. The
 smoothing mode has the same set (cases ``smooth_random``, ``smooth_carry``,

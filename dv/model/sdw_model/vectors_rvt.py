@@ -2,7 +2,7 @@
 
 Files (names of the rvt unit specification, Unit test vectors): in_beat.hex
 (sdw_cov_beat_t), abort.hex (input line numbers in hex before which an abort
-is pulsed), out_beat.hex (sdw_mat_beat_t) and slot_smooth.hex (the smoothing
+is pulsed, or the first line of a matrix cut in the network with bit 31 set), out_beat.hex (sdw_mat_beat_t) and slot_smooth.hex (the smoothing
 bit of the bank of each job slot, one line per slot).  Every input matrix is a
 cov output (positive semidefinite, diagonal imaginary parts zero).
 """
@@ -27,7 +27,12 @@ CASES = {
     "smooth_extreme_imag": "smoothing mode, large imaginary parts of both signs (quarter-turn phase ramps)",
     "smooth_mode_switch": "sixteen scenario matrices back to back, job slots 1 and 3 smoothing, 0 and 2 not",
     "smooth_abort": "smoothing mode, a matrix cut after nine beats by an abort, then two matrices",
+    "abort_in_network": "six of twelve matrices cut by an abort 0 to 40 cycles after their last input beat",
+    "smooth_abort_in_network": "smoothing mode, six of twelve matrices cut 0 to 40 cycles after their last input beat",
 }
+
+# Marks a matrix that is sent whole and cut inside the add network
+NETWORK_CUT = 1 << 31
 
 # Smoothing bit of the bank of job slots 0 to 3
 SLOT_MODES = {
@@ -37,6 +42,7 @@ SLOT_MODES = {
     "smooth_extreme_imag": [1, 1, 1, 1],
     "smooth_mode_switch": [0, 1, 0, 1],
     "smooth_abort": [1, 1, 1, 1],
+    "smooth_abort_in_network": [1, 1, 1, 1],
 }
 
 
@@ -76,7 +82,8 @@ def scenario_snaps(seed, index):
 def build(case, seed):
     """Matrices and cuts of a case; a smoothing case reuses the inputs of its normal-mode twin."""
     generator = rng("rvt", case, seed)
-    twin = {"smooth_abort": "abort_mid_matrix", "smooth_mode_switch": "back_to_back"}
+    twin = {"smooth_abort": "abort_mid_matrix", "smooth_mode_switch": "back_to_back",
+            "smooth_abort_in_network": "abort_in_network"}
     if case.startswith("smooth_"):
         return build_inputs(twin.get(case, case[len("smooth_"):]), generator, seed)
     return build_inputs(case, generator, seed)
@@ -108,6 +115,11 @@ def build_inputs(case, generator, seed):
         cut[1] = 9
         matrices.append(matrix_beats(2, random_snaps(generator, 4, 30000)))
         matrices.append(matrix_beats(3, random_snaps(generator, 1, 5)))
+    elif case == "abort_in_network":
+        for job in range(12):
+            matrices.append(matrix_beats(job, random_snaps(generator, int(generator.integers(1, 5)), 20000)))
+        for index in (1, 3, 4, 6, 8, 9):
+            cut[index] = "network"
     else:
         raise KeyError(case)
     return matrices, cut
@@ -120,7 +132,10 @@ def write(case, out_dir, seed):
     aborts = []
     out = []
     for index, beats in enumerate(matrices):
-        if index in cut:
+        if cut.get(index) == "network":
+            # Expect every beat, since the testbench skips those the abort drops
+            aborts.append(len(stream) | NETWORK_CUT)
+        elif index in cut:
             stream.extend(beats[:cut[index]])
             aborts.append(len(stream))
             continue

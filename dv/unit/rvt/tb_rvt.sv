@@ -7,6 +7,7 @@ module tb_rvt;
   localparam int unsigned OUT_W = $bits(sdw_mat_beat_t);
   localparam int unsigned WATCHDOG = 20000;
   localparam int unsigned ABORT_WAIT_MAX = 40;
+  localparam int unsigned NETWORK_CUT = 32'h8000_0000;
 
   logic clk;
   logic rst_n;
@@ -30,6 +31,8 @@ module tb_rvt;
   int unsigned drive_state;
   int unsigned ready_state;
   int unsigned beats_seen;
+  int unsigned skip_to;
+  bit skip_pending;
   bit inputs_done;
   bit no_gaps;
   int unsigned ready_cycle;
@@ -136,12 +139,30 @@ module tb_rvt;
              seed, in_lines.size(), exp_beats.size(), abort_lines.size());
   end
 
+  // Cut with an abort pulse, or with a reset on every second cut
+  task automatic cut(input int unsigned cuts, input string where);
+    if (((cuts + seed) % 2) == 0) begin
+      sched_all_abort = 1'b1;
+      @(negedge clk);
+      sched_all_abort = 1'b0;
+      $display("tb_rvt: abort %s", where);
+    end else begin
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      $display("tb_rvt: reset %s", where);
+    end
+  endtask
+
   // Drive the input stream with random gaps and aborts
   initial begin
     int unsigned   line;
     int unsigned   gap;
     int unsigned   cuts;
     int unsigned   beats_due;
+    int unsigned   net_cut_last;
+    int unsigned   net_cut_first;
+    bit            net_cut;
     sdw_cov_beat_t beat;
     rst_n           = 1'b0;
     sched_all_abort = 1'b0;
@@ -150,6 +171,11 @@ module tb_rvt;
     inputs_done     = 1'b0;
     cuts            = 0;
     beats_due       = 0;
+    net_cut         = 1'b0;
+    skip_pending    = 1'b0;
+    skip_to         = 0;
+    net_cut_last    = 0;
+    net_cut_first   = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -160,19 +186,18 @@ module tb_rvt;
         cov_rvt_valid = 1'b0;
         while (beats_seen < beats_due) @(negedge clk);
         repeat (next_rand(drive_state) % (ABORT_WAIT_MAX + 1)) @(negedge clk);
-        // Every second cut uses a reset in place of the abort pulse
-        if (((cuts + seed) % 2) == 0) begin
-          sched_all_abort = 1'b1;
-          @(negedge clk);
-          sched_all_abort = 1'b0;
-          $display("tb_rvt: abort before input line %0d", line);
-        end else begin
-          rst_n = 1'b0;
-          repeat (3) @(negedge clk);
-          rst_n = 1'b1;
-          $display("tb_rvt: reset before input line %0d", line);
-        end
+        cut(cuts, $sformatf("before input line %0d", line));
         cuts++;
+      end
+
+      // Mark a matrix that the abort will cut inside the add network
+      if ((abort_lines.size() != 0) && (abort_lines[0] == (line | NETWORK_CUT))) begin
+        void'(abort_lines.pop_front());
+        cov_rvt_valid = 1'b0;
+        while (beats_seen < beats_due) @(negedge clk);
+        net_cut       = 1'b1;
+        net_cut_first = beats_due;
+        net_cut_last  = line + MAT_BEATS - 1;
       end
 
       // Wait a random gap, then offer the beat until taken
@@ -188,6 +213,18 @@ module tb_rvt;
       while (!rvt_cov_ready) @(negedge clk);
       @(negedge clk);
       if (beat.last) beats_due += MAT_BEATS;
+
+      // Cut the marked matrix in the network and skip its missing beats
+      if (net_cut && (line == net_cut_last)) begin
+        net_cut = 1'b0;
+        cov_rvt_valid = 1'b0;
+        gap = next_rand(drive_state) % (ABORT_WAIT_MAX + 1);
+        repeat (gap) @(negedge clk);
+        cut(cuts, $sformatf("%0d cycles after input line %0d", gap, line));
+        cuts++;
+        skip_to = net_cut_first + MAT_BEATS;
+        skip_pending = 1'b1;
+      end
     end
     cov_rvt_valid = 1'b0;
     inputs_done   = 1'b1;
@@ -196,6 +233,13 @@ module tb_rvt;
   // Apply backpressure and check every output
   always @(negedge clk) begin
     int unsigned pick;
+    if (skip_pending) begin
+      if (beats_seen < skip_to) begin
+        $display("tb_rvt: %0d beats of the cut matrix dropped", skip_to - beats_seen);
+        beats_seen = skip_to;
+      end
+      skip_pending = 1'b0;
+    end
     pick = next_rand(ready_state) % 16;
     ready_cycle++;
     ctx_rvt_ready = (pick < 11) || full_ready || ((((ready_cycle / 300) + seed) % 3) == 0);
