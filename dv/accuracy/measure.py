@@ -178,10 +178,8 @@ def write_top(out_dir, name, bank, draw, count, settings, max_latency=14000):
     """Write a top-level vector folder of `count` packets drawn by draw(index, attempt).
 
     The packets go back to back from idle.  The manifest lists the index and
-    attempt of every packet, so the records the design wrote can be matched
-    with their packets later.  A packet whose context victim would depend on
-    the previous job's write-back is redrawn, because the sequential model
-    cannot decide it.
+    attempt of every packet (always 0), so the records the design wrote can
+    be matched with their packets later.
     """
     os.makedirs(out_dir, exist_ok=True)
     script = vectors_top.Script(name)
@@ -192,16 +190,9 @@ def write_top(out_dir, name, bank, draw, count, settings, max_latency=14000):
     script.enable()
     manifest = []
     for index in range(count):
-        for attempt in range(20):
-            cte = draw(index, attempt)
-            try:
-                script.packet(list(cte.beats))
-                manifest.append((index, attempt))
-                break
-            except top.AmbiguousVictim:
-                script.engine.seq = (script.engine.seq - 1) & 0xFFFF
-        else:
-            raise RuntimeError("packet %d: no packet with an unambiguous victim" % index)
+        cte = draw(index, 0)
+        script.packet(list(cte.beats))
+        manifest.append((index, 0))
     script.send_all()
     script.files(out_dir)
 

@@ -87,7 +87,6 @@ def evaluate(task):
     seed_name, mix, index = task
     bank, engine = engine_for(seed_name)
     cte = draw(seed_name, mix, bank, index)
-    engine.settle()
     record = measure.decode_record(engine.packet(list(cte.beats)))
     return judge(cte, record, index)
 

@@ -111,7 +111,6 @@ def evaluate(task):
     seed_name, index = task
     bank, engine = engine_for(seed_name)
     cte = draw(seed_name, bank, index)
-    engine.settle()
     record = measure.decode_record(engine.packet(list(cte.beats)))
     return judge(cte, record, index)
 
@@ -199,7 +198,6 @@ def multipath_trial(task):
     for number in range(packets):
         cte = draw(seed_name, bank, 1000 * trial + number, n_paths=n_paths, coherent=True, dev_addr=dev_addr,
                    timestamp=start + 2000 * number, pattern_index=trial)
-        engine.settle()
         record = measure.decode_record(engine.packet(list(cte.beats)))
         sources = [(source.el, source.az) for source in cte.sources]
         found = record["peaks"] if record["status"] == measure.STATUS["ST_OK"] else []

@@ -1,11 +1,4 @@
-"""Context store of sdw_ctx
-
-A sequential model: jobs are looked up and merged in order, and the same-tag
-forwarding of the unit makes the result equal to this order.  Pinning is
-timing dependent, so ``lookup`` takes the set of pinned contexts from the
-caller, and ``victim_ambiguous`` tells a vector writer when the choice would
-depend on whether the previous job's write-back had finished.
-"""
+"""Context store of sdw_ctx"""
 
 from . import cov, pack
 
@@ -81,32 +74,25 @@ class Store:
         age = (job["timestamp"] - word["timestamp"]) % (1 << 32)
         return word["epoch"] != job["epoch"] or age > job["age_limit"]
 
-    def choose(self, job, pinned):
-        """Return (way, matched) for a job, with ``pinned`` a set of context indices."""
+    def choose(self, job):
+        """Return (way, matched). Pinning plays no part, so the order of lookups decides."""
         index = set_index(job["dev_addr"])
         for way in range(WAYS):
             ctx = 4 * index + way
             if self.valid[ctx] and self.tag[index][way]["dev_addr"] == job["dev_addr"]:
                 return way, True
-        free = [w for w in range(WAYS) if 4 * index + w not in pinned]
-        for way in free:
+        for way in range(WAYS):
             if not self.valid[4 * index + way]:
                 return way, False
-        for way in free:
+        for way in range(WAYS):
             if self._stale(index, way, job):
                 return way, False
-        if not free:
-            raise RuntimeError("every way pinned")
-        return max(free, key=lambda w: self.rank[index][w]), False
+        return max(range(WAYS), key=lambda w: self.rank[index][w]), False
 
-    def victim_ambiguous(self, job, maybe_pinned):
-        """True when the choice differs with and without the contexts of ``maybe_pinned``."""
-        return self.choose(job, set())[0] != self.choose(job, set(maybe_pinned))[0]
-
-    def lookup(self, job, pinned=()):
+    def lookup(self, job):
         """Commit a lookup. ``job`` holds dev_addr, timestamp, epoch, n_snap and the param fields."""
         index = set_index(job["dev_addr"])
-        way, matched = self.choose(job, set(pinned))
+        way, matched = self.choose(job)
         ctx = 4 * index + way
         word = self.tag[index][way]
         age = (job["timestamp"] - word["timestamp"]) % (1 << 32) if matched else 0

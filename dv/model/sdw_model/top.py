@@ -8,19 +8,14 @@ out as the port specification's record table.
 
 The model is sequential.  A test that commits or writes parameters must do so
 at a packet boundary that the model can see (for example after the records of
-the earlier packets), and the victim choice of the context store must not
-depend on whether the previous job is still pinned; ``AmbiguousVictim`` is
-raised when it would.
+the earlier packets).  Context decisions follow from the order of lookups
+alone, so back-to-back packets need no such boundary.
 """
 
 from . import control, cov, ctx, drift, ingest, jac, order, pack, rvt, search
 
 ST = pack.STATUS
 P = pack.param
-
-
-class AmbiguousVictim(Exception):
-    pass
 
 
 class Engine:
@@ -33,7 +28,6 @@ class Engine:
         self.seq = 0
         self.param = dict(control.RESET_PARAM)
         self.store = ctx.Store()
-        self.previous_ctx = None
         self.trace = []
 
     # Register and bank traffic
@@ -49,10 +43,6 @@ class Engine:
 
     def set_param(self, **values):
         self.param.update(values)
-
-    def settle(self):
-        """The previous job's write-back is known to be complete (records seen)."""
-        self.previous_ctx = None
 
     # One packet
 
@@ -93,13 +83,10 @@ class Engine:
         # Context store
         request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
                    "epoch": desc["epoch"], "n_snap": end["n_snap"], **desc["param"]}
-        if self.previous_ctx is not None and self.store.victim_ambiguous(request, {self.previous_ctx}):
-            raise AmbiguousVictim("packet %d: victim depends on the previous job's write-back" % desc["seq"])
         decision = self.store.lookup(request)
         scale = tab["scale"][desc["hdr"]["channel"]]
         merged, merged_exponent, sent = self.store.merge_job(decision, entries, exponent, scale,
                                                              desc["param"]["forget_shift"])
-        self.previous_ctx = decision["ctx"]
         stat.update(ctx_restart=int(not decision["h"]), ctx_written=1, ctx_lookup=1,
                     count=decision["count"])
         if not decision["solve"]:

@@ -102,24 +102,15 @@ class Script:
         total = len(self.entries)
         self.cmds.append("send %d" % total)
         self.cmds.append("wait_records %d" % total)
-        self.engine.settle()
 
     def scenario_packet(self, bank, index, **overrides):
-        """A packet drawn on the bank's map and errors; a new address is drawn if the victim is ambiguous."""
-        scenario = control.scenario_module()
-        for attempt in range(20):
-            options = dict(overrides)
-            options.setdefault("coherent", True)
-            cte = scenario.random_cte("top_" + self.name, 100 * index + attempt, error=bank.error,
-                                      switching=bank.switching, **options)
-            try:
-                self.packet(list(cte.beats))
-                return cte
-            except top.AmbiguousVictim:
-                self.engine.seq = (self.engine.seq - 1) & 0xFFFF
-                if "dev_addr" in overrides:
-                    raise
-        raise RuntimeError("no unambiguous packet")
+        """A packet drawn on the bank's map and errors."""
+        options = dict(overrides)
+        options.setdefault("coherent", True)
+        cte = control.scenario_module().random_cte("top_" + self.name, 100 * index, error=bank.error,
+                                                   switching=bank.switching, **options)
+        self.packet(list(cte.beats))
+        return cte
 
     def files(self, out_dir, allow_drops=0, stream_ready=100, mem_ready=80):
         self.cmds.append("end")

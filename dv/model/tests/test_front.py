@@ -235,7 +235,7 @@ def test_ctx_lru_and_victims():
     assert ways == [28, 29, 30, 31]
     store.lookup(dict(job, dev_addr=addresses[0]))
     assert store.lookup(dict(job, dev_addr=addresses[4]))["ctx"] == 29
-    assert store.choose(dict(job, dev_addr=addresses[1]), set()) == (2, False)
+    assert store.choose(dict(job, dev_addr=addresses[1])) == (2, False)
 
 
 # Ring arithmetic
