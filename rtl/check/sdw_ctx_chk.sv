@@ -18,6 +18,7 @@ module sdw_ctx_chk
     input logic                            lookup_commit,
     input logic                            lookup_hit,
     input logic                            lookup_waiting,
+    input logic          [CTX_INDEX_W-1:0] lookup_victim,
     input logic          [CTX_INDEX_W-1:0] lookup_index,
     input logic                            written,
     input logic                            read_issue,
@@ -116,12 +117,22 @@ module sdw_ctx_chk
   a_pinned_not_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
       lookup_commit && back_busy && (lookup_index == back_index) |-> lookup_hit)
-  else $error("victim is the pinned context of the job in write-back");
+  else $error("lookup committed on a way pinned by the job in write-back");
 
-  // Never find a set fully pinned, because one input buffer allows one other pin
-  a_lookup_never_waits :
-  assert property (@(posedge clk) disable iff (!rst_n) !lookup_waiting)
-  else $error("lookup found every way of its set pinned");
+  a_front_not_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_commit && front_pinned && (lookup_index == front_index) |-> lookup_hit)
+  else $error("lookup committed on a way pinned by the front job");
+
+  // Wait only on a live pin, and stop waiting once its write-back ends
+  a_wait_on_pin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_waiting |-> back_busy && (lookup_victim == back_index))
+  else $error("lookup waits on a way that no job has pinned");
+
+  a_wait_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) written |=> !lookup_waiting)
+  else $error("lookup still waits after the write-back of its victim");
 
   // Forward a read taken before the last write-back of its context
   always_ff @(posedge clk or negedge rst_n) begin
@@ -164,8 +175,8 @@ module sdw_ctx_chk
     if (!rst_n) begin
       finishing_q    <= 1'b0;
       finish_count_q <= '0;
-    end else if (sched_all_abort && back_started) begin
-      finishing_q    <= 1'b1;
+    end else if (sched_all_abort) begin
+      finishing_q    <= back_started;
       finish_count_q <= '0;
     end else if (finishing_q) begin
       finishing_q    <= back_busy;
@@ -178,6 +189,16 @@ module sdw_ctx_chk
       FINISH_MAX + 2
   ))'(FINISH_MAX))
   else $error("write-back started before abort did not finish in time");
+
+  // Release every pin after an abort, at once or when a started write-back ends
+  a_abort_unpins_front :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_all_abort |=> !front_pinned)
+  else $error("front job still pinned after abort");
+
+  a_abort_unpins_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_all_abort && !back_started |=> !back_busy)
+  else $error("merge not started on write-back still pinned after abort");
 
   // Clear every valid bit at an epoch wrap
   a_wrap_clears :
@@ -201,7 +222,8 @@ bind sdw_ctx sdw_ctx_chk u_sdw_ctx_chk (
     .in_count           (in_count_q),
     .lookup_commit      (lookup_commit),
     .lookup_hit         (u_lookup.hit),
-    .lookup_waiting     (u_lookup.set_full),
+    .lookup_waiting     (u_lookup.waiting),
+    .lookup_victim      (u_lookup.chosen_index),
     .lookup_index       (lookup_index),
     .written            (written),
     .read_issue         (read_issue),

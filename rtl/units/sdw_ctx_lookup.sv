@@ -106,8 +106,8 @@ module sdw_ctx_lookup
   logic [CTX_WAYS-1:0] set_pinned;
   logic [CTX_WAYS-1:0] hit_vec;
   logic hit;
-  logic found;
-  logic set_full;
+  logic victim_pinned;
+  logic waiting;
   logic [CTX_WAY_W-1:0] chosen;
   logic merge;
   logic [COUNT_W-1:0] new_count;
@@ -208,6 +208,8 @@ module sdw_ctx_lookup
   end
 
   // Choose the hit way or a victim
+  // Pins are left out of the choice, so the victim depends only on the order of lookups. A victim
+  // pinned by the job in write-back holds the commit until that write-back ends.
   always_comb begin
     for (int way = 0; way < CTX_WAYS; way++) begin
       set_valid[way]  = valid_q[{set_q, CTX_WAY_W'(way)}];
@@ -215,39 +217,33 @@ module sdw_ctx_lookup
     end
     hit_vec = set_valid & match_q;
     hit = |hit_vec;
-    found = 1'b1;
     chosen = '0;
     if (hit) begin
       for (int way = CTX_WAYS - 1; way >= 0; way--) begin
         if (hit_vec[way]) chosen = CTX_WAY_W'(way);
       end
-    end else if (|(~set_valid & ~set_pinned)) begin
+    end else if (!(&set_valid)) begin
       for (int way = CTX_WAYS - 1; way >= 0; way--) begin
-        if (!set_valid[way] && !set_pinned[way]) chosen = CTX_WAY_W'(way);
+        if (!set_valid[way]) chosen = CTX_WAY_W'(way);
       end
-    end else if (|(stale_q & ~set_pinned)) begin
+    end else if (|stale_q) begin
       for (int way = CTX_WAYS - 1; way >= 0; way--) begin
-        if (stale_q[way] && !set_pinned[way]) chosen = CTX_WAY_W'(way);
-      end
-    end else if (|(~set_pinned)) begin
-      for (int way = CTX_WAYS - 1; way >= 0; way--) begin
-        if (!set_pinned[way]) chosen = CTX_WAY_W'(way);
-      end
-      for (int way = 0; way < CTX_WAYS; way++) begin
-        if (!set_pinned[way] && rank_q[set_q][way] > rank_q[set_q][chosen]) begin
-          chosen = CTX_WAY_W'(way);
-        end
+        if (stale_q[way]) chosen = CTX_WAY_W'(way);
       end
     end else begin
-      found = 1'b0;
+      for (int way = 0; way < CTX_WAYS; way++) begin
+        if (rank_q[set_q][way] == RANK_W'(CTX_WAYS - 1)) chosen = CTX_WAY_W'(way);
+      end
     end
+    victim_pinned = !hit && set_pinned[chosen];
   end
 
-  assign set_full = (state_q == L_COMMIT) && !found;
+  assign waiting = (state_q == L_COMMIT) && victim_pinned;
+
   assign merge = hit && !stale_q[chosen];
   assign new_count = merge ? merged_count_q[chosen] : COUNT_W'(n_snap_q) << COUNT_FRAC;
   assign late = wrap_pending_q && epoch_q[EPOCH_W-1];
-  assign commit = (state_q == L_COMMIT) && found && !lookup_hold && !wrap_q && !sweep &&
+  assign commit = (state_q == L_COMMIT) && !waiting && !lookup_hold && !wrap_q && !sweep &&
       !sched_all_abort;
   assign chosen_index = {set_q, chosen};
 
