@@ -4,12 +4,12 @@ Files (names of the ctx unit specification, Unit testbench vectors):
 desc.hex, tab.hex, rvt_ctx.hex, ctx_jac.hex, evt_lookup.hex,
 evt_written.hex and script.txt.  Job j uses table slot j mod 4 and sequence
 bits j mod 16.  A case is written as a list of script commands; the writer
-works out from them which stage every job reaches and refuses a script whose
-expected output would depend on timing (a victim choice that depends on
-whether the previous job is still pinned) by waiting for that job's written
-event first.
+works out from them which stage every job reaches.  Victim choice does not
+depend on timing, so the expected files hold for any input gaps and jac
+backpressure.  A lookup whose victim is pinned by a job held by
+``jac_hold`` waits until ``jac_free``, and the writer refuses a script that
+waits for such a lookup before then.
 """
-
 import os
 
 from . import control, cov, ctx, drift, ingest, pack, rng, rvt
@@ -22,7 +22,7 @@ CASES = {
     "same_tag_back_to_back": "six jobs of one tag back to back (same-tag forwarding)",
     "two_tags_one_set": "two tags of one set alternating back to back",
     "lru_eviction": "five tags of one set: fill, touch, evict the least recently used, miss again",
-    "eviction_merge_in_flight": "a held solve job's way is the first stale way of the next job's set",
+    "eviction_merge_in_flight": "a held solve job's way is the first stale way of the next job's set: the lookup waits",
     "older_epoch": "same tag across epochs: restart on a newer epoch and again on an older one",
     "ageing": "same tag at the age limit (merge) and one microsecond past it (restart)",
     "channel_hop": "same tag on three channels and both banks: merged wavelength scale",
@@ -41,6 +41,10 @@ CASES = {
     "random_stream": "forty jobs of twelve tags with repeats and same-tag pairs adjacent",
     "scenario_tags": "twelve scenario packets of three tags through the front chain, channels hopping",
     "random_control": "jobs of eight tags with aborts and resets at every stage and held jac input",
+    "victim_timing": "one job sequence whose victims fall on the previous job's way, for any input gaps",
+    "abort_then_miss": "abort between a held job's lookup and its write-back, then a miss in that set solves",
+    "abort_waiting_lookup": "abort while a lookup waits on a held job's way, then a miss in that set solves",
+    "abort_lookup_edge": "abort in the cycle of a lookup commit (not made) and of a lookup event (made)",
 }
 
 
@@ -149,7 +153,7 @@ def build(case, seed):
         c.op("jac_hold")
         c.job(tags[0], 10, epoch=1, n_snap=4)
         c.job(tags[4], 11, epoch=2)
-        c.op("wait_lookup", 5)
+        c.op("cycles", 400)
         c.op("jac_free")
         c.op("idle")
         c.job(tags[0], 20, epoch=2)
@@ -298,9 +302,9 @@ def build(case, seed):
         def pick():
             return tags[int(generator.integers(len(tags)))]
 
-        def add(**kw):
+        def add(new_epoch=True, **kw):
             state["time"] += int(generator.integers(1, 4000))
-            if generator.uniform() < 0.05:
+            if generator.uniform() < 0.05 and new_epoch:
                 state["epoch"] += 1
             kw.setdefault("forget_shift", int(generator.integers(0, 5)))
             kw.setdefault("min_count", 0x0300)
@@ -330,13 +334,84 @@ def build(case, seed):
                 c.op("idle")
                 c.op("jac_hold")
                 add(min_count=0)
-                j = add()
+                # Keep the epoch, so the held job's way is never the next victim and its lookup never waits
+                j = add(new_epoch=False)
                 c.op("wait_lookup", j)
                 c.op(cut)
                 c.op("jac_free")
             else:
                 c.op("idle")
                 c.op(cut)
+    elif case == "victim_timing":
+        # Draw the jobs from the case name alone, so every seed runs the same sequence
+        fixed = rng("ctx", case)
+        c.generator = fixed
+        tags = same_set_addresses(fixed, 7)
+        other = same_set_addresses(fixed, 2)
+        rotating = [tags[4], tags[5], tags[6], tags[0]]
+        c.op("gaps", 160)
+        for n in range(4):
+            c.job(tags[n], 10 * n, age_limit=100000)
+        timestamp = 100
+        for n in range(28):
+            timestamp += 7
+            step = n % 7
+            epoch = 1 if n < 14 else 2
+            if step < 3:
+                # Every way is past an age limit of 0, so the miss takes way 0, the previous job's way
+                c.job(rotating[n % 4], timestamp, epoch=epoch, age_limit=0, min_count=0 if n % 2 else 0x0200)
+            elif step == 3:
+                c.job(c.jobs[-1]["desc"]["hdr"]["dev_addr"], timestamp, epoch=epoch, age_limit=100000, min_count=0)
+            elif step == 4:
+                c.job(tags[1 + n % 3], timestamp, epoch=epoch, age_limit=100000)
+            elif step == 5:
+                c.job(rotating[n % 4], timestamp, epoch=epoch, age_limit=0, force_acc=1)
+            else:
+                c.job(other[n % 2], timestamp, epoch=epoch, age_limit=0, min_count=0)
+    elif case == "abort_then_miss":
+        tags = same_set_addresses(generator, 6)
+        for n in range(4):
+            c.job(tags[n], n, n_snap=2)
+        c.op("idle")
+        c.op("jac_hold")
+        j = c.job(tags[4], 10, n_snap=4, min_count=0)
+        c.op("wait_lookup", j)
+        c.op("abort")
+        c.op("jac_free")
+        c.job(tags[5], 20, n_snap=4, min_count=0)
+        c.job(tags[4], 21, n_snap=4, min_count=0)
+        c.job(tags[0], 22, min_count=0)
+        c.job(tags[5], 23, min_count=0)
+    elif case == "abort_waiting_lookup":
+        tags = same_set_addresses(generator, 7)
+        for n in range(4):
+            c.job(tags[n], n, n_snap=2)
+        c.op("idle")
+        c.op("jac_hold")
+        c.job(tags[4], 100, n_snap=4, min_count=0, age_limit=0)
+        j = c.job(tags[5], 101, n_snap=4, min_count=0, age_limit=0)
+        c.op("wait_beats", j, 17)
+        c.op("cycles", 60)
+        c.op("abort")
+        c.op("jac_free")
+        c.job(tags[6], 110, n_snap=4, min_count=0)
+        c.job(tags[4], 111, n_snap=4, min_count=0)
+        c.job(tags[6], 112, min_count=0)
+    elif case == "abort_lookup_edge":
+        tags = same_set_addresses(generator, 6)
+        for n in range(4):
+            c.job(tags[n], n)
+        c.op("idle")
+        j = c.job(tags[4], 10, n_snap=4)
+        c.op("abort_commit", j)
+        c.job(tags[0], 11)
+        c.job(tags[5], 12)
+        c.op("idle")
+        j = c.job(tags[4], 13, n_snap=4)
+        c.op("abort_event", j)
+        c.job(tags[1], 14)
+        c.job(tags[4], 15)
+        c.job(tags[2], 16)
     else:
         raise KeyError(case)
     return c
@@ -345,13 +420,14 @@ def build(case, seed):
 def plan(c):
     """Return the stage every job reaches.
 
-    'full', 'input' (cut while driven), 'lookup' (cut after lookup, before
-    write-back) or 'writeback' (write-back cut by a reset: no written event).
-    A job is held before its first jac beat when it was queued after
+    'full', 'input' (cut before its lookup), 'lookup' (cut after lookup,
+    before write-back) or 'writeback' (write-back cut by a reset: no written
+    event).  A job is held before its first jac beat when it was queued after
     ``jac_hold`` with no ``idle`` or wait for its written event since.
     """
     fate = ["full"] * len(c.jobs)
     c.held_cut = set()
+    c.full_input = set()
     held_jobs = set()
     held = False
     for index, op in enumerate(c.ops):
@@ -366,15 +442,25 @@ def plan(c):
             held_jobs = set()
         elif op[0] == "wait_written":
             held_jobs.discard(op[1])
+        if op[0] in ("abort_commit", "abort_event"):
+            if c.ops[index - 1] != ("job", op[1]) or (index > 1 and c.ops[index - 2][0] != "idle"):
+                raise ValueError("%s must follow idle and the job it cuts" % op[0])
+            fate[op[1]] = "input" if op[0] == "abort_commit" else "lookup"
+            held_jobs = set()
+            continue
         if op[0] not in ("abort", "reset"):
             continue
         previous = c.ops[index - 1]
+        if previous[0] == "cycles":
+            previous = c.ops[index - 2]
+            if previous[0] != "wait_beats" or previous[2] < 17:
+                raise ValueError("cycles before %s must follow a job's last beat" % op[0])
         if op[0] == "reset" and previous[0] == "wait_jac":
             fate[previous[1]] = "writeback"
-        elif previous[0] == "wait_beats":
-            fate[previous[1]] = "input"
-        elif previous[0] == "wait_lookup":
-            fate[previous[1]] = "lookup"
+        elif previous[0] in ("wait_beats", "wait_lookup"):
+            fate[previous[1]] = "input" if previous[0] == "wait_beats" else "lookup"
+            if previous[0] == "wait_beats" and previous[2] >= 17:
+                c.full_input.add(previous[1])
             if previous[1] - 1 in held_jobs:
                 fate[previous[1] - 1] = "lookup"
                 c.held_cut.add(previous[1] - 1)
@@ -395,8 +481,8 @@ def emit(c, out_dir):
     script = []
     lookups, written, jac = [], [], []
     held = False
-    previous = None
-    known_done = True
+    held_pins = None
+    blocked = set()
     pending_abort_pins = []
 
     for op in c.ops:
@@ -405,31 +491,31 @@ def emit(c, out_dir):
             number = op[1]
             job = c.jobs[number]
             desc = job["desc"]
-            if fate[number] == "input":
-                script.append(op)
-                continue
             request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
                        "epoch": desc["epoch"], "n_snap": job["n_snap"], **desc["param"]}
-
-            # Pinned context of the previous job
-            pinned = set()
-            if previous is not None and not known_done:
-                prev_job, prev_ctx, prev_solve = previous
-                if held and prev_solve:
-                    pinned = {prev_ctx}
-                elif store.victim_ambiguous(request, {prev_ctx}):
-                    # Wait for the previous write-back so the victim does not depend on timing
-                    script.append(("wait_written", prev_job))
             script.append(op)
-            decision = store.lookup(request, pinned)
+
+            # A miss whose victim is pinned by a held job waits for jac_free
+            way, matched = store.choose(request)
+            waits = (held_pins is not None and not matched and
+                     4 * ctx.set_index(request["dev_addr"]) + way in held_pins)
+            if waits:
+                blocked.add(number)
+            if fate[number] == "input":
+                if number in c.full_input and not waits:
+                    raise RuntimeError("job %d is cut after its last beat but its lookup does not wait" % number)
+                continue
+            if number in c.full_input:
+                raise RuntimeError("job %d is cut after its last beat but was looked up" % number)
+            decision = store.lookup(request)
             tag = control.job_tag(number)
             lookups.append(ctx.lookup_event(tag["slot"], decision, KIND["lookup"]))
+            if held and (held_pins is not None or decision["solve"]):
+                held_pins = (held_pins or set()) | {decision["ctx"]}
             if fate[number] == "lookup":
                 if number in c.held_cut and not decision["solve"]:
                     raise RuntimeError("job %d is cut while held but is not a solve job" % number)
                 pending_abort_pins.append(decision["ctx"])
-                previous = (number, decision["ctx"], decision["solve"])
-                known_done = False
                 continue
             bank = desc["bank"]
             scale = c.tabs[bank]["scale"][desc["hdr"]["channel"]]
@@ -439,30 +525,28 @@ def emit(c, out_dir):
                 jac.extend(ctx.jac_beats(tag, entries, exponent, decision["count"], sent))
             if fate[number] != "writeback":
                 written.append(ctx.lookup_event(tag["slot"], decision, KIND["written"]))
-            previous = (number, decision["ctx"], decision["solve"])
-            known_done = False
-        else:
-            script.append(op)
-        if kind in ("idle", "wait_written"):
-            known_done = True
-        elif kind == "jac_hold":
+            continue
+
+        if kind in ("wait_lookup", "wait_jac", "wait_written") and op[1] in blocked:
+            raise ValueError("%s %d waits on a lookup held until jac_free" % (kind, op[1]))
+        script.append(op)
+        if kind == "jac_hold":
             held = True
-        elif kind == "jac_free":
-            held = False
-        elif kind == "abort":
+        elif kind in ("jac_free", "abort", "abort_commit", "abort_event", "reset"):
+            held = kind == "jac_hold" or (held and kind != "jac_free")
+            held_pins = None
+            blocked = set()
+        if kind in ("abort", "abort_commit", "abort_event"):
             store.abort_pinned(pending_abort_pins)
             pending_abort_pins = []
-            known_done = True
         elif kind == "reset":
             store.reset()
             pending_abort_pins = []
-            known_done = True
         elif kind == "wrap":
             store.epoch_wrap()
         elif kind == "sweep_idle":
             store.sweep()
             store.sweep()
-            known_done = True
 
     pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", [job["desc"] for job in c.jobs])
     pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", c.tabs)

@@ -67,6 +67,10 @@ module tb_ctx;
   int unsigned writtens_seen;
   int unsigned quiet;
   int unsigned cycle;
+  int unsigned job_gap_max;
+  int unsigned wait_cycles;
+  int unsigned waited_lookups;
+  bit was_waiting;
 
   sdw_ctx #(
       .TICK_CYCLES(TICK_CYCLES),
@@ -205,6 +209,16 @@ module tb_ctx;
       driving                    = 1'b1;
       drop_drive                 = 1'b0;
       sched_all_desc[job%N_JOBS] = desc_rows[job];
+
+      // Leave a gap before half the jobs when the script asks for wide arrival gaps
+      if (job_gap_max != 0) begin
+        gap = next_rand(drive_state) % (2 * job_gap_max + 2);
+        gap = (gap > job_gap_max) ? 0 : gap;
+        repeat (gap) begin
+          if (drop_drive) break;
+          @(negedge clk);
+        end
+      end
       for (int beat = 0; beat < MAT_BEATS; beat++) begin
         gap = next_rand(drive_state) % 8;
         gap = (gap < 5) ? 0 : gap - 4;
@@ -258,6 +272,13 @@ module tb_ctx;
       end
     end
     if (ctx_jac_valid) quiet = 0;
+
+    // Count the cycles a lookup waits on a pinned victim
+    if (rst_n && u_dut.u_lookup.waiting) begin
+      if (!was_waiting) waited_lookups++;
+      wait_cycles++;
+    end
+    was_waiting = rst_n && u_dut.u_lookup.waiting;
 
     if (rst_n && ctx_sched_evt_valid) begin
       quiet = 0;
@@ -383,6 +404,28 @@ module tb_ctx;
             jac_seen += MAT_BEATS - (jac_seen % MAT_BEATS);
           end
         end
+        "abort_commit", "abort_event": begin
+          // Raise abort in the cycle of the job's lookup commit or of its lookup event
+          do
+          @(negedge clk);
+          while (!((word == "abort_commit") ?
+                   (u_dut.lookup_commit && u_dut.front_tag_q.slot == JOB_W'(job % N_JOBS)) :
+                   (ctx_sched_evt_valid && ctx_sched_evt.kind == CTX_EVT_LOOKUP &&
+                    ctx_sched_evt.slot == JOB_W'(job % N_JOBS))));
+          sched_all_abort = 1'b1;
+          drive_queue     = {};
+          drop_drive      = 1'b1;
+          @(negedge clk);
+          sched_all_abort = 1'b0;
+          await_lookup    = {};
+          $display("tb_ctx: %s of job %0d at cycle %0d", word, job, cycle);
+          if ((jac_seen % MAT_BEATS) != 0) fail("abort on a lookup cuts a jac stream");
+        end
+        "cycles":       repeat (job) @(negedge clk);
+        "gaps": begin
+          job_gap_max = job;
+          $display("tb_ctx: up to %0d idle cycles before each job", job_gap_max);
+        end
         "jac_hold":     jac_held = 1'b1;
         "jac_free":     jac_held = 1'b0;
         "wrap": begin
@@ -410,6 +453,8 @@ module tb_ctx;
       fail($sformatf("%0d of %0d written events seen", writtens_seen, written_rows.size()));
     $display("tb_ctx: %0d jac beats, %0d lookup and %0d written events match", jac_seen,
              lookups_seen, writtens_seen);
+    $display("tb_ctx: %0d lookups waited on a pinned victim, %0d cycles in all", waited_lookups,
+             wait_cycles);
     $display("TEST PASSED ctx %s", case_name);
     $finish;
   end
