@@ -146,8 +146,9 @@ owns the merge buffer.
 The lookup event is emitted in the cycle after the commit edge, and the
 written event in the cycle after the edge at which beat 16 advances. A lookup
 commit is held in a cycle in which write-back is at beat 16, so the two
-events never meet, and also in the cycle of a wrap sweep, in the cycle after
-``cfg_ctx_epoch_wrap`` and in an abort cycle.
+events never meet. It is also held while its victim is pinned (see Lookup),
+in the cycle of a wrap sweep, in the cycle after ``cfg_ctx_epoch_wrap`` and
+in an abort cycle.
 
 The input buffer is freed only after the merge has read it, so a job is
 looked up only after the job two ahead of it has completed write-back. At
@@ -164,18 +165,34 @@ set = a[5:0] ^ a[11:6] ^ ... ^ a[47:42].
 
 A way matches when it is valid at the commit edge and its address equals the
 job's. A matching way is always chosen. Otherwise the victim is the first of
-these that exists, among the ways that are not pinned:
+these that exists, over all four ways:
 
 1. the lowest-numbered invalid way;
 2. the lowest-numbered stale way;
-3. the way with the highest LRU rank.
+3. the least recently used way (LRU rank 3).
 
 A way is stale when its epoch differs from the job's or its age exceeds
 ``param.age_limit``. The age is the job timestamp minus the stored timestamp,
-modulo 2^32, compared unsigned. When every way is pinned and none matches,
-the lookup waits, re-evaluating every cycle. With one input buffer at most
-one other context is pinned when a lookup commits, so this does not happen
-with four ways.
+modulo 2^32, compared unsigned.
+
+Pins play no part in the choice, so the victim depends only on the lookups
+made before it and never on how far an earlier job has got. When the victim
+is pinned by the job in merge or write-back, the lookup holds its commit and
+re-evaluates every cycle. It commits in the cycle after the written event of
+that job. A hit never waits, even on a pinned way, because the merge then
+forwards from the merge buffer.
+
+The wait cannot deadlock. The input buffer is freed only after the back
+job's merge has read it, so while a lookup is evaluated the only other job
+between lookup and the end of write-back is the back job, and only its pin
+can hold the commit. The back job's merge, scale divider and write-back use
+nothing of the front job. Its beats advance in every cycle for an
+accumulate-only job and when jac takes them for a solve job, and jac drains
+its input without waiting for any younger job in ctx. The write-back
+therefore completes and the wait ends. The front job's merge could not have
+started before that write-back anyway, so a wait delays the job by about two
+cycles (the matrix read and the merge start) and does not reduce the
+throughput of the store.
 
 The job merges (h = 1) when a way matches, its epoch equals the job's and its
 age is at most ``param.age_limit``. Otherwise it restarts (h = 0).
@@ -287,8 +304,8 @@ right:
   sum) from the merge buffer instead of the RAM read data. The merge
   updates the buffer in place, reading every entry before it is written.
 - Pinning. A context is pinned from its lookup commit until its write-back
-  completes, and a pinned way is never chosen as a victim. A matching way may
-  be pinned.
+  completes, and a lookup never commits on a pinned way that it does not
+  match. A matching way may be pinned.
 
 ``wbuf_valid`` is set when a merge completes and cleared when a merge starts
 or is dropped.
@@ -298,18 +315,28 @@ Abort
 
 On ``sched_all_abort``:
 
-- a write-back that has started (beat 0 has advanced) finishes at one beat a
-  cycle with ``ctx_jac_valid`` low, writes its words, unpins its context and
-  emits its written event, at most 17 cycles after the abort;
-- every other job in the unit is dropped, and every context pinned by a job
-  whose write-back has not started has its valid bit cleared, so the tag's
-  next packet restarts;
-- a lookup that has not reached its commit edge, a merge, the scale divider
-  and the input buffer are dropped, and ``wbuf_valid`` is cleared if a merge
-  was in progress;
+- a write-back that has started (beat 0 advanced before the abort cycle)
+  finishes at one beat a cycle with ``ctx_jac_valid`` low, writes its words,
+  unpins its context and emits its written event, at most 17 cycles after
+  the abort;
+- every context pinned by a job whose write-back has not started has its
+  valid bit cleared, so the tag's next packet restarts, and the job is
+  dropped, which releases its pin at the abort edge;
+- a lookup that has not reached its commit edge, including one that waits on
+  a pinned victim, a merge, the scale divider and the input buffer are
+  dropped, and ``wbuf_valid`` is cleared if a merge was in progress;
 - a lookup commit in the abort cycle does not take place.
 
-The store is otherwise unchanged.
+No pin therefore survives an abort by more than 17 cycles, and a later
+lookup never waits on a write-back that will not come. The store is
+otherwise unchanged.
+
+A job's lookup has been made when its commit edge came before the abort
+cycle. Its lookup event is then emitted at the latest in the abort cycle, and
+sched takes it, because sched marks its jobs aborted only at the end of that
+cycle. The ``CTX_LOOKUP`` bit of an ABORTED record is therefore set exactly
+for the jobs whose lookup committed, and the model replays those lookups
+together with the victims they evicted.
 
 Epoch wrap
 ----------
@@ -344,7 +371,10 @@ Unit testbench vectors
 
 The testbench instantiates the unit with ``TICK_CYCLES = 4`` and
 ``SWEEP_LOG2 = 16``. Job j uses table slot j mod 4 and sequence bits
-j mod 16. A case directory holds:
+j mod 16. The seed sets the input gaps and the jac backpressure. Case
+``victim_timing`` draws its jobs from the case name alone, so each of its
+seeds runs the same jobs, with other timing, against the same expected files.
+A case directory holds:
 
 .. list-table::
    :header-rows: 1
@@ -377,6 +407,14 @@ j mod 16. A case directory holds:
      - wait for job J's lookup event, first accepted jac beat, written event
    * - ``abort``
      - pulse ``sched_all_abort`` for one cycle and drop the queued jobs
+   * - ``abort_commit J``, ``abort_event J``
+     - ``abort`` in the cycle of job J's lookup commit (the lookup is not
+       made) or of its lookup event (the lookup is made)
+   * - ``gaps N``
+     - from here on leave 0 to N idle cycles, drawn from the seed, before
+       half of the jobs
+   * - ``cycles N``
+     - wait N cycles
    * - ``jac_hold``, ``jac_free``
      - hold ``jac_ctx_ready`` low; return it to random backpressure
    * - ``wrap``
@@ -392,8 +430,12 @@ j mod 16. A case directory holds:
 every job is known to the model: after ``idle``, after ``wait_beats`` (the job
 is in input, the previous one written), after ``wait_lookup`` of a job whose
 predecessor is written or is held before its first jac beat by ``jac_hold``,
-or after ``wait_jac``. A case outside ``sweep_idle`` lasts less than one sweep
-period. After ``sweep_idle`` the store is empty. After an abort or a reset
+or after ``wait_jac``. ``abort_commit J`` and ``abort_event J`` follow
+``idle`` and ``job J``. An abort may also follow ``wait_beats J 17`` and
+``cycles`` when job J's lookup waits on a job held by ``jac_hold``. Such a
+lookup waits until ``jac_free``, and the vector writer refuses a script that
+waits for it before then. A case outside ``sweep_idle`` lasts less than one
+sweep period. After ``sweep_idle`` the store is empty. After an abort or a reset
 the last partly driven job is not driven further, and the expected jac beats
 of a stream cut by it are skipped.
 

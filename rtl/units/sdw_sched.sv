@@ -192,6 +192,8 @@ module sdw_sched
           end
 
           // Take datapath events of live jobs
+          // A lookup event in the abort cycle is still taken, because aborted_q is set at the end
+          // of that cycle, so ctx_lookup marks exactly the lookups that committed before the abort.
           if (!aborted_q[j]) begin
             if (drift_sched_evt_valid && drift_sched_evt.slot == JOB_W'(j)) begin
               stat_q[j].offset_step <= drift_sched_evt.offset_step;
