@@ -4,12 +4,15 @@
 -- so a write-back can be seen half done. The job table takes every event in the
 -- cycle it is sent, and an event that it does not expect in its state is an
 -- error. Tags are a scalarset, so runs that differ only by tag names are one.
+-- Aborts are limited to NABORTS, so that the liveness property below has to
+-- hold once no abort is left to clear a waiting lookup.
 
 const
   NWAYS: 2;
   NTAGS: 3;
   NJOBS: 3;
   NGROUPS: 2;
+  NABORTS: 2;
 
 type
   way_t: 0..NWAYS-1;
@@ -17,6 +20,7 @@ type
   job_t: 0..NJOBS-1;
   group_t: 0..NGROUPS-1;
   wcount_t: 0..NGROUPS;
+  abort_count_t: 0..NABORTS;
 
   -- ghost data: whose matrix a copy holds, and whether it is that tag's latest
   data_t: record
@@ -60,6 +64,14 @@ var
   -- job table
   table: array [job_t] of table_stage_t;
 
+  aborts_left: abort_count_t;
+
+function holds_pin(j: job_t): boolean;
+begin
+  return job[j].stage = C_LOOKED | job[j].stage = C_READ |
+         job[j].stage = C_MERGED | job[j].stage = C_WRITING;
+end;
+
 function pinned(w: way_t): boolean;
 begin
   for j: job_t do
@@ -71,6 +83,47 @@ begin
     endif;
   endfor;
   return false;
+end;
+
+-- victim rule over both ways, pins left out: a matching way, else the first
+-- invalid way, else the first old way, else the least recently used one
+function is_hit(j: job_t): boolean;
+begin
+  for w: way_t do
+    if valid[w] & tag_word[w] = job[j].tag then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function choice(j: job_t; old0: boolean; old1: boolean): way_t;
+begin
+  for w: way_t do
+    if valid[w] & tag_word[w] = job[j].tag then
+      return w;
+    endif;
+  endfor;
+  for w: way_t do
+    if !valid[w] then
+      return w;
+    endif;
+  endfor;
+  if old0 then
+    return 0;
+  endif;
+  if old1 then
+    return 1;
+  endif;
+  return lru_way;
+end;
+
+-- the next lookup may go ahead once the job two ahead has finished
+function lookup_ready(): boolean;
+begin
+  return job[lookup_next].stage = C_INPUT &
+    (job[(lookup_next + 1) % NJOBS].stage = C_IDLE |
+     job[(lookup_next + 1) % NJOBS].stage = C_INPUT);
 end;
 
 -- the job table takes an event in the cycle it is sent
@@ -146,75 +199,33 @@ endruleset;
 
 -- Look up in job order, and only when the job two ahead has finished, because
 -- one merge buffer can forward for one job only. old marks ways whose epoch
--- differs or whose age is past the limit.
+-- differs or whose age is past the limit. A victim that is still pinned holds
+-- the lookup until its write-back completes.
 ruleset old0: boolean; old1: boolean do
   rule "lookup"
-    job[lookup_next].stage = C_INPUT &
-    (job[(lookup_next + 1) % NJOBS].stage = C_IDLE |
-     job[(lookup_next + 1) % NJOBS].stage = C_INPUT)
+    lookup_ready() &
+    (is_hit(lookup_next) | !pinned(choice(lookup_next, old0, old1)))
   ==>
   var
     j: job_t;
     hit: boolean;
     chosen: way_t;
-    found: boolean;
     old: array [way_t] of boolean;
   begin
     j := lookup_next;
     old[0] := old0;
     old[1] := old1;
-    hit := false;
-    found := false;
-    for w: way_t do
-      if valid[w] & tag_word[w] = job[j].tag then
-        hit := true;
-        found := true;
-        chosen := w;
-      endif;
-    endfor;
-    if !found then
-      for w: way_t do
-        if !found & !valid[w] & !pinned(w) then
-          found := true;
-          chosen := w;
-        endif;
-      endfor;
-    endif;
-    if !found then
-      for w: way_t do
-        if !found & old[w] & !pinned(w) then
-          found := true;
-          chosen := w;
-        endif;
-      endfor;
-    endif;
-    if !found then
-      if !pinned(lru_way) then
-        found := true;
-        chosen := lru_way;
-      else
-        for w: way_t do
-          if !found & !pinned(w) then
-            found := true;
-            chosen := w;
-          endif;
-        endfor;
-      endif;
-    endif;
-
-    -- every way pinned: the lookup waits
-    if found then
-      assert hit | !pinned(chosen) "pinned way chosen as victim";
-      job[j].way := chosen;
-      job[j].merge := hit & !old[chosen];
-      tag_word[chosen] := job[j].tag;
-      valid[chosen] := true;
-      used[chosen] := true;
-      lru_way := (chosen + 1) % NWAYS;
-      job[j].stage := C_LOOKED;
-      send(j, E_LOOKUP);
-      lookup_next := (lookup_next + 1) % NJOBS;
-    endif;
+    hit := is_hit(j);
+    chosen := choice(j, old0, old1);
+    job[j].way := chosen;
+    job[j].merge := hit & !old[chosen];
+    tag_word[chosen] := job[j].tag;
+    valid[chosen] := true;
+    used[chosen] := true;
+    lru_way := (chosen + 1) % NWAYS;
+    job[j].stage := C_LOOKED;
+    send(j, E_LOOKUP);
+    lookup_next := (lookup_next + 1) % NJOBS;
   end;
 endruleset;
 
@@ -288,9 +299,10 @@ ruleset j: job_t do
 endruleset;
 
 rule "abort"
-  true
+  aborts_left > 0
 ==>
 begin
+  aborts_left := aborts_left - 1;
   for j: job_t do
     switch job[j].stage
     case C_LOOKED, C_READ, C_MERGED:
@@ -363,6 +375,7 @@ begin
   alloc_next := 0;
   lookup_next := 0;
   merge_next := 0;
+  aborts_left := NABORTS;
 end;
 
 invariant "two jobs own one way only for one tag"
@@ -379,3 +392,19 @@ invariant "a valid way at rest holds its tag's latest matrix"
        !isundefined(mem[w][g].tag) & mem[w][g].tag = tag_word[w] & mem[w][g].fresh
      endforall)
   endforall;
+
+-- the only pin a ready lookup can wait on is the job just ahead, which is
+-- between lookup and the end of write-back and needs nothing from later jobs
+invariant "a lookup waits only on the job just ahead"
+  !lookup_ready() | is_hit(lookup_next) |
+  forall old0: boolean do forall old1: boolean do
+    !pinned(choice(lookup_next, old0, old1)) |
+    (holds_pin((lookup_next + NJOBS - 1) % NJOBS) &
+     job[(lookup_next + NJOBS - 1) % NJOBS].way = choice(lookup_next, old0, old1))
+  endforall endforall;
+
+liveness "every lookup is made"
+  job[lookup_next].stage != C_INPUT;
+
+cover "a lookup waits on a pinned victim"
+  lookup_ready() & !is_hit(lookup_next) & pinned(choice(lookup_next, false, false));

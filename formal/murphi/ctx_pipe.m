@@ -7,6 +7,8 @@
 -- cycle's inputs. A packet offered by rvt waits in offer. The epoch wrap and
 -- the wrap sweep are rules of their own: each acts at an edge in which no
 -- lookup commits, which is what holding the commit in their cycle gives.
+-- Aborts are limited to NABORTS, so that the liveness property below has to
+-- hold once no abort is left to clear a waiting lookup.
 
 const
   NWAYS: 2;
@@ -14,6 +16,7 @@ const
   NGROUPS: 2;
   NBEATS: 3;
   NIDS: 3;
+  NABORTS: 2;
 
 type
   way_t: 0..NWAYS-1;
@@ -22,6 +25,7 @@ type
   beat_t: 0..NBEATS-1;
   id_t: 0..NIDS-1;
   order_count_t: 0..2;
+  abort_count_t: 0..NABORTS;
 
   data_t: record
     tag: tag_t;
@@ -83,6 +87,8 @@ var
   order: array [order_count_t] of id_t;
   order_count: order_count_t;
 
+  aborts_left: abort_count_t;
+
 function front_pinned(w: way_t): boolean;
 begin
   return (front.stage = F_READ | front.stage = F_WAIT) & front.way = w;
@@ -96,6 +102,43 @@ end;
 function pinned(w: way_t): boolean;
 begin
   return front_pinned(w) | back_pinned(w);
+end;
+
+-- victim rule over both ways, pins left out: a matching way, else the first
+-- invalid way, else the first old way, else the least recently used one
+function front_hit(): boolean;
+begin
+  for w: way_t do
+    if valid[w] & front.match[w] then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function front_choice(): way_t;
+begin
+  for w: way_t do
+    if valid[w] & front.match[w] then
+      return w;
+    endif;
+  endfor;
+  for w: way_t do
+    if !valid[w] then
+      return w;
+    endif;
+  endfor;
+  for w: way_t do
+    if front.old[w] then
+      return w;
+    endif;
+  endfor;
+  return lru_way;
+end;
+
+function front_waits(): boolean;
+begin
+  return front.stage = F_COMMIT & !front_hit() & pinned(front_choice());
 end;
 
 procedure clear_front();
@@ -176,7 +219,8 @@ ruleset jac: boolean; abort: boolean; old0: boolean; old1: boolean; solve: boole
     (!jac | (back.stage = B_WRITE & back.solve & !back.no_jac)) &
     (!old0 | (front.stage = F_COMPARE & valid[0])) &
     (!old1 | (front.stage = F_COMPARE & valid[1])) &
-    (!solve | front.stage = F_COMMIT)
+    (!solve | front.stage = F_COMMIT) &
+    (!abort | aborts_left > 0)
   ==>
   var
     advance: boolean;
@@ -185,7 +229,6 @@ ruleset jac: boolean; abort: boolean; old0: boolean; old1: boolean; solve: boole
     back_done: boolean;
     started: boolean;
     hit: boolean;
-    found: boolean;
     chosen: way_t;
     source: matrix_t;
     clear_way: array [way_t] of boolean;
@@ -296,39 +339,11 @@ ruleset jac: boolean; abort: boolean; old0: boolean; old1: boolean; solve: boole
       if abort then
         clear_front();
       elsif !hold then
-        hit := false;
-        found := false;
-        for w: way_t do
-          if valid[w] & front.match[w] then
-            hit := true;
-            found := true;
-            chosen := w;
-          endif;
-        endfor;
-        for w: way_t do
-          if !found & !valid[w] & !pinned(w) then
-            found := true;
-            chosen := w;
-          endif;
-        endfor;
-        for w: way_t do
-          if !found & front.old[w] & !pinned(w) then
-            found := true;
-            chosen := w;
-          endif;
-        endfor;
-        if !found & !pinned(lru_way) then
-          found := true;
-          chosen := lru_way;
-        endif;
-        for w: way_t do
-          if !found & !pinned(w) then
-            found := true;
-            chosen := w;
-          endif;
-        endfor;
-        if found then
-          assert hit | !pinned(chosen) "pinned way chosen as victim";
+        hit := front_hit();
+        chosen := front_choice();
+
+        -- a victim pinned by the job in write-back holds the commit
+        if hit | !pinned(chosen) then
           front.way := chosen;
           front.merge := hit & !front.old[chosen];
           front.solve := solve;
@@ -368,6 +383,7 @@ ruleset jac: boolean; abort: boolean; old0: boolean; old1: boolean; solve: boole
 
     -- abort keeps only a write-back that has started
     if abort then
+      aborts_left := aborts_left - 1;
       offer_valid := false;
       undefine offer_tag;
       order_count := 0;
@@ -431,6 +447,7 @@ begin
   undefine written_id;
   undefine order;
   order_count := 0;
+  aborts_left := NABORTS;
 end;
 
 invariant "two jobs own one way only for one tag"
@@ -445,9 +462,16 @@ invariant "a valid way at rest holds its tag's latest matrix"
      endforall)
   endforall;
 
--- one input buffer leaves at most one other job pinned at a commit
-invariant "a lookup never waits for a pinned set"
-  !(front.stage = F_COMMIT & pinned(0) & pinned(1));
+-- one input buffer leaves the job in write-back as the only other pin, and
+-- nothing in that job waits for the front, so its write-back ends
+invariant "a lookup waits only on the job in write-back"
+  !front_waits() | (back.stage != B_EMPTY & back.way = front_choice());
+
+liveness "every waiting lookup commits"
+  !front_waits();
+
+cover "a lookup waits on the way of the job in write-back"
+  front_waits() & back.stage = B_WRITE;
 
 cover "forwarding replaces a read taken before the last write-back"
   back.stage = B_MERGE & back.merge & wbuf_valid & wbuf_way = back.way &
