@@ -42,7 +42,7 @@ CASES = {
     "scenario_tags": "twelve scenario packets of three tags through the front chain, channels hopping",
     "random_control": "jobs of eight tags with aborts and resets at every stage and held jac input",
     "victim_timing": "one job sequence whose victims fall on the previous job's way, for any input gaps",
-    "abort_then_miss": "abort between a held job's lookup and its write-back, then a miss in that set solves",
+    "abort_then_miss": "abort between a job's lookup and its write-back, then a miss in that set solves",
     "abort_waiting_lookup": "abort while a lookup waits on a held job's way, then a miss in that set solves",
     "abort_lookup_edge": "abort in the cycle of a lookup commit (not made) and of a lookup event (made)",
 }
@@ -370,18 +370,28 @@ def build(case, seed):
                 c.job(other[n % 2], timestamp, epoch=epoch, age_limit=0, min_count=0)
     elif case == "abort_then_miss":
         tags = same_set_addresses(generator, 6)
+        other = same_set_addresses(generator, 1, (ctx.set_index(tags[0]) + 1) % 64)[0]
         for n in range(4):
             c.job(tags[n], n, n_snap=2)
         c.op("idle")
+
+        # Cut a merged job held before its first jac beat, then miss in its set
         c.op("jac_hold")
-        j = c.job(tags[4], 10, n_snap=4, min_count=0)
+        c.job(tags[4], 10, n_snap=4, min_count=0)
+        j = c.job(other, 11, n_snap=4, min_count=0)
         c.op("wait_lookup", j)
         c.op("abort")
         c.op("jac_free")
         c.job(tags[5], 20, n_snap=4, min_count=0)
-        c.job(tags[4], 21, n_snap=4, min_count=0)
-        c.job(tags[0], 22, min_count=0)
-        c.job(tags[5], 23, min_count=0)
+        c.op("idle")
+
+        # Cut a job just after its lookup, then miss in its set again
+        j = c.job(tags[4], 30, n_snap=4, min_count=0)
+        c.op("wait_lookup", j)
+        c.op("abort")
+        c.job(tags[0], 31, min_count=0)
+        c.job(tags[4], 32, n_snap=4, min_count=0)
+        c.job(tags[5], 33, min_count=0)
     elif case == "abort_waiting_lookup":
         tags = same_set_addresses(generator, 7)
         for n in range(4):
