@@ -11,7 +11,10 @@ fails on a violated property, an unhit cover, a compile error or a model that
 does not finish. It is not part of CI.
 
 Both models use the smallest store at which requests collide: one set of two
-ways and three tags. A matrix is two groups, so a context can be seen half
+ways and three tags. Each run allows at most two aborts (``NABORTS``), so the
+liveness property has to hold once no abort is left. Without the limit an
+abort could always clear a waiting lookup, and the property would prove
+nothing. A matrix is two groups, so a context can be seen half
 written. Data is a ghost value per copy (the tag whose matrix it is and
 whether it is that tag's latest merge), so every copy in the RAM, in the read
 data and in the merge buffer can be checked.
@@ -30,15 +33,15 @@ Models
      - job-level rules: lookup, pin, read, merge, write-back, abort, epoch
        wrap and wrap sweep as atomic steps in any order the rules allow, with
        three job slots and the job table receiving every event
-     - 2.3 million
-     - 60 to 110 s
+     - 2.7 million
+     - 135 to 139 s
    * - ``ctx_pipe.m``
      - the unit cycle by cycle: input buffer, compare, commit, matrix read,
        wait for the merge buffer, merge and a three-beat write-back, with
        jac's ready, abort, and the victim's age and the solve decision as
        free inputs of every cycle
-     - 5.5 million
-     - 130 to 140 s
+     - 8.0 million
+     - 238 to 265 s
 
 Properties
 ----------
@@ -53,9 +56,19 @@ Properties
        that tag (never an unwritten, evicted or aborted tag's matrix)
      - assertion at the merge
      - both
-   * - A pinned way is never chosen as a victim, and two jobs that own one
-       way have the same tag
-     - assertion, invariant
+   * - Two jobs that own one way have the same tag
+     - invariant
+     - both
+   * - A lookup waits only on the pin of the job just ahead of it, which is
+       in merge or write-back
+     - invariant
+     - both
+   * - Every lookup is made, or every waiting lookup commits, from any state
+       reached with no abort left
+     - rumur liveness
+     - both
+   * - A lookup waits on a pinned victim
+     - cover (must be hit)
      - both
    * - A valid way that is not pinned holds its tag's latest matrix
      - invariant
@@ -66,9 +79,6 @@ Properties
      - ``ctx_jobs.m``
    * - Written events come in lookup order
      - assertion
-     - ``ctx_pipe.m``
-   * - A lookup never finds every way of its set pinned
-     - invariant
      - ``ctx_pipe.m``
    * - Forwarding replaces a read taken before the last write-back of the
        context
@@ -89,9 +99,15 @@ These rules of the specification were settled with the models.
   read its context before the first A was written back, and forwarding from
   the one merge buffer, which held B by then, could not help. The unit keeps
   this rule by freeing its input buffer only after the merge has read it.
-- With that rule at most one other job is pinned when a lookup commits, so a
-  set of four ways is never fully pinned. The wait for a pinned set stays in
-  the unit as a guard, and the pipeline model proves it is never taken.
+- The victim is chosen over every way of the set with the pins left out, so
+  that the choice depends only on the order of lookups. A lookup whose
+  victim is pinned waits for that write-back. With the rule above at most
+  one other job is pinned when a lookup is evaluated, and both models show
+  that the wait is only ever on that job and always ends.
+- An abort clears the valid bit of every context pinned by a job whose
+  write-back has not started and drops that job, which releases its pin. A
+  pin that outlived the abort would make the next miss in the set wait for a
+  write-back that never comes.
 - The merge buffer stays valid for forwarding when a job whose merge has
   completed is dropped by an abort before its write-back starts. Its context
   is invalidated, so no later job can hit it before another merge replaces
@@ -124,6 +140,11 @@ catch it, has a unit test case that fails on it.
    * - Abort leaves a pinned way valid
      - both: a valid way at rest holds another tag's matrix
      - ``abort_lookup``, ``abort_merge``
+   * - Abort keeps the pin of a job cut between lookup and write-back
+     - ``ctx_jobs.m``: invariant "a lookup waits only on the job just ahead"
+       fails after 51 states, and with that invariant taken out the deadlock
+       check fails after 6,709 states
+     - ``abort_then_miss``, ``abort_waiting_lookup``
 
 What the models leave out
 -------------------------
@@ -200,6 +221,21 @@ Properties
    * - ``a_pinned_not_victim``
      - A lookup that commits to the pinned way is a hit.
      - proved (PDR)
+   * - ``a_wait_on_pin``
+     - A lookup waits only while its victim is the way pinned by the job in
+       merge or write-back.
+     - proved (PDR)
+   * - ``a_wait_ends``
+     - In the cycle after a written event no lookup waits.
+     - proved (PDR)
+   * - ``a_abort_unpins_front``, ``a_abort_unpins_back``
+     - After an abort, the front job holds no pin, and neither does a back
+       job whose write-back had not started.
+     - proved (PDR)
+   * - ``a_abort_finish_bound``
+     - A write-back that had started at an abort ends, and releases its pin,
+       within 17 cycles.
+     - proved (PDR)
    * - ``a_abort_drops_front``, ``a_abort_drops_back``
      - After an abort, the context of a job between lookup and merge, and of a
        job whose write-back had not started, is invalid.
@@ -215,8 +251,10 @@ Properties
 Every proved assertion is proved under the reductions above. The checker
 ``sdw_ctx_chk`` carries the concurrent form that runs in every unit test:
 ``a_pinned_not_victim`` for both pinning assertions, ``a_abort_drops_front``,
-``a_abort_drops_back`` and ``a_read_port_free`` under the same names, and
-``a_same_tag_forward`` (a merging job whose read was taken while the
+``a_abort_drops_back``, ``a_read_port_free``, ``a_wait_on_pin``,
+``a_wait_ends`` and ``a_abort_finish_bound`` under the same names,
+``a_abort_unpins_front`` and ``a_abort_unpins_back`` as one-cycle
+implications, and ``a_same_tag_forward`` (a merging job whose read was taken while the
 write-back of its context was pending forwards) for the forwarding decision
 of ``a_merge_reads_latest``. The stamp comparison itself is not in the
 checker, and the two set assertions only guard the reduction.
@@ -233,20 +271,23 @@ Tasks and run time
      - Run time
    * - ``prove`` (CI)
      - abc pdr, unbounded
-     - the seven marked proved
-     - 92 s
+     - every one marked proved
+     - 141 s
    * - ``bmc`` (CI)
      - smtbmc yices, depth 48
-     - all eight
-     - 26 to 83 s
+     - all
+     - 68 s
    * - ``deep`` (run by hand)
      - abc bmc3, depth 112
-     - all eight
-     - 12 minutes
+     - all
+     - 12 minutes before the victim rule changed, not run since
+   * - ``cover`` (run by hand)
+     - smtbmc yices, depth 96
+     - cover ``c_wait``, a lookup waiting on a pinned victim
+     - reached at step 74 in 252 s
 
-The times were taken on an 8-core host shared with other builds, at a load
-between 7 and 14. ``prove`` and ``bmc`` run in parallel, and the two took
-93 s together at a load of 9.
+The times were taken on an 8-core host shared with other builds, with
+``prove`` and ``bmc`` running in parallel at a load of about 27.
 
 The first merge that takes a context from an earlier lookup of its tag can
 happen at step 101, because a job spends 17 cycles on input, five on lookup

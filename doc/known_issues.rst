@@ -55,6 +55,16 @@ Verification
 - The context store's read-modify-write ordering property is proved only to
   depth 112 by hand (``formal/ctx``, task ``deep``). CI runs it to depth 48,
   which does not reach the first merge of a second job of one tag.
+- The ``CTX_LOOKUP`` flag of an ABORTED record at the abort edge (a lookup
+  event in the abort cycle, a lookup commit held by the abort) is tested in
+  the ctx unit testbench only (cases ``abort_lookup_edge``). The path through
+  sched and wr is checked by reading the RTL, and no top-level or
+  control-plane case places an abort on those cycles yet.
+- The context store's ``deep`` proof task (depth 112) has not been run since
+  the victim rule changed. The ``prove`` and ``bmc`` tasks have.
+- The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
+  265 s on the shared host, close to the run script's limit of 300 s, so a
+  run on a busier host can fail by time-out.
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
@@ -75,6 +85,13 @@ Verification
 
 Implementation
 --------------
+
+- Whether a job in flight at an epoch wrap is looked up before or after the
+  clear of the valid bits depends on timing, as it did before the victim
+  rule changed. A lookup that waits on a pinned victim can now commit after
+  a wrap that it would otherwise have preceded, and it then restarts in the
+  lowest-numbered way as a late or new-epoch job. This was found by
+  reasoning and is not tested.
 
 - sdw_steer cannot be synthesized by the flow: Yosys turns the case table of
   ``sdw_sine_rom`` into a 27,648-bit ROM in 38 places, over the flow's

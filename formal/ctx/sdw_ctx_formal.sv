@@ -95,6 +95,8 @@ module sdw_ctx_formal
       .sched_all_abort(sched_all_abort),
       .lookup_commit  (u_ctx.lookup_commit),
       .lookup_hit     (u_ctx.u_lookup.hit),
+      .lookup_waiting (u_ctx.u_lookup.waiting),
+      .lookup_victim  (u_ctx.u_lookup.chosen_index),
       .lookup_index   (u_ctx.lookup_index),
       .lookup_tag     (u_ctx.u_lookup.addr_q[TAG_ID_W-1:0]),
       .front_pinned   (u_ctx.front_pinned),
@@ -108,6 +110,7 @@ module sdw_ctx_formal
       .back_forward   (u_ctx.u_merge.forward_q),
       .context_use    (context_use),
       .merge_done     (merge_done),
+      .written        (u_ctx.written),
       .ram_write      (u_ctx.u_merge.ram_we),
       .ram_addr       (u_ctx.u_merge.ram_addr),
       .valid          (u_ctx.u_lookup.valid_q)

@@ -11,6 +11,8 @@ module sdw_ctx_prop
     input logic                         sched_all_abort,
     input logic                         lookup_commit,
     input logic                         lookup_hit,
+    input logic                         lookup_waiting,
+    input logic [      CTX_INDEX_W-1:0] lookup_victim,
     input logic [      CTX_INDEX_W-1:0] lookup_index,
     input logic [         TAG_ID_W-1:0] lookup_tag,
     input logic                         front_pinned,
@@ -24,6 +26,7 @@ module sdw_ctx_prop
     input logic                         back_forward,
     input logic                         context_use,
     input logic                         merge_done,
+    input logic                         written,
     input logic [       CTX_GROUPS-1:0] ram_write,
     input logic [      CTX_INDEX_W-1:0] ram_addr,
     input logic [CTX_SETS*CTX_WAYS-1:0] valid
@@ -52,6 +55,11 @@ module sdw_ctx_prop
   logic drop_back_q;
   logic [CTX_INDEX_W-1:0] drop_front_index_q;
   logic [CTX_INDEX_W-1:0] drop_back_index_q;
+  logic abort_front_q;
+  logic abort_back_q;
+  logic written_q;
+  logic finishing_q;
+  logic [4:0] finish_count_q;
 
   logic [CTX_WAY_W-1:0] read_way;
   logic [CTX_WAY_W-1:0] write_way;
@@ -141,6 +149,28 @@ module sdw_ctx_prop
     drop_back_index_q  <= back_index;
   end
 
+  // Follow the pins an abort leaves, and the write-back it lets finish
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_front_q  <= 1'b0;
+      abort_back_q   <= 1'b0;
+      written_q      <= 1'b0;
+      finishing_q    <= 1'b0;
+      finish_count_q <= '0;
+    end else begin
+      abort_front_q <= sched_all_abort;
+      abort_back_q  <= sched_all_abort && !back_started;
+      written_q     <= written;
+      if (sched_all_abort) begin
+        finishing_q    <= back_started;
+        finish_count_q <= '0;
+      end else if (finishing_q) begin
+        finishing_q    <= back_busy;
+        finish_count_q <= finish_count_q + 1'b1;
+      end
+    end
+  end
+
   // Keep every access in the one set the tags fold to
   a_read_in_set :
   assert property (@(posedge clk) !rst_n || !read_issue || front_index[CTX_INDEX_W-1:CTX_WAY_W] == '0);
@@ -164,6 +194,24 @@ module sdw_ctx_prop
   assert property (@(posedge clk) !rst_n ||
       !(lookup_commit && back_busy && lookup_index == back_index) || lookup_tag == back_tag_q);
 
+  // Wait only on the pin of the job in write-back, and stop once it is written
+  a_wait_on_pin :
+  assert property (@(posedge clk) !rst_n || !lookup_waiting ||
+      (back_busy && lookup_victim == back_index));
+
+  a_wait_ends :
+  assert property (@(posedge clk) !rst_n || !written_q || !lookup_waiting);
+
+  // Release every pin after an abort, a started write-back within its 17 beats
+  a_abort_unpins_front :
+  assert property (@(posedge clk) !rst_n || !abort_front_q || !front_pinned);
+
+  a_abort_unpins_back :
+  assert property (@(posedge clk) !rst_n || !abort_back_q || !back_busy);
+
+  a_abort_finish_bound :
+  assert property (@(posedge clk) !rst_n || !finishing_q || finish_count_q <= 5'(MAT_BEATS));
+
   // Invalidate the pinned contexts whose write-back had not started at an abort
   a_abort_drops_front :
   assert property (@(posedge clk) !rst_n || !drop_front_q || !valid[drop_front_index_q]);
@@ -177,5 +225,9 @@ module sdw_ctx_prop
 
   c_read :
   cover property (@(posedge clk) rst_n && context_use && back_merge && !back_forward);
+
+  // Reach a lookup that waits on a pinned victim
+  c_wait :
+  cover property (@(posedge clk) rst_n && lookup_waiting);
 
 endmodule

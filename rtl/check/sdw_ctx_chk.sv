@@ -198,7 +198,7 @@ module sdw_ctx_chk
   a_abort_unpins_back :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_all_abort && !back_started |=> !back_busy)
-  else $error("merge not started on write-back still pinned after abort");
+  else $error("job whose write-back had not started still pinned after abort");
 
   // Clear every valid bit at an epoch wrap
   a_wrap_clears :
