@@ -302,7 +302,9 @@ not close it in 12 minutes.
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each fault was put into a copy of the RTL and run against the proof.
+Each fault was put into a copy of the RTL and run against the proof. The
+first two were run before the victim rule changed and have not been run
+again since.
 
 .. list-table::
    :header-rows: 1
@@ -313,21 +315,20 @@ Each fault was put into a copy of the RTL and run against the proof.
    * - No forwarding (``forward_q`` set to 0)
      - ``a_merge_reads_latest``
      - 101 (abc bmc3)
-   * - Pinned way not excluded from the victim choice (``set_pinned`` 0)
-     - ``a_pinned_not_victim``, ``a_pinned_same_tag``
-     - 74 (abc bmc3, smtbmc yices)
    * - Abort does not drop the back job's context (``drop_back_valid`` 0)
      - ``a_abort_drops_back``
      - 32 (abc pdr)
+   * - Lookup commits on a pinned victim instead of waiting (``waiting``
+       left out of the commit)
+     - ``a_pinned_not_victim``, ``a_pinned_same_tag``
+     - 75 (abc pdr, 175 s)
 
 In the counterexample of the forwarding fault the second job of a tag reads
 its context while the first job's write-back is at its last beats, and
 merges once that write-back is done, so without forwarding it takes words
-that predate the first job's merge. Both the forwarding and the pinning
-fault lie beyond the CI depth and were found with the ``deep`` settings. A
-``prove`` run on the pinning fault, with ``a_pinned_same_tag`` still
-bounded at the time, was stopped after about three minutes without a
-result.
+that predate the first job's merge. The forwarding fault lies beyond the CI
+depth and was found with the ``deep`` settings. The waiting fault also lies
+beyond the ``bmc`` depth, and only ``prove`` finds it in CI.
 
 What the proof leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -57,7 +57,7 @@ Verification
   which does not reach the first merge of a second job of one tag.
 - The ``CTX_LOOKUP`` flag of an ABORTED record at the abort edge (a lookup
   event in the abort cycle, a lookup commit held by the abort) is tested in
-  the ctx unit testbench only (cases ``abort_lookup_edge``). The path through
+  the ctx unit testbench only (case ``abort_lookup_edge``). The path through
   sched and wr is checked by reading the RTL, and no top-level or
   control-plane case places an abort on those cycles yet.
 - The context store's ``deep`` proof task (depth 112) has not been run since
