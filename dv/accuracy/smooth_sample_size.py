@@ -69,7 +69,6 @@ def trial(task):
     seed_name, n_paths, index, snr_db = task
     bank, engine = engine_for(seed_name)
     cte = draw(seed_name, bank, n_paths, index, snr_db)
-    engine.settle()
     record = engine.packet(list(cte.beats))
 
     # Keep packets that end in an error record out of the count, but report them
