@@ -165,6 +165,29 @@ module tb_top;
       .rready       (m_axi_rready)
   );
 
+  // Context write-back monitor
+  localparam int unsigned CTX_RAM_W = 256;
+
+  logic [                     CTX_GROUPS-1:0] ctx_ram_write;
+  logic [    CTX_GROUPS-1:0][CTX_INDEX_W-1:0] ctx_ram_addr;
+  logic [CTX_GROUPS-1:0][CTX_RAM_W-1:0] ctx_ram_wdata;
+
+  for (genvar group = 0; group < CTX_GROUPS; group++) begin : g_ctx_tap
+    assign ctx_ram_write[group] = u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.ce &&
+        u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.we;
+    assign ctx_ram_addr[group] = u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.addr;
+    assign ctx_ram_wdata[group] = u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.wdata;
+  end
+
+  sdw_tb_ctx_monitor #(
+      .RAM_W(CTX_RAM_W)
+  ) u_ctx_monitor (
+      .clk      (clk),
+      .ram_write(ctx_ram_write),
+      .ram_addr (ctx_ram_addr),
+      .ram_wdata(ctx_ram_wdata)
+  );
+
   // Test state
   string           vec_dir;
   int unsigned     seed;
@@ -196,6 +219,13 @@ module tb_top;
   logic               consumer_on;
   int unsigned        consumer_period;
   logic               tb_ready = 1'b0;
+  int unsigned        ctx_writes_expected;
+  longint unsigned    max_solve_interval;
+  int unsigned        solves_seen;
+  longint unsigned    first_solve_cycle;
+  longint unsigned    last_solve_cycle;
+  longint unsigned    ingest_stall_cycles;
+  logic               contiguous_sequence;
   semaphore           apb_lock = new(1);
 
   function automatic int unsigned next_random();
@@ -220,6 +250,11 @@ module tb_top;
       $display("top: cycle %0d, %0d of %0d packets sent, %0d records, tvalid %0b tready %0b irq %0b",
                cycle, packets_sent, packets_total, records_seen, s_axis_tvalid, s_axis_tready, irq);
     end
+  end
+
+  // Count ingest stalls
+  always @(negedge clk) begin
+    if (s_axis_tvalid && !s_axis_tready) ingest_stall_cycles++;
   end
 
   // Read stimulus files
@@ -261,12 +296,16 @@ module tb_top;
           "watchdog": watchdog_cycles = value;
           "stream_ready_percent": stream_ready_percent = int'(value);
           "mem_ready_percent": mem_ready_percent = 8'(value);
+          "ctx_writes": ctx_writes_expected = int'(value);
+          "max_solve_interval": max_solve_interval = value;
+          "contiguous_sequence": contiguous_sequence = (value != 0);
           default: $fatal(1, "TEST FAILED top: unknown expect key %s", key);
         endcase
       end
       $fclose(fd);
     end
     u_mem.load({vec_dir, "/mem.hex"});
+    if (ctx_writes_expected != 0) u_ctx_monitor.load({vec_dir, "/ctx_writes.hex"}, ctx_writes_expected);
     $display("top: %0d beats in %0d packets, %0d records expected", iq_data.size(),
              packets_total, records_expected);
   endtask
@@ -411,6 +450,18 @@ module tb_top;
             $fatal(1);
           end
         end
+        // Check the sequence number and time the solve jobs
+        if (contiguous_sequence && exp_record[expected_index*RECORD_BEATS][15:0] != 16'(written)) begin
+          $display("TEST FAILED top %s: record %0d carries sequence %0d", vec_dir, written,
+                   exp_record[expected_index*RECORD_BEATS][15:0]);
+          $fatal(1);
+        end
+        if (exp_record[expected_index*RECORD_BEATS][23:16] inside {ST_OK, ST_NO_SOURCE}) begin
+          if (solves_seen == 0) first_solve_cycle = done;
+          last_solve_cycle = done;
+          solves_seen++;
+        end
+
         if (expected_index < packets_sent) begin
           latency = done - tlast_cycle[expected_index];
           latency_sum += latency;
@@ -475,6 +526,16 @@ module tb_top;
           if ((data & mask) != (value & mask)) begin
             $display("TEST FAILED top %s: read %h is %h, expected %h under mask %h", vec_dir,
                      addr, data, value, mask);
+            $fatal(1);
+          end
+        end
+        "read_min": begin
+          void'($fscanf(fd, "%h %d", addr, count));
+          apb_read(APB_ADDR_W'(addr), data);
+          $display("top: register %h reads %0d, at least %0d required", addr, data, count);
+          if (longint'(data) < count) begin
+            $display("TEST FAILED top %s: register %h is %0d, below %0d", vec_dir, addr, data,
+                     count);
             $fatal(1);
           end
         end
@@ -543,6 +604,11 @@ module tb_top;
     ring_base = '0;
     max_latency_limit = 0;
     allow_drops = 1'b0;
+    ctx_writes_expected = 0;
+    max_solve_interval = 0;
+    solves_seen = 0;
+    ingest_stall_cycles = 0;
+    contiguous_sequence = 1'b0;
     consumer_on = 1'b0;
     consumer_period = 0;
     packets_released = 0;
@@ -581,6 +647,33 @@ module tb_top;
                latency_sum / records_seen, records_seen);
     end
     if (allow_drops) $display("top: %0d records dropped", drops_seen);
+    $display("top: ingest stalled for %0d cycles", ingest_stall_cycles);
+
+    // Every context write-back seen
+    if (ctx_writes_expected != 0) begin
+      if (u_ctx_monitor.seen != ctx_writes_expected || u_ctx_monitor.got_groups != '0) begin
+        $display("TEST FAILED top %s: %0d of %0d context write-backs seen", vec_dir,
+                 u_ctx_monitor.seen, ctx_writes_expected);
+        $fatal(1);
+      end
+      $display("top: %0d context write-backs equal the sequential merge", u_ctx_monitor.seen);
+    end
+
+    // Solve interval over the sustained window
+    if (max_solve_interval != 0) begin
+      if (solves_seen < 2) begin
+        $display("TEST FAILED top %s: %0d solves, too few to time", vec_dir, solves_seen);
+        $fatal(1);
+      end
+      $display("top: solve interval %0d cycles mean over %0d solves (cycles %0d to %0d), limit %0d",
+               (last_solve_cycle - first_solve_cycle) / longint'(solves_seen - 1), solves_seen,
+               first_solve_cycle, last_solve_cycle, max_solve_interval);
+      if (last_solve_cycle - first_solve_cycle > max_solve_interval * longint'(solves_seen - 1)) begin
+        $display("TEST FAILED top %s: solve interval above %0d cycles", vec_dir,
+                 max_solve_interval);
+        $fatal(1);
+      end
+    end
     $display("TEST PASSED top %s", vec_dir);
     $finish;
   end

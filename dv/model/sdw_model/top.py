@@ -29,6 +29,7 @@ class Engine:
         self.param = dict(control.RESET_PARAM)
         self.store = ctx.Store()
         self.trace = []
+        self.writebacks = []
 
     # Register and bank traffic
 
@@ -87,6 +88,7 @@ class Engine:
         scale = tab["scale"][desc["hdr"]["channel"]]
         merged, merged_exponent, sent = self.store.merge_job(decision, entries, exponent, scale,
                                                              desc["param"]["forget_shift"])
+        self.writebacks.append((decision["ctx"],) + self.store.matrix[decision["ctx"]])
         stat.update(ctx_restart=int(not decision["h"]), ctx_written=1, ctx_lookup=1,
                     count=decision["count"])
         if not decision["solve"]:

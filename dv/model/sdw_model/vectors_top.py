@@ -9,7 +9,7 @@ seen, so the model's order is the engine's.
 
 import os
 
-from . import control, pack, rng, top
+from . import control, ctx, pack, rng, top
 
 REG = {name[4:]: value for name, value in pack.PARAMS.items() if name.startswith("REG_")}
 REG.setdefault("BANK_STATUS", 0x054)
@@ -27,6 +27,10 @@ CASES = {
     "error_packets": "every malformed and rejected packet kind, each followed by a good packet",
     "reconfig": "two banks with different maps and calibration, committed between packets",
     "ring_full_stall": "a four-record ring with a slow consumer",
+    "use_case_3": "256 tags overfilling their sets, back to back under ring and memory backpressure",
+    "zenith": "sources within 1.5 degree of zenith, fresh and merged contexts",
+    "azimuth_wrap": "sources on both sides of azimuth 0/360, fresh and merged contexts",
+    "evict_in_flight": "a miss evicts the way of the job just before it while that job's merge runs",
 }
 
 SETUP_PARAM = {"OFFSET_MAX": 0x2666, "MIN_COUNT": 0x0100, "POWER_MIN": 0x100, "COHERENCE_MIN": 0x8000,
@@ -62,6 +66,9 @@ class Script:
         self.ring_log2 = 6
         self.max_latency = 14000
         self.images = 0
+        self.ctx_monitor = False
+        self.max_solve_interval = 0
+        self.watchdog = 400000
 
     def write(self, register, value):
         self.cmds.append("write %03x %x" % (REG[register], value))
@@ -129,8 +136,17 @@ class Script:
         with open(os.path.join(out_dir, "expect.txt"), "w") as handle:
             handle.write("max_latency %d\nring_base %d\nring_log2 %d\nallow_drops %d\nwatchdog %d\n"
                          "stream_ready_percent %d\nmem_ready_percent %d\n"
-                         % (self.max_latency, RING_BASE, self.ring_log2, allow_drops, 400000, stream_ready,
+                         % (self.max_latency, RING_BASE, self.ring_log2, allow_drops, self.watchdog, stream_ready,
                             mem_ready))
+            if self.max_solve_interval:
+                handle.write("max_solve_interval %d\ncontiguous_sequence 1\n" % self.max_solve_interval)
+            if self.ctx_monitor:
+                handle.write("ctx_writes %d\n" % len(self.engine.writebacks))
+        if self.ctx_monitor:
+            with open(os.path.join(out_dir, "ctx_writes.hex"), "w") as handle:
+                for index, entries, exponent, zsum in self.engine.writebacks:
+                    words = matrix_words(entries, exponent, zsum)
+                    handle.write("%02x %s\n" % (index, " ".join("%064x" % word for word in words)))
         with open(os.path.join(out_dir, "cmd.txt"), "w") as handle:
             handle.write("\n".join(self.cmds) + "\n")
 
@@ -159,9 +175,183 @@ def malformed(beats, kind):
         beats = beats[:3] + [(0, tuser, tlast) for _, tuser, tlast in beats[3:]]
     return beats
 
+# Context write-back words
+
+GROUPS = pack.param("CTX_GROUPS")
+GROUP_ENTRIES = pack.param("CTX_GROUP_ENTRIES")
+ZSUM_LSB = 144
+EXPONENT_LSB = 240
+
+
+def matrix_words(entries, exponent, zsum):
+    """The matrix RAM words of one context, group 0 first."""
+    words = []
+    for group in range(GROUPS):
+        word = 0
+        for lane in range(GROUP_ENTRIES):
+            number = GROUP_ENTRIES * group + lane
+            if number < len(entries):
+                word |= (entries[number] & ((1 << pack.param("MANT_W")) - 1)) << (pack.param("MANT_W") * lane)
+        if group == GROUPS - 1:
+            word |= (zsum & ((1 << ctx.ZSUM_W) - 1)) << ZSUM_LSB
+            word |= (exponent & ((1 << pack.param("EXP_W")) - 1)) << EXPONENT_LSB
+        words.append(word)
+    return words
+
+
+# Use case 3: many tags, sustained
+
+UC3_TAGS = 256
+UC3_USED_SETS = 51
+UC3_AGE_LIMIT = 6000
+UC3_RING_LOG2 = 1
+UC3_CONSUMER = 5000
+UC3_MEM_READY = 40
+UC3_SOLVE_INTERVAL = 8000
+UC3_CI_PACKETS = 40
+
+
+def set_address(generator, target):
+    """A random 48-bit device address whose context set is ``target``."""
+    base = int(generator.integers(1 << 42)) << 6
+    return base | (target ^ ctx.set_index(base))
+
+
+def use_case_3(script, bank, generator, count):
+    """Back-to-back packets of 256 tags, five or six tags to every set in use.
+
+    256 tags cannot overfill all 64 sets, so 51 sets are used and 13 stay
+    empty. The next new tag is dealt from a deck ordered set by set, so the
+    tags of one set arrive close together and evict each other.
+    """
+    scenario = control.scenario_module()
+    sets = [int(value) for value in generator.permutation(ctx.SETS)[:UC3_USED_SETS]]
+    tags = [set_address(generator, sets[number % UC3_USED_SETS]) for number in range(UC3_TAGS)]
+    if len(set(tags)) != UC3_TAGS:
+        raise RuntimeError("two tags drew one address")
+    directions = [scenario.random_direction(generator) for _ in range(UC3_TAGS)]
+    by_set = [[number for number in range(UC3_TAGS) if number % UC3_USED_SETS == index]
+              for index in range(UC3_USED_SETS)]
+
+    # Deal tags, with adjacent pairs and recent repeats
+    deck = []
+    recent = []
+    order = []
+    for _ in range(count):
+        draw = generator.random()
+        if order and draw < 0.2:
+            tag = order[-1]
+        elif len(recent) > 1 and draw < 0.45:
+            tag = recent[int(generator.integers(len(recent)))]
+        else:
+            if not deck:
+                for index in generator.permutation(UC3_USED_SETS):
+                    deck.extend(int(number) for number in generator.permutation(by_set[index]))
+            tag = deck.pop(0)
+        order.append(tag)
+        if tag in recent:
+            recent.remove(tag)
+        recent = (recent + [tag])[-12:]
+
+    # Draw the packets
+    timestamp = int(generator.integers(1 << 20))
+    for index, tag in enumerate(order):
+        timestamp += int(generator.integers(150, 400))
+        el, az = directions[tag]
+        cte = scenario.random_cte("top_" + script.name, index, error=bank.error, switching=bank.switching,
+                                  sources=[scenario.Source(el, az, 1.0)], dev_addr=tags[tag],
+                                  timestamp=timestamp & 0xFFFFFFFF, coherent=True)
+        script.packet(list(cte.beats))
+        if (index + 1) % 100 == 0:
+            print("use case 3: %d of %d packets drawn" % (index + 1, count), flush=True)
+    hits = sum(1 for entry in script.engine.trace if not entry["stat"]["ctx_restart"])
+    print("use case 3: %d packets of %d tags, %d merges, %d restarts" % (
+        count, len(set(order)), hits, count - hits), flush=True)
+
+
+def use_case_3_script(name, count):
+    """A script of ``count`` use case 3 packets, checked for loss, rate and latency."""
+    script = Script(name)
+    generator = rng("top", "use_case_3", name)
+    bank = Bank(script.name, 0)
+    script.ring_log2 = UC3_RING_LOG2
+    script.ctx_monitor = True
+    script.max_solve_interval = UC3_SOLVE_INTERVAL
+    script.watchdog = 100000 + 20000 * count
+    script.setup(consumer=UC3_CONSUMER)
+    script.write("AGE_LIMIT", UC3_AGE_LIMIT)
+    script.engine.set_param(age_limit=UC3_AGE_LIMIT)
+    script.load_commit(0, bank)
+    script.enable()
+    use_case_3(script, bank, generator, count)
+    script.send_all()
+
+    # Require real ring backpressure and no loss
+    script.cmds.append("read_min %03x 1" % REG["RING_FULL_EVENTS"])
+    script.cmds.append("read_min %03x 1" % REG["RING_STALL_CYCLES"])
+    script.cmds.append("read %03x 0 ffffffff" % REG["RING_DROPS"])
+    return script
+
+
+# Angle corners and eviction in flight
+
+def fixed_packet(script, bank, index, el, az, **options):
+    scenario = control.scenario_module()
+    options.setdefault("snr_db", 28.0)
+    cte = scenario.random_cte("top_" + script.name, index, error=bank.error, switching=bank.switching,
+                              sources=[scenario.Source(el, az, 1.0)], coherent=True, **options)
+    script.packet(list(cte.beats))
+    return cte
+
+
+def angle_corner(script, bank, generator, directions):
+    """A fresh tag for each direction, then one tag merged over every direction in turn."""
+    number = 0
+    for el, az in directions:
+        fixed_packet(script, bank, number, el, az, timestamp=1000 * number)
+        number += 1
+    address = int(generator.integers(1 << 48))
+    for el, az in directions:
+        fixed_packet(script, bank, number, el, az, dev_addr=address, timestamp=1000 * number)
+        number += 1
+    script.send_all()
+
+
+def evict_in_flight(script, bank, generator):
+    """Tag A's way is the only stale way when the next job misses in its set.
+
+    A's packet carries a timestamp more than AGE_LIMIT before the evicting
+    packet's, so A is stale for that lookup although it was looked up just
+    before. Three solve jobs go first to keep jac busy, so A's write-back is
+    still waiting on jac when the evicting lookup is made. A second set does
+    the same after a same-tag pair, then A's tag returns and restarts.
+    """
+    age_limit = SETUP_PARAM["AGE_LIMIT"]
+    now = 3 * age_limit
+    number = 0
+    for target in [int(value) for value in generator.permutation(ctx.SETS)[:2]]:
+        others = [set_address(generator, target) for _ in range(3)]
+        victim = set_address(generator, target)
+        intruder = set_address(generator, target)
+        plan = [(others[0], now), (others[1], now + 10), (others[2], now + 20), (victim, now - age_limit - 50)]
+        if number:
+            plan.append((victim, now - age_limit - 40))
+        plan += [(intruder, now + 30), (victim, now - age_limit - 30), (others[0], now + 40)]
+        for address, timestamp in plan:
+            el, az = control.scenario_module().random_direction(generator)
+            fixed_packet(script, bank, number, el, az, dev_addr=address, timestamp=timestamp % (1 << 32),
+                         snr_db=float(generator.uniform(15, 30)))
+            number += 1
+        now += 1000
+    script.send_all()
+
 
 def write(case, out_dir, seed):
+    if case == "use_case_3":
+        use_case_3_script(case + "_" + str(seed), UC3_CI_PACKETS).files(out_dir, mem_ready=UC3_MEM_READY)
+        return
     script = Script(case + "_" + str(seed))
+    script.ctx_monitor = True
     generator = rng("top", case, seed)
     bank_a = Bank(script.name, 0)
     if case == "ring_full_stall":
@@ -211,6 +401,13 @@ def write(case, out_dir, seed):
         for index in range(4, 6):
             script.scenario_packet(bank_c, index)
         script.send_all()
+    elif case == "zenith":
+        angle_corner(script, bank_a, generator, [(0.0, 0.0), (0.3, 127.0), (0.8, 250.0), (1.5, 33.0)])
+    elif case == "azimuth_wrap":
+        angle_corner(script, bank_a, generator, [(40.0, 359.9), (40.0, 0.1), (55.0, 359.6), (55.0, 0.4),
+                                                 (30.0, 358.8), (30.0, 1.2)])
+    elif case == "evict_in_flight":
+        evict_in_flight(script, bank_a, generator)
     else:
         raise KeyError(case)
     script.files(out_dir)

@@ -1,0 +1,133 @@
+// Context write-back monitor
+
+`timescale 1ns / 1ps
+
+module sdw_tb_ctx_monitor
+  import sdw_pkg::*;
+#(
+    parameter int unsigned RAM_W = 256
+) (
+    input logic                                   clk,
+    input logic [CTX_GROUPS-1:0]                  ram_write,
+    input logic [CTX_GROUPS-1:0][CTX_INDEX_W-1:0] ram_addr,
+    input logic [CTX_GROUPS-1:0][      RAM_W-1:0] ram_wdata
+);
+
+  localparam int unsigned ZSUM_LSB = 144;
+  localparam int unsigned EXPONENT_LSB = 240;
+
+  logic        [CTX_INDEX_W-1:0] want_index      [         $];
+  logic        [      RAM_W-1:0] want_word       [         $];
+  logic                          active = 1'b0;
+  int unsigned                   expected = 0;
+  int unsigned                   seen = 0;
+  logic        [ CTX_GROUPS-1:0] got_groups = '0;
+  logic        [CTX_INDEX_W-1:0] got_index;
+  logic        [      RAM_W-1:0] got_word        [CTX_GROUPS];
+
+  // Load the model's write-backs
+  task automatic load(input string path, input int unsigned count);
+    int fd;
+    logic [7:0] index;
+    logic [RAM_W-1:0] word;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("TEST FAILED top: ctx_writes %0d expected but %s is missing", count, path);
+      $fatal(1);
+    end
+    while ($fscanf(
+        fd, "%h", index
+    ) == 1) begin
+      want_index.push_back(CTX_INDEX_W'(index));
+      for (int group = 0; group < CTX_GROUPS; group++) begin
+        if ($fscanf(fd, "%h", word) != 1) begin
+          $display("TEST FAILED top: %s ends inside write-back %0d", path, want_index.size() - 1);
+          $fatal(1);
+        end
+        want_word.push_back(word);
+      end
+    end
+    $fclose(fd);
+    if (want_index.size() != count) begin
+      $display("TEST FAILED top: %s holds %0d write-backs, expect.txt says %0d", path,
+               want_index.size(), count);
+      $fatal(1);
+    end
+    expected = count;
+    active   = 1'b1;
+    $display("top: context monitor armed with %0d write-backs", count);
+  endtask
+
+  // Report a wrong word field by field
+  function automatic void report_word(input int unsigned group, input logic [RAM_W-1:0] got,
+                                      input logic [RAM_W-1:0] want);
+    for (int lane = 0; lane < CTX_GROUP_ENTRIES; lane++) begin
+      if (got[lane*MANT_W+:MANT_W] != want[lane*MANT_W+:MANT_W]) begin
+        $display("  entry %0d is %h, model %h", group * CTX_GROUP_ENTRIES + lane,
+                 got[lane*MANT_W+:MANT_W], want[lane*MANT_W+:MANT_W]);
+      end
+    end
+    if (group == CTX_GROUPS - 1) begin
+      $display("  zsum %h, model %h", got[ZSUM_LSB+:CTX_ZSUM_W], want[ZSUM_LSB+:CTX_ZSUM_W]);
+      $display("  exponent %0d, model %0d", $signed(got[EXPONENT_LSB+:EXP_W]),
+               $signed(want[EXPONENT_LSB+:EXP_W]));
+    end
+  endfunction
+
+  // Compare a finished write-back with the model
+  task automatic check_writeback();
+    logic wrong;
+    wrong = 1'b0;
+    if (got_groups != '1) begin
+      $display("TEST FAILED top: write-back %0d of context %0d wrote groups %b only", seen,
+               got_index, got_groups);
+      $fatal(1);
+    end
+    if (seen >= expected) begin
+      $display("TEST FAILED top: context write-back %0d (context %0d) beyond the %0d expected",
+               seen, got_index, expected);
+      $fatal(1);
+    end
+    if (got_index != want_index[seen]) begin
+      $display("TEST FAILED top: write-back %0d went to context %0d, model %0d", seen, got_index,
+               want_index[seen]);
+      $fatal(1);
+    end
+    for (int group = 0; group < CTX_GROUPS; group++) begin
+      if (got_word[group] !== want_word[seen*CTX_GROUPS+group]) begin
+        $display("write-back %0d, context %0d, group %0d differs:", seen, got_index, group);
+        report_word(group, got_word[group], want_word[seen*CTX_GROUPS+group]);
+        wrong = 1'b1;
+      end
+    end
+    if (wrong) begin
+      $display("TEST FAILED top: write-back %0d of context %0d differs from the sequential merge",
+               seen, got_index);
+      $fatal(1);
+    end
+    seen++;
+    got_groups = '0;
+  endtask
+
+  // Collect the words of one write-back
+  // Sample at the falling edge, where the RAM inputs hold what the next rising edge writes
+  always @(negedge clk) begin
+    if (active) begin
+      for (int group = 0; group < CTX_GROUPS; group++) begin
+        if (ram_write[group]) begin
+          if (got_groups == '0) got_index = ram_addr[group];
+          if (ram_addr[group] != got_index || got_groups[group]) begin
+            $display(
+                "TEST FAILED top: group %0d written at context %0d inside write-back %0d of context %0d",
+                group, ram_addr[group], seen, got_index);
+            $fatal(1);
+          end
+          got_groups[group] = 1'b1;
+          got_word[group]   = ram_wdata[group];
+        end
+      end
+      if (got_groups[CTX_GROUPS-1]) check_writeback();
+    end
+  end
+
+endmodule
