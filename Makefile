@@ -13,11 +13,11 @@ LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
 .PHONY: all lint test test-model test-sim elab model formal mutants synth pnr clean ci \
-	use-case-1 use-case-1-rtl use-case-4
+	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4
 
 all: lint test elab
 
-ci: lint elab formal mutants test
+ci: lint elab formal mutants test use-case-1-ci
 
 lint:
 	@set -e; for b in $(BUILDS); do \
@@ -72,6 +72,20 @@ use-case-1-rtl:
 	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/use_case_1/sim.log
 	grep -q "TEST PASSED" $(BUILD)/use_case_1/sim.log
 	$(PYTHON) dv/accuracy/use_case_1.py --records $(BUILD)/use_case_1/vec/records_out.hex
+
+# Use case 1 through the RTL at the fixed CI size
+use-case-1-ci:
+	$(MAKE) use-case-1-rtl COUNT=$(or $(COUNT),40) BUILD=$(BUILD)/ci
+
+# Use case 3 through the RTL: records, context write-backs, solve interval and latency
+use-case-3:
+	@mkdir -p $(BUILD)/use_case_3
+	$(PYTHON) dv/accuracy/use_case_3.py --out $(BUILD)/use_case_3/vec --count $(or $(COUNT),2000)
+	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/use_case_3/obj
+	$(BUILD)/use_case_3/obj/Vtb_top +vec_dir=$(BUILD)/use_case_3/vec +seed=3 \
+	  +verilator+rand+reset+2 +verilator+seed+3 | tee $(BUILD)/use_case_3/sim.log
+	grep -q "TEST PASSED" $(BUILD)/use_case_3/sim.log
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

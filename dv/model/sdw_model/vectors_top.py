@@ -204,11 +204,11 @@ def matrix_words(entries, exponent, zsum):
 UC3_TAGS = 256
 UC3_USED_SETS = 51
 UC3_AGE_LIMIT = 6000
-UC3_RING_LOG2 = 1
-UC3_CONSUMER = 5000
+UC3_RING_LOG2 = 0
+UC3_CONSUMER = 3000
 UC3_MEM_READY = 40
 UC3_SOLVE_INTERVAL = 8000
-UC3_CI_PACKETS = 40
+UC3_CI_PACKETS = 96
 
 
 def set_address(generator, target):
