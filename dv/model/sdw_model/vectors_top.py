@@ -203,7 +203,7 @@ def matrix_words(entries, exponent, zsum):
 
 UC3_TAGS = 256
 UC3_USED_SETS = 51
-UC3_AGE_LIMIT = 6000
+UC3_AGE_LIMIT = 3000
 UC3_RING_LOG2 = 0
 UC3_CONSUMER = 3000
 UC3_MEM_READY = 40
@@ -255,8 +255,11 @@ def use_case_3(script, bank, generator, count):
 
     # Draw the packets
     timestamp = int(generator.integers(1 << 20))
+    kinds = {}
     for index, tag in enumerate(order):
         timestamp += int(generator.integers(150, 400))
+        kind = lookup_kind(script.engine, tags[tag], timestamp & 0xFFFFFFFF)
+        kinds[kind] = kinds.get(kind, 0) + 1
         el, az = directions[tag]
         cte = scenario.random_cte("top_" + script.name, index, error=bank.error, switching=bank.switching,
                                   sources=[scenario.Source(el, az, 1.0)], dev_addr=tags[tag],
@@ -265,8 +268,24 @@ def use_case_3(script, bank, generator, count):
         if (index + 1) % 100 == 0:
             print("use case 3: %d of %d packets drawn" % (index + 1, count), flush=True)
     hits = sum(1 for entry in script.engine.trace if not entry["stat"]["ctx_restart"])
-    print("use case 3: %d packets of %d tags, %d merges, %d restarts" % (
-        count, len(set(order)), hits, count - hits), flush=True)
+    pairs = sum(1 for first, second in zip(order, order[1:]) if first == second)
+    print("use case 3: %d packets of %d tags, %d merges, %d restarts, %d adjacent same-tag pairs" % (
+        count, len(set(order)), hits, count - hits, pairs), flush=True)
+    print("use case 3: lookups %s" % ", ".join("%s %d" % item for item in sorted(kinds.items())), flush=True)
+
+
+def lookup_kind(engine, address, timestamp):
+    """How the model's next lookup of ``address`` will choose its way."""
+    store = engine.store
+    job = {"dev_addr": address, "timestamp": timestamp, "epoch": engine.banks.epoch,
+           "age_limit": engine.param["age_limit"]}
+    way, matched = store.choose(job)
+    if matched:
+        return "matched"
+    index = ctx.set_index(address)
+    if not store.valid[4 * index + way]:
+        return "invalid_way"
+    return "stale_victim" if store._stale(index, way, job) else "lru_victim"
 
 
 def use_case_3_script(name, count):
