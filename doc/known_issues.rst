@@ -72,6 +72,33 @@ Verification
 - The full 2,000-case accuracy run of use case 1 through the RTL has not been
   run. The CI-sized runs and the model-level runs are listed in
   :doc:`verification`.
+- ``top evict_in_flight`` fails. When a miss finds the way of the job just
+  before it stale while that job's write-back still waits on jac, the design
+  evicts the least recently used other way (context 180 of set 45) instead of
+  the stale way (context 183). The context store section of the interface
+  specification chooses the victim over all four ways and makes the lookup
+  wait for the pending write-back.
+- The ctx unit vector writer still passes a set of pinned contexts to the
+  model's lookup, which no longer takes one, so every ctx unit case fails at
+  vector generation until the writer follows the victim rule of the
+  specification.
+- The 14,000-cycle latency holds only while software frees ring space about
+  as fast as the engine solves. With the input saturated, a record waits
+  behind up to three others, so its latency is about four record intervals.
+  In use case 3 at 40 packets with a one-record ring, a consumer every 3,000
+  cycles gave 12,422 cycles at most and a consumer every 4,000 cycles gave
+  15,967.
+- The testbench times solves at their records, not at the jac input, so a
+  slow consumer sets the measured solve interval. Use case 3 shows the
+  consumer's 3,000 cycles rather than the Jacobi array's 2,917.
+- The context monitor compares the matrix words only. The tag words
+  (address, epoch, count and timestamp) are checked only through the
+  ``COUNT`` and ``CTX_RESTART`` fields of the records. The monitor is not
+  armed in cases with an abort or a reset.
+- Use case 3 places its 256 tags on 51 of the 64 sets, five or six to a set,
+  so 13 sets see no traffic. At the CI size of 96 packets only one lookup
+  evicts a stale way, and the stale path is exercised mainly by the
+  2,000-packet run.
 
 Implementation
 --------------

@@ -43,6 +43,22 @@ model expects. The latency of every record, from the accepted TLAST of its
 packet to the write response of its record, is measured and checked against
 the limit that the case sets.
 
+A monitor (``dv/tb/sdw_tb_ctx_monitor.sv``) watches the write ports of the
+fourteen matrix RAMs of the context store. It gathers the words of each
+context write-back and compares the context index and every word, entries,
+scale sum, exponent and unused bits included, with the model's sequential
+merge, in order. A case arms it by giving ``ctx_writes`` in ``expect.txt``,
+and the test fails if a write-back is missing, extra, split over two
+contexts or different. The monitor reaches the RAMs by hierarchical name
+(``u_dut.u_ctx.u_merge.g_matrix_ram[g].u_matrix_ram``), so a renamed instance
+stops the testbench from building. It is not armed in cases with an abort or
+a reset, whose write-backs the model does not list.
+
+When a case gives ``max_solve_interval``, the testbench also times the solve
+jobs (records with status ``ST_OK`` or ``ST_NO_SOURCE``). The interval is the
+time from the first to the last solve record, divided by the solves in
+between, so the start from idle is left out. The test fails above the limit.
+
 The testbench reads these files from the case's vector folder:
 
 .. list-table::
@@ -55,12 +71,18 @@ The testbench reads these files from the case's vector folder:
        (0 or 1), and the idle cycles before the beat (decimal).
    * - ``mem.hex``
      - Memory preload, one 64-bit word a line: byte address and data, both hex.
+   * - ``ctx_writes.hex``
+     - Expected context write-backs in order, one a line: the context index
+       and the fourteen 256-bit matrix words of the context store's storage
+       table, group 0 first, all hex.
    * - ``records.hex``
      - Expected records in order, eight 64-bit beats each, one beat a line.
    * - ``expect.txt``
      - Settings, one ``key value`` pair a line (decimal): ``max_latency``,
        ``ring_base``, ``ring_log2``, ``allow_drops``, ``watchdog``,
-       ``stream_ready_percent`` and ``mem_ready_percent``.
+       ``stream_ready_percent`` and ``mem_ready_percent``. Optional keys are
+       ``ctx_writes`` (write-backs the monitor expects), ``max_solve_interval``
+       and ``contiguous_sequence`` (record n must carry sequence number n).
    * - ``cmd.txt``
      - The software sequence, one command a line, run in order.
 
@@ -75,6 +97,8 @@ The testbench reads these files from the case's vector folder:
      - APB write that must end with PSLVERR.
    * - ``read ADDR VALUE MASK``
      - APB read whose masked data must equal the masked value.
+   * - ``read_min ADDR MIN``
+     - APB read whose value must be at least MIN (decimal).
    * - ``poll ADDR VALUE MASK CYCLES``
      - Repeat the read until it matches, failing after the given cycles.
    * - ``wait CYCLES``
@@ -91,6 +115,60 @@ The testbench reads these files from the case's vector folder:
      - Answer the next write or read burst with SLVERR.
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
+
+Top-level cases
+---------------
+
+Every case of ``vectors_top.py`` arms the context monitor. The cases below
+cover use case 3 and the corner cases of the requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks beyond records and write-backs
+   * - ``use_case_3``
+     - 96 packets back to back (2,000 with ``make use-case-3``) from 256
+       tags. ``AGE_LIMIT`` is 3,000 us and timestamps advance 150 to 400 us a
+       packet. The ring holds one record, software frees it every 3,000
+       cycles, and the memory is ready 40% of the time.
+     - Solve interval at most 8,000 cycles, latency at most 14,000 cycles,
+       contiguous sequence numbers, ``RING_FULL_EVENTS`` and
+       ``RING_STALL_CYCLES`` not zero, ``RING_DROPS`` zero
+   * - ``zenith``
+     - Sources at 0, 0.3, 0.8 and 1.5 degrees from zenith, each on a fresh
+       tag, then one tag merged over all four.
+     - Latency
+   * - ``azimuth_wrap``
+     - Sources at azimuths 358.8 to 359.9 and 0.1 to 1.2 degrees, fresh
+       tags, then one tag merged across the wrap.
+     - Latency
+   * - ``evict_in_flight``
+     - In two sets, three solve jobs keep jac busy, then tag A misses and
+       the next job misses in A's set while A's write-back waits on jac. A's
+       timestamp is older than the next job's by more than ``AGE_LIMIT``, so
+       A's way is the only stale one and the specification evicts it. In the
+       second set A comes as a same-tag pair first. A then returns and
+       restarts.
+     - Latency
+
+The tags of use case 3 are placed five or six to a set on 51 of the 64
+sets, because 256 tags cannot overfill every set. A new tag is dealt from a
+deck ordered set by set, so the tags of a set arrive close together and
+evict each other. One packet in five repeats the tag before it, and one in
+four repeats one of the last twelve tags. The vector writer prints how the
+model's lookups chose their ways (matched, invalid way, stale victim or LRU
+victim).
+
+.. code-block:: sh
+
+   make use-case-3 COUNT=2000 BUILD=DIR
+
+writes the vector folder with ``dv/accuracy/use_case_3.py``, builds the
+top-level testbench and runs it. ``make use-case-1-ci``, which ``make ci``
+runs, is ``make use-case-1-rtl`` at 40 packets: every record must equal the
+model's and the angles must meet the 98% target, with every miss printed.
 
 Use-case measurements
 ---------------------
@@ -223,10 +301,22 @@ of its record, at 8 sweeps and with the memory ready 80% of the time.
      - 12,879 at most
      - 14,000
 
-A probe on the ctx-to-jac stream, in a local copy of the testbench, shows a
-solve starting every 2,917 cycles in every back-to-back run. That is the
-Jacobi array's time for 8 sweeps, against a target of one solve per 8,000
-cycles. The committed testbench does not report it.
+The Jacobi array takes 2,917 cycles for a job at 8 sweeps, so a
+back-to-back stream solves about every 2,920 cycles when software keeps up
+with the ring. The testbench times the solves at their records, so in use
+case 3 the interval follows the consumer instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Solve interval (cycles)
+     - Latency (cycles)
+     - Limits
+   * - ``top use_case_3``, 96 packets
+     - 3,005 mean
+     - 12,520 at most, 11,797 mean
+     - 8,000 and 14,000
 
 Coherent multipath
 ~~~~~~~~~~~~~~~~~~

@@ -59,10 +59,13 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
 `make elab` (Yosys elaboration: no latch, loop, undriven or multiply driven
-net), `make mutants` (the mutant table of `dv/mutants`) and `make test` (the
-model's self-tests and every case of `dv/tests.list`). Other targets:
-`make formal` (SymbiYosys), `make model` (Murphi models, outside CI),
-`make synth` and `make pnr` (OpenROAD flow, outside CI).
+net), `make formal` (SymbiYosys), `make mutants` (the mutant table of
+`dv/mutants`), `make test` (the model's self-tests and every case of
+`dv/tests.list`) and `make use-case-1-ci` (40 use case 1 packets through the
+RTL, scored against MUSIC). Other targets: `make use-case-1`,
+`make use-case-1-rtl` and `make use-case-4` (accuracy), `make use-case-3`
+(2,000 packets of 256 tags through the RTL), `make model` (Murphi models,
+outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
