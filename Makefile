@@ -71,7 +71,7 @@ use-case-1-rtl:
 	$(BUILD)/use_case_1/obj/Vtb_top +vec_dir=$(BUILD)/use_case_1/vec +seed=1 \
 	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/use_case_1/sim.log
 	grep -q "TEST PASSED" $(BUILD)/use_case_1/sim.log
-	$(PYTHON) dv/accuracy/use_case_1.py --records $(BUILD)/use_case_1/vec/records_out.hex
+	$(PYTHON) dv/accuracy/use_case_1.py --records $(BUILD)/use_case_1/vec/records_out.hex --jobs $(JOBS)
 
 # Use case 1 through the RTL at the fixed CI size
 use-case-1-ci:

@@ -19,7 +19,7 @@ Modes:
         model angles against MUSIC
     use_case_1.py --write-top DIR [--count 20] [--seed-name NAME]
         a top-level vector folder of the same packets, back to back
-    use_case_1.py --records DIR/records_out.hex
+    use_case_1.py --records DIR/records_out.hex [--jobs 3]
         the angles the design wrote in a top-level run of that folder
 
 With ``--cte full`` (the default) every packet is a 160 us CTE with 1 us
@@ -140,7 +140,20 @@ def summarize(rows, label):
     return passed
 
 
-def check_records(path):
+def judge_written(task):
+    """Judge one record the design wrote; returns (row, problem or None)."""
+    seed_name, mix, number, index, attempt, words = task
+    bank, _ = engine_for(seed_name)
+    record = measure.decode_record(words)
+    cte = draw(seed_name, mix, bank, index, attempt)
+    problem = None
+    if record["seq"] != number or record["dev_addr"] != cte.dev_addr:
+        problem = "record %d has sequence %d and address %012x, packet %012x" % (
+            number, record["seq"], record["dev_addr"], cte.dev_addr)
+    return judge(cte, record, index), problem
+
+
+def check_records(path, jobs=1):
     """Judge the records of a top-level run against MUSIC."""
     folder = os.path.dirname(os.path.abspath(path))
     settings, manifest = measure.read_manifest(folder)
@@ -157,16 +170,16 @@ def check_records(path):
         print("FAIL use case 1 records: %d records differ from the bit-true model" % differ)
     else:
         print("PASS use case 1 records: %d records equal the bit-true model" % min(len(records), len(expected)))
-    bank = measure.run_bank(seed_name)
+
+    # Score the written angles
+    tasks = [(seed_name, mix, number, index, attempt, words)
+             for number, (words, (index, attempt)) in enumerate(zip(records, manifest))]
     rows = []
-    for number, (words, (index, attempt)) in enumerate(zip(records, manifest)):
-        record = measure.decode_record(words)
-        cte = draw(seed_name, mix, bank, index, attempt)
-        if record["seq"] != number or record["dev_addr"] != cte.dev_addr:
-            print("FAIL use case 1 records: record %d has sequence %d and address %012x, packet %012x" % (
-                number, record["seq"], record["dev_addr"], cte.dev_addr))
+    for row, problem in measure.run_all(judge_written, tasks, jobs, "use case 1 hardware"):
+        if problem:
+            print("FAIL use case 1 records: " + problem)
             ok = False
-        rows.append(judge(cte, record, index))
+        rows.append(row)
     return summarize(rows, "use case 1 hardware") and ok
 
 
@@ -183,7 +196,7 @@ def main():
 
     # Judge a top-level run
     if args.records:
-        return 0 if check_records(args.records) else 1
+        return 0 if check_records(args.records, args.jobs) else 1
 
     # Write a top-level vector folder
     if args.write_top:
