@@ -245,8 +245,12 @@ Results
        with one snapshot (15 of them with no source found), 4 of 75 with two,
        1 of 47 with three and none of 28 with four.
      - 98%
-   * - Use case 1, top level, 200 packets
-     - 197 within 0.25 degree (98.5%). All 200 records equal the model's.
+   * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
+       COUNT=2000``)
+     - 1,962 within 0.25 degree (98.10%). All 2,000 records equal the
+       model's. The 38 misses are in elevation at MUSIC elevations above 60
+       degrees (26 above 85 degrees), and the azimuth error along the sphere
+       is at most 0.133 degree.
      - 98%, bit-exact
    * - Use case 4, model, 500 packets (seed ``two_source_walk``)
      - 175 with both sources within 1 degree (35.0%). 277 records report
@@ -293,8 +297,8 @@ of its record, at 8 sweeps and with the memory ready 80% of the time.
    * - Twelve packets back to back with repeated tags (``top steady_stream``)
      - 12,514 at most, 10,583 mean
      - 14,000
-   * - 200 single-source packets back to back (use case 1 folder)
-     - 12,432 at most, 11,518 mean
+   * - 2,000 single-source packets back to back (use case 1 folder)
+     - 12,435 at most, 11,575 mean
      - 14,000
    * - 20 two-source packets back to back, 12 with three peaks (use case 4
        folder)

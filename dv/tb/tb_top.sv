@@ -224,6 +224,7 @@ module tb_top;
   int unsigned        solves_seen;
   longint unsigned    first_solve_cycle;
   longint unsigned    last_solve_cycle;
+  longint unsigned    solve_gap_max;
   longint unsigned    ingest_stall_cycles;
   logic               contiguous_sequence;
   semaphore           apb_lock = new(1);
@@ -458,6 +459,7 @@ module tb_top;
         end
         if (exp_record[expected_index*RECORD_BEATS][23:16] inside {ST_OK, ST_NO_SOURCE}) begin
           if (solves_seen == 0) first_solve_cycle = done;
+          else if (done - last_solve_cycle > solve_gap_max) solve_gap_max = done - last_solve_cycle;
           last_solve_cycle = done;
           solves_seen++;
         end
@@ -607,6 +609,7 @@ module tb_top;
     ctx_writes_expected = 0;
     max_solve_interval = 0;
     solves_seen = 0;
+    solve_gap_max = 0;
     ingest_stall_cycles = 0;
     contiguous_sequence = 1'b0;
     consumer_on = 1'b0;
@@ -668,6 +671,7 @@ module tb_top;
       $display("top: solve interval %0d cycles mean over %0d solves (cycles %0d to %0d), limit %0d",
                (last_solve_cycle - first_solve_cycle) / longint'(solves_seen - 1), solves_seen,
                first_solve_cycle, last_solve_cycle, max_solve_interval);
+      $display("top: longest gap between solve records %0d cycles", solve_gap_max);
       if (last_solve_cycle - first_solve_cycle > max_solve_interval * longint'(solves_seen - 1)) begin
         $display("TEST FAILED top %s: solve interval above %0d cycles", vec_dir,
                  max_solve_interval);
