@@ -96,6 +96,10 @@ Verification
   (address, epoch, count and timestamp) are checked only through the
   ``COUNT`` and ``CTX_RESTART`` fields of the records. The monitor is not
   armed in cases with an abort or a reset.
+- Use case 3 draws rising timestamps, so the way of the job just before a
+  lookup is never stale or least recently used for it, and the lookup never
+  has to wait on a pending write-back. The 2,000-packet run passes on a design
+  that skips pinned ways. Only ``top evict_in_flight`` reaches that wait.
 - Use case 3 places its 256 tags on 51 of the 64 sets, five or six to a set,
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the

@@ -318,9 +318,21 @@ case 3 the interval follows the consumer instead.
      - Latency (cycles)
      - Limits
    * - ``top use_case_3``, 96 packets
-     - 3,005 mean
-     - 12,520 at most, 11,797 mean
+     - 3,004 mean
+     - 12,427 at most, 11,793 mean
      - 8,000 and 14,000
+   * - ``make use-case-3 COUNT=2000``
+     - 3,007 mean
+     - 12,459 at most, 11,938 mean
+     - 8,000 and 14,000
+
+In the 2,000-packet run of use case 3 every record and all 2,000 context
+write-backs equal the model's. The 256 tags give 686 merges and 1,314
+restarts, with 440 adjacent same-tag pairs. Of the lookups, 1,301 found their
+tag (merged or restarted in place), 204 took an invalid way, 258 evicted a
+stale way and 237 the least recently used way. 1,997 records found the ring
+full (``RING_FULL_EVENTS``), the writer waited 5,879,020 cycles
+(``RING_STALL_CYCLES``) and no record was dropped.
 
 Coherent multipath
 ~~~~~~~~~~~~~~~~~~

@@ -78,6 +78,7 @@ Python needs NumPy, SciPy and pytest.
 | Latency, last IQ beat to record write response, one packet | 4,443 cycles | 14,000 | `make test` (top single_packet) |
 | Latency, four packets back to back from idle | 12,437 cycles max | 14,000 | `make test` (top four_back_to_back) |
 | Latency, steady stream of 12 packets with repeated tags | 12,514 cycles max | 14,000 | `make test` (top steady_stream) |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles | every record and context write-back equal to the model, solve interval 3,007 cycles mean, latency 12,459 cycles max, no record dropped | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make test` (jac cases) |
 | Search at three sources with the full field of view | 1,312 cycles | 1,400 budget | `make test` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.10% within 0.25 degree of MUSIC | 98% | `make use-case-1` |
