@@ -80,7 +80,7 @@ use-case-1-ci:
 # Use case 3 through the RTL: records, context write-backs, solve interval and latency
 use-case-3:
 	@mkdir -p $(BUILD)/use_case_3
-	$(PYTHON) dv/accuracy/use_case_3.py --out $(BUILD)/use_case_3/vec --count $(or $(COUNT),2000)
+	$(PYTHON) dv/accuracy/use_case_3.py --out $(BUILD)/use_case_3/vec --count $(or $(COUNT),2000) --late $(or $(LATE),0)
 	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
 	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/use_case_3/obj
 	$(BUILD)/use_case_3/obj/Vtb_top +vec_dir=$(BUILD)/use_case_3/vec +seed=3 \

@@ -79,6 +79,10 @@ Verification
   the stale way (context 183). The context store section of the interface
   specification chooses the victim over all four ways and makes the lookup
   wait for the pending write-back.
+- ``top use_case_3_late`` fails for the same reason as
+  ``top evict_in_flight``: with seed ``late_walk``, write-back 21 goes to
+  context 224 where the model evicts the stale way of the previous job
+  (context 227).
 - The ctx unit vector writer still passes a set of pinned contexts to the
   model's lookup, which no longer takes one, so every ctx unit case fails at
   vector generation until the writer follows the victim rule of the
@@ -99,7 +103,10 @@ Verification
 - Use case 3 draws rising timestamps, so the way of the job just before a
   lookup is never stale or least recently used for it, and the lookup never
   has to wait on a pending write-back. The 2,000-packet run passes on a design
-  that skips pinned ways. Only ``top evict_in_flight`` reaches that wait.
+  that skips pinned ways. ``top evict_in_flight`` and ``top use_case_3_late``
+  reach that wait, the second only a few times in 96 packets (three with seed
+  ``late_walk``), because a set must be full for it. The late variant has not
+  been run at 2,000 packets.
 - Use case 3 places its 256 tags on 51 of the 64 sets, five or six to a set,
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the

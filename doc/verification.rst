@@ -136,6 +136,13 @@ cover use case 3 and the corner cases of the requirements.
      - Solve interval at most 8,000 cycles, latency at most 14,000 cycles,
        contiguous sequence numbers, ``RING_FULL_EVENTS`` and
        ``RING_STALL_CYCLES`` not zero, ``RING_DROPS`` zero
+   * - ``use_case_3_late``
+     - As ``use_case_3``, but a packet followed by another tag of its set is
+       stamped more than ``AGE_LIMIT`` in the past with probability 0.5. The
+       next miss in that set can then find the previous job's way stale and
+       must wait for its write-back. The vector writer fails if no lookup of
+       the run evicts the way of the job before it.
+     - As ``use_case_3``
    * - ``zenith``
      - Sources at 0, 0.3, 0.8 and 1.5 degrees from zenith, each on a fresh
        tag, then one tag merged over all four.

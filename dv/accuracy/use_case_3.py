@@ -22,13 +22,15 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--count", type=int, default=2000)
     parser.add_argument("--seed-name", default="sustained_walk")
+    parser.add_argument("--late", type=float, default=0.0,
+                        help="chance that a packet before a miss in its set is stamped past AGE_LIMIT")
     args = parser.parse_args()
 
     # Draw the packets and run the model
     start = time.time()
     os.makedirs(args.out, exist_ok=True)
     print("use case 3: writing %d packets, seed %s, to %s" % (args.count, args.seed_name, args.out), flush=True)
-    script = vectors_top.use_case_3_script("use_case_3_" + args.seed_name, args.count)
+    script = vectors_top.use_case_3_script("use_case_3_" + args.seed_name, args.count, args.late)
     print("use case 3: solving the model's jobs", flush=True)
     script.files(args.out, mem_ready=vectors_top.UC3_MEM_READY)
 

@@ -28,6 +28,7 @@ CASES = {
     "reconfig": "two banks with different maps and calibration, committed between packets",
     "ring_full_stall": "a four-record ring with a slow consumer",
     "use_case_3": "256 tags overfilling their sets, back to back under ring and memory backpressure",
+    "use_case_3_late": "use case 3 with packets stamped more than AGE_LIMIT in the past before a miss in their set",
     "zenith": "sources within 1.5 degree of zenith, fresh and merged contexts",
     "azimuth_wrap": "sources on both sides of azimuth 0/360, fresh and merged contexts",
     "evict_in_flight": "a miss evicts the way of the job just before it while that job's merge runs",
@@ -209,6 +210,7 @@ UC3_CONSUMER = 3000
 UC3_MEM_READY = 40
 UC3_SOLVE_INTERVAL = 8000
 UC3_CI_PACKETS = 96
+UC3_LATE = 0.5
 
 
 def set_address(generator, target):
@@ -217,12 +219,15 @@ def set_address(generator, target):
     return base | (target ^ ctx.set_index(base))
 
 
-def use_case_3(script, bank, generator, count):
+def use_case_3(script, bank, generator, count, late=0.0):
     """Back-to-back packets of 256 tags, five or six tags to every set in use.
 
     256 tags cannot overfill all 64 sets, so 51 sets are used and 13 stay
     empty. The next new tag is dealt from a deck ordered set by set, so the
-    tags of one set arrive close together and evict each other.
+    tags of one set arrive close together and evict each other. With
+    probability ``late``, a packet followed by another tag of its set is
+    stamped more than AGE_LIMIT in the past, so that tag's miss can evict its
+    way while its merge is still running.
     """
     scenario = control.scenario_module()
     sets = [int(value) for value in generator.permutation(ctx.SETS)[:UC3_USED_SETS]]
@@ -258,12 +263,17 @@ def use_case_3(script, bank, generator, count):
     kinds = {}
     for index, tag in enumerate(order):
         timestamp += int(generator.integers(150, 400))
-        kind = lookup_kind(script.engine, tags[tag], timestamp & 0xFFFFFFFF)
+        stamp = timestamp
+        following = order[index + 1] if index + 1 < count else tag
+        same_set = following != tag and following % UC3_USED_SETS == tag % UC3_USED_SETS
+        if same_set and generator.random() < late:
+            stamp -= UC3_AGE_LIMIT + int(generator.integers(1, 500))
+        kind = lookup_kind(script.engine, tags[tag], stamp & 0xFFFFFFFF)
         kinds[kind] = kinds.get(kind, 0) + 1
         el, az = directions[tag]
         cte = scenario.random_cte("top_" + script.name, index, error=bank.error, switching=bank.switching,
                                   sources=[scenario.Source(el, az, 1.0)], dev_addr=tags[tag],
-                                  timestamp=timestamp & 0xFFFFFFFF, coherent=True)
+                                  timestamp=stamp & 0xFFFFFFFF, coherent=True)
         script.packet(list(cte.beats))
         if (index + 1) % 100 == 0:
             print("use case 3: %d of %d packets drawn" % (index + 1, count), flush=True)
@@ -272,6 +282,7 @@ def use_case_3(script, bank, generator, count):
     print("use case 3: %d packets of %d tags, %d merges, %d restarts, %d adjacent same-tag pairs" % (
         count, len(set(order)), hits, count - hits, pairs), flush=True)
     print("use case 3: lookups %s" % ", ".join("%s %d" % item for item in sorted(kinds.items())), flush=True)
+    return kinds
 
 
 def lookup_kind(engine, address, timestamp):
@@ -285,10 +296,12 @@ def lookup_kind(engine, address, timestamp):
     index = ctx.set_index(address)
     if not store.valid[4 * index + way]:
         return "invalid_way"
+    if engine.writebacks and engine.writebacks[-1][0] == 4 * index + way:
+        return "previous_job_way"
     return "stale_victim" if store._stale(index, way, job) else "lru_victim"
 
 
-def use_case_3_script(name, count):
+def use_case_3_script(name, count, late=0.0):
     """A script of ``count`` use case 3 packets, checked for loss, rate and latency."""
     script = Script(name)
     generator = rng("top", "use_case_3", name)
@@ -302,7 +315,9 @@ def use_case_3_script(name, count):
     script.engine.set_param(age_limit=UC3_AGE_LIMIT)
     script.load_commit(0, bank)
     script.enable()
-    use_case_3(script, bank, generator, count)
+    kinds = use_case_3(script, bank, generator, count, late)
+    if late and not kinds.get("previous_job_way"):
+        raise RuntimeError("no lookup evicts the way of the job before it")
     script.send_all()
 
     # Require real ring backpressure and no loss
@@ -366,8 +381,9 @@ def evict_in_flight(script, bank, generator):
 
 
 def write(case, out_dir, seed):
-    if case == "use_case_3":
-        use_case_3_script(case + "_" + str(seed), UC3_CI_PACKETS).files(out_dir, mem_ready=UC3_MEM_READY)
+    if case in ("use_case_3", "use_case_3_late"):
+        late = UC3_LATE if case == "use_case_3_late" else 0.0
+        use_case_3_script(case + "_" + str(seed), UC3_CI_PACKETS, late).files(out_dir, mem_ready=UC3_MEM_READY)
         return
     script = Script(case + "_" + str(seed))
     script.ctx_monitor = True
