@@ -173,7 +173,8 @@ victim).
    make use-case-3 COUNT=2000 BUILD=DIR
 
 writes the vector folder with ``dv/accuracy/use_case_3.py``, builds the
-top-level testbench and runs it. ``make use-case-1-ci``, which ``make ci``
+top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped
+variant. ``make use-case-1-ci``, which ``make ci``
 runs, is ``make use-case-1-rtl`` at 40 packets: every record must equal the
 model's and the angles must meet the 98% target, with every miss printed.
 
@@ -258,6 +259,10 @@ Results
        model's. The 38 misses are in elevation at MUSIC elevations above 60
        degrees (26 above 85 degrees), and the azimuth error along the sphere
        is at most 0.133 degree.
+     - 98%, bit-exact
+   * - Use case 1, top level, 40 packets (``make use-case-1-ci``)
+     - 40 within 0.25 degree. All 40 records equal the model's. The run took
+       9 minutes with ``JOBS=1``, most of it in building the testbench.
      - 98%, bit-exact
    * - Use case 4, model, 500 packets (seed ``two_source_walk``)
      - 175 with both sources within 1 degree (35.0%). 277 records report
