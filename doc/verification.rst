@@ -173,10 +173,11 @@ victim).
    make use-case-3 COUNT=2000 BUILD=DIR
 
 writes the vector folder with ``dv/accuracy/use_case_3.py``, builds the
-top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped
-variant. ``make use-case-1-ci``, which ``make ci``
-runs, is ``make use-case-1-rtl`` at 40 packets: every record must equal the
-model's and the angles must meet the 98% target, with every miss printed.
+top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
+
+``make use-case-1-ci``, which ``make ci`` runs, is ``make use-case-1-rtl`` at
+40 packets. Every record must equal the model's, and the angles must meet the
+98% target, with every miss printed.
 
 Use-case measurements
 ---------------------
@@ -317,10 +318,10 @@ of its record, at 8 sweeps and with the memory ready 80% of the time.
      - 12,879 at most
      - 14,000
 
-The Jacobi array takes 2,917 cycles for a job at 8 sweeps, so a
-back-to-back stream solves about every 2,920 cycles when software keeps up
-with the ring. The testbench times the solves at their records, so in use
-case 3 the interval follows the consumer instead.
+The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the
+solve interval when software keeps up with the ring. The testbench times the
+solves at their records, so in use case 3, where software frees the ring
+every 3,000 cycles, the interval follows the consumer.
 
 .. list-table::
    :header-rows: 1
