@@ -82,7 +82,9 @@ Verification
 - ``top use_case_3_late`` fails for the same reason as
   ``top evict_in_flight``: with seed ``late_walk``, write-back 21 goes to
   context 224 where the model evicts the stale way of the previous job
-  (context 227).
+  (context 227). Both cases pass, with every other top case, on a copy of
+  the design whose lookup chooses over all four ways and waits on a pinned
+  victim.
 - The ctx unit vector writer still passes a set of pinned contexts to the
   model's lookup, which no longer takes one, so every ctx unit case fails at
   vector generation until the writer follows the victim rule of the
