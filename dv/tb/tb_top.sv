@@ -652,7 +652,7 @@ module tb_top;
     if (allow_drops) $display("top: %0d records dropped", drops_seen);
     $display("top: ingest stalled for %0d cycles", ingest_stall_cycles);
 
-    // Every context write-back seen
+    // Check that every context write-back was seen
     if (ctx_writes_expected != 0) begin
       if (u_ctx_monitor.seen != ctx_writes_expected || u_ctx_monitor.got_groups != '0) begin
         $display("TEST FAILED top %s: %0d of %0d context write-backs seen", vec_dir,
@@ -662,7 +662,7 @@ module tb_top;
       $display("top: %0d context write-backs equal the sequential merge", u_ctx_monitor.seen);
     end
 
-    // Solve interval over the sustained window
+    // Check the solve interval over the sustained window
     if (max_solve_interval != 0) begin
       if (solves_seen < 2) begin
         $display("TEST FAILED top %s: %0d solves, too few to time", vec_dir, solves_seen);
