@@ -85,10 +85,6 @@ Verification
   (context 227). Both cases pass, with every other top case, on a copy of
   the design whose lookup chooses over all four ways and waits on a pinned
   victim.
-- The ctx unit vector writer still passes a set of pinned contexts to the
-  model's lookup, which no longer takes one, so every ctx unit case fails at
-  vector generation until the writer follows the victim rule of the
-  specification.
 - The 14,000-cycle latency holds only while software frees ring space about
   as fast as the engine solves. With the input saturated, a record waits
   behind up to three others, so its latency is about four record intervals.
