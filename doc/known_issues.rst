@@ -103,8 +103,9 @@ Verification
   has to wait on a pending write-back. The 2,000-packet run passes on a design
   that skips pinned ways. ``top evict_in_flight`` and ``top use_case_3_late``
   reach that wait, the second only a few times in 96 packets (three with seed
-  ``late_walk``), because a set must be full for it. The late variant has not
-  been run at 2,000 packets.
+  ``late_walk``), because a set must be full for it. At 2,000 packets
+  (``make use-case-3 LATE=0.5``) 56 lookups do. That run was made only on
+  the copy of the design with the specified victim rule, where it passes.
 - Use case 3 places its 256 tags on 51 of the 64 sets, five or six to a set,
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the
