@@ -46,6 +46,13 @@ Accuracy
 Verification
 ------------
 
+- The six smoothing-mode search cases (``smooth_one_source``,
+  ``smooth_two_sources``, ``smooth_three_sources``, ``smooth_az_wrap``,
+  ``smooth_zenith`` and ``smooth_mixed``) fail, because sdw_steer does not yet
+  send the nine-element subarray vector. The search checker stops each of them
+  at the first steering vector of a smoothing-mode job
+  (``a_smooth_steer_lanes``). Search itself has not run in smoothing mode
+  against the model.
 - ``make coverage`` (90% of lines and branches with the test plan's cover
   points) is not built yet.
 - The control-plane proofs (``formal/ctrl``) are bounded: the check passes at

@@ -28,14 +28,19 @@ module sdw_search_chk
   localparam int unsigned BUDGET = 1400;
   localparam int unsigned AZ_LIMIT = 3600;
   localparam int unsigned EL_LIMIT = 900;
+  localparam logic [N_ELEM-1:0] SMOOTH_LANES = 16'b0000_1111_0001_1111;
+  localparam logic [STEER_W-1:0] SMOOTH_CENTRE = STEER_W'(92682);
 
-  logic           [STEER_LANES-1:0] sent_q        [STEER_LAT];
-  sdw_steer_req_t                   sent_point_q  [STEER_LAT];
+  logic           [STEER_LANES-1:0] sent_q         [STEER_LAT];
+  sdw_steer_req_t                   sent_point_q   [STEER_LAT];
   logic                             in_flight;
   logic                             busy_q;
   int unsigned                      busy_cycles_q;
   sdw_job_tag_t                     job_tag_q;
   logic           [      SRC_W-1:0] job_src_q;
+  logic                             job_smooth_q;
+  logic                             sub_lanes_ok;
+  logic           [STEER_LANES-1:0] steer_lanes_ok;
 
   // Track the job between subspace and result
   always_ff @(posedge clk or negedge rst_n) begin
@@ -44,6 +49,7 @@ module sdw_search_chk
       busy_cycles_q <= 0;
       job_tag_q     <= '0;
       job_src_q     <= '0;
+      job_smooth_q  <= 1'b0;
     end else if (sched_all_abort) begin
       busy_q        <= 1'b0;
       busy_cycles_q <= 0;
@@ -52,6 +58,7 @@ module sdw_search_chk
       busy_cycles_q <= 0;
       job_tag_q     <= order_search_sub.tag;
       job_src_q     <= order_search_sub.n_src;
+      job_smooth_q  <= order_search_sub.smooth;
     end else if (search_wr_valid) begin
       busy_q <= 1'b0;
     end else if (busy_q) begin
@@ -162,6 +169,43 @@ module sdw_search_chk
   a_zoom_after_nms :
   assert property (@(posedge clk) disable iff (!rst_n)
       search_steer_valid[0] && search_steer_req[0].info[STEER_INFO_W-1] |-> nms_done);
+
+  // Smoothing mode uses the nine subarray lanes only
+  always_comb begin
+    sub_lanes_ok = 1'b1;
+    for (int d = 0; d < MAX_SRC; d++) begin
+      for (int k = 0; k < N_ELEM; k++) begin
+        if (!SMOOTH_LANES[k] && order_search_sub.vec[d][k] != '0) begin
+          sub_lanes_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_smooth_sub_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      order_search_valid && search_order_ready && order_search_sub.smooth |-> sub_lanes_ok);
+
+  always_comb begin
+    for (int lane = 0; lane < STEER_LANES; lane++) begin
+      steer_lanes_ok[lane] = steer_search_vec[lane].cos_psi[SUB_CENTRE] == SMOOTH_CENTRE;
+      for (int k = 0; k < N_HALF; k++) begin
+        if (k >= SUB_HALF && k != SUB_CENTRE && steer_search_vec[lane].cos_psi[k] != '0) begin
+          steer_lanes_ok[lane] = 1'b0;
+        end
+        if (k >= SUB_HALF && steer_search_vec[lane].sin_psi[k] != '0) begin
+          steer_lanes_ok[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // The pair trick needs the centre entry in a cos lane
+  for (genvar lane = 0; lane < STEER_LANES; lane++) begin : g_smooth
+    a_smooth_steer_lanes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        steer_search_valid[lane] && busy_q && job_smooth_q |-> steer_lanes_ok[lane]);
+  end
 
   // Cycle budget
   a_budget :

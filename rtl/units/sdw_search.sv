@@ -42,6 +42,7 @@ module sdw_search
   localparam int signed ZOOM2_EL_LIMIT = EL_MAX - ZOOM_HALF * ZOOM2_STEP;
   localparam int signed AZ_HALF_TURN = 1800;
   localparam int signed AZ_TURN = 3600;
+  localparam logic [N_ELEM-1:0] SMOOTH_LANES = 16'b0000_1111_0001_1111;
 
   // Request kinds in the steer info field
   typedef enum logic [1:0] {
@@ -75,6 +76,7 @@ module sdw_search
   logic           [      SRC_W-1:0]                           sub_n_src_q;
   sdw_quality_t                                               sub_quality_q;
   logic           [    MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_q;
+  logic           [    MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_lanes;
   logic           [      ROW_W-1:0]                           rows_q;
   logic           [      ROW_W-1:0]                           job_rows;
   logic           [  EL_STEP_W-1:0]                           job_el_steps;
@@ -180,12 +182,24 @@ module sdw_search
   assign search_steer_job.scale = order_search_sub.scale;
   assign search_steer_clear = sched_all_abort;
 
+  // Keep the nine subarray lanes in smoothing mode
+  always_comb begin
+    sub_vec_lanes = order_search_sub.vec;
+    for (int d = 0; d < MAX_SRC; d++) begin
+      for (int k = 0; k < N_ELEM; k++) begin
+        if (order_search_sub.smooth && !SMOOTH_LANES[k]) begin
+          sub_vec_lanes[d][k] = '0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (accept) begin
       sub_tag_q     <= order_search_sub.tag;
       sub_n_src_q   <= order_search_sub.n_src;
       sub_quality_q <= order_search_sub.quality;
-      sub_vec_q     <= order_search_sub.vec;
+      sub_vec_q     <= sub_vec_lanes;
       rows_q        <= job_rows;
     end
   end

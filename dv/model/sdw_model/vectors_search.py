@@ -14,6 +14,10 @@ bank 1, whose field of view the case sets.  The subspace of a job is the
 double-precision signal subspace of a scenario covariance rounded to 16
 fraction bits, so the search sees realistic vectors without the Jacobi
 model's run time.
+
+The smooth_ cases set the smoothing bit of both banks, or of bank 0 only in
+smooth_mixed.  Their subspaces come from the smoothed 9x9 real matrix, placed
+in steering lane order as order places them, and their paths are coherent.
 """
 
 import os
@@ -38,24 +42,41 @@ CASES = {
     "chain_from_jac": "subspaces from the bit-true Jacobi and order models, 1 to 3 sources",
     "few_minima": "D = 3 near zenith with a field of view of 1 and 2 steps, fewer minima than D",
     "horizon_sweep": "elevation 87 to 90 degrees at four azimuths, the last coarse row and the zoom limit",
+    "smooth_one_source": "smoothing mode, one source at random directions, 10 to 30 dB",
+    "smooth_two_sources": "smoothing mode, two coherent paths about 25 degrees apart and two random pairs",
+    "smooth_three_sources": "smoothing mode, three coherent paths at random directions",
+    "smooth_az_wrap": "smoothing mode, azimuth crossing 0/360 and 180",
+    "smooth_zenith": "smoothing mode, elevation 0 to 3 degrees at four azimuths",
+    "smooth_mixed": "bank 0 in smoothing mode and bank 1 not, one and two sources on every slot",
+}
+
+SMOOTH_BANKS = {
+    "smooth_one_source": (1, 1),
+    "smooth_two_sources": (1, 1),
+    "smooth_three_sources": (1, 1),
+    "smooth_az_wrap": (1, 1),
+    "smooth_zenith": (1, 1),
+    "smooth_mixed": (1, 0),
 }
 
 
-def subspace(generator, sources, snr_db, tag, channel=None, n_src=None, noiseless=False):
+def subspace(generator, sources, snr_db, tag, channel=None, n_src=None, noiseless=False, smooth=0):
     cte = scenario.make_cte(generator, [scenario.Source(el, az, power) for el, az, power in sources],
-                            channel=channel, snr_db=snr_db, noiseless=noiseless)
-    real = music.real_transform(music.covariance(scenario.truth_snapshots(cte)))
+                            channel=channel, snr_db=snr_db, noiseless=noiseless, coherent=bool(smooth))
+    real = music.real_transform(music.covariance(scenario.truth_snapshots(cte)), smooth=bool(smooth))
     d = len(sources) if n_src is None else n_src
     vectors, _ = music.signal_subspace(real, max(d, 1))
     vec = []
     for src in range(3):
         if src < d:
-            vec.append([int(x) for x in np.round(vectors[:, src] * 65536.0)])
+            entries = [int(x) for x in np.round(vectors[:, src] * 65536.0)]
+            vec.append(order.steering_lanes(entries + [0] * (16 - len(entries)), smooth))
         else:
             vec.append([0] * 16)
     quality = {name: int(generator.integers(-32768, 32768))
                for name in ("log2_lmax", "log2_lnext", "log2_noise", "mdl_margin")}
-    return {"tag": tag, "n_src": d, "scale": scenario.scale_words()[cte.channel], "quality": quality, "vec": vec}
+    return {"tag": tag, "n_src": d, "smooth": int(smooth), "scale": scenario.scale_words()[cte.channel], "quality": quality,
+            "vec": vec}
 
 
 def chain_subspaces(generator):
@@ -136,6 +157,40 @@ def _jobs(case, generator):
             sources = [(float(generator.uniform(0, 5)), float(generator.uniform(0, 360)), 1.0) for _ in range(3)]
             jobs.append((index % N_JOBS, sources, 30.0, None))
         return 2, 1, jobs
+    if case == "smooth_one_source":
+        for index in range(8):
+            jobs.append((index % N_JOBS, [direction() + (1.0,)], float(generator.uniform(10, 30)), None))
+        return 30, 30, jobs
+    if case == "smooth_two_sources":
+        for index in range(4):
+            el, az = direction()
+            if index < 2:
+                other = (min(90.0, el + 12.5) if el < 60 else el - 12.5, (az + 25.0 / max(np.sin(np.radians(el)), 0.3)) % 360)
+                jobs.append((index % N_JOBS, [(el, az, 1.0), (other[0], other[1], 1.0)], 25.0, None))
+            else:
+                jobs.append((index % N_JOBS, [(el, az, 1.0), direction() + (0.5,)], 25.0, None))
+        return 30, 30, jobs
+    if case == "smooth_three_sources":
+        for index in range(4):
+            jobs.append((index % N_JOBS, [direction() + (1.0,), direction() + (0.7,), direction() + (0.5,)], 30.0, None))
+        return 30, 30, jobs
+    if case == "smooth_az_wrap":
+        for index, (el, az) in enumerate([(45.0, 359.2), (45.0, 0.3), (70.0, 0.0), (20.0, 359.95), (60.0, 179.9),
+                                          (60.0, 180.1), (85.0, 358.5), (30.0, 1.4)]):
+            jobs.append((index % 2, [(el, az, 1.0)], 25.0, None))
+        return 30, 30, jobs
+    if case == "smooth_zenith":
+        index = 0
+        for el in np.arange(0.0, 3.01, 0.5):
+            for az in (10.0, 100.0, 190.0, 280.0):
+                jobs.append((index % 2, [(float(el), az, 1.0)], 30.0, None))
+                index += 1
+        return 30, 30, jobs
+    if case == "smooth_mixed":
+        for index in range(8):
+            sources = [direction() + (1.0,)] if index % 2 == 0 else [direction() + (1.0,), direction() + (0.6,)]
+            jobs.append((index % N_JOBS, sources, 25.0, None))
+        return 20, 30, jobs
     if case == "el_steps_clamp":
         for index, (el, az) in enumerate([(2.0, 77.0), (50.0, 10.0), (88.0, 300.0)]):
             jobs.append((index % 2 * 2, [(el, az, 1.0)], 25.0, None))
@@ -147,17 +202,21 @@ def write(case, out_dir, seed="nominal"):
     generator = rng("search", case, seed)
     steps_b, steps_a, jobs = _jobs(case, generator)
     banks = [bank_tab(el_steps=steps_a), bank_tab(el_steps=steps_b)]
+    for bank, smooth in zip(banks, SMOOTH_BANKS.get(case, (0, 0))):
+        bank["smooth"] = smooth
     descs = [default_desc(slot, 0 if slot < 2 else 1) for slot in range(N_JOBS)]
     if case == "chain_from_jac":
         subs = chain_subspaces(generator)
     else:
-        subs = [subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, n_src=n_src)
+        subs = [subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, n_src=n_src,
+                         smooth=banks[descs[slot]["bank"]]["smooth"])
                 for number, (slot, sources, snr, n_src) in enumerate(jobs)]
     in_lines, out_lines, cost_lines = [], [], []
     for sub in subs:
         slot = sub["tag"]["slot"]
         bank = banks[descs[slot]["bank"]]
-        result, grid = search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"])
+        result, grid = search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"], sub_x=bank["sub_x"],
+                                  sub_y=bank["sub_y"])
         in_lines.append(pack.hex_line("sdw_subspace_t", sub))
         out_lines.append(pack.hex_line("sdw_result_t", result))
         if grid is not None:
