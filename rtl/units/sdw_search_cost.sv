@@ -15,56 +15,39 @@ module sdw_search_cost
     output logic signed    [ COST_W-1:0]                           out_cost_minus
 );
 
-  localparam int unsigned PROD_W = SUBVEC_W + STEER_W;
-  localparam int unsigned SUM2_W = PROD_W + 1;
-  localparam int unsigned SUM4_W = PROD_W + 2;
-  localparam int unsigned SUM8_W = PROD_W + 3;
-  localparam int unsigned PQ_SHIFT = 9;
   localparam int unsigned PQ_W = 27;
   localparam int unsigned PM_W = PQ_W + 1;
-  localparam int unsigned PART_SHIFT = 14;
-  localparam int unsigned HIGH_W = PM_W - PART_SHIFT;
   localparam int unsigned SQ_W = 2 * PM_W;
   localparam int unsigned SQ_SUM_W = SQ_W + 2;
-  localparam int unsigned NSQ_W = 2 * STEER_W - 2;
-  localparam int unsigned NORM_W = NSQ_W + 4;
+  localparam int unsigned NORM_W = 2 * STEER_W + 2;
   localparam int unsigned NORM_SHIFT = 14;
   localparam int unsigned DIFF_W = SQ_SUM_W + 1;
   localparam int unsigned COST_SHIFT = 22;
   localparam int unsigned STAGES = 9;
+  localparam int unsigned NORM_DELAY = 3;
 
   // Stage numbers
   localparam int unsigned ST_PROD = 0;
-  localparam int unsigned ST_SUM2 = 1;
-  localparam int unsigned ST_SUM4 = 2;
   localparam int unsigned ST_PQ = 3;
   localparam int unsigned ST_PM = 4;
   localparam int unsigned ST_PART = 5;
   localparam int unsigned ST_SQ = 6;
   localparam int unsigned ST_SQ_SUM = 7;
 
-  logic           [         STAGES-1:0] valid_q;
-  sdw_steer_req_t                       point_q  [           STAGES];
-  logic signed    [         PROD_W-1:0] prod_p_q [          MAX_SRC] [  N_HALF];
-  logic signed    [         PROD_W-1:0] prod_q_q [          MAX_SRC] [  N_HALF];
-  logic signed    [         SUM2_W-1:0] sum2_p_q [          MAX_SRC] [N_HALF/2];
-  logic signed    [         SUM2_W-1:0] sum2_q_q [          MAX_SRC] [N_HALF/2];
-  logic signed    [         SUM4_W-1:0] sum4_p_q [          MAX_SRC] [N_HALF/4];
-  logic signed    [         SUM4_W-1:0] sum4_q_q [          MAX_SRC] [N_HALF/4];
-  logic signed    [           PQ_W-1:0] p_q      [          MAX_SRC];
-  logic signed    [           PQ_W-1:0] q_q      [          MAX_SRC];
-  logic signed    [           PM_W-1:0] pm_q     [          MAX_SRC] [       2];
-  logic           [       2*HIGH_W-1:0] part_hh_q[          MAX_SRC] [       2];
-  logic signed    [HIGH_W+PART_SHIFT:0] part_hl_q[          MAX_SRC] [       2];
-  logic           [   2*PART_SHIFT-1:0] part_ll_q[          MAX_SRC] [       2];
-  logic           [           SQ_W-1:0] sq_q     [          MAX_SRC] [       2];
-  logic           [       SQ_SUM_W-1:0] sq_sum_q [                2];
-  logic           [          NSQ_W-1:0] norm_sq_q[       2 * N_HALF];
-  logic           [         NORM_W-1:0] norm8_q  [           N_HALF];
-  logic           [         NORM_W-1:0] norm4_q  [         N_HALF/2];
-  logic           [         NORM_W-1:0] norm2_q  [         N_HALF/4];
-  logic           [         NORM_W-1:0] norm_q   [ST_SQ_SUM-ST_PM+1];
-  logic signed    [         DIFF_W-1:0] diff     [                2];
+  // Halves of a projection
+  localparam int unsigned TERM_P = 0;
+  localparam int unsigned TERM_Q = 1;
+
+  logic           [    STAGES-1:0]                         valid_q;
+  logic           [           4:0]                         front_en;
+  sdw_steer_req_t [    STAGES-1:0]                         point_q;
+  logic           [   MAX_SRC-1:0][         1:0][PQ_W-1:0] pq;
+  logic           [   MAX_SRC-1:0][         1:0][PM_W-1:0] pm_q;
+  logic           [   MAX_SRC-1:0][         1:0][SQ_W-1:0] square;
+  logic           [           1:0][SQ_SUM_W-1:0]           sq_sum_q;
+  logic           [    NORM_W-1:0]                         norm;
+  logic           [NORM_DELAY-1:0][  NORM_W-1:0]           norm_q;
+  logic signed    [    DIFF_W-1:0]                         diff     [2];
 
   // Advance the valid chain
   always_ff @(posedge clk or negedge rst_n) begin
@@ -76,6 +59,8 @@ module sdw_search_cost
       valid_q <= {valid_q[STAGES-2:0], in_valid};
     end
   end
+
+  assign front_en = {valid_q[ST_PQ:ST_PROD], in_valid};
 
   // Carry the point beside the data
   always_ff @(posedge clk) begin
@@ -89,105 +74,64 @@ module sdw_search_cost
     end
   end
 
-  // Multiply subspace entries by cos psi and sin psi, and square the steering values
-  always_ff @(posedge clk) begin
-    if (in_valid) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        for (int k = 0; k < N_HALF; k++) begin
-          prod_p_q[d][k] <= $signed(sub_vec[d][k]) * $signed(in_vec.cos_psi[k]);
-          prod_q_q[d][k] <= $signed(sub_vec[d][k+N_HALF]) * $signed(in_vec.sin_psi[k]);
-        end
-      end
-      for (int k = 0; k < N_HALF; k++) begin
-        norm_sq_q[k]        <= NSQ_W'($signed(in_vec.cos_psi[k]) * $signed(in_vec.cos_psi[k]));
-        norm_sq_q[k+N_HALF] <= NSQ_W'($signed(in_vec.sin_psi[k]) * $signed(in_vec.sin_psi[k]));
-      end
+  // Project on every source, cos half and sin half
+  for (genvar d = 0; d < MAX_SRC; d++) begin : g_source
+    sdw_search_dot u_dot_p (
+        .clk     (clk),
+        .stage_en(front_en[3:0]),
+        .entry   (sub_vec[d][N_HALF-1:0]),
+        .steer   (in_vec.cos_psi),
+        .dot_q   (pq[d][TERM_P])
+    );
+
+    sdw_search_dot u_dot_q (
+        .clk     (clk),
+        .stage_en(front_en[3:0]),
+        .entry   (sub_vec[d][N_ELEM-1:N_HALF]),
+        .steer   (in_vec.sin_psi),
+        .dot_q   (pq[d][TERM_Q])
+    );
+
+    // Square p + q and p - q
+    for (genvar m = 0; m < 2; m++) begin : g_sign
+      sdw_search_square #(
+          .IN_W(PM_W)
+      ) u_square (
+          .clk     (clk),
+          .stage_en(valid_q[ST_PART:ST_PM]),
+          .value   (pm_q[d][m]),
+          .square_q(square[d][m])
+      );
     end
   end
 
-  // Add in pairs
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_PROD]) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        for (int k = 0; k < N_HALF / 2; k++) begin
-          sum2_p_q[d][k] <= SUM2_W'(prod_p_q[d][2*k]) + SUM2_W'(prod_p_q[d][2*k+1]);
-          sum2_q_q[d][k] <= SUM2_W'(prod_q_q[d][2*k]) + SUM2_W'(prod_q_q[d][2*k+1]);
-        end
-      end
-      for (int k = 0; k < N_HALF; k++) begin
-        norm8_q[k] <= NORM_W'(norm_sq_q[2*k]) + NORM_W'(norm_sq_q[2*k+1]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_SUM2]) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        for (int k = 0; k < N_HALF / 4; k++) begin
-          sum4_p_q[d][k] <= SUM4_W'(sum2_p_q[d][2*k]) + SUM4_W'(sum2_p_q[d][2*k+1]);
-          sum4_q_q[d][k] <= SUM4_W'(sum2_q_q[d][2*k]) + SUM4_W'(sum2_q_q[d][2*k+1]);
-        end
-      end
-      for (int k = 0; k < N_HALF / 2; k++) begin
-        norm4_q[k] <= norm8_q[2*k] + norm8_q[2*k+1];
-      end
-    end
-  end
-
-  // Finish the dot products and round p and q
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_SUM4]) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        p_q[d] <= PQ_W'((SUM8_W'(sum4_p_q[d][0]) + SUM8_W'(sum4_p_q[d][1]) +
-                         SUM8_W'(1 << (PQ_SHIFT - 1))) >>> PQ_SHIFT);
-        q_q[d] <= PQ_W'((SUM8_W'(sum4_q_q[d][0]) + SUM8_W'(sum4_q_q[d][1]) +
-                         SUM8_W'(1 << (PQ_SHIFT - 1))) >>> PQ_SHIFT);
-      end
-      for (int k = 0; k < N_HALF / 4; k++) begin
-        norm2_q[k] <= norm4_q[2*k] + norm4_q[2*k+1];
-      end
-    end
-  end
+  sdw_search_norm u_norm (
+      .clk     (clk),
+      .stage_en(front_en),
+      .cos_psi (in_vec.cos_psi),
+      .sin_psi (in_vec.sin_psi),
+      .norm_q  (norm)
+  );
 
   // Form p + q and p - q
   always_ff @(posedge clk) begin
     if (valid_q[ST_PQ]) begin
       for (int d = 0; d < MAX_SRC; d++) begin
-        pm_q[d][0] <= PM_W'(p_q[d]) + PM_W'(q_q[d]);
-        pm_q[d][1] <= PM_W'(p_q[d]) - PM_W'(q_q[d]);
+        pm_q[d][0] <= PM_W'($signed(pq[d][TERM_P])) + PM_W'($signed(pq[d][TERM_Q]));
+        pm_q[d][1] <= PM_W'($signed(pq[d][TERM_P])) - PM_W'($signed(pq[d][TERM_Q]));
       end
-      norm_q[0] <= norm2_q[0] + norm2_q[1];
     end
   end
 
-  // Square in two steps, high and low halves first
+  // Delay the norm to the squares
   always_ff @(posedge clk) begin
     if (valid_q[ST_PM]) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        for (int m = 0; m < 2; m++) begin
-          logic signed [HIGH_W-1:0] pm_high;
-          logic [PART_SHIFT-1:0] pm_low;
-          pm_high = HIGH_W'(pm_q[d][m] >>> PART_SHIFT);
-          pm_low  = pm_q[d][m][PART_SHIFT-1:0];
-          part_hh_q[d][m] <= (2 * HIGH_W)'(pm_high * pm_high);
-          part_hl_q[d][m] <= pm_high * $signed({1'b0, pm_low});
-          part_ll_q[d][m] <= (2 * PART_SHIFT)'(pm_low) * (2 * PART_SHIFT)'(pm_low);
-        end
-      end
-      norm_q[1] <= norm_q[0];
+      norm_q[0] <= norm;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_q[ST_PART]) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        for (int m = 0; m < 2; m++) begin
-          sq_q[d][m] <= SQ_W'({part_hh_q[d][m], (2 * PART_SHIFT)'(0)} +
-                              (SQ_W'(part_hl_q[d][m]) <<< (PART_SHIFT + 1)) +
-                              SQ_W'(part_ll_q[d][m]));
-        end
+    for (int s = 1; s < NORM_DELAY; s++) begin
+      if (valid_q[ST_PM+s]) begin
+        norm_q[s] <= norm_q[s-1];
       end
-      norm_q[2] <= norm_q[1];
     end
   end
 
@@ -195,16 +139,15 @@ module sdw_search_cost
   always_ff @(posedge clk) begin
     if (valid_q[ST_SQ]) begin
       for (int m = 0; m < 2; m++) begin
-        sq_sum_q[m] <= SQ_SUM_W'(sq_q[0][m]) + SQ_SUM_W'(sq_q[1][m]) + SQ_SUM_W'(sq_q[2][m]);
+        sq_sum_q[m] <= SQ_SUM_W'(square[0][m]) + SQ_SUM_W'(square[1][m]) + SQ_SUM_W'(square[2][m]);
       end
-      norm_q[3] <= norm_q[2];
     end
   end
 
   // Subtract from the norm of the steering vector
   always_comb begin
     for (int m = 0; m < 2; m++) begin
-      diff[m] = (DIFF_W'(norm_q[3]) <<< NORM_SHIFT) - DIFF_W'(sq_sum_q[m]);
+      diff[m] = (DIFF_W'(norm_q[NORM_DELAY-1]) <<< NORM_SHIFT) - DIFF_W'(sq_sum_q[m]);
     end
   end
 

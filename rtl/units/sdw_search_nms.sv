@@ -31,64 +31,64 @@ module sdw_search_nms
 
   typedef logic signed [COST_W-1:0] cost_t;
 
-  // Row buffers as two rotating halves each
-  cost_t              fill_q          [ HALVES] [HALF];
-  cost_t              below_q         [ HALVES] [HALF];
-  cost_t              centre_q        [ HALVES] [HALF];
-  cost_t              above_q         [ HALVES] [HALF];
-  cost_t              fill_next       [ HALVES] [HALF];
+  // Row buffers as two rotating halves each, packed so that synthesis keeps them as flops
+  logic  [HALVES-1:0][HALF-1:0][COST_W-1:0] fill_q;
+  logic  [HALVES-1:0][HALF-1:0][COST_W-1:0] below_q;
+  logic  [HALVES-1:0][HALF-1:0][COST_W-1:0] centre_q;
+  logic  [HALVES-1:0][HALF-1:0][COST_W-1:0] above_q;
+  logic  [HALVES-1:0][HALF-1:0][COST_W-1:0] fill_next;
 
-  logic               active_q;
-  logic  [FILL_W-1:0] fill_row_q;
-  logic  [STEP_W-1:0] step_q;
-  logic  [ ROW_W-1:0] rows_q;
-  logic               step;
-  logic               step_last;
-  logic               final_step;
-  logic               flushing;
-  logic               in_row;
-  logic  [ COL_W-1:0] col_base_q;
+  logic                                     active_q;
+  logic  [FILL_W-1:0]                       fill_row_q;
+  logic  [STEP_W-1:0]                       step_q;
+  logic  [ ROW_W-1:0]                       rows_q;
+  logic                                     step;
+  logic                                     step_last;
+  logic                                     final_step;
+  logic                                     flushing;
+  logic                                     in_row;
+  logic  [ COL_W-1:0]                       col_base_q;
 
-  cost_t              zen_cost_q;
-  logic               zen_min_q;
-  logic               zen_below_all;
+  cost_t                                    zen_cost_q;
+  logic                                     zen_min_q;
+  logic                                     zen_below_all;
 
-  logic               pass;
-  logic  [ ROW_W-1:0] pass_row;
-  logic               pass_has_below;
-  logic               pass_zen_above;
+  logic                                     pass;
+  logic  [ ROW_W-1:0]                       pass_row;
+  logic                                     pass_has_below;
+  logic                                     pass_zen_above;
 
-  cost_t              win_above       [ HALVES] [   4];
-  cost_t              win_centre      [ HALVES] [   4];
-  cost_t              win_below       [ HALVES] [   4];
-  logic               is_min          [ HALVES] [   2];
+  cost_t                                    win_above       [ HALVES] [4];
+  cost_t                                    win_centre      [ HALVES] [4];
+  cost_t                                    win_below       [ HALVES] [4];
+  logic                                     is_min          [ HALVES] [2];
 
-  logic               cand_valid_q    [ CAND_N];
-  cost_t              cand_cost_q     [ CAND_N];
-  logic  [ KEY_W-1:0] cand_key_q      [ CAND_N];
-  logic               list_valid_q    [MAX_SRC];
-  cost_t              list_cost_q     [MAX_SRC];
-  logic  [ KEY_W-1:0] list_key_q      [MAX_SRC];
-  logic               list_valid_next [MAX_SRC];
-  cost_t              list_cost_next  [MAX_SRC];
-  logic  [ KEY_W-1:0] list_key_next   [MAX_SRC];
-  logic               cand_any;
+  logic                                     cand_valid_q    [ CAND_N];
+  cost_t                                    cand_cost_q     [ CAND_N];
+  logic  [ KEY_W-1:0]                       cand_key_q      [ CAND_N];
+  logic                                     list_valid_q    [MAX_SRC];
+  cost_t                                    list_cost_q     [MAX_SRC];
+  logic  [ KEY_W-1:0]                       list_key_q      [MAX_SRC];
+  logic                                     list_valid_next [MAX_SRC];
+  cost_t                                    list_cost_next  [MAX_SRC];
+  logic  [ KEY_W-1:0]                       list_key_next   [MAX_SRC];
+  logic                                     cand_any;
 
-  logic  [       1:0] finish_q;
-  logic               done_q;
+  logic  [       1:0]                       finish_q;
+  logic                                     done_q;
 
-  logic               r1_valid_s1_q;
-  cost_t              r1_cost_s1_q    [ CAND_N];
-  logic  [ COL_W-1:0] r1_col_s1_q     [ CAND_N];
-  logic               r1_valid_s2_q;
-  cost_t              r1_cost_s2_q    [      2];
-  logic  [ COL_W-1:0] r1_col_s2_q     [      2];
-  logic               r1_valid_s3_q;
-  cost_t              r1_cost_s3_q;
-  logic  [ COL_W-1:0] r1_col_s3_q;
-  logic               r1_best_valid_q;
-  cost_t              r1_best_cost_q;
-  logic  [ COL_W-1:0] r1_best_col_q;
+  logic                                     r1_valid_s1_q;
+  cost_t                                    r1_cost_s1_q    [ CAND_N];
+  logic  [ COL_W-1:0]                       r1_col_s1_q     [ CAND_N];
+  logic                                     r1_valid_s2_q;
+  cost_t                                    r1_cost_s2_q    [      2];
+  logic  [ COL_W-1:0]                       r1_col_s2_q     [      2];
+  logic                                     r1_valid_s3_q;
+  cost_t                                    r1_cost_s3_q;
+  logic  [ COL_W-1:0]                       r1_col_s3_q;
+  logic                                     r1_best_valid_q;
+  cost_t                                    r1_best_cost_q;
+  logic  [ COL_W-1:0]                       r1_best_col_q;
 
   // Point x ahead of neighbour n, where a later neighbour loses ties
   function automatic logic ahead(input cost_t x, input cost_t n, input logic n_later);

@@ -4,6 +4,10 @@ rtl/units/sdw_steer_sine.sv
 rtl/units/sdw_steer.sv
 rtl/units/sdw_search_rank.sv
 rtl/units/sdw_search_nms.sv
+rtl/units/sdw_search_mul.sv
+rtl/units/sdw_search_dot.sv
+rtl/units/sdw_search_norm.sv
+rtl/units/sdw_search_square.sv
 rtl/units/sdw_search_cost.sv
 rtl/units/sdw_search.sv
 rtl/check/sdw_search_chk.sv
