@@ -8,6 +8,8 @@ Files written to the vector folder, as the search specification lists them:
     search_out.hex  sdw_result_t, one line a job
     cost_map.hex    for every job with D >= 1, the 1 + 120E coarse costs in
                     raster order, 8 hex digits a line
+    steer_tab.hex   N_BANKS lines of sdw_bank_tab_t as the testbench gives
+                    them to steer
 
 Slots 0 and 1 use bank 0 (elevation field of view 30 steps), slots 2 and 3
 bank 1, whose field of view the case sets.  The subspace of a job is the
@@ -18,6 +20,10 @@ model's run time.
 The smooth_ cases set the smoothing bit of both banks, or of bank 0 only in
 smooth_mixed.  Their subspaces come from the smoothed 9x9 real matrix, placed
 in steering lane order as order places them, and their paths are coherent.
+Each also runs as a _stand_in case, where steer sees the bank with smoothing
+cleared and the subarray positions in lanes 0 to 3, and the testbench sets
+the centre and unused lanes.  Those cases check search in smoothing mode with
+a steer that builds only the 16-element vector.
 """
 
 import os
@@ -58,6 +64,9 @@ SMOOTH_BANKS = {
     "smooth_zenith": (1, 1),
     "smooth_mixed": (1, 0),
 }
+STAND_IN = "_stand_in"
+for _name in list(SMOOTH_BANKS):
+    CASES[_name + STAND_IN] = CASES[_name] + ", steer stand-in"
 
 
 def subspace(generator, sources, snr_db, tag, channel=None, n_src=None, noiseless=False, smooth=0):
@@ -198,7 +207,20 @@ def _jobs(case, generator):
     raise KeyError(case)
 
 
+def steer_view(bank):
+    """The bank as steer sees it in a stand-in case: smoothing cleared, subarray positions in lanes 0 to 3."""
+    view = dict(bank)
+    if bank["smooth"]:
+        view["smooth"] = 0
+        view["pos_x"] = list(bank["sub_x"]) + list(bank["pos_x"][len(bank["sub_x"]):])
+        view["pos_y"] = list(bank["sub_y"]) + list(bank["pos_y"][len(bank["sub_y"]):])
+    return view
+
+
 def write(case, out_dir, seed="nominal"):
+    stand_in = case.endswith(STAND_IN)
+    if stand_in:
+        case = case[:-len(STAND_IN)]
     generator = rng("search", case, seed)
     steps_b, steps_a, jobs = _jobs(case, generator)
     banks = [bank_tab(el_steps=steps_a), bank_tab(el_steps=steps_b)]
@@ -223,6 +245,8 @@ def write(case, out_dir, seed="nominal"):
             cost_lines += ["%08x" % search.to_word(cost) for cost in grid]
     pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", descs)
     pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", banks)
+    pack.write_hex(os.path.join(out_dir, "steer_tab.hex"), "sdw_bank_tab_t",
+                   [steer_view(bank) for bank in banks] if stand_in else banks)
     for name, lines in (("search_in.hex", in_lines), ("search_out.hex", out_lines), ("cost_map.hex", cost_lines)):
         with open(os.path.join(out_dir, name), "w") as handle:
             handle.write("".join(line + "\n" for line in lines))

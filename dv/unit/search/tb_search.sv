@@ -12,6 +12,7 @@ module tb_search;
   localparam int DISTURB_NONE = 0;
   localparam int DISTURB_ABORT = 1;
   localparam int DISTURB_RESET = 2;
+  localparam logic [STEER_W-1:0] SMOOTH_CENTRE = STEER_W'(92682);
 
   logic clk;
   logic rst_n;
@@ -21,6 +22,7 @@ module tb_search;
   sdw_subspace_t order_search_sub;
   sdw_job_desc_t [N_JOBS-1:0] sched_all_desc;
   sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_tab_t [N_BANKS-1:0] steer_tab;
   logic search_steer_load;
   sdw_steer_job_t search_steer_job;
   logic search_steer_clear;
@@ -28,6 +30,8 @@ module tb_search;
   sdw_steer_req_t [STEER_LANES-1:0] search_steer_req;
   logic [STEER_LANES-1:0] steer_search_valid;
   sdw_steer_vec_t [STEER_LANES-1:0] steer_search_vec;
+  sdw_steer_vec_t [STEER_LANES-1:0] steer_plain_vec;
+  logic stand_in_q;
   logic search_wr_valid;
   logic wr_search_ready;
   sdw_result_t search_wr_result;
@@ -60,15 +64,37 @@ module tb_search;
       .clk               (clk),
       .rst_n             (rst_n),
       .sched_all_desc    (sched_all_desc),
-      .cfg_all_tab       (cfg_all_tab),
+      .cfg_all_tab       (steer_tab),
       .search_steer_load (search_steer_load),
       .search_steer_job  (search_steer_job),
       .search_steer_clear(search_steer_clear),
       .search_steer_valid(search_steer_valid),
       .search_steer_req  (search_steer_req),
       .steer_search_valid(steer_search_valid),
-      .steer_search_vec  (steer_search_vec)
+      .steer_search_vec  (steer_plain_vec)
   );
+
+  // Stand in for smoothing-mode steering where the steer table clears the bit. Steer then builds
+  // the plain vector from the subarray positions, and the centre and unused lanes are set here.
+  always @(posedge clk) begin
+    if (search_steer_load) begin
+      int unsigned bank;
+      bank = int'(sched_all_desc[search_steer_job.slot].bank);
+      stand_in_q <= cfg_all_tab[bank].smooth && !steer_tab[bank].smooth;
+    end
+  end
+
+  always_comb begin
+    steer_search_vec = steer_plain_vec;
+    if (stand_in_q) begin
+      for (int lane = 0; lane < STEER_LANES; lane++) begin
+        for (int k = SUB_HALF; k < N_HALF; k++) begin
+          steer_search_vec[lane].cos_psi[k] = (k == SUB_CENTRE) ? SMOOTH_CENTRE : '0;
+          steer_search_vec[lane].sin_psi[k] = '0;
+        end
+      end
+    end
+  end
 
   sdw_search u_search (
       .clk               (clk),
@@ -130,6 +156,15 @@ module tb_search;
       code = $fscanf(fd, "%h\n", tab_word);
       if (code != 1) fail("short tab.hex");
       cfg_all_tab[i] = sdw_bank_tab_t'(tab_word);
+    end
+    $fclose(fd);
+
+    fd = $fopen({vec_dir, "/steer_tab.hex"}, "r");
+    if (fd == 0) fail("cannot open steer_tab.hex");
+    for (int i = 0; i < N_BANKS; i++) begin
+      code = $fscanf(fd, "%h\n", tab_word);
+      if (code != 1) fail("short steer_tab.hex");
+      steer_tab[i] = sdw_bank_tab_t'(tab_word);
     end
     $fclose(fd);
 
@@ -264,6 +299,7 @@ module tb_search;
     order_search_valid = 1'b0;
     order_search_sub = '0;
     take_ready = 1'b0;
+    stand_in_q = 1'b0;
     read_vectors();
     $display("search %s: %0d jobs, %0d map costs", case_name, n_jobs, map_list.size());
     repeat (5) @(posedge clk);
