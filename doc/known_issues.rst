@@ -51,8 +51,9 @@ Verification
   ``smooth_zenith`` and ``smooth_mixed``) fail, because sdw_steer does not yet
   send the nine-element subarray vector. The search checker stops each of them
   at the first steering vector of a smoothing-mode job
-  (``a_smooth_steer_lanes``). Search itself has not run in smoothing mode
-  against the model.
+  (``a_smooth_steer_lanes``). Their ``_stand_in`` copies pass. In those the
+  testbench, not steer, sets the centre and unused lanes, so they check
+  search in smoothing mode and not the steering vector itself.
 - ``make coverage`` (90% of lines and branches with the test plan's cover
   points) is not built yet.
 - The control-plane proofs (``formal/ctrl``) are bounded: the check passes at
@@ -86,8 +87,16 @@ Implementation
 - sdw_steer cannot be synthesized by the flow: Yosys turns the case table of
   ``sdw_sine_rom`` into a 27,648-bit ROM in 38 places, over the flow's
   4,096-bit memory limit. The table must become logic or a shared constant.
-- sdw_search did not map: ABC stopped with status F after 19 minutes.
-  Full-design synthesis (``make synth``) therefore has not run.
+- sdw_search maps and meets 2,500 ps before placement (963 ps of slack), but
+  it is 930,867 cells (104,496 um^2). Each of its 160 multipliers is mapped
+  at about 5,100 cells by the area script of ABC. That is far over the size at
+  which a unit is laid out whole, so search has no layout and no routed
+  timing.
+- The synthesis front end makes one module for every instance, so the 128
+  product multipliers, 32 squares, 12 dot products and 12 squarers of search
+  are mapped one by one. The search synthesis therefore takes about 40
+  minutes with two cores.
+- Full-design synthesis (``make synth``) has not run.
 - A block laid out alone fails hold at its inputs, because the minimum input
   delay is counted from the ideal clock while the capturing flops see the
   clock-tree delay. The wr layout stopped in clock-tree synthesis for this

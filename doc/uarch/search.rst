@@ -81,6 +81,92 @@ values changes only to second order. Together with the 17-bit steering values
 and the 24-bit p and q this keeps the cost resolution fine enough near the
 horizon, where the cost changes little per 0.1 degree of elevation.
 
+Cost pipeline
+-------------
+
+Each steer lane has its own cost lane (``sdw_search_cost``), a pipeline of
+nine stages that takes one steering vector a cycle. Stage s is enabled by the
+valid bit of stage s - 1, and an abort clears only the valid bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Operation
+     - Held in
+   * - 0
+     - 48 products e(d, k) c(k) and e(d, k+8) s(k), 16 squares of the
+       steering values
+     - ``sdw_search_mul``
+   * - 1, 2
+     - pair sums of the products and of the squares
+     - ``sdw_search_dot``, ``sdw_search_norm``
+   * - 3
+     - p(d) and q(d) rounded to 27 bits
+     - ``sdw_search_dot``
+   * - 4
+     - p + q and p - q (28 bits), A (40 bits)
+     - ``sdw_search_cost``, ``sdw_search_norm``
+   * - 5
+     - partial products of the 14-bit halves of p + q and p - q
+     - ``sdw_search_square``
+   * - 6
+     - the six squares (56 bits)
+     - ``sdw_search_square``
+   * - 7
+     - the sums over sources of (p + q)^2 and of (p - q)^2
+     - ``sdw_search_cost``
+   * - 8
+     - ``cost_plus`` and ``cost_minus``
+     - ``sdw_search_cost``
+
+Every stage holds at most one multiply of 19 by 19 bits or one addition of
+three operands. The leaf modules must stay separate modules, because
+hierarchical synthesis then maps every leaf instance as a netlist of a few
+thousand gates. The two cost lanes hold about 200,000 generic gates each, and
+one cost lane mapped as a single module did not finish technology mapping.
+
+Synthesis
+---------
+
+You synthesize and time search alone with ``make -C syn synth-block
+SDW_BLOCK=search``. The figures below are at the slow corner (ASAP7 WC)
+before placement, with ideal clocks and the 500 ps input delay of the
+constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um^2)
+     - Worst setup slack (ps)
+     - Worst path
+   * - 930,867
+     - 104,496
+     - 963
+     - ``steer_search_vec[10]`` to a product flop of a norm square
+
+The run took 40 minutes with two cores, of which technology mapping took 16
+minutes, and Yosys peaked at 2.0 GB. The 160 multipliers of the two cost
+lanes are mapped at about 5,100 cells each and make up most of the cells.
+
+Smoothing mode
+--------------
+
+A payload with ``smooth`` set carries each eigenvector in the nine steering
+lanes 0 to 4 and 8 to 11. Search clears the other seven lanes of every
+vector when it takes the payload, so the cost depends only on the nine
+entries. Steer sends the nine-element subarray vector in the same lanes, with
+the centre entry (92682, which is 1/sqrt 2 with 17 fraction bits) in
+``cos_psi`` lane 4.
+
+Nothing else changes. p and q are formed from the same lanes, and the centre
+entry sits in a cos lane, which the point (el, az + 180) leaves unchanged, so
+that point still negates only q and one vector gives both costs of the pair.
+A is computed from the values that arrive, so it is close to 4.5 in place of
+8 with the same 34 fraction bits. The grid, minima, zooms and result are the
+same in both modes.
+
 Coarse grid
 -----------
 
@@ -213,8 +299,17 @@ vector folder, one packed value a line in hex:
    * - ``cost_map.hex``
      - for every job with D >= 1, the 1 + 120E coarse costs in raster order,
        8 hex digits a line
+   * - ``steer_tab.hex``
+     - ``N_BANKS`` lines of ``sdw_bank_tab_t``, the tables steer is given
 
 The testbench compares the coarse costs where they enter the non-maximum
 suppression, and every result. It cuts every fourth job with an abort or a
 reset at a random cycle and sends it again, and it checks the 1,400-cycle
 limit on every job.
+
+The smoothing-mode cases (``smooth_``) give steer the bank tables unchanged.
+Their ``_stand_in`` copies give steer each smoothing bank with ``smooth``
+cleared and ``sub_x``, ``sub_y`` in lanes 0 to 3 of ``pos_x``, ``pos_y``. The
+testbench then sets the centre lane and clears the unused lanes of those
+jobs' vectors, which gives search the nine-element vector that the model
+expects while steer builds only the 16-element one.
