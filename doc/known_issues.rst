@@ -8,10 +8,36 @@ A release needs every feature and no known data corruption or hang.
 Accuracy
 --------
 
-- Use case 4 misses its target: on 500 packets of two equal sources 25
-  degrees apart at 20 dB, 35.0% have both angles within 1 degree against the
-  90% required (``make use-case-4``). Most misses report three sources,
-  because of the offset bias of the next-but-one line.
+- Use case 4 misses its target in the bit-true model: on 500 packets of two
+  equal-power coherent paths 25 degrees apart at 20 dB in smoothing mode,
+  391 (78.2%) have both paths within 1 degree of MUSIC against the 90%
+  required (``make use-case-4``). 17 misses are coherence errors (next line)
+  and 2 find no source. The other 90 are solved with a path more than 1
+  degree off, mostly in elevation above 60 degrees. For 81 of those
+  90, a double-precision search of the engine's own eigenvectors finds
+  MUSIC's peaks, so the subspace is right and the engine's search ends
+  elsewhere in the broad, shallow minima of the 3x3 subarray steering
+  vector. Its 3 degree coarse grid, its two 7x7 zooms (which reach at most
+  1.8 degrees from a coarse point) and its fixed-point cost were not tried
+  apart, so which of them decides is open.
+- Two coherent paths can cancel at the reference antenna. The reference
+  samples then fail the drift coherence check and the packet gets an error
+  record: 17 of the 500 use case 4 packets, and 6 of 294 two-path and
+  three-path packets of the sample-size study.
+- In smoothing mode even double-precision MUSIC has both paths within 1
+  degree of the true directions in only 67.8% of the use case 4
+  packets, because the 3x3 subarray spans two element spacings where the
+  array spans three. The acceptance figure, which is judged against MUSIC in the same
+  mode, does not show this.
+- The MUSIC truth takes the best minima at least 1 degree apart, so in the
+  broad minima of the smoothing mode it can return two peaks close together
+  for one path and none for the other. In 14 of the 90 solved use case 4
+  misses the two MUSIC peaks lie within 5 degrees of each other although the
+  paths are 25 degrees apart, so part of the miss count is against a truth
+  that itself misses a path.
+- The top-level run of use case 4 in smoothing mode has not been made, so
+  the source counts and ranked peaks of the design in that mode are not yet
+  compared with the bit-true model.
 - Use case 1 meets its target only for full-length CTEs (98.10% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.3% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
@@ -28,13 +54,19 @@ Accuracy
 - The offset refinement assumes that every source of a packet is a path of one
   transmitter's tone, so the sources keep fixed relative phases. Two sources
   whose relative phase changes between snapshots (two transmitters at once)
-  bias the refined step: on 40 such packets of the two-source case (25 degrees
-  apart, 20 dB), 13 had both angles within 1 degree, against 36 with the true
-  step. ``dv/accuracy/use_case_4.py`` keeps this measurement.
-- Three coherent paths cannot be resolved in one packet. The transformed
-  matrix of one tone has rank two at most, so order finds at most two
-  sources. Spatial smoothing over subarrays, which would restore the rank, is
-  not built.
+  bias the refined step. On 100 such packets in smoothing mode (25 degrees
+  apart, 20 dB), 31 have both angles within 1 degree of MUSIC, 32 records
+  are no-source records and 2 are coherence errors. With the engine's own
+  step in MUSIC, 49 of the 66 solved packets would be within 1 degree.
+  ``dv/accuracy/use_case_4.py`` keeps this measurement.
+- Three coherent paths from one packet are resolved only in smoothing mode,
+  and there only in part: on 100 packets (25 degrees apart, 20 dB) 93
+  records report three sources and 60 have every path within 1 degree of
+  MUSIC.
+- The MDL sample size of the smoothing mode (T = 2 count) was chosen from a
+  study at 20 dB with one packet per context (count 4). The three candidates
+  differ by one to four packets in 294, and other SNRs and merged contexts
+  were not studied.
 - When the reference antenna is switched late in each snapshot (positions 12
   to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
   the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such

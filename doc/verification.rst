@@ -104,7 +104,12 @@ shares neither the engine's offset estimate nor its rounding. It takes the
 eigenvectors from ``scipy.linalg.eigh`` with the known source count, and its
 peaks are the minima of the 0.05 degree grid. The elevation error is measured
 directly and the azimuth error along the sphere (times the sine of the
-elevation).
+elevation). Because that figure shrinks toward zenith, every script also
+prints the raw azimuth error of the paths at 10 degrees of elevation and
+more beside it. Under a bank with ``SMOOTH`` set, MUSIC uses the same
+smoothing as the engine: the four 3x3 subarray covariances are averaged,
+forward-backward averaged and made real with the 9x9 transform, and the
+steering vector is the nine-element one of the subarray.
 
 A run uses one bank, as one locator would: a switching map, element errors
 and the calibration table that removes them, all drawn from the seed name.
@@ -123,15 +128,24 @@ packet gives one fix. Packets are 160 us CTEs with 1 us slots unless stated.
      - The same with every legal CTE length and slot duration (1 to 4
        snapshots)
    * - ``python3 dv/accuracy/use_case_4.py``
-     - 500 packets of two equal-power sources 25 degrees apart at 20 dB,
-       against the 90% target within 1 degree
-   * - ``python3 dv/accuracy/use_case_4.py --multipath``
-     - Two and three coherent paths, from one packet and from four packets
-       of one tag (no target)
+     - 500 packets of two equal-power coherent paths 25 degrees apart at 20
+       dB in smoothing mode, against the 90% target within 1 degree, then
+       100 packets each of three other populations with no target (below)
+   * - ``python3 dv/accuracy/smooth_sample_size.py``
+     - The source count of one, two and three coherent paths in smoothing
+       mode for three MDL sample sizes, in floating point and bit-true (the
+       study of the order unit specification)
 
 Every script prints each miss and ends with a PASS or FAIL line, and exits
 non-zero on a miss of its target. ``--count``, ``--seed-name`` and ``--jobs``
-change the size, the draw and the number of processes.
+change the size, the draw and the number of processes. ``make use-case-4``
+runs the use case 4 script with ``COUNT`` packets (500 by default).
+
+In use case 4 the two sources of a packet are paths of one tag's tone. They
+share the carrier offset, and their relative phase is drawn uniformly over
+the whole circle for every packet and held for all its samples, so 0 and 180
+degrees occur. Every packet goes into a fresh context, and the source count
+and the ranked peaks are those of the bit-true model's record.
 
 To check the design itself, write a top-level vector folder of the same
 packets, run the top-level testbench on it and judge the records it wrote:
@@ -170,14 +184,17 @@ Results
    * - Use case 1, top level, 200 packets
      - 197 within 0.25 degree (98.5%). All 200 records equal the model's.
      - 98%, bit-exact
-   * - Use case 4, model, 500 packets (seed ``two_source_walk``)
-     - 175 with both sources within 1 degree (35.0%). 277 records report
-       three sources and 30 report none (23 incoherent reference, 2 offset
-       limit, 5 no source).
+   * - Use case 4, model, 500 packets of two coherent paths in smoothing
+       mode (seed ``two_path_walk``)
+     - 391 with both paths within 1 degree of MUSIC (78.2%). Of the 109
+       misses, 17 records are drift coherence errors, 2 find no source and
+       90 are solved with a path more than 1 degree off, 64 of the 109 with
+       a MUSIC elevation above 75 degrees. 480 records report two sources.
      - 90%
-   * - Use case 4, top level, 20 packets
-     - Every source count and ranked peak equals the model's. 4 of 20 within
-       1 degree.
+   * - Use case 4, top level
+     - Not run in smoothing mode. An earlier 20-packet run, on two sources
+       of independent phase without smoothing, had every source count and
+       ranked peak equal to the model's.
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A
@@ -186,13 +203,25 @@ which is 0.25 degree of elevation near 75 degrees and more toward the
 horizon, where the elevation is least defined. A packet of one snapshot has
 no snapshot-to-snapshot phase to refine the step, and the eight reference
 samples alone leave it too coarse, which the drift unit specification states
-for the step alone. Two sources fail use case 4
-for a different reason: the second source changes phase between snapshots,
-which moves the snapshot-to-snapshot phase that refines the offset step. The
-step is then wrong by up to 0.04 turn per us, the smeared covariance shows a
-third eigenvalue, and MDL reports three sources. In a sample of 40 packets,
-the model resolves both sources in 13 with its own step and in 35 (87.5%)
-with the true step put in its place.
+for the step alone.
+
+The use case 4 misses fall into three groups. Two coherent paths can cancel
+each other at the reference antenna, and the reference samples then fail the
+drift coherence check (17 packets). Two packets find no source. The other 90
+are solved with a path more than 1 degree from MUSIC, and 64 of all the
+misses have a MUSIC elevation above 75 degrees. The offset estimate is not
+the cause: scored against MUSIC fed with the engine's own offset step, 388 of
+the 481 solved packets are within 1 degree and none of the misses passes.
+The signal subspace is not the cause either. A double-precision search of
+the MUSIC cost built from the engine's own selected eigenvectors
+(``use_case_4.py --subspace-check``) finds MUSIC's peaks within 1 degree in
+81 of the 90 solved misses. In
+smoothing mode the steering vector spans a 3x3 subarray only, so the minima
+are broad, and toward the horizon they are long and flat in elevation. The
+engine's search then ends on another point of the valley, or ranks a second
+minimum near the stronger path ahead of the weaker one. Its coarse grid, its
+zoom reach and its fixed-point cost were not tried apart. MUSIC itself has both paths within 1 degree of the true
+directions in 67.8% of the 500 packets.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -228,50 +257,63 @@ solve starting every 2,917 cycles in every back-to-back run. That is the
 Jacobi array's time for 8 sweeps, against a target of one solve per 8,000
 cycles. The committed testbench does not report it.
 
-Coherent multipath
-~~~~~~~~~~~~~~~~~~
+Smoothing mode populations
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Two or three paths of one transmitter, 25 degrees apart at 20 dB, with
-relative phases fixed within a packet and drawn again for every packet. One
-packet of four snapshots gives a forward-backward-averaged real matrix of rank
-2 at most, so three coherent paths cannot be resolved from one packet. Runs of
-four packets of one tag are merged by the context store. The table gives 30
-trials a row (seed ``two_source_walk``), judged on the last record of each
-run against the true directions.
+``use_case_4.py`` measures three more populations of 100 packets after the
+acceptance run, with no target. Every packet has paths 25 degrees apart at
+20 dB, goes into a fresh context and is judged against MUSIC in the mode of
+its bank (seed ``two_path_walk``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Paths
-     - Packets
-     - D = 2
-     - D = 3
-     - All paths within 1 degree
-     - MUSIC of one packet, all paths
-   * - 2
-     - 1
-     - 26
-     - 0
-     - 15
-     - 16
-   * - 2
-     - 4
-     - 28
-     - 2
-     - 25
-     - 16
-   * - 3
-     - 1
-     - 29
-     - 0
-     - 0
-     - 0
-   * - 3
-     - 4
-     - 0
-     - 30
-     - 20
-     - 0
+   * - Population
+     - Records by source count
+     - All paths within 1 degree of MUSIC
+     - All paths within 1 degree of the true directions
+   * - Two coherent paths, smoothing (acceptance run, 500 packets)
+     - D = 0 in 19, D = 1 in 1, D = 2 in 480
+     - 78.2%
+     - 59.6%
+   * - Three coherent paths, smoothing
+     - D = 2 in 7, D = 3 in 93
+     - 60 of 100
+     - 27 of 100
+   * - Two coherent paths, no smoothing
+     - D = 0 in 4, D = 1 in 9, D = 2 in 87
+     - 74 of 100
+     - 54 of 100
+   * - Two sources of independent phase (a collision), smoothing
+     - D = 0 in 34, D = 1 in 4, D = 2 in 61, D = 3 in 1
+     - 31 of 100
+     - 24 of 100
 
-Single-packet results for two coherent paths match double-precision MUSIC
-with a known source count, and three paths need several packets of one tag.
+Without smoothing, MUSIC shares the engine's blind spot at relative phases
+near 0 and 180 degrees, so agreement with MUSIC overstates that population.
+The collision population loses most packets to the offset refinement, which
+assumes one transmitter per packet. 32 of its records are no-source records
+and 2 are coherence errors. Scored against MUSIC fed with the engine's own
+offset step, 49 of its 66 solved packets are within 1 degree, against 31
+with the true step. For the other populations the engine's step changes the
+figure by at most one packet. MUSIC itself has every path within 1 degree of
+the true directions in 29 of the 100 three-path packets, 59 of the two-path
+packets without smoothing and 69 of the collision packets.
+
+Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Azimuth error
+     - Paths within 1 degree of MUSIC
+     - 95th percentile
+   * - Along the sphere
+     - 905 of 979 (92.4%)
+     - 9.16 degrees
+   * - Raw
+     - 898 of 979 (91.7%)
+     - 9.25 degrees
+
+The 95th percentiles are set by the misses, whose paired peak can be a
+different path.

@@ -15,7 +15,7 @@ smoothing, and two sources of independent phase in one packet (a collision
 of two transmitters, smoothing).
 
 Modes:
-    use_case_4.py [--count 500] [--measure-count 100] [--seed-name NAME] [--jobs 3]
+    use_case_4.py [--count 500] [--measure-count 100] [--seed-name NAME] [--jobs 3] [--subspace-check]
     use_case_4.py --write-top DIR [--count 20] [--seed-name NAME] [--paths 2|3]
     use_case_4.py --records DIR/records_out.hex
 """
@@ -25,11 +25,13 @@ import dataclasses
 import os
 import sys
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import measure  # noqa: E402
 from measure import music, scenario  # noqa: E402
-from sdw_model import rng  # noqa: E402
+from sdw_model import jac, order, rng  # noqa: E402
 
 SEPARATION = 25.0
 SNR_DB = 20.0
@@ -37,6 +39,7 @@ TOLERANCE = 1.0
 TARGET = 0.90
 RAW_AZIMUTH_EL = 10.0
 STEP_SCALE = 1 << 16
+MERGED_PEAKS = 5.0
 BANDS = ((0.0, 60.0), (60.0, 75.0), (75.0, 90.01))
 ENGINES = {}
 
@@ -114,14 +117,34 @@ def judge(cte, record, index, smooth):
             "music_true_passed": within(pair_errors(truth, sources))}
 
 
+def subspace_peaks(engine, smooth):
+    """Double-precision MUSIC peaks of the engine's own selected eigenvectors for its last solve job."""
+    job = engine.trace[-1]
+    solved = jac.solve(job["merged"], job["tab"]["sweeps"])
+    beats = jac.output_payloads(solved, 16, {"slot": 0, "seq": 0}, job["count"], job["scale"], int(smooth))
+    sub, _ = order.run(beats, job["desc"]["param"]["src_threshold"], job["desc"]["param"]["threshold"])
+    lanes = order.SMOOTH_LANES if smooth else list(range(16))
+    vectors = [[sub["vec"][d][lane] / 65536.0 for lane in lanes] for d in range(sub["n_src"])]
+    projector = sum(np.outer(vector, vector) for vector in vectors)
+    reference = measure.GridMusic(projector, sub["n_src"], sub["scale"] / 16384.0, smooth=smooth)
+    return music.find_peaks(reference, sub["n_src"])
+
+
 def evaluate(task):
-    seed_name, population, index = task
+    seed_name, population, index, check_subspace = task
     smooth = POPULATIONS[population][2]
     bank, engine = engine_for(seed_name, smooth)
     cte = draw(seed_name, bank, index, population=population)
     engine.settle()
     record = measure.decode_record(engine.packet(list(cte.beats)))
-    return judge(cte, record, index, smooth)
+    row = judge(cte, record, index, smooth)
+
+    # Search the engine's own subspace in double precision when a solved packet misses
+    row["subspace_passed"] = None
+    if check_subspace and row["found"] and not row["passed"]:
+        rows = pair_errors(subspace_peaks(engine, smooth), [(el, az) for el, az in row["truth"]])
+        row["subspace_passed"] = within(rows)
+    return row
 
 
 def describe(row):
@@ -176,6 +199,15 @@ def breakdown(rows, misses, label):
     print("%s: against MUSIC with the engine's offset step, %d of %d solved packets within %.1f degree "
           "(%d misses against the true-step MUSIC pass there, for information)" % (
               label, sum(1 for row in solved if row["engine_step_passed"]), len(solved), TOLERANCE, rescued))
+    merged = sum(1 for row in misses if len(row["truth"]) > 1 and min(
+        measure.distance(first, second) for number, first in enumerate(row["truth"])
+        for second in row["truth"][number + 1:]) < MERGED_PEAKS)
+    print("%s: misses whose MUSIC peaks lie within %.0f degrees of each other: %d" % (label, MERGED_PEAKS, merged))
+    checked = [row for row in misses if row.get("subspace_passed") is not None]
+    if checked:
+        print("%s: double-precision search of the engine's own subspace within %.1f degree of MUSIC in %d of %d "
+              "solved misses" % (label, TOLERANCE, sum(1 for row in checked if row["subspace_passed"]),
+                                 len(checked)))
 
 
 def summarize(rows, label, target=True):
@@ -250,6 +282,8 @@ def main():
     parser.add_argument("--write-top", metavar="DIR")
     parser.add_argument("--records", metavar="FILE")
     parser.add_argument("--paths", type=int, choices=(2, 3), default=2)
+    parser.add_argument("--subspace-check", action="store_true",
+                        help="search the engine's own subspace in double precision for every solved miss")
     args = parser.parse_args()
 
     # Judge a top-level run
@@ -273,15 +307,15 @@ def main():
     count = args.count or 500
     print("use case 4: %d packets of two coherent paths, smoothing, seed %s, %d jobs" % (
         count, args.seed_name, args.jobs), flush=True)
-    rows = measure.run_all(evaluate, [(args.seed_name, "paths2", index) for index in range(count)], args.jobs,
-                           "use case 4")
+    tasks = [(args.seed_name, "paths2", index, args.subspace_check) for index in range(count)]
+    rows = measure.run_all(evaluate, tasks, args.jobs, "use case 4")
     passed = summarize(rows, "use case 4 model")
 
     # Measure the other populations
     for population in ("paths3", "paths2_plain", "collision"):
         label = POPULATIONS[population][3]
         print("measuring %d packets: %s" % (args.measure_count, label), flush=True)
-        tasks = [(args.seed_name, population, index) for index in range(args.measure_count)]
+        tasks = [(args.seed_name, population, index, args.subspace_check) for index in range(args.measure_count)]
         summarize(measure.run_all(evaluate, tasks, args.jobs, population), label, target=False)
 
     print("use case 4 %s" % ("PASS" if passed else "FAIL"))
