@@ -120,52 +120,12 @@ valid bit of stage s - 1, and an abort clears only the valid bits.
      - ``cost_plus`` and ``cost_minus``
      - ``sdw_search_cost``
 
-Every stage holds at most one multiply of 19 by 19 bits or one addition of
-three operands. The leaf modules must stay separate modules, because
+No stage has more than one multiply of 19 by 19 bits or one addition of three
+operands in series. The leaf modules must stay separate modules, because
 hierarchical synthesis then maps every leaf instance as a netlist of a few
-thousand gates. The two cost lanes hold about 200,000 generic gates each, and
-one cost lane mapped as a single module did not finish technology mapping.
-
-Synthesis
----------
-
-You synthesize and time search alone with ``make -C syn synth-block
-SDW_BLOCK=search``. The figures below are at the slow corner (ASAP7 WC)
-before placement, with ideal clocks and the 500 ps input delay of the
-constraints.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cells
-     - Area (um^2)
-     - Worst setup slack (ps)
-     - Worst path
-   * - 930,867
-     - 104,496
-     - 963
-     - ``steer_search_vec[10]`` to a product flop of a norm square
-
-The run took 40 minutes with two cores, of which technology mapping took 16
-minutes, and Yosys peaked at 2.0 GB. The 160 multipliers of the two cost
-lanes are mapped at about 5,100 cells each and make up most of the cells.
-
-Smoothing mode
---------------
-
-A payload with ``smooth`` set carries each eigenvector in the nine steering
-lanes 0 to 4 and 8 to 11. Search clears the other seven lanes of every
-vector when it takes the payload, so the cost depends only on the nine
-entries. Steer sends the nine-element subarray vector in the same lanes, with
-the centre entry (92682, which is 1/sqrt 2 with 17 fraction bits) in
-``cos_psi`` lane 4.
-
-Nothing else changes. p and q are formed from the same lanes, and the centre
-entry sits in a cos lane, which the point (el, az + 180) leaves unchanged, so
-that point still negates only q and one vector gives both costs of the pair.
-A is computed from the values that arrive, so it is close to 4.5 in place of
-8 with the same 34 fraction bits. The grid, minima, zooms and result are the
-same in both modes.
+thousand gates. Each cost lane holds about 200,000 generic gates, and a cost
+lane mapped as a single module was still in technology mapping after 19
+minutes with 3.7 GB in use.
 
 Coarse grid
 -----------
@@ -277,6 +237,23 @@ withdraws a result that has not been accepted. Search is idle and ready in the
 cycle after the abort. A reset has the same effect, and
 ``search_order_ready`` stays low in the first cycle after the reset ends.
 
+Smoothing mode
+--------------
+
+A payload with ``smooth`` set carries each eigenvector in the nine steering
+lanes 0 to 4 and 8 to 11. Search clears the other seven lanes of every
+vector when it takes the payload, so the cost depends only on the nine
+entries. Steer sends the nine-element subarray vector in the same lanes, with
+the centre entry (92682, which is 1/sqrt 2 with 17 fraction bits) in
+``cos_psi`` lane 4.
+
+Nothing else changes. p and q are formed from the same lanes, and the centre
+entry sits in a cos lane, which the point (el, az + 180) leaves unchanged, so
+that point still negates only q and one vector gives both costs of the pair.
+A is computed from the values that arrive, so it is close to 4.5 in place of
+8 with the same 34 fraction bits. The grid, minima, zooms and result are the
+same in both modes.
+
 Test vectors
 ------------
 
@@ -313,3 +290,27 @@ cleared and ``sub_x``, ``sub_y`` in lanes 0 to 3 of ``pos_x``, ``pos_y``. The
 testbench then sets the centre lane and clears the unused lanes of those
 jobs' vectors, which gives search the nine-element vector that the model
 expects while steer builds only the 16-element one.
+
+Synthesis
+---------
+
+You synthesize and time search alone with ``make -C syn synth-block
+SDW_BLOCK=search``. The figures below are at the slow corner (ASAP7 WC)
+before placement, with ideal clocks and the 500 ps input delay of the
+constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Area (um^2)
+     - Worst setup slack (ps)
+     - Worst path
+   * - 930,867
+     - 104,496
+     - 963
+     - ``steer_search_vec[10]`` to a product flop of a norm square
+
+The run took 40 minutes with two cores, of which technology mapping took 16
+minutes, and Yosys peaked at 2.0 GB. The 160 multipliers of the two cost
+lanes are mapped at about 5,100 cells each and make up most of the cells.
