@@ -124,6 +124,11 @@ Implementation
   at about 5,100 cells by the area script of ABC. That is far over the size at
   which a unit is laid out whole, so search has no layout and no routed
   timing.
+- In smoothing mode search clears the unused lanes of the eigenvectors but
+  not of the steering vectors. The norm A is summed over every steering lane
+  as it arrives, so a nonzero value from steer in an unused lane would change
+  every cost. Only the bound checker (``a_smooth_steer_lanes``) guards this,
+  in simulation.
 - The synthesis front end makes one module for every instance, so the 128
   product multipliers, 32 squares, 12 dot products and 12 squarers of search
   are mapped one by one. The search synthesis therefore takes about 40
