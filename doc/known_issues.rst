@@ -123,18 +123,6 @@ Verification
   but 40 packets say little about a 98% target. The first 100 packets of the
   same seed give 97 within 0.25 degree, and only the 2,000-packet run
   (98.10%) decides the target.
-- ``top evict_in_flight`` fails. When a miss finds the way of the job just
-  before it stale while that job's write-back still waits on jac, the design
-  evicts the least recently used other way (context 180 of set 45) instead of
-  the stale way (context 183). The context store section of the interface
-  specification chooses the victim over all four ways and makes the lookup
-  wait for the pending write-back.
-- ``top use_case_3_late`` fails for the same reason as
-  ``top evict_in_flight``: with seed ``late_walk``, write-back 21 goes to
-  context 224 where the model evicts the stale way of the previous job
-  (context 227). Both cases pass, with every other top case, on a copy of
-  the design whose lookup chooses over all four ways and waits on a pinned
-  victim.
 - The 14,000-cycle latency holds only while software frees ring space about
   as fast as the engine solves. With the input saturated, a record waits
   behind up to three others, so its latency is about four record intervals.
@@ -150,12 +138,10 @@ Verification
   armed in cases with an abort or a reset.
 - Use case 3 draws rising timestamps, so the way of the job just before a
   lookup is never stale or least recently used for it, and the lookup never
-  has to wait on a pending write-back. The 2,000-packet run passes on a design
-  that skips pinned ways. ``top evict_in_flight`` and ``top use_case_3_late``
-  reach that wait, the second only a few times in 96 packets (three with seed
-  ``late_walk``), because a set must be full for it. At 2,000 packets
-  (``make use-case-3 LATE=0.5``) 56 lookups do. That run was made only on
-  the copy of the design with the specified victim rule, where it passes.
+  has to wait on a pending write-back. ``top evict_in_flight`` and
+  ``top use_case_3_late`` reach that wait, the second only a few times in 96
+  packets (three with seed ``late_walk``), because a set must be full for it.
+  At 2,000 packets (``make use-case-3 LATE=0.5``) 56 lookups do.
 - Use case 3 places its 256 tags on 51 of the 64 sets, five or six to a set,
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the
