@@ -80,6 +80,24 @@ def run_case(unit, case, seed_name, build_dir, timeout):
             return False, "wall-clock time-out"
         handle.write(result.stdout)
     passed = result.returncode == 0 and f"TEST PASSED" in result.stdout
+
+    # Replay the records of a case whose expected records depend on when events fell
+    if passed and (vec_dir / "replay.json").exists():
+        check = [sys.executable, str(ROOT / "dv" / "accuracy" / "replay_records.py"), str(vec_dir)]
+        try:
+            replay = subprocess.run(check, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    timeout=timeout, text=True)
+        except subprocess.TimeoutExpired:
+            return False, f"replay wall-clock time-out (log {log})"
+        with log.open("a") as handle:
+            handle.write(replay.stdout)
+        if replay.returncode != 0 or "REPLAY PASSED" not in replay.stdout:
+            reason = "replay gave no PASS line"
+            for line in replay.stdout.splitlines():
+                if "REPLAY FAILED" in line or "Traceback" in line:
+                    reason = line.strip()
+                    break
+            return False, f"{reason} (log {log})"
     if passed:
         return True, ""
     reason = "no PASS line"

@@ -198,6 +198,14 @@ module tb_top;
   logic               tb_ready = 1'b0;
   semaphore           apb_lock = new(1);
 
+  // Replay checking of reconfiguration, abort and reset cases
+  logic               replay_mode = 1'b0;
+  logic               log_flips = 1'b0;
+  logic               source_flush = 1'b0;
+  int unsigned        packets_granted = 0;
+  int unsigned        ring_slot_reset = 0;
+  int                 event_fd = 0;
+
   function automatic int unsigned next_random();
     rng_state = rng_state * 32'd1103515245 + 32'd12345;
     return rng_state >> 8;
@@ -261,12 +269,18 @@ module tb_top;
           "watchdog": watchdog_cycles = value;
           "stream_ready_percent": stream_ready_percent = int'(value);
           "mem_ready_percent": mem_ready_percent = 8'(value);
+          "replay": replay_mode = (value != 0);
+          "log_flips": log_flips = (value != 0);
           default: $fatal(1, "TEST FAILED top: unknown expect key %s", key);
         endcase
       end
       $fclose(fd);
     end
     u_mem.load({vec_dir, "/mem.hex"});
+    if (replay_mode) begin
+      records_expected = packets_total;
+      event_fd = $fopen({vec_dir, "/events.txt"}, "w");
+    end
     $display("top: %0d beats in %0d packets, %0d records expected", iq_data.size(),
              packets_total, records_expected);
   endtask
@@ -345,6 +359,20 @@ module tb_top;
         repeat (iq_gap[index]) @(posedge clk);
         while ((next_random() % 100) >= stream_ready_percent) @(posedge clk);
       end
+
+      // Skip the rest of a packet that a reset cut
+      if (source_flush) begin
+        source_flush = 1'b0;
+        if (index != 0 && !iq_last[index-1]) begin
+          while (!iq_last[index]) index++;
+          tlast_cycle[packets_sent] = cycle;
+          packets_sent++;
+          index++;
+          if (event_fd != 0) $fdisplay(event_fd, "cut %0d %0d", packets_sent - 1, cycle);
+          continue;
+        end
+      end
+
       s_axis_tvalid <= 1'b1;
       s_axis_tdata  <= iq_data[index];
       s_axis_tuser  <= iq_user[index];
@@ -352,9 +380,14 @@ module tb_top;
       // Sample the handshake at the falling edge, then take the rising edge
       forever begin
         @(negedge clk);
-        if (s_axis_tready) break;
+        if (s_axis_tready || source_flush) break;
       end
+      if (!s_axis_tready) continue;
       @(posedge clk);
+      if (index == 0 || iq_last[index-1]) begin
+        packets_granted++;
+        if (event_fd != 0) $fdisplay(event_fd, "grant %0d %0d", packets_sent, cycle);
+      end
       if (iq_last[index]) begin
         tlast_cycle[packets_sent] = cycle;
         packets_sent++;
@@ -387,7 +420,7 @@ module tb_top;
                    records_expected);
           $fatal(1);
         end
-        want_addr = ring_base + AXI_ADDR_W'(64 * (written % (1 << ring_log2)));
+        want_addr = ring_base + AXI_ADDR_W'(64 * ((written - ring_slot_reset) % (1 << ring_log2)));
         if (addr != want_addr) begin
           $display("TEST FAILED top %s: record %0d at %h, expected %h", vec_dir, written, addr,
                    want_addr);
@@ -405,13 +438,14 @@ module tb_top;
               drops_seen++;
             end
           end
-          if (beat !== exp_record[expected_index*RECORD_BEATS+b]) begin
+          if (!replay_mode && beat !== exp_record[expected_index*RECORD_BEATS+b]) begin
             $display("TEST FAILED top %s: record %0d beat %0d is %h, model %h", vec_dir,
                      expected_index, b, beat, exp_record[expected_index*RECORD_BEATS+b]);
             $fatal(1);
           end
         end
-        if (expected_index < packets_sent) begin
+        if (event_fd != 0) $fdisplay(event_fd, "record %0d %0d", written, cycle);
+        if (!replay_mode && expected_index < packets_sent) begin
           latency = done - tlast_cycle[expected_index];
           latency_sum += latency;
           if (latency > latency_max) latency_max = latency;
@@ -443,6 +477,104 @@ module tb_top;
       apb_write(REG_RING_TAIL, head, 1'b0);
     end
   end
+
+  // Log epoch flips
+  initial begin
+    longint unsigned start;
+    wait (tb_ready);
+    forever begin
+      @(posedge clk);
+      if (!log_flips || irq !== 1'b1 || rst_n !== 1'b1) continue;
+      $fdisplay(event_fd, "flip %0d", cycle);
+
+      // Clear COMMIT_DONE, the only enabled source, before the next flip can come
+      apb_write(REG_IRQ_STATUS, 32'h8, 1'b0);
+      start = cycle;
+      while (irq === 1'b1) begin
+        @(posedge clk);
+        if (cycle - start > 8) begin
+          $display("TEST FAILED top %s: irq still high after clearing COMMIT_DONE", vec_dir);
+          $fatal(1);
+        end
+      end
+    end
+  end
+
+  // Check ports while reset is in force
+  logic [1:0] reset_edges = '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edges <= '0;
+    else if (reset_edges != 2'd2) reset_edges <= reset_edges + 2'd1;
+  end
+
+  always @(negedge clk) begin
+    if (tb_ready && reset_edges != 2'd2) begin
+      if (s_axis_tready !== 1'b0 || pready !== 1'b0 || m_axi_awvalid !== 1'b0 ||
+          m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0 ||
+          m_axi_bready !== 1'b0) begin
+        $display("TEST FAILED top %s: a port handshakes in reset at cycle %0d", vec_dir, cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  // Reset in traffic, then one read placed against the end of reset
+  task automatic reset_and_read(input int unsigned low_cycles, input int unsigned setup_offset,
+                                input logic [APB_ADDR_W-1:0] addr,
+                                input logic [APB_DATA_W-1:0] expected);
+    longint unsigned released;
+    longint unsigned done;
+    apb_lock.get();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    source_flush = 1'b1;
+    $fdisplay(event_fd, "reset %0d", cycle);
+    $display("top: reset at cycle %0d, %0d packets granted, %0d records", cycle, packets_granted,
+             records_seen);
+
+    // Drop the packets whose records the reset lost
+    repeat (2) @(posedge clk);
+    records_expected -= packets_granted - records_seen;
+    packets_granted = records_seen;
+    ring_slot_reset = records_seen;
+    repeat (low_cycles) @(posedge clk);
+
+    // Release, then start the read with its setup phase at the chosen edge
+    rst_n <= 1'b1;
+    @(negedge clk);
+    released = cycle;
+    repeat (setup_offset) @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= addr;
+    pwdata  <= '0;
+    pstrb   <= 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+    end
+    done = cycle;
+    if (prdata !== expected || pslverr !== 1'b0) begin
+      $display("TEST FAILED top %s: read of %h after reset gave %h pslverr %0d, expected %h",
+               vec_dir, addr, prdata, pslverr, expected);
+      $fatal(1);
+    end
+    if (done - released != 4) begin
+      $display("TEST FAILED top %s: read after reset completed %0d cycles after release, expected 4",
+               vec_dir, done - released);
+      $fatal(1);
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+    $display("top: read %h after reset gave %h, %0d cycles after release", addr, expected,
+             done - released);
+  endtask
 
   // Command script
   task automatic run_commands();
@@ -520,6 +652,21 @@ module tb_top;
         "read_error_next": begin
           u_mem.read_errors_to_inject++;
         end
+        "reset": begin
+          void'($fscanf(fd, "%d %d %h %h", count, start, addr, value));
+          reset_and_read(int'(count), int'(start), APB_ADDR_W'(addr), value);
+        end
+        "abort": begin
+          if (event_fd != 0) $fdisplay(event_fd, "abort %0d", cycle);
+          apb_write(REG_ABORT, 32'h1, 1'b0);
+        end
+        "wait_aw": begin
+          do @(posedge clk); while (!(m_axi_awvalid && m_axi_awready));
+        end
+        "note": begin
+          void'($fgets(op, fd));
+          $display("top: cycle %0d,%s", cycle, op.substr(0, op.len() - 2));
+        end
         "end": begin
           break;
         end
@@ -581,6 +728,7 @@ module tb_top;
                latency_sum / records_seen, records_seen);
     end
     if (allow_drops) $display("top: %0d records dropped", drops_seen);
+    if (event_fd != 0) $fclose(event_fd);
     $display("TEST PASSED top %s", vec_dir);
     $finish;
   end

@@ -223,3 +223,17 @@ def write(case, out_dir, seed):
     else:
         raise KeyError(case)
     script.files(out_dir)
+
+
+# Reconfiguration, abort, reset and smoothing cases, checked by replay of the records
+from . import vectors_top_epochs  # noqa: E402
+
+CASES.update(vectors_top_epochs.CASES)
+write_script_case = write
+
+
+def write(case, out_dir, seed):
+    if case in vectors_top_epochs.CASES:
+        vectors_top_epochs.write(case, out_dir, seed)
+    else:
+        write_script_case(case, out_dir, seed)

@@ -1,0 +1,328 @@
+#!/usr/bin/env python3
+"""Replay of top-level records under their epochs"""
+
+import argparse
+import json
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+from sdw_model import cov, drift, ingest, pack, rvt, top  # noqa: E402
+from sdw_model.vectors_top import PARAM_FIELD  # noqa: E402
+
+ST = pack.STATUS
+P = pack.param
+RECORD_BEATS = 8
+IMAGE_WORDS = 544
+
+# A flip is logged when irq is seen, one or two cycles after it happens, and no
+# packet can be granted in the 26 cycles before a flip, so this slack is safe
+FLIP_SLACK = 8
+
+
+class Failure(Exception):
+    pass
+
+
+def read_packets(path):
+    packets, beats = [], []
+    with open(path) as handle:
+        for line in handle:
+            tdata, tuser, tlast, _ = line.split()
+            beats.append((int(tdata, 16), int(tuser, 16), int(tlast)))
+            if int(tlast):
+                packets.append(beats)
+                beats = []
+    return packets
+
+
+def read_memory(path):
+    memory = {}
+    with open(path) as handle:
+        for line in handle:
+            address, data = line.split()
+            memory[int(address, 16)] = int(data, 16)
+    return memory
+
+
+def image_at(memory, address):
+    words = [memory.get(address + 8 * index, 0) for index in range(IMAGE_WORDS)]
+    return b"".join(word.to_bytes(8, "little") for word in words)
+
+
+def read_records(path):
+    with open(path) as handle:
+        beats = [int(line, 16) for line in handle if line.strip()]
+    if len(beats) % RECORD_BEATS:
+        raise Failure("records_out.hex holds %d beats, not a whole number of records" % len(beats))
+    return [beats[index:index + RECORD_BEATS] for index in range(0, len(beats), RECORD_BEATS)]
+
+
+def read_events(path):
+    events = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            fields = line.split()
+            if not fields:
+                continue
+            kind = fields[0]
+            if kind in ("grant", "cut", "record") and len(fields) == 3:
+                events.append((kind, int(fields[2]), int(fields[1])))
+            elif kind in ("flip", "reset", "abort") and len(fields) == 2:
+                events.append((kind, int(fields[1]), None))
+            else:
+                raise Failure("events.txt line %d not understood: %s" % (number, line.strip()))
+    return events
+
+
+def fields(words):
+    w0 = words[0]
+    return {"seq": w0 & 0xFFFF, "status": (w0 >> 16) & 0xFF, "n_src": (w0 >> 24) & 3,
+            "restart": (w0 >> 29) & 1, "written": (w0 >> 30) & 1, "bank": (w0 >> 31) & 1,
+            "epoch": (w0 >> 32) & 0xFFFF, "lookup": (w0 >> P("REC_CTX_LOOKUP_BIT")) & 1,
+            "dev_addr": words[1] & ((1 << 48) - 1)}
+
+
+def split_segments(events):
+    """Cut the event log at each reset; every event keeps its cycle."""
+    segments = [{"grants": [], "flips": [], "records": [], "aborts": [], "cuts": []}]
+    for kind, cycle, value in events:
+        if kind == "reset":
+            segments.append({"grants": [], "flips": [], "records": [], "aborts": [], "cuts": []})
+            continue
+        segment = segments[-1]
+        if kind == "grant":
+            segment["grants"].append((value, cycle))
+        elif kind == "flip":
+            segment["flips"].append(cycle)
+        elif kind == "record":
+            segment["records"].append((value, cycle))
+        elif kind == "abort":
+            segment["aborts"].append(cycle)
+        else:
+            segment["cuts"].append((value, cycle))
+    return segments
+
+
+def abort_job(engine, beats, lookup, written):
+    """Replay an aborted job up to what its record says happened in the context store."""
+    bank = engine.banks.active
+    tab, cal = engine.banks.tabs[bank], engine.banks.cals[bank]
+    desc = {"seq": engine.seq, "bank": bank, "epoch": engine.banks.epoch, "param": dict(engine.param)}
+    slot = engine.seq % P("N_JOBS")
+    engine.seq = (engine.seq + 1) & 0xFFFF
+    if not lookup:
+        return desc
+    samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"])
+    desc["hdr"] = hdr_event["hdr"]
+    cal_samples, _, _, _ = drift.process(samples, desc, lambda a: cal[a])
+    unit = cov.Cov()
+    cov_beats = []
+    end = None
+    for sample in cal_samples:
+        out, end = unit.push(sample)
+        cov_beats.extend(out)
+    if end is None or end["status"] != ST["ST_OK"]:
+        raise Failure("sequence %d: ABORTED record shows a lookup, but the model rejects the packet "
+                      "before the context store" % desc["seq"])
+    values, exponent = rvt.from_beats(rvt.run(cov_beats))
+    entries = [values[key] for key in cov.UPPER]
+    request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
+               "epoch": desc["epoch"], "n_snap": end["n_snap"], **desc["param"]}
+    decision = engine.store.lookup(request)
+    if written:
+        scale = tab["scale"][desc["hdr"]["channel"]]
+        engine.store.merge_job(decision, entries, exponent, scale, desc["param"]["forget_shift"])
+    else:
+        engine.store.abort_pinned([decision["ctx"]])
+    return desc
+
+
+def smoothing_modelled(engine_class, packet, image_plain, image_smooth):
+    """True when the model's record of one packet changes with the bank's SMOOTH bit."""
+    records = []
+    for image in (image_plain, image_smooth):
+        engine = engine_class()
+        engine.load(0, image)
+        engine.commit(0)
+        records.append(engine.packet(packet))
+    return records[0] != records[1]
+
+
+def check_segment(number, segment, plan, packets, memory, records, final, log):
+    """Replay one reset segment; returns counts of the record kinds seen."""
+    grants, flips, writes = segment["grants"], segment["flips"], segment["records"]
+    commits = plan["commits"]
+    if len(writes) > len(grants):
+        raise Failure("segment %d: %d records for %d granted packets" % (number, len(writes), len(grants)))
+    if final and len(writes) != len(grants):
+        raise Failure("segment %d: %d records for %d granted packets, so a job was lost"
+                      % (number, len(writes), len(grants)))
+    if len(flips) != len(commits):
+        raise Failure("segment %d: %d flips logged for %d commits" % (number, len(flips), len(commits)))
+    for index in range(1, len(flips)):
+        if flips[index] <= flips[index - 1]:
+            raise Failure("segment %d: flip log out of order" % number)
+
+    engine = top.Engine(defer=True)
+    for register, value in plan["param"].items():
+        engine.set_param(**{PARAM_FIELD[register]: value})
+    committed = 0
+    expected = []
+    last_epoch_of_tag = {}
+    counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes)}
+    previous_done = None
+
+    for position, ((record_number, done), (packet_index, granted)) in enumerate(zip(writes, grants)):
+        words = records[record_number]
+        got = fields(words)
+        where = "segment %d record %d (packet %d, granted at cycle %d)" % (number, position, packet_index,
+                                                                           granted)
+
+        # Epoch active at the grant, from the flip log
+        active = sum(1 for cycle in flips if cycle - FLIP_SLACK <= granted)
+        if got["epoch"] != active:
+            raise Failure("%s: epoch %d, but epoch %d was active at its first header beat"
+                          % (where, got["epoch"], active))
+        if got["seq"] != position & 0xFFFF:
+            raise Failure("%s: sequence number %d, expected %d" % (where, got["seq"], position))
+
+        # Bring the model to the record's epoch
+        if got["epoch"] < engine.banks.epoch:
+            raise Failure("%s: epoch %d after epoch %d" % (where, got["epoch"], engine.banks.epoch))
+        while engine.banks.epoch < got["epoch"]:
+            commit = commits[committed]
+            committed += 1
+            if not engine.load(commit["bank"], image_at(memory, commit["address"])):
+                raise Failure("%s: the model refuses the image of epoch %d" % (where, commit["epoch"]))
+            if not engine.commit(commit["bank"]):
+                raise Failure("%s: the model refuses the commit of epoch %d" % (where, commit["epoch"]))
+            log("segment %d: epoch %d on bank %d (%s)" % (number, commit["epoch"], commit["bank"],
+                                                          commit["describe"]))
+        if got["bank"] != engine.banks.active:
+            raise Failure("%s: bank %d, but epoch %d is on bank %d" % (where, got["bank"], got["epoch"],
+                                                                     engine.banks.active))
+
+        # A job whose predecessor's record was out before its grant no longer meets its write-back
+        if previous_done is not None and previous_done < granted:
+            engine.settle()
+        previous_done = done
+
+        if got["status"] == ST["ST_ABORTED"]:
+            if got["written"] and not got["lookup"]:
+                raise Failure("%s: CTX_WRITTEN without CTX_LOOKUP" % where)
+            if got["n_src"] or any(words[3:8]):
+                raise Failure("%s: ABORTED record carries a result" % where)
+            abort_job(engine, packets[packet_index], got["lookup"], got["written"])
+            engine.settle()
+            key = "lookup %d written %d" % (got["lookup"], got["written"])
+            counts["aborted"][key] = counts["aborted"].get(key, 0) + 1
+            expected.append(None)
+            continue
+
+        try:
+            record = engine.packet(packets[packet_index])
+        except top.AmbiguousVictim as error:
+            raise Failure("%s: %s" % (where, error))
+        expected.append(record)
+        counts["ok"] += 1
+
+        # Independent of the model: a tag seen under an older epoch must restart
+        if got["lookup"]:
+            older = last_epoch_of_tag.get(got["dev_addr"])
+            if older is not None and older != got["epoch"]:
+                counts["restart_after_flip"] += 1
+                if not got["restart"]:
+                    raise Failure("%s: tag %012x merged a context of epoch %d into epoch %d"
+                                  % (where, got["dev_addr"], older, got["epoch"]))
+            last_epoch_of_tag[got["dev_addr"]] = got["epoch"]
+
+    # Solve the deferred jobs and compare every word
+    solved = engine.finish()
+    mismatches = 0
+    for position, ((record_number, _), want) in enumerate(zip(writes, expected)):
+        if want is None and fields(records[record_number])["status"] == ST["ST_ABORTED"]:
+            continue
+        words = records[record_number]
+        if want is None:
+            want = solved[fields(words)["seq"]]
+        if words != want:
+            mismatches += 1
+            for beat in range(RECORD_BEATS):
+                if words[beat] != want[beat]:
+                    log("MISMATCH segment %d record %d beat %d: got %016x model %016x"
+                        % (number, position, beat, words[beat], want[beat]))
+    if mismatches:
+        raise Failure("segment %d: %d records differ from the model" % (number, mismatches))
+    return counts
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check top-level records against the model under their epochs.")
+    parser.add_argument("vec_dir")
+    args = parser.parse_args()
+
+    def log(text):
+        print("replay: " + text, flush=True)
+
+    try:
+        # Read the case
+        for name in ("iq.hex", "mem.hex", "replay.json", "events.txt", "records_out.hex"):
+            if not os.path.exists(os.path.join(args.vec_dir, name)):
+                raise Failure("missing %s" % name)
+        packets = read_packets(os.path.join(args.vec_dir, "iq.hex"))
+        memory = read_memory(os.path.join(args.vec_dir, "mem.hex"))
+        with open(os.path.join(args.vec_dir, "replay.json")) as handle:
+            plan = json.load(handle)
+        events = read_events(os.path.join(args.vec_dir, "events.txt"))
+        records = read_records(os.path.join(args.vec_dir, "records_out.hex"))
+        segments = split_segments(events)
+        log("%d packets, %d records, %d segments, %d flips" % (
+            len(packets), len(records), len(segments), sum(len(s["flips"]) for s in segments)))
+        if len(segments) != len(plan["segments"]):
+            raise Failure("%d resets logged, the case has %d" % (len(segments) - 1, len(plan["segments"]) - 1))
+
+        # Refuse to judge smoothing banks with a model that ignores SMOOTH
+        smooth = [c for s in plan["segments"] for c in s["commits"] if "smooth 1" in c["describe"]]
+        if smooth:
+            image = bytearray(image_at(memory, smooth[0]["address"]))
+            plain = bytearray(image)
+            plain[3] &= ~(1 << (P("IMG_SMOOTH_BIT") - 24))
+            if not smoothing_modelled(top.Engine, packets[-1], bytes(plain), bytes(image)):
+                raise Failure("the model gives the same record with SMOOTH set and clear, so it has no "
+                              "smoothing mode to check against")
+
+        # Replay each segment
+        totals = {"records": 0, "aborted": {}, "lost": 0, "restart_after_flip": 0}
+        for number, (segment, segment_plan) in enumerate(zip(segments, plan["segments"])):
+            counts = check_segment(number, segment, segment_plan, packets, memory, records,
+                                   number == len(segments) - 1, log)
+            totals["records"] += counts["ok"] + sum(counts["aborted"].values())
+            totals["lost"] += counts["lost"]
+            totals["restart_after_flip"] += counts["restart_after_flip"]
+            for key, value in counts["aborted"].items():
+                totals["aborted"][key] = totals["aborted"].get(key, 0) + value
+            log("segment %d: %d records equal the model, %d aborted, %d lost to reset, %d commits"
+                % (number, counts["ok"], sum(counts["aborted"].values()), counts["lost"],
+                   len(segment_plan["commits"])))
+        cut = sum(len(segment["cuts"]) for segment in segments)
+        log("aborted records by context flags: %s" % (totals["aborted"] or "none"))
+        log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset"
+            % (totals["restart_after_flip"], cut))
+
+        # The abort case must reach an abort between lookup and write-back
+        if plan["case"].startswith("abort_drain") and not totals["aborted"].get("lookup 1 written 0"):
+            raise Failure("no abort landed between a lookup and its write-back")
+        if len(records) != totals["records"]:
+            raise Failure("%d records written, %d replayed" % (len(records), totals["records"]))
+    except Failure as error:
+        print("REPLAY FAILED %s" % error, flush=True)
+        return 1
+    print("REPLAY PASSED %d records" % totals["records"], flush=True)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
