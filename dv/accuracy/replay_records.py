@@ -173,9 +173,8 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
     expected = []
     last_epoch_of_tag = {}
     counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes)}
-    previous_done = None
 
-    for position, ((record_number, done), (packet_index, granted)) in enumerate(zip(writes, grants)):
+    for position, ((record_number, _), (packet_index, granted)) in enumerate(zip(writes, grants)):
         words = records[record_number]
         got = fields(words)
         where = "segment %d record %d (packet %d, granted at cycle %d)" % (number, position, packet_index,
@@ -205,28 +204,18 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
             raise Failure("%s: bank %d, but epoch %d is on bank %d" % (where, got["bank"], got["epoch"],
                                                                      engine.banks.active))
 
-        # A job whose predecessor's record was out before its grant no longer meets its write-back
-        if previous_done is not None and previous_done < granted:
-            engine.settle()
-        previous_done = done
-
         if got["status"] == ST["ST_ABORTED"]:
             if got["written"] and not got["lookup"]:
                 raise Failure("%s: CTX_WRITTEN without CTX_LOOKUP" % where)
             if got["n_src"] or any(words[3:8]):
                 raise Failure("%s: ABORTED record carries a result" % where)
             abort_job(engine, packets[packet_index], got["lookup"], got["written"])
-            engine.settle()
             key = "lookup %d written %d" % (got["lookup"], got["written"])
             counts["aborted"][key] = counts["aborted"].get(key, 0) + 1
             expected.append(None)
             continue
 
-        try:
-            record = engine.packet(packets[packet_index])
-        except top.AmbiguousVictim as error:
-            raise Failure("%s: %s" % (where, error))
-        expected.append(record)
+        expected.append(engine.packet(packets[packet_index]))
         counts["ok"] += 1
 
         # Independent of the model: a tag seen under an older epoch must restart
