@@ -92,6 +92,119 @@ The testbench reads these files from the case's vector folder:
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
 
+Reconfiguration, abort and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a commit, an abort or a reset falls at a random moment, which packets
+it affects depends on timing, so these cases are not given expected records.
+Instead, you write the case with ``replay 1`` and ``log_flips 1`` in
+``expect.txt``. The testbench then expects one record per packet, checks only
+ring addresses, and logs the cycle of every event in ``events.txt``. After the
+simulation has passed, ``dv/run_tests.py`` runs
+``dv/accuracy/replay_records.py`` on the folder, and the case passes only if
+that prints ``REPLAY PASSED``. You can run it by hand on any such folder.
+
+.. list-table:: Lines of ``events.txt``
+   :header-rows: 1
+
+   * - Line
+     - Logged when
+   * - ``grant P CYCLE``
+     - The first header beat of packet P of ``iq.hex`` is accepted
+   * - ``cut P CYCLE``
+     - A reset cuts packet P, and the source skips its remaining beats
+   * - ``record N CYCLE``
+     - The write response of the Nth record is accepted
+   * - ``flip CYCLE``
+     - ``irq`` is seen high with only ``COMMIT_DONE`` enabled, after which
+       the testbench clears the bit
+   * - ``abort CYCLE``, ``reset CYCLE``
+     - The ``abort`` or ``reset`` command starts
+
+The replay cuts the log at each reset and treats every part as a fresh
+engine. Within a part, records are matched with granted packets in order.
+Grants without a record are allowed only before a reset. For every record, the
+checker confirms the following:
+
+- The epoch equals the number of flips logged up to eight cycles after the
+  grant of the packet. The flip is seen one or two cycles late. Every packet
+  of these cases is at least 27 beats long, and the flip waits for the TLAST
+  of the last packet granted, so no packet is granted in the 26 cycles before
+  a flip.
+- The sequence number counts from zero after every reset.
+- The bank is the one committed for that epoch.
+- A tag last seen under another epoch restarts its context. This rule is
+  checked from the records alone, apart from the model.
+- The record equals the bit-true model's, with the model's banks loaded and
+  committed up to the record's epoch from the images in memory. An ABORTED
+  record must carry no result. If its ``CTX_LOOKUP`` is set, the model makes
+  the lookup, and if ``CTX_WRITTEN`` is also set, the merge is kept.
+  Otherwise the context is invalidated. The other fields of an ABORTED
+  record are not compared.
+
+If a case holds a smoothing bank, the replay first confirms that the model's
+record of one packet changes with ``SMOOTH``. If it does not, the model has no
+smoothing mode and the case fails.
+
+.. list-table:: Commands for these cases
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``abort``
+     - Log the cycle and write 1 to ``ABORT``
+   * - ``wait_aw``
+     - Wait for the next accepted write address of a record
+   * - ``reset LOW SETUP ADDR VALUE``
+     - Assert ``rst_n`` for LOW cycles, then start a read of ADDR with its
+       setup phase SETUP rising edges after the release. The read must return
+       VALUE and complete four cycles after the release
+   * - ``note TEXT``
+     - Print the cycle and the text
+
+While reset is in force and for the two edges after its release,
+``s_axis_tready``, ``pready`` and every AXI4 valid and ready of the block must
+be low. Setup offset 2 puts the read's setup phase in the first cycle after
+reset, and offset 1 puts its access phase there. Both complete four cycles
+after the release, as the port specification's reset section describes.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - Case
+     - Sequence
+   * - ``epoch_commits``
+     - 50 commits with 2 to 4 packets per epoch from eight tags. Each bank has
+       its own switching map, element errors and calibration, a sweep count
+       of 4 to 8, an elevation field of view of 1 to 30 steps and an element
+       pitch of 0.96, 1 or 1.04. Each commit is one of four kinds: of a READY
+       bank 0 to 6,000 cycles after the last TLAST, of a READY bank inside the
+       last packet, during the load 0 to 6,000 cycles after the last TLAST, or
+       during the load inside the last packet
+   * - ``abort_drain``
+     - One set is filled with four tags. The case then aborts 1,500 cycles
+       after a TLAST (mid-EVD) and at eight delays from 20 to 400 cycles after
+       a TLAST, each time followed by a new tag in the same set and by the
+       aborted tag again. It also aborts at the write address of a record,
+       sets ``DRAIN`` with a commit pending, and commits 3,300 cycles after a
+       TLAST, between the EVD and the search of an 8-sweep job
+   * - ``reset_traffic``
+     - A reset inside a packet with jobs in flight, and a reset during a bank
+       load. Each is followed by set-up and solved packets, and each has a
+       read in the first cycle after reset
+   * - ``smooth_paths``
+     - Twelve packets with two or three coherent paths of one tag's tone in
+       a smoothing bank
+   * - ``smooth_commits``
+     - A smoothing bank committed inside a packet while plain jobs run, then
+       a plain bank committed under traffic
+
+The delays of ``abort_drain`` are placed from the measured single-packet
+latency, not from the design's internal timing, so the replay reports how many
+aborts landed in each state. The case fails if none landed between a lookup
+and its write-back. The replay takes about 20 seconds for the 50 commits of
+``epoch_commits``, so CI runs the full count and no separate target is needed.
+
 Use-case measurements
 ---------------------
 

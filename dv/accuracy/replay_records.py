@@ -17,8 +17,9 @@ P = pack.param
 RECORD_BEATS = 8
 IMAGE_WORDS = 544
 
-# A flip is logged when irq is seen, one or two cycles after it happens, and no
-# packet can be granted in the 26 cycles before a flip, so this slack is safe
+# Count a flip from eight cycles before irq was seen, because irq lags the flip
+# by one or two cycles. No packet of at least 27 beats is granted that close
+# before a flip, since the flip waits for the TLAST of the last one granted.
 FLIP_SLACK = 8
 
 
@@ -127,7 +128,7 @@ def abort_job(engine, beats, lookup, written):
     if end is None or end["status"] != ST["ST_OK"]:
         raise Failure("sequence %d: ABORTED record shows a lookup, but the model rejects the packet "
                       "before the context store" % desc["seq"])
-    values, exponent = rvt.from_beats(rvt.run(cov_beats))
+    values, exponent = rvt.from_beats(rvt.run(cov_beats, tab["smooth"]))
     entries = [values[key] for key in cov.UPPER]
     request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
                "epoch": desc["epoch"], "n_snap": end["n_snap"], **desc["param"]}
