@@ -141,15 +141,18 @@ def abort_job(engine, beats, lookup, written):
     return desc
 
 
-def smoothing_modelled(engine_class, packet, image_plain, image_smooth):
-    """True when the model's record of one packet changes with the bank's SMOOTH bit."""
-    records = []
-    for image in (image_plain, image_smooth):
-        engine = engine_class()
-        engine.load(0, image)
-        engine.commit(0)
-        records.append(engine.packet(packet))
-    return records[0] != records[1]
+def smoothing_modelled(packets, image_plain, image_smooth):
+    """True when the model's record of some packet changes with the bank's SMOOTH bit."""
+    for packet in packets:
+        records = []
+        for image in (image_plain, image_smooth):
+            engine = top.Engine()
+            engine.load(0, image)
+            engine.commit(0)
+            records.append(engine.packet(packet))
+        if records[0] != records[1]:
+            return True
+    return False
 
 
 def check_segment(number, segment, plan, packets, memory, records, final, log):
@@ -173,7 +176,19 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
     committed = 0
     expected = []
     last_epoch_of_tag = {}
-    counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes)}
+    counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes),
+              "done_after_abort": 0}
+
+    # Records whose burst an abort let finish
+    for abort in segment["aborts"]:
+        after = [(record_number, done) for record_number, done in writes if done > abort]
+        normal = 0
+        for record_number, _ in after:
+            if fields(records[record_number])["status"] == ST["ST_ABORTED"]:
+                break
+            normal += 1
+        counts["done_after_abort"] += normal
+        log("segment %d: abort at cycle %d, %d records retired normally after it" % (number, abort, normal))
 
     for position, ((record_number, _), (packet_index, granted)) in enumerate(zip(writes, grants)):
         words = records[record_number]
@@ -280,18 +295,19 @@ def main():
             image = bytearray(image_at(memory, smooth[0]["address"]))
             plain = bytearray(image)
             plain[3] &= ~(1 << (P("IMG_SMOOTH_BIT") - 24))
-            if not smoothing_modelled(top.Engine, packets[-1], bytes(plain), bytes(image)):
+            if not smoothing_modelled(packets, bytes(plain), bytes(image)):
                 raise Failure("the model gives the same record with SMOOTH set and clear, so it has no "
                               "smoothing mode to check against")
 
         # Replay each segment
-        totals = {"records": 0, "aborted": {}, "lost": 0, "restart_after_flip": 0}
+        totals = {"records": 0, "aborted": {}, "lost": 0, "restart_after_flip": 0, "done_after_abort": 0}
         for number, (segment, segment_plan) in enumerate(zip(segments, plan["segments"])):
             counts = check_segment(number, segment, segment_plan, packets, memory, records,
                                    number == len(segments) - 1, log)
             totals["records"] += counts["ok"] + sum(counts["aborted"].values())
             totals["lost"] += counts["lost"]
             totals["restart_after_flip"] += counts["restart_after_flip"]
+            totals["done_after_abort"] += counts["done_after_abort"]
             for key, value in counts["aborted"].items():
                 totals["aborted"][key] = totals["aborted"].get(key, 0) + value
             log("segment %d: %d records equal the model, %d aborted, %d lost to reset, %d commits"
@@ -305,6 +321,8 @@ def main():
         # The abort case must reach an abort between lookup and write-back
         if plan["case"].startswith("abort_drain") and not totals["aborted"].get("lookup 1 written 0"):
             raise Failure("no abort landed between a lookup and its write-back")
+        if plan["case"].startswith("abort_drain") and not totals["done_after_abort"]:
+            raise Failure("no record burst was in flight at an abort")
         if len(records) != totals["records"]:
             raise Failure("%d records written, %d replayed" % (len(records), totals["records"]))
     except Failure as error:

@@ -8,6 +8,7 @@ from .vectors_top import IMAGE_BASE, REG, RING_BASE, SETUP_PARAM
 
 CASES = {
     "epoch_commits": "50 commits at random moments under tag traffic, banks differing in every field",
+    "epoch_commits_smooth": "50 commits at random moments under tag traffic, every third bank in smoothing mode",
     "abort_drain": "aborts mid-EVD, in a record burst and between lookup and write-back, drain, commit before search",
     "reset_traffic": "two resets in traffic, a read at the end of each, then set-up and solved packets",
     "smooth_paths": "two-path and three-path packets of one tag's tone in a smoothing bank",
@@ -210,7 +211,7 @@ class Plan:
 
 # Use case 2
 
-def epoch_commits(plan, commits=50):
+def epoch_commits(plan, commits=50, smooth_every=0):
     kinds = ["ready_after_tlast", "ready_mid_packet", "during_load", "load_mid_packet"]
     tags = tag_pool(plan.generator, 8)
     plan.setup()
@@ -228,7 +229,10 @@ def epoch_commits(plan, commits=50):
 
         # Load the other bank once its old jobs have gone, and commit it
         index = 1 - plan.active
-        bank = BankConfig(plan.name, epoch)
+        if smooth_every and epoch % smooth_every == 0:
+            bank = BankConfig(plan.name, epoch, smooth=True, pitch=1.0)
+        else:
+            bank = BankConfig(plan.name, epoch)
         kind = kinds[int(plan.generator.integers(len(kinds)))]
         plan.note(" epoch %d by %s: %s" % (epoch, kind, bank.describe()))
         plan.wait_free(index)
@@ -458,6 +462,8 @@ def write(case, out_dir, seed):
     plan = Plan(case + "_" + str(seed))
     if case == "epoch_commits":
         epoch_commits(plan)
+    elif case == "epoch_commits_smooth":
+        epoch_commits(plan, smooth_every=3)
     elif case == "abort_drain":
         abort_drain(plan)
     elif case == "reset_traffic":
