@@ -99,6 +99,33 @@ Verification
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the
   2,000-packet run.
+- ``top smooth_paths``, ``top smooth_commits`` and ``top
+  epoch_commits_smooth`` fail on this branch. The smoothing model is merged
+  but the smoothing RTL is not, so every record of a smoothing epoch differs
+  from the model in its peaks and quality words. The plain epochs before and
+  after a smoothing epoch match.
+- The replayed cases place commits and aborts by delays from the last TLAST,
+  chosen from the measured single-packet latency. Which stage a job was in
+  (lookup, EVD, search or record burst) is not observed inside the design.
+  Only the context flags of the ABORTED records and the records that
+  retired after an abort show where an abort landed.
+- An ABORTED record is checked for its sequence number, status, bank, epoch,
+  context flags and an all-zero result. Its header fields, ``N_SNAP``,
+  ``COUNT`` and ``OFFSET_STEP`` are not compared, because the interface
+  specification does not say which of them an aborted job keeps.
+- The interface specification does not say whether a commit of a LOADING
+  bank holds new packets back while the load runs. The cases release the
+  next packets only after the flip in that case, so they do not depend on
+  it, and they do not test it either.
+- The replay counts a flip from the cycle ``irq`` is seen, less eight
+  cycles. That is exact only when no packet shorter than 27 beats is granted
+  just before a flip, so the replayed cases carry no malformed packets.
+- The replayed cases keep their tags in distinct sets, apart from the set of
+  ``abort_drain``, so a victim choice that meets a pending write-back is left
+  to ``top evict_in_flight``.
+- Not tested at the top level: the epoch wrap from 0xFFFF to 0 (65,536
+  commits), a failed load with a commit pending, a parameter write at a
+  grant, and the ``DRAINED`` interrupt (only ``STATUS.DRAINED`` is polled).
 
 Implementation
 --------------

@@ -142,8 +142,10 @@ that prints ``REPLAY PASSED``. You can run it by hand on any such folder.
    * - ``flip CYCLE``
      - ``irq`` is seen high with only ``COMMIT_DONE`` enabled, after which
        the testbench clears the bit
-   * - ``abort CYCLE``, ``reset CYCLE``
-     - The ``abort`` or ``reset`` command starts
+   * - ``abort CYCLE``
+     - The write to ``ABORT`` completes
+   * - ``reset CYCLE``
+     - The ``reset`` command asserts ``rst_n``
 
 The replay cuts the log at each reset and treats every part as a fresh
 engine. Within a part, records are matched with granted packets in order.
@@ -165,6 +167,8 @@ checker confirms the following:
   the lookup, and if ``CTX_WRITTEN`` is also set, the merge is kept.
   Otherwise the context is invalidated. The other fields of an ABORTED
   record are not compared.
+- Of the jobs granted before an abort, at most one record retires normally
+  after the abort is logged, and it comes before every ABORTED one.
 
 If a case holds a smoothing bank, the replay first confirms that the model's
 record of one packet changes with ``SMOOTH``. If it does not, the model has no
@@ -205,6 +209,9 @@ after the release, as the port specification's reset section describes.
        bank 0 to 6,000 cycles after the last TLAST, of a READY bank inside the
        last packet, during the load 0 to 6,000 cycles after the last TLAST, or
        during the load inside the last packet
+   * - ``epoch_commits_smooth``
+     - As ``epoch_commits``, with every third bank in smoothing mode at pitch
+       1
    * - ``abort_drain``
      - One set is filled with four tags. The case then aborts 1,500 cycles
        after a TLAST (mid-EVD) and at eight delays from 20 to 400 cycles after

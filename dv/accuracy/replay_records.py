@@ -179,16 +179,25 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
     counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes),
               "done_after_abort": 0}
 
-    # Records whose burst an abort let finish
+    # Only the record whose write address was out may finish after an abort
     for abort in segment["aborts"]:
-        after = [(record_number, done) for record_number, done in writes if done > abort]
-        normal = 0
-        for record_number, _ in after:
+        normal = aborted = 0
+        for (record_number, done), (_, granted) in zip(writes, grants):
+            if done <= abort or granted >= abort:
+                continue
             if fields(records[record_number])["status"] == ST["ST_ABORTED"]:
-                break
-            normal += 1
+                aborted += 1
+            elif aborted:
+                raise Failure("segment %d: record %d retired normally after an ABORTED one of the same "
+                              "abort" % (number, record_number))
+            else:
+                normal += 1
+        if normal > 1:
+            raise Failure("segment %d: %d records of jobs granted before the abort at cycle %d retired "
+                          "normally after it" % (number, normal, abort))
         counts["done_after_abort"] += normal
-        log("segment %d: abort at cycle %d, %d records retired normally after it" % (number, abort, normal))
+        log("segment %d: abort at cycle %d, then %d normal and %d ABORTED records of earlier jobs"
+            % (number, abort, normal, aborted))
 
     for position, ((record_number, _), (packet_index, granted)) in enumerate(zip(writes, grants)):
         words = records[record_number]

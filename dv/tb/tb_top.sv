@@ -718,8 +718,8 @@ module tb_top;
           reset_and_read(int'(count), int'(start), APB_ADDR_W'(addr), value);
         end
         "abort": begin
-          if (event_fd != 0) $fdisplay(event_fd, "abort %0d", cycle);
           apb_write(REG_ABORT, 32'h1, 1'b0);
+          if (event_fd != 0) $fdisplay(event_fd, "abort %0d", cycle);
         end
         "wait_aw": begin
           do @(posedge clk); while (!(m_axi_awvalid && m_axi_awready));

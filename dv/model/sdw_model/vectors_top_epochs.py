@@ -10,6 +10,7 @@ CASES = {
     "epoch_commits": "50 commits at random moments under tag traffic, banks differing in every field",
     "epoch_commits_smooth": "50 commits at random moments under tag traffic, every third bank in smoothing mode",
     "abort_drain": "aborts mid-EVD, in a record burst and between lookup and write-back, drain, commit before search",
+    "abort_storm": "twelve aborts at random moments in back-to-back traffic with same-tag pairs",
     "reset_traffic": "two resets in traffic, a read at the end of each, then set-up and solved packets",
     "smooth_paths": "two-path and three-path packets of one tag's tone in a smoothing bank",
     "smooth_commits": "a smoothing bank committed under traffic, then a non-smoothing bank",
@@ -363,6 +364,39 @@ def abort_drain(plan):
     plan.send()
 
 
+def abort_storm(plan, rounds=12):
+    generator = plan.generator
+    tags = tag_pool(generator, 4)
+    plan.setup()
+    bank = BankConfig(plan.name, 1)
+    plan.first_bank(bank)
+    plan.enable()
+
+    for round_number in range(rounds):
+        # Back-to-back packets, each tag sent twice in a row
+        first = plan.packets
+        for pair in range(int(generator.integers(2, 4))):
+            tag = tags[int(generator.integers(len(tags)))]
+            plan.scenario_packet(bank, tag)
+            plan.scenario_packet(bank, tag)
+        plan.send()
+
+        # Abort somewhere in the batch; on odd rounds enable again while aborted jobs retire
+        plan.wait_sent(first + int(generator.integers(1, plan.packets - first + 1)))
+        delay = int(generator.integers(0, 9000))
+        plan.note(" abort %d cycles after a TLAST" % delay)
+        plan.wait(delay)
+        plan.cmds.append("abort")
+        if round_number % 2 == 0:
+            plan.poll("STATUS", 0, STATUS_ABORT_BUSY)
+        plan.enable()
+
+    # Traffic after the last abort
+    for tag in tags:
+        plan.scenario_packet(bank, tag)
+    plan.send()
+
+
 # Reset in traffic
 
 def reset_traffic(plan):
@@ -466,6 +500,8 @@ def write(case, out_dir, seed):
         epoch_commits(plan, smooth_every=3)
     elif case == "abort_drain":
         abort_drain(plan)
+    elif case == "abort_storm":
+        abort_storm(plan)
     elif case == "reset_traffic":
         reset_traffic(plan)
     elif case == "smooth_paths":
