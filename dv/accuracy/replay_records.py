@@ -205,7 +205,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
         where = "segment %d record %d (packet %d, granted at cycle %d)" % (number, position, packet_index,
                                                                            granted)
 
-        # Epoch active at the grant, from the flip log
+        # Find the epoch active at the grant from the flip log
         active = sum(1 for cycle in flips if cycle - FLIP_SLACK <= granted)
         if got["epoch"] != active:
             raise Failure("%s: epoch %d, but epoch %d was active at its first header beat"
@@ -243,7 +243,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
         expected.append(engine.packet(packets[packet_index]))
         counts["ok"] += 1
 
-        # Independent of the model: a tag seen under an older epoch must restart
+        # Check apart from the model that a tag last seen under another epoch restarts
         if got["lookup"]:
             older = last_epoch_of_tag.get(got["dev_addr"])
             if older is not None and older != got["epoch"]:
@@ -327,7 +327,7 @@ def main():
         log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset"
             % (totals["restart_after_flip"], cut))
 
-        # The abort case must reach an abort between lookup and write-back
+        # Require the abort case to reach its two target states
         if plan["case"].startswith("abort_drain") and not totals["aborted"].get("lookup 1 written 0"):
             raise Failure("no abort landed between a lookup and its write-back")
         if plan["case"].startswith("abort_drain") and not totals["done_after_abort"]:

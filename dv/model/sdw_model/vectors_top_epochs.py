@@ -189,7 +189,7 @@ class Plan:
 
     # Files
 
-    def files(self, out_dir, mem_ready=80):
+    def files(self, out_dir, mem_ready=80, stream_ready=100):
         self.cmds.append("end")
         with open(os.path.join(out_dir, "iq.hex"), "w") as handle:
             for tdata, tuser, tlast, gap in self.beats:
@@ -202,8 +202,8 @@ class Plan:
         open(os.path.join(out_dir, "records.hex"), "w").close()
         with open(os.path.join(out_dir, "expect.txt"), "w") as handle:
             handle.write("max_latency 0\nring_base %d\nring_log2 %d\nallow_drops 0\nwatchdog %d\n"
-                         "stream_ready_percent 100\nmem_ready_percent %d\nreplay 1\nlog_flips 1\n"
-                         % (RING_BASE, RING_LOG2, WATCHDOG, mem_ready))
+                         "stream_ready_percent %d\nmem_ready_percent %d\nreplay 1\nlog_flips 1\n"
+                         % (RING_BASE, RING_LOG2, WATCHDOG, stream_ready, mem_ready))
         with open(os.path.join(out_dir, "cmd.txt"), "w") as handle:
             handle.write("\n".join(self.cmds) + "\n")
         with open(os.path.join(out_dir, "replay.json"), "w") as handle:
@@ -263,7 +263,7 @@ def epoch_commits(plan, commits=50, smooth_every=0):
             plan.commit(index, address, bank)
             plan.wait_epoch()
 
-    # Traffic of the last epoch
+    # Send the last epoch's traffic
     for _ in range(3):
         plan.scenario_packet(bank, tags[int(plan.generator.integers(len(tags)))])
     plan.send()
@@ -302,7 +302,7 @@ def abort_drain(plan):
     plan.send()
     plan.wait_records(plan.packets)
 
-    # Abort between lookup and write-back at several delays, each followed by a miss in the set
+    # Abort at several delays around the lookup, each time followed by a miss in the set
     for round_number, delay in enumerate([20, 60, 100, 140, 180, 240, 300, 400]):
         victim = crowd[round_number % 4]
         newcomer = set_address(generator, target)
@@ -332,7 +332,7 @@ def abort_drain(plan):
     plan.send()
     plan.wait_records(plan.packets)
 
-    # Drain under traffic, with a commit requested while draining
+    # Drain under traffic and request a commit while draining
     plan.note(" drain with a commit pending")
     bank_b = BankConfig(plan.name, 2, sweeps=8, like=bank)
     address = plan.start_load(1, bank_b)
@@ -373,7 +373,7 @@ def abort_storm(plan, rounds=12):
     plan.enable()
 
     for round_number in range(rounds):
-        # Back-to-back packets, each tag sent twice in a row
+        # Send packets back to back, each tag twice in a row
         first = plan.packets
         for pair in range(int(generator.integers(2, 4))):
             tag = tags[int(generator.integers(len(tags)))]
@@ -381,7 +381,7 @@ def abort_storm(plan, rounds=12):
             plan.scenario_packet(bank, tag)
         plan.send()
 
-        # Abort somewhere in the batch; on odd rounds enable again while aborted jobs retire
+        # Abort somewhere in the batch, and on odd rounds enable again while aborted jobs retire
         plan.wait_sent(first + int(generator.integers(1, plan.packets - first + 1)))
         delay = int(generator.integers(0, 9000))
         plan.note(" abort %d cycles after a TLAST" % delay)
@@ -391,7 +391,7 @@ def abort_storm(plan, rounds=12):
             plan.poll("STATUS", 0, STATUS_ABORT_BUSY)
         plan.enable()
 
-    # Traffic after the last abort
+    # Send traffic after the last abort
     for tag in tags:
         plan.scenario_packet(bank, tag)
     plan.send()
@@ -409,7 +409,7 @@ def reset_traffic(plan):
         plan.scenario_packet(bank, tags[index % 3])
     plan.send()
 
-    # Reset inside a packet with jobs in flight, the next read's setup phase in the first cycle after it
+    # Reset inside a packet with jobs in flight, and read with the setup phase in the first cycle after it
     plan.wait_records(2)
     plan.wait_sent(4)
     plan.wait(int(plan.generator.integers(20, 60)))
@@ -422,7 +422,7 @@ def reset_traffic(plan):
         plan.scenario_packet(bank, tags[index % 3])
     plan.send()
 
-    # Reset during a bank load, with a read in its access phase as reset ends
+    # Reset during a bank load, and read with the access phase in the first cycle after it
     plan.wait_records(4)
     bank_next = BankConfig(plan.name, 3, like=bank)
     plan.start_load(1, bank_next)
@@ -468,7 +468,7 @@ def smooth_commits(plan):
         plan.scenario_packet(plain, tags[index % 2])
     plan.send()
 
-    # Smoothing bank committed while the plain jobs run
+    # Commit a smoothing bank while the plain jobs run
     smooth = BankConfig(plan.name, 2, smooth=True, sweeps=8, pitch=1.0)
     address = plan.start_load(1, smooth)
     plan.wait_ready(1)
@@ -479,7 +479,7 @@ def smooth_commits(plan):
         plan.scenario_packet(smooth, tags[index % 2])
     plan.send()
 
-    # Back to a plain bank under traffic
+    # Return to a plain bank under traffic
     plain_again = BankConfig(plan.name, 3, sweeps=6, pitch=1.0)
     plan.wait_free(0)
     address = plan.start_load(0, plain_again)
@@ -510,4 +510,9 @@ def write(case, out_dir, seed):
         smooth_commits(plan)
     else:
         raise KeyError(case)
-    plan.files(out_dir, mem_ready=40 if case == "abort_drain" else 80)
+
+    # Thin the IQ stream and slow the memory where timing is the point of the case
+    if case.startswith("epoch_commits") or case == "abort_storm":
+        plan.files(out_dir, mem_ready=60, stream_ready=90)
+    else:
+        plan.files(out_dir, mem_ready=40 if case == "abort_drain" else 80)
