@@ -230,6 +230,37 @@ after the release, as the port specification's reset section describes.
      - A smoothing bank committed inside a packet while plain jobs run, then
        a plain bank committed under traffic
 
+.. list-table:: Results of the CI seeds
+   :header-rows: 1
+
+   * - Case and seed
+     - Records
+     - Outcome
+   * - ``epoch_commits`` nominal, second_walk
+     - 153, 149
+     - 50 flips each. Every record equals the model under its epoch, and 126
+       and 118 records restart a tag last seen under an older epoch
+   * - ``abort_storm`` nominal, second_walk
+     - 68, 64
+     - 35 and 30 ABORTED. With a lookup and a write-back 18 and 16, with a
+       lookup only 14 and 12, without a lookup 3 and 2. Every other record
+       equals the model
+   * - ``abort_drain`` nominal
+     - 42
+     - 12 ABORTED (3 with a write-back, 4 with a lookup only, 5 without a
+       lookup). One record burst finished after its abort. Every other
+       record equals the model
+   * - ``reset_traffic`` nominal, second_walk
+     - 7 each
+     - 6 packets lost to the two resets and one packet cut. Both reads after
+       reset returned the reset value of ``FORGET_SHIFT`` four cycles after
+       the release
+   * - ``smooth_paths``, ``smooth_commits``, ``epoch_commits_smooth``
+     - 12, 10, 148
+     - Fail with 12, 4 and 41 records of smoothing epochs differing from the
+       model, because the smoothing RTL is not merged here (see
+       :doc:`known_issues`). The records of plain epochs match
+
 The delays of ``abort_drain`` are placed from the measured single-packet
 latency, not from the design's internal timing, so the replay reports how many
 aborts landed in each state. The case fails if none landed between a lookup

@@ -21,6 +21,7 @@ WATCHDOG = 4_000_000
 IRQ_COMMIT_DONE = 1 << 3
 STATUS_DRAINED = 1 << 1
 STATUS_ABORT_BUSY = 1 << 9
+LOAD_BUSY = 1 << 12
 CTRL_ENABLE = 1
 CTRL_DRAIN = 2
 ID_VALUE = 0x53445741
@@ -426,7 +427,7 @@ def reset_traffic(plan):
     plan.wait_records(4)
     bank_next = BankConfig(plan.name, 3, like=bank)
     plan.start_load(1, bank_next)
-    plan.wait(40)
+    plan.poll("BANK_STATUS", LOAD_BUSY, LOAD_BUSY)
     plan.cmds.append("reset 3 1 %03x %x" % (REG["FORGET_SHIFT"], SETUP_PARAM["FORGET_SHIFT"]))
     plan.read("ID", ID_VALUE)
     plan.read("EPOCH", 0)
