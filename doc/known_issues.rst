@@ -69,9 +69,10 @@ Verification
   M26 (calibration beat gathering), M27 (PRDATA on a refused read), M29
   (RING_FULL_EVENTS counting) and M30 (RING_STALL_CYCLES after reset). Each
   is a check the control-plane cases do not make yet.
-- The full 2,000-case accuracy run of use case 1 through the RTL has not been
-  run. The CI-sized runs and the model-level runs are listed in
-  :doc:`verification`.
+- The use case 1 run of CI (``make use-case-1-ci``, 40 packets) has no miss,
+  but 40 packets say little about a 98% target. The first 100 packets of the
+  same seed give 97 within 0.25 degree, and only the 2,000-packet run
+  (98.10%) decides the target.
 - ``top evict_in_flight`` fails. When a miss finds the way of the job just
   before it stale while that job's write-back still waits on jac, the design
   evicts the least recently used other way (context 180 of set 45) instead of
@@ -95,6 +96,10 @@ Verification
   (address, epoch, count and timestamp) are checked only through the
   ``COUNT`` and ``CTX_RESTART`` fields of the records. The monitor is not
   armed in cases with an abort or a reset.
+- Use case 3 draws rising timestamps, so the way of the job just before a
+  lookup is never stale or least recently used for it, and the lookup never
+  has to wait on a pending write-back. The 2,000-packet run passes on a design
+  that skips pinned ways. Only ``top evict_in_flight`` reaches that wait.
 - Use case 3 places its 256 tags on 51 of the 64 sets, five or six to a set,
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the

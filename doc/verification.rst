@@ -397,8 +397,12 @@ Results
        with one snapshot (15 of them with no source found), 4 of 75 with two,
        1 of 47 with three and none of 28 with four.
      - 98%
-   * - Use case 1, top level, 200 packets
-     - 197 within 0.25 degree (98.5%). All 200 records equal the model's.
+   * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
+       COUNT=2000``)
+     - 1,962 within 0.25 degree (98.10%). All 2,000 records equal the
+       model's. The 38 misses are in elevation at MUSIC elevations above 60
+       degrees (26 above 85 degrees), and the azimuth error along the sphere
+       is at most 0.133 degree.
      - 98%, bit-exact
    * - Use case 4, model, 500 packets (seed ``two_source_walk``)
      - 175 with both sources within 1 degree (35.0%). 277 records report
@@ -445,8 +449,8 @@ of its record, at 8 sweeps and with the memory ready 80% of the time.
    * - Twelve packets back to back with repeated tags (``top steady_stream``)
      - 12,514 at most, 10,583 mean
      - 14,000
-   * - 200 single-source packets back to back (use case 1 folder)
-     - 12,432 at most, 11,518 mean
+   * - 2,000 single-source packets back to back (use case 1 folder)
+     - 12,435 at most, 11,575 mean
      - 14,000
    * - 20 two-source packets back to back, 12 with three peaks (use case 4
        folder)
@@ -466,9 +470,21 @@ case 3 the interval follows the consumer instead.
      - Latency (cycles)
      - Limits
    * - ``top use_case_3``, 96 packets
-     - 3,005 mean
-     - 12,520 at most, 11,797 mean
+     - 3,004 mean
+     - 12,427 at most, 11,793 mean
      - 8,000 and 14,000
+   * - ``make use-case-3 COUNT=2000``
+     - 3,007 mean
+     - 12,459 at most, 11,938 mean
+     - 8,000 and 14,000
+
+In the 2,000-packet run of use case 3 every record and all 2,000 context
+write-backs equal the model's. The 256 tags give 686 merges and 1,314
+restarts, with 440 adjacent same-tag pairs. Of the lookups, 1,301 found their
+tag (merged or restarted in place), 204 took an invalid way, 258 evicted a
+stale way and 237 the least recently used way. 1,997 records found the ring
+full (``RING_FULL_EVENTS``), the writer waited 5,879,020 cycles
+(``RING_STALL_CYCLES``) and no record was dropped.
 
 Coherent multipath
 ~~~~~~~~~~~~~~~~~~
