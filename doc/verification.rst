@@ -168,7 +168,9 @@ checker confirms the following:
   Otherwise the context is invalidated. The other fields of an ABORTED
   record are not compared.
 - Of the jobs granted before an abort, at most one record retires normally
-  after the abort is logged, and it comes before every ABORTED one.
+  after the abort is logged, and it comes before every ABORTED one. No
+  ABORTED record completes earlier than 62 cycles after the logged abort,
+  which allows two cycles of logging offset on the 64-cycle release.
 
 If a case holds a smoothing bank, the replay first confirms that the model's
 record of one packet changes with ``SMOOTH``. If it does not, the model has no

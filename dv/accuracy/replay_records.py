@@ -16,6 +16,7 @@ ST = pack.STATUS
 P = pack.param
 RECORD_BEATS = 8
 IMAGE_WORDS = 544
+ABORT_RELEASE = 64
 
 # Count a flip from eight cycles before irq was seen, because irq lags the flip
 # by one or two cycles. No packet of at least 27 beats is granted that close
@@ -186,6 +187,9 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
             if done <= abort or granted >= abort:
                 continue
             if fields(records[record_number])["status"] == ST["ST_ABORTED"]:
+                if done < abort + ABORT_RELEASE - 2:
+                    raise Failure("segment %d: record %d ABORTED %d cycles after the abort, before the "
+                                  "release" % (number, record_number, done - abort))
                 aborted += 1
             elif aborted:
                 raise Failure("segment %d: record %d retired normally after an ABORTED one of the same "
