@@ -129,8 +129,9 @@ Verification
   ``abort_drain``, so a victim choice that meets a pending write-back is left
   to ``top evict_in_flight``.
 - Not tested at the top level: the epoch wrap from 0xFFFF to 0 (65,536
-  commits), a failed load with a commit pending, a parameter write at a
-  grant, and the ``DRAINED`` interrupt (only ``STATUS.DRAINED`` is polled).
+  commits), a parameter write at a grant, and the ``DRAINED`` interrupt (only
+  ``STATUS.DRAINED`` is polled). The replay does not check that no packet is
+  granted between an abort and the next ``ENABLE``.
 
 Implementation
 --------------

@@ -185,6 +185,8 @@ smoothing mode and the case fails.
      - Log the cycle and write 1 to ``ABORT``
    * - ``wait_aw``
      - Wait for the next accepted write address of a record
+   * - ``read_error_after N``
+     - Answer the read burst after the next N with SLVERR
    * - ``reset LOW SETUP ADDR VALUE``
      - Assert ``rst_n`` for LOW cycles, then start a read of ADDR with its
        setup phase SETUP rising edges after the release. The read must return
@@ -221,6 +223,16 @@ after the release, as the port specification's reset section describes.
        aborted tag again. It also aborts at the write address of a record,
        sets ``DRAIN`` with a commit pending, and commits 3,300 cycles after a
        TLAST, between the EVD and the search of an 8-sweep job
+   * - ``abort_storm``
+     - Twelve rounds of four or six packets back to back, each tag twice in a
+       row, with an abort 0 to 9,000 cycles after a random TLAST. On odd
+       rounds ``ENABLE`` is written at once, while the ABORTED records are
+       still retiring
+   * - ``failed_load_commit``
+     - A commit of a LOADING bank whose load fails on its 21st read burst,
+       under traffic. The case checks that the bank is FREE with cause 2,
+       that ``LOAD_ERR`` and ``COMMIT_ERR`` are set and that ``EPOCH`` stays.
+       The image is then loaded again and committed inside a packet
    * - ``reset_traffic``
      - A reset inside a packet with jobs in flight, and a reset during a bank
        load. Each is followed by set-up and solved packets, and each has a
@@ -252,6 +264,9 @@ after the release, as the port specification's reset section describes.
      - 12 ABORTED (3 with a write-back, 4 with a lookup only, 5 without a
        lookup). One record burst finished after its abort. Every other
        record equals the model
+   * - ``failed_load_commit`` nominal
+     - 11
+     - No flip for the failed load, and every record equals the model
    * - ``reset_traffic`` nominal, second_walk
      - 7 each
      - 6 packets lost to the two resets and one packet cut. Both reads after

@@ -68,6 +68,7 @@ module sdw_tb_axi_mem
   longint unsigned       done_time[$];
   int unsigned           write_errors_to_inject;
   int unsigned           read_errors_to_inject;
+  int unsigned           read_bursts_to_skip;
   longint unsigned       cycle = 0;
   logic [AXI_ADDR_W-1:0] pending_addr;
 
@@ -99,6 +100,7 @@ module sdw_tb_axi_mem
     rng_state = 32'h1;
     write_errors_to_inject = 0;
     read_errors_to_inject = 0;
+    read_bursts_to_skip = 0;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -224,8 +226,9 @@ module sdw_tb_axi_mem
         r_active = 1'b1;
         r_beat = 0;
         r_wait = next_random() % MAX_LATENCY;
-        r_error = read_errors_to_inject != 0;
+        r_error = read_errors_to_inject != 0 && read_bursts_to_skip == 0;
         if (r_error) read_errors_to_inject--;
+        else if (read_errors_to_inject != 0) read_bursts_to_skip--;
       end
       if (rvalid && !rready) begin
         // Hold the beat until it is taken

@@ -723,6 +723,11 @@ module tb_top;
           apb_write(REG_ABORT, 32'h1, 1'b0);
           if (event_fd != 0) $fdisplay(event_fd, "abort %0d", cycle);
         end
+        "read_error_after": begin
+          void'($fscanf(fd, "%d", count));
+          u_mem.read_bursts_to_skip = int'(count);
+          u_mem.read_errors_to_inject++;
+        end
         "wait_aw": begin
           do @(posedge clk); while (!(m_axi_awvalid && m_axi_awready));
         end

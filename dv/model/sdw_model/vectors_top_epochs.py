@@ -11,6 +11,7 @@ CASES = {
     "epoch_commits_smooth": "50 commits at random moments under tag traffic, every third bank in smoothing mode",
     "abort_drain": "aborts mid-EVD, in a record burst and between lookup and write-back, drain, commit before search",
     "abort_storm": "twelve aborts at random moments in back-to-back traffic with same-tag pairs",
+    "failed_load_commit": "a commit of a loading bank whose load fails is dropped, then a good commit under traffic",
     "reset_traffic": "two resets in traffic, a read at the end of each, then set-up and solved packets",
     "smooth_paths": "two-path and three-path packets of one tag's tone in a smoothing bank",
     "smooth_commits": "a smoothing bank committed under traffic, then a non-smoothing bank",
@@ -18,7 +19,9 @@ CASES = {
 
 RING_LOG2 = 10
 WATCHDOG = 4_000_000
+IRQ_LOAD_ERR = 1 << 2
 IRQ_COMMIT_DONE = 1 << 3
+IRQ_COMMIT_ERR = 1 << 4
 STATUS_DRAINED = 1 << 1
 STATUS_ABORT_BUSY = 1 << 9
 LOAD_BUSY = 1 << 12
@@ -398,6 +401,44 @@ def abort_storm(plan, rounds=12):
     plan.send()
 
 
+def failed_load_commit(plan):
+    tags = tag_pool(plan.generator, 4)
+    plan.setup()
+    bank = BankConfig(plan.name, 1)
+    plan.first_bank(bank)
+    plan.enable()
+    for index in range(3):
+        plan.scenario_packet(bank, tags[index])
+    plan.send()
+
+    # Commit a bank whose load ends in a read error on its 21st burst
+    plan.wait_sent(1)
+    broken = BankConfig(plan.name, 2, like=bank)
+    plan.cmds.append("read_error_after 20")
+    address = plan.start_load(1, broken)
+    plan.write("COMMIT", 1)
+    plan.poll("BANK_STATUS", 2 << 14, (3 << 14) | LOAD_BUSY | (1 << 10) | (7 << 4))
+    plan.read("IRQ_STATUS", IRQ_LOAD_ERR | IRQ_COMMIT_ERR, IRQ_LOAD_ERR | IRQ_COMMIT_ERR | IRQ_COMMIT_DONE)
+    plan.write("IRQ_STATUS", IRQ_LOAD_ERR | IRQ_COMMIT_ERR)
+    plan.read("EPOCH", plan.epoch, 0xFFFF)
+    for index in range(3):
+        plan.scenario_packet(bank, tags[index])
+    plan.send()
+
+    # Load the same image again and commit it inside a packet
+    plan.wait_records(plan.packets - 1)
+    address = plan.start_load(1, broken)
+    plan.wait_ready(1)
+    plan.scenario_packet(bank, tags[3])
+    plan.send()
+    plan.wait_sent(plan.packets - 1)
+    plan.wait(int(plan.generator.integers(0, 60)))
+    plan.commit(1, address, broken)
+    for index in range(4):
+        plan.scenario_packet(broken, tags[index])
+    plan.send()
+
+
 # Reset in traffic
 
 def reset_traffic(plan):
@@ -503,6 +544,8 @@ def write(case, out_dir, seed):
         abort_drain(plan)
     elif case == "abort_storm":
         abort_storm(plan)
+    elif case == "failed_load_commit":
+        failed_load_commit(plan)
     elif case == "reset_traffic":
         reset_traffic(plan)
     elif case == "smooth_paths":
