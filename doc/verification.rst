@@ -173,7 +173,7 @@ checker confirms the following:
   which allows two cycles of logging offset on the 64-cycle release.
 
 If a case holds a smoothing bank, the replay first confirms that the model's
-record of one packet changes with ``SMOOTH``. If it does not, the model has no
+record of some packet changes with ``SMOOTH``. If it does not, the model has no
 smoothing mode and the case fails.
 
 .. list-table:: Commands for these cases
@@ -182,7 +182,7 @@ smoothing mode and the case fails.
    * - Command
      - Action
    * - ``abort``
-     - Log the cycle and write 1 to ``ABORT``
+     - Write 1 to ``ABORT``, then log the cycle
    * - ``wait_aw``
      - Wait for the next accepted write address of a record
    * - ``read_error_after N``
