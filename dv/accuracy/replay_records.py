@@ -238,7 +238,13 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
                 raise Failure("%s: CTX_WRITTEN without CTX_LOOKUP" % where)
             if got["n_src"] or any(words[3:8]):
                 raise Failure("%s: ABORTED record carries a result" % where)
-            abort_job(engine, packets[packet_index], got["lookup"], got["written"])
+            desc = abort_job(engine, packets[packet_index], got["lookup"], got["written"])
+
+            # Track the epoch a finished write-back left in the context, and forget an invalidated one
+            if got["written"]:
+                last_epoch_of_tag[desc["hdr"]["dev_addr"]] = got["epoch"]
+            elif got["lookup"]:
+                last_epoch_of_tag.pop(desc["hdr"]["dev_addr"], None)
             key = "lookup %d written %d" % (got["lookup"], got["written"])
             counts["aborted"][key] = counts["aborted"].get(key, 0) + 1
             expected.append(None)

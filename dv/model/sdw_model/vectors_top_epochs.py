@@ -10,7 +10,7 @@ CASES = {
     "epoch_commits": "50 commits at random moments under tag traffic, banks differing in every field",
     "epoch_commits_smooth": "50 commits at random moments under tag traffic, every third bank in smoothing mode",
     "abort_drain": "aborts mid-EVD, in a record burst and between lookup and write-back, drain, commit before search",
-    "abort_storm": "twelve aborts at random moments in back-to-back traffic with same-tag pairs",
+    "abort_storm": "twelve aborts at random moments in back-to-back traffic with same-tag pairs, three with a commit pending",
     "failed_load_commit": "a commit of a loading bank whose load fails is dropped, then a good commit under traffic",
     "reset_traffic": "two resets in traffic, a read at the end of each, then set-up and solved packets",
     "smooth_paths": "two-path and three-path packets of one tag's tone in a smoothing bank",
@@ -377,6 +377,15 @@ def abort_storm(plan, rounds=12):
     plan.enable()
 
     for round_number in range(rounds):
+        # Ready the other bank on every fourth round, to commit it just before the abort
+        with_commit = round_number % 4 == 3
+        if with_commit:
+            index = 1 - plan.active
+            next_bank = BankConfig(plan.name, 10 + round_number, like=bank)
+            plan.wait_free(index)
+            address = plan.start_load(index, next_bank)
+            plan.wait_ready(index)
+
         # Send packets back to back, each tag twice in a row
         first = plan.packets
         for pair in range(int(generator.integers(2, 4))):
@@ -390,10 +399,15 @@ def abort_storm(plan, rounds=12):
         delay = int(generator.integers(0, 9000))
         plan.note(" abort %d cycles after a TLAST" % delay)
         plan.wait(delay)
+        if with_commit:
+            plan.commit(index, address, next_bank)
         plan.cmds.append("abort")
         if round_number % 2 == 0:
             plan.poll("STATUS", 0, STATUS_ABORT_BUSY)
         plan.enable()
+        if with_commit:
+            plan.wait_epoch()
+            bank = next_bank
 
     # Send traffic after the last abort
     for tag in tags:
