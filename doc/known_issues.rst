@@ -115,7 +115,8 @@ Verification
   Only the context flags of the ABORTED records and the records that
   retired after an abort show where an abort landed.
 - An ABORTED record is checked for its sequence number, status, bank, epoch,
-  context flags and an all-zero result. Its header fields, ``N_SNAP``,
+  context flags and an all-zero result, and the restart rule is not applied
+  to it. Its header fields, ``N_SNAP``,
   ``COUNT`` and ``OFFSET_STEP`` are not compared, because the interface
   specification does not say which of them an aborted job keeps.
 - The interface specification does not say whether a commit of a LOADING

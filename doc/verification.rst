@@ -227,7 +227,8 @@ after the release, as the port specification's reset section describes.
      - Twelve rounds of four or six packets back to back, each tag twice in a
        row, with an abort 0 to 9,000 cycles after a random TLAST. On odd
        rounds ``ENABLE`` is written at once, while the ABORTED records are
-       still retiring
+       still retiring. On every fourth round a READY bank is committed just
+       before the abort, and the flip must follow
    * - ``failed_load_commit``
      - A commit of a LOADING bank whose load fails on its 21st read burst,
        under traffic. The case checks that the bank is FREE with cause 2,
