@@ -306,6 +306,13 @@ of the requirements.
      - Solve interval at most 8,000 cycles, latency at most 14,000 cycles,
        contiguous sequence numbers, ``RING_FULL_EVENTS`` and
        ``RING_STALL_CYCLES`` not zero, ``RING_DROPS`` zero
+   * - ``use_case_3_late``
+     - As ``use_case_3``, but a packet followed by another tag of its set is
+       stamped more than ``AGE_LIMIT`` in the past with probability 0.5. The
+       next miss in that set can then find the previous job's way stale and
+       must wait for its write-back. The vector writer fails if no lookup of
+       the run evicts the way of the job before it.
+     - As ``use_case_3``
    * - ``zenith``
      - Sources at 0, 0.3, 0.8 and 1.5 degrees from zenith, each on a fresh
        tag, then one tag merged over all four.
@@ -336,9 +343,11 @@ victim).
    make use-case-3 COUNT=2000 BUILD=DIR
 
 writes the vector folder with ``dv/accuracy/use_case_3.py``, builds the
-top-level testbench and runs it. ``make use-case-1-ci``, which ``make ci``
-runs, is ``make use-case-1-rtl`` at 40 packets: every record must equal the
-model's and the angles must meet the 98% target, with every miss printed.
+top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
+
+``make use-case-1-ci``, which ``make ci`` runs, is ``make use-case-1-rtl`` at
+40 packets. Every record must equal the model's, and the angles must meet the
+98% target, with every miss printed.
 
 Use-case measurements
 ---------------------
@@ -422,6 +431,10 @@ Results
        degrees (26 above 85 degrees), and the azimuth error along the sphere
        is at most 0.133 degree.
      - 98%, bit-exact
+   * - Use case 1, top level, 40 packets (``make use-case-1-ci``)
+     - 40 within 0.25 degree. All 40 records equal the model's. The run took
+       9 minutes with ``JOBS=1``, most of it in building the testbench.
+     - 98%, bit-exact
    * - Use case 4, model, 500 packets (seed ``two_source_walk``)
      - 175 with both sources within 1 degree (35.0%). 277 records report
        three sources and 30 report none (23 incoherent reference, 2 offset
@@ -475,10 +488,10 @@ of its record, at 8 sweeps and with the memory ready 80% of the time.
      - 12,879 at most
      - 14,000
 
-The Jacobi array takes 2,917 cycles for a job at 8 sweeps, so a
-back-to-back stream solves about every 2,920 cycles when software keeps up
-with the ring. The testbench times the solves at their records, so in use
-case 3 the interval follows the consumer instead.
+The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the
+solve interval when software keeps up with the ring. The testbench times the
+solves at their records, so in use case 3, where software frees the ring
+every 3,000 cycles, the interval follows the consumer.
 
 .. list-table::
    :header-rows: 1
