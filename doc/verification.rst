@@ -257,9 +257,9 @@ after the release, as the port specification's reset section describes.
        and 118 records restart a tag last seen under an older epoch
    * - ``abort_storm`` nominal, second_walk
      - 68, 64
-     - 35 and 30 ABORTED. With a lookup and a write-back 18 and 16, with a
-       lookup only 14 and 12, without a lookup 3 and 2. Every other record
-       equals the model
+     - 29 and 36 ABORTED. With a lookup and a write-back 16 and 15, with a
+       lookup only 11 and 16, without a lookup 2 and 5. The three commits
+       pending at an abort flipped. Every other record equals the model
    * - ``abort_drain`` nominal
      - 42
      - 12 ABORTED (3 with a write-back, 4 with a lookup only, 5 without a
