@@ -137,6 +137,8 @@ that prints ``REPLAY PASSED``. You can run it by hand on any such folder.
      - The first header beat of packet P of ``iq.hex`` is accepted
    * - ``cut P CYCLE``
      - A reset cuts packet P, and the source skips its remaining beats
+   * - ``tlast P CYCLE``
+     - The TLAST of packet P is accepted
    * - ``record N CYCLE``
      - The write response of the Nth record is accepted
    * - ``flip CYCLE``
@@ -157,6 +159,8 @@ checker confirms the following:
   of these cases is at least 27 beats long, and the flip waits for the TLAST
   of the last packet granted, so no packet is granted in the 26 cycles before
   a flip.
+- Every packet granted before a flip had its TLAST accepted before the
+  cycle in which the flip was seen.
 - The sequence number counts from zero after every reset.
 - The bank is the one committed for that epoch.
 - A tag last seen under another epoch restarts its context. This rule is

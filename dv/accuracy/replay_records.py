@@ -70,7 +70,7 @@ def read_events(path):
             if not fields:
                 continue
             kind = fields[0]
-            if kind in ("grant", "cut", "record") and len(fields) == 3:
+            if kind in ("grant", "cut", "record", "tlast") and len(fields) == 3:
                 events.append((kind, int(fields[2]), int(fields[1])))
             elif kind in ("flip", "reset", "abort") and len(fields) == 2:
                 events.append((kind, int(fields[1]), None))
@@ -89,14 +89,19 @@ def fields(words):
 
 def split_segments(events):
     """Cut the event log at each reset; every event keeps its cycle."""
-    segments = [{"grants": [], "flips": [], "records": [], "aborts": [], "cuts": []}]
+    def fresh():
+        return {"grants": [], "flips": [], "records": [], "aborts": [], "cuts": [], "tlasts": {}}
+
+    segments = [fresh()]
     for kind, cycle, value in events:
         if kind == "reset":
-            segments.append({"grants": [], "flips": [], "records": [], "aborts": [], "cuts": []})
+            segments.append(fresh())
             continue
         segment = segments[-1]
         if kind == "grant":
             segment["grants"].append((value, cycle))
+        elif kind == "tlast":
+            segment["tlasts"][value] = cycle
         elif kind == "flip":
             segment["flips"].append(cycle)
         elif kind == "record":
@@ -170,6 +175,15 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
     for index in range(1, len(flips)):
         if flips[index] <= flips[index - 1]:
             raise Failure("segment %d: flip log out of order" % number)
+
+    # Check that every flip waited for the TLAST of each packet granted before it
+    for flip in flips:
+        for packet_index, granted in grants:
+            if granted < flip - FLIP_SLACK:
+                tlast = segment["tlasts"].get(packet_index)
+                if tlast is None or tlast >= flip:
+                    raise Failure("segment %d: flip seen at cycle %d while packet %d, granted at cycle %d, "
+                                  "was open" % (number, flip, packet_index, granted))
 
     engine = top.Engine(defer=True)
     for register, value in plan["param"].items():

@@ -430,6 +430,7 @@ module tb_top;
       end
       if (iq_last[index]) begin
         tlast_cycle[packets_sent] = cycle;
+        if (event_fd != 0) $fdisplay(event_fd, "tlast %0d %0d", packets_sent, cycle);
         packets_sent++;
       end
       index++;
