@@ -85,7 +85,7 @@ Python needs NumPy, SciPy and pytest.
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.10% within 0.25 degree, latency 12,435 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets | 59.3%, missed | 98% | `make use-case-1` with `--cte mixed` (see known issues) |
 | Use case 4, two equal sources 25 degrees apart at 20 dB, 500 packets | 35.0% both within 1 degree, missed | 90% | `make use-case-4` |
-| Use case 2 through the RTL, 50 commits at random moments under traffic | every record equal to the model under its epoch (149 records, two seeds in CI); with smoothing banks, fails until the smoothing RTL is merged | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
+| Use case 2 through the RTL, 50 commits at random moments under traffic | every record equal to the model under its epoch, 153 and 149 records on two seeds; with smoothing banks, 41 records differ because the smoothing RTL is not merged | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
 | Mutant table, 30 one-line faults across the units | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every timed unit meets 2,500 ps; steer and search not synthesized | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 
