@@ -146,7 +146,8 @@ Verification
   epoch_commits_smooth`` fail on this branch. The smoothing model is merged
   but the smoothing RTL is not, so every record of a smoothing epoch differs
   from the model in its peaks and quality words. The plain epochs before and
-  after a smoothing epoch match.
+  after a smoothing epoch match. On a copy with the smoothing RTL merged, all
+  three cases pass on their nominal seed.
 - The replayed cases place commits and aborts by delays from the last TLAST,
   chosen from the measured single-packet latency. Which stage a job was in
   (lookup, EVD, search or record burst) is not observed inside the design.
