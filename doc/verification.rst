@@ -239,9 +239,10 @@ after the release, as the port specification's reset section describes.
        that ``LOAD_ERR`` and ``COMMIT_ERR`` are set and that ``EPOCH`` stays.
        The image is then loaded again and committed inside a packet
    * - ``reset_traffic``
-     - A reset inside a packet with jobs in flight, and a reset during a bank
-       load. Each is followed by set-up and solved packets, and each has a
-       read in the first cycle after reset
+     - A reset inside a packet with jobs in flight, a reset during a bank
+       load and a reset at the write address of a record. Each is followed by
+       set-up and solved packets, and each has a read in the first cycle
+       after reset
    * - ``smooth_paths``
      - Twelve packets with two or three coherent paths of one tag's tone in
        a smoothing bank
@@ -273,10 +274,10 @@ after the release, as the port specification's reset section describes.
      - 11
      - No flip for the failed load, and every record equals the model
    * - ``reset_traffic`` nominal, second_walk
-     - 7 each
-     - 6 packets lost to the two resets and one packet cut. Both reads after
-       reset returned the reset value of ``FORGET_SHIFT`` four cycles after
-       the release
+     - 6 each
+     - 9 packets lost to the three resets and one packet cut. The reads after
+       reset returned the reset values of ``FORGET_SHIFT`` and ``ID`` four
+       cycles after the release
    * - ``smooth_paths``, ``smooth_commits``, ``epoch_commits_smooth``
      - 12, 10, 148
      - Fail with 12, 4 and 41 records of smoothing epochs differing from the

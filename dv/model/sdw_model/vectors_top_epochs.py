@@ -12,7 +12,7 @@ CASES = {
     "abort_drain": "aborts mid-EVD, in a record burst and between lookup and write-back, drain, commit before search",
     "abort_storm": "twelve aborts at random moments in back-to-back traffic with same-tag pairs, three with a commit pending",
     "failed_load_commit": "a commit of a loading bank whose load fails is dropped, then a good commit under traffic",
-    "reset_traffic": "two resets in traffic, a read at the end of each, then set-up and solved packets",
+    "reset_traffic": "three resets in traffic (in a packet, in a load, in a record burst), each with a read as it ends",
     "smooth_paths": "two-path and three-path packets of one tag's tone in a smoothing bank",
     "smooth_commits": "a smoothing bank committed under traffic, then a non-smoothing bank",
 }
@@ -492,6 +492,16 @@ def reset_traffic(plan):
     plan.enable()
     for index in range(3):
         plan.scenario_packet(bank_next, tags[3 + index])
+    plan.send()
+
+    # Reset in a record burst, so the memory must drop the burst
+    plan.cmds.append("wait_aw")
+    plan.cmds.append("reset 4 2 %03x %x" % (REG["ID"], ID_VALUE))
+    plan.setup()
+    plan.first_bank(bank_next, index=0)
+    plan.enable()
+    for index in range(2):
+        plan.scenario_packet(bank_next, tags[index])
     plan.send()
 
 
