@@ -63,10 +63,10 @@ Accuracy
   and there only in part: on 100 packets (25 degrees apart, 20 dB) 93
   records report three sources and 60 have every path within 1 degree of
   MUSIC.
-- The MDL sample size of the smoothing mode (T = 2 count) was chosen from a
-  study at 20 dB with one packet per context (count 4). The three candidates
-  differ by one to four packets in 294, and other SNRs and merged contexts
-  were not studied.
+- The MDL sample size of the smoothing mode (T = 8 count) was chosen from a
+  study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,
+  the SNR of use case 4, it counts three fewer of 194 packets right than
+  T = 2 count. Merged contexts (count above 4) were not studied.
 - When the reference antenna is switched late in each snapshot (positions 12
   to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
   the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such

@@ -71,8 +71,10 @@ Effective size
 
 - ``N = min(16, 2n)``, or ``N = min(9, 8n)`` when ``smooth`` is set;
 - ``Kmax = min(3, N - 1)``;
-- ``c = max(count, 1)``, the count code used for the sample size. The sample
-  size is T = 2c / 256 in both modes.
+- ``c = max(count, 1)``, the count code used for the sample size;
+- ``s = 1``, or ``s = 3`` when ``smooth`` is set. The sample size is
+  T = 2^s c / 256, that is 2 count in the normal mode and 8 count in the
+  smoothing mode.
 
 A count below one is taken as one snapshot, so N is 2 in the normal mode and
 8 in the smoothing mode. In the smoothing mode every snapshot gives eight
@@ -126,10 +128,12 @@ The quantities below use 12 fraction bits for log2 values.
 - ``SL(k) = Lam(k) + ... + Lam(N-1)``.
 - ``M(k) = L(S(k)) - LN[N - k]``, the log2 of the mean of ``lam(k)`` to
   ``lam(N-1)`` (signed).
-- ``LT = L(c) - 7 * 2^12``, the log2 of T (signed).
+- ``LT = L(c) + (s - 8) * 2^12``, the log2 of T (signed), which is
+  ``L(c) - 7 * 2^12`` in the normal mode and ``L(c) - 5 * 2^12`` in the
+  smoothing mode.
 - ``A(k) = (N - k) * L(S(k)) - SL(k) - NLN[N - k]`` (signed).
-- ``MDL(k) = 2c * A(k) + 2^7 * k * (2N - k) * LT`` for k = 0 to Kmax, a
-  signed value with 20 fraction bits that fits 42 bits.
+- ``MDL(k) = (c << s) * A(k) + 2^7 * k * (2N - k) * LT`` for k = 0 to Kmax,
+  a signed value with 20 fraction bits that fits 42 bits in both modes.
 
 ``MDL(k)`` is the architecture's MDL formula scaled by 2^20, so no division
 is needed.
@@ -154,52 +158,101 @@ Sample size in the smoothing mode
 Each snapshot gives eight subarray snapshots in the smoothing mode, but they
 overlap and are far from independent, so the sample size of MDL was chosen
 from a model study rather than from the snapshot count. Packets of one, two
-and three coherent paths of one tone were drawn at 20 dB (paths 25 degrees
-apart, relative phases uniform over the circle, random channel, carrier
-offset and calibrated element errors, 160 us CTEs, a fresh context, so count
-is 4). Each packet was counted twice: by MDL on the eigenvalues of the
-double-precision smoothed matrix (true offset, exact calibration), and by
-this unit's integer MDL on the eigenvalues of the bit-true model after jac.
-Both used N = 9 and Kmax = 3 and differed only in T.
+and three coherent paths of one tone were drawn (paths 25 degrees apart,
+relative phases uniform over the circle, random channel, carrier offset and
+calibrated element errors, 160 us CTEs, a fresh context, so count is 4). Each
+packet was counted twice: by MDL on the eigenvalues of the double-precision
+smoothed matrix (true offset, exact calibration), and by this unit's integer
+MDL on the eigenvalues of the bit-true model after jac. Both used N = 9 and
+Kmax = 3 and differed only in T. Packets that ended in a drift error never
+reach order and are left out, so the columns give the packets counted.
 
-.. list-table:: Right source counts, 100 packets of each path count
+.. list-table:: Right source counts of the bit-true model
    :header-rows: 1
 
-   * - T
-     - Arithmetic
+   * - SNR
+     - Packets (1, 2, 3 paths)
+     - T
      - 1 path
      - 2 paths
      - 3 paths
      - 2 and 3 paths
-   * - 8 count
-     - float and bit-true
+   * - 20 dB
+     - 100, 95, 99
+     - 8 count
      - 100.0%
      - 95.8%
      - 99.0%
      - 97.4%
-   * - 2 count
-     - float and bit-true
+   * - 20 dB
+     - 100, 95, 99
+     - 2 count
      - 100.0%
      - 98.9%
      - 99.0%
      - 99.0%
-   * - count
-     - float and bit-true
+   * - 20 dB
+     - 100, 95, 99
+     - count
      - 100.0%
      - 98.9%
      - 98.0%
      - 98.5%
+   * - 10 dB
+     - 60, 56, 58
+     - 8 count
+     - 98.3%
+     - 98.2%
+     - 82.8%
+     - 90.4%
+   * - 10 dB
+     - 60, 56, 58
+     - 2 count
+     - 98.3%
+     - 89.3%
+     - 63.8%
+     - 76.3%
+   * - 10 dB
+     - 60, 56, 58
+     - count
+     - 98.3%
+     - 80.4%
+     - 50.0%
+     - 64.9%
+   * - 30 dB
+     - 40, 40, 40
+     - 8 count
+     - 100.0%
+     - 97.5%
+     - 100.0%
+     - 98.8%
+   * - 30 dB
+     - 40, 40, 40
+     - 2 count
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
+   * - 30 dB
+     - 40, 40, 40
+     - count
+     - 100.0%
+     - 100.0%
+     - 100.0%
+     - 100.0%
 
-The float and bit-true runs gave the same figures for every candidate. Five
-two-path packets and one three-path packet ended in a drift coherence error
-and never reached order, so the two-path and three-path columns are out of
-95 and 99 packets. T = 2 count counts two and three paths right most often
-and is therefore the sample size of both modes. The differences between the
-candidates rest on a few packets. You can repeat the study with:
+The double-precision counts differ from these by at most one packet in a
+column. Over the three SNRs, T = 8 count counts two and three paths right
+most often (371 of 388 packets, against 359 for 2 count and 345 for count),
+so it is the sample size of the smoothing mode. It gains 16 packets at
+10 dB and loses three at 20 dB and one at 30 dB to 2 count. You can repeat
+the study with:
 
 .. code-block:: sh
 
-   python3 dv/accuracy/smooth_sample_size.py --count 100 --jobs 3
+   python3 dv/accuracy/smooth_sample_size.py --count 100 --snr 20 --jobs 3
+   python3 dv/accuracy/smooth_sample_size.py --count 60 --snr 10 --jobs 3
+   python3 dv/accuracy/smooth_sample_size.py --count 40 --snr 30 --jobs 3
 
 Quality metrics
 ---------------

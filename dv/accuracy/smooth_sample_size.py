@@ -118,7 +118,7 @@ def main():
                 best[name] = right[1] + right[2]
     chosen = max(CANDIDATES, key=lambda item: (best[item[0]], -item[1]))[0]
     print("most right counts of two and three paths in the bit-true model: T = %s" % chosen)
-    print("order model uses T = %s" % [name for name, shift in CANDIDATES if shift == order.SAMPLE_LOG2][0])
+    print("order model uses T = %s" % [name for name, shift in CANDIDATES if shift == order.sample_log2(1)][0])
     return 0
 
 

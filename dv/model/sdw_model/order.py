@@ -72,6 +72,7 @@ def to_eight_fraction(value):
 SMOOTH_SIZE = 9
 SMOOTH_RANK = 8
 SAMPLE_LOG2 = 1
+SMOOTH_SAMPLE_LOG2 = 3
 
 
 def effective_size(count, smooth=0):
@@ -84,9 +85,11 @@ def effective_size(count, smooth=0):
     return size, min(3, size - 1), max(count, 1)
 
 
-def sample_log2(override=None):
-    """s of the sample size T = 2^s * c / 256, the same in both modes."""
-    return SAMPLE_LOG2 if override is None else override
+def sample_log2(smooth=0, override=None):
+    """s of the sample size T = 2^s * c / 256."""
+    if override is not None:
+        return override
+    return SMOOTH_SAMPLE_LOG2 if smooth else SAMPLE_LOG2
 
 
 def source_count(eigvals, count, threshold_mode, threshold, smooth=0, sample=None):
@@ -99,7 +102,7 @@ def source_count(eigvals, count, threshold_mode, threshold, smooth=0, sample=Non
     order = sorted(range(N_ELEM), key=lambda index: (-lam[index], index))
     lam_sorted = [lam[index] for index in order]
     size, kmax, code = effective_size(count, smooth)
-    shift = sample_log2(sample)
+    shift = sample_log2(smooth, sample)
 
     # Evaluate MDL for k = 0 to Kmax
     log_lam = [log2_fixed(lam_sorted[i]) for i in range(size)]
