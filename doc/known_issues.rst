@@ -63,10 +63,10 @@ Accuracy
   and there only in part: on 100 packets (25 degrees apart, 20 dB) 93
   records report three sources and 60 have every path within 1 degree of
   MUSIC.
-- The MDL sample size of the smoothing mode (T = 2 count) was chosen from a
-  study at 20 dB with one packet per context (count 4). The three candidates
-  differ by one to four packets in 294, and other SNRs and merged contexts
-  were not studied.
+- The MDL sample size of the smoothing mode (T = 8 count) was chosen from a
+  study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,
+  the SNR of use case 4, it counts three fewer of 194 packets right than
+  T = 2 count. Merged contexts (count above 4) were not studied.
 - When the reference antenna is switched late in each snapshot (positions 12
   to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
   the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such
@@ -146,6 +146,36 @@ Verification
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the
   2,000-packet run.
+- ``top smooth_paths``, ``top smooth_commits`` and ``top
+  epoch_commits_smooth`` fail on this branch. The smoothing model is merged
+  but the smoothing RTL is not, so every record of a smoothing epoch differs
+  from the model in its peaks and quality words. The plain epochs before and
+  after a smoothing epoch match. On a copy with the smoothing RTL merged, all
+  three cases pass on their nominal seed.
+- The replayed cases place commits and aborts by delays from the last TLAST,
+  chosen from the measured single-packet latency. Which stage a job was in
+  (lookup, EVD, search or record burst) is not observed inside the design.
+  Only the context flags of the ABORTED records and the records that
+  retired after an abort show where an abort landed.
+- An ABORTED record is checked for its sequence number, status, bank, epoch,
+  context flags and an all-zero result, and the restart rule is not applied
+  to it. Its header fields, ``N_SNAP``,
+  ``COUNT`` and ``OFFSET_STEP`` are not compared, because the interface
+  specification does not say which of them an aborted job keeps.
+- The interface specification does not say whether a commit of a LOADING
+  bank holds new packets back while the load runs. The cases release the
+  next packets only after the flip in that case, so they do not depend on
+  it, and they do not test it either.
+- The replay counts a flip from the cycle ``irq`` is seen, less eight
+  cycles. That is exact only when no packet shorter than 27 beats is granted
+  just before a flip, so the replayed cases carry no malformed packets.
+- The replayed cases keep their tags in distinct sets, apart from the set of
+  ``abort_drain``, so a victim choice that meets a pending write-back is left
+  to ``top evict_in_flight``.
+- Not tested at the top level: the epoch wrap from 0xFFFF to 0 (65,536
+  commits), a parameter write at a grant, and the ``DRAINED`` interrupt (only
+  ``STATUS.DRAINED`` is polled). The replay does not check that no packet is
+  granted between an abort and the next ``ENABLE``.
 
 Implementation
 --------------
