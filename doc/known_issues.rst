@@ -10,20 +10,21 @@ Accuracy
 
 - Use case 4 misses its target in the bit-true model: on 500 packets of two
   equal-power coherent paths 25 degrees apart at 20 dB in smoothing mode,
-  391 (78.2%) have both paths within 1 degree of MUSIC against the 90%
-  required (``make use-case-4``). 17 misses are coherence errors (next line)
-  and 2 find no source. The other 90 are solved with a path more than 1
-  degree off, mostly in elevation above 60 degrees. For 81 of those
-  90, a double-precision search of the engine's own eigenvectors finds
-  MUSIC's peaks, so the subspace is right and the engine's search ends
-  elsewhere in the broad, shallow minima of the 3x3 subarray steering
-  vector. Its 3 degree coarse grid, its two 7x7 zooms (which reach at most
-  1.8 degrees from a coarse point) and its fixed-point cost were not tried
-  apart, so which of them decides is open.
+  389 (77.8%) have both paths within 1 degree of MUSIC against the 90%
+  required (``make use-case-4``). 17 misses are coherence errors (next
+  line). The other 94 are solved with a path more than 1 degree off, mostly
+  in elevation above 60 degrees. For 80 of those 94, a double-precision
+  search of the engine's own eigenvectors finds MUSIC's peaks, so the
+  subspace is right and the engine's search ends elsewhere in the broad,
+  shallow minima of the 3x3 subarray steering vector. Its 3 degree coarse
+  grid, its two 7x7 zooms (which reach at most 1.8 degrees from a coarse
+  point) and its fixed-point cost were not tried apart, so which of them
+  decides is open.
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
-  record: 17 of the 500 use case 4 packets, and 6 of 294 two-path and
-  three-path packets of the sample-size study.
+  record: 17 of the 500 use case 4 packets, and in the sample-size study 6
+  of 200 two-path and three-path packets at 20 dB, 6 of 120 at 10 dB and
+  none of 80 at 30 dB.
 - In smoothing mode even double-precision MUSIC has both paths within 1
   degree of the true directions in only 67.8% of the use case 4
   packets, because the 3x3 subarray spans two element spacings where the
@@ -31,9 +32,9 @@ Accuracy
   mode, does not show this.
 - The MUSIC truth takes the best minima at least 1 degree apart, so in the
   broad minima of the smoothing mode it can return two peaks close together
-  for one path and none for the other. In 14 of the 90 solved use case 4
-  misses the two MUSIC peaks lie within 5 degrees of each other although the
-  paths are 25 degrees apart, so part of the miss count is against a truth
+  for one path and none for the other. In 14 of the 111 use case 4 misses
+  the two MUSIC peaks lie within 5 degrees of each other although the paths
+  are 25 degrees apart, so part of the miss count is against a truth
   that itself misses a path.
 - The top-level run of use case 4 in smoothing mode has not been made, so
   the source counts and ranked peaks of the design in that mode are not yet
@@ -55,13 +56,13 @@ Accuracy
   transmitter's tone, so the sources keep fixed relative phases. Two sources
   whose relative phase changes between snapshots (two transmitters at once)
   bias the refined step. On 100 such packets in smoothing mode (25 degrees
-  apart, 20 dB), 31 have both angles within 1 degree of MUSIC, 32 records
+  apart, 20 dB), 32 have both angles within 1 degree of MUSIC, 10 records
   are no-source records and 2 are coherence errors. With the engine's own
-  step in MUSIC, 49 of the 66 solved packets would be within 1 degree.
+  step in MUSIC, 55 of the 88 solved packets would be within 1 degree.
   ``dv/accuracy/use_case_4.py`` keeps this measurement.
 - Three coherent paths from one packet are resolved only in smoothing mode,
-  and there only in part: on 100 packets (25 degrees apart, 20 dB) 93
-  records report three sources and 60 have every path within 1 degree of
+  and there only in part: on 100 packets (25 degrees apart, 20 dB) 96
+  records report three sources and 62 have every path within 1 degree of
   MUSIC.
 - The MDL sample size of the smoothing mode (T = 8 count) was chosen from a
   study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,

@@ -173,7 +173,9 @@ Results
    * - Use case 1, model, 2,000 packets (seed ``single_source_walk``)
      - 1,962 within 0.25 degree (98.1%). The 38 misses are all in elevation,
        at MUSIC elevations from 75 to 90 degrees (26 above 85 degrees). The
-       azimuth error along the sphere is at most 0.13 degree.
+       azimuth error along the sphere is at most 0.13 degree. At 10 degrees
+       of elevation and more, 1,969 of 1,970 raw azimuth errors are within
+       0.25 degree (95th percentile 0.05 degree).
      - 98%
    * - Use case 1, model, 300 packets of mixed CTE length (seed
        ``mixed_length_walk``)
@@ -186,10 +188,10 @@ Results
      - 98%, bit-exact
    * - Use case 4, model, 500 packets of two coherent paths in smoothing
        mode (seed ``two_path_walk``)
-     - 391 with both paths within 1 degree of MUSIC (78.2%). Of the 109
-       misses, 17 records are drift coherence errors, 2 find no source and
-       90 are solved with a path more than 1 degree off, 64 of the 109 with
-       a MUSIC elevation above 75 degrees. 480 records report two sources.
+     - 389 with both paths within 1 degree of MUSIC (77.8%). Of the 111
+       misses, 17 records are drift coherence errors and 94 are solved with
+       a path more than 1 degree off, 65 of the 111 with a MUSIC elevation
+       above 75 degrees. 454 records report two sources and 29 three.
      - 90%
    * - Use case 4, top level
      - Not run in smoothing mode. An earlier 20-packet run, on two sources
@@ -205,23 +207,24 @@ no snapshot-to-snapshot phase to refine the step, and the eight reference
 samples alone leave it too coarse, which the drift unit specification states
 for the step alone.
 
-The use case 4 misses fall into three groups. Two coherent paths can cancel
-each other at the reference antenna, and the reference samples then fail the
-drift coherence check (17 packets). Two packets find no source. The other 90
-are solved with a path more than 1 degree from MUSIC, and 64 of all the
-misses have a MUSIC elevation above 75 degrees. The offset estimate is not
-the cause: scored against MUSIC fed with the engine's own offset step, 388 of
-the 481 solved packets are within 1 degree and none of the misses passes.
-The signal subspace is not the cause either. A double-precision search of
-the MUSIC cost built from the engine's own selected eigenvectors
-(``use_case_4.py --subspace-check``) finds MUSIC's peaks within 1 degree in
-81 of the 90 solved misses. In
-smoothing mode the steering vector spans a 3x3 subarray only, so the minima
-are broad, and toward the horizon they are long and flat in elevation. The
-engine's search then ends on another point of the valley, or ranks a second
-minimum near the stronger path ahead of the weaker one. Its coarse grid, its
-zoom reach and its fixed-point cost were not tried apart. MUSIC itself has both paths within 1 degree of the true
-directions in 67.8% of the 500 packets.
+The use case 4 misses fall into two groups. Two coherent paths can cancel each
+other at the reference antenna, and the reference samples then fail the drift
+coherence check (17 packets). The other 94 are solved with a path more than 1
+degree from MUSIC, and 65 of all the misses have a MUSIC elevation above 75
+degrees. The offset estimate is not the cause: scored against MUSIC fed with
+the engine's own offset step, 386 of the 483 solved packets are within 1
+degree and none of the misses passes. The signal subspace is right in most of
+them: a double-precision search of the MUSIC cost built from the engine's own
+selected eigenvectors (``use_case_4.py --subspace-check``) finds MUSIC's peaks
+within 1 degree in 80 of the 94 solved misses. In smoothing mode the
+steering vector spans a 3x3 subarray only, so the minima are broad, and toward
+the horizon they are long and flat in elevation. The engine's search then ends
+on another point of the valley, or ranks a second minimum near the stronger
+path ahead of the weaker one. Its coarse grid, its zoom reach and its
+fixed-point cost were not tried apart. In 14 misses the two MUSIC peaks lie
+within 5 degrees of each other although the paths are 25 degrees apart, so
+there the truth itself misses a path. MUSIC has both paths within 1 degree of
+the true directions in 67.8% of the 500 packets.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -273,28 +276,28 @@ its bank (seed ``two_path_walk``).
      - All paths within 1 degree of MUSIC
      - All paths within 1 degree of the true directions
    * - Two coherent paths, smoothing (acceptance run, 500 packets)
-     - D = 0 in 19, D = 1 in 1, D = 2 in 480
-     - 78.2%
-     - 59.6%
+     - D = 0 in 17, D = 2 in 454, D = 3 in 29
+     - 77.8%
+     - 60.2%
    * - Three coherent paths, smoothing
-     - D = 2 in 7, D = 3 in 93
-     - 60 of 100
+     - D = 2 in 4, D = 3 in 96
+     - 62 of 100
      - 27 of 100
    * - Two coherent paths, no smoothing
      - D = 0 in 4, D = 1 in 9, D = 2 in 87
      - 74 of 100
      - 54 of 100
    * - Two sources of independent phase (a collision), smoothing
-     - D = 0 in 34, D = 1 in 4, D = 2 in 61, D = 3 in 1
-     - 31 of 100
-     - 24 of 100
+     - D = 0 in 12, D = 1 in 5, D = 2 in 53, D = 3 in 30
+     - 32 of 100
+     - 25 of 100
 
 Without smoothing, MUSIC shares the engine's blind spot at relative phases
 near 0 and 180 degrees, so agreement with MUSIC overstates that population.
 The collision population loses most packets to the offset refinement, which
-assumes one transmitter per packet. 32 of its records are no-source records
+assumes one transmitter per packet. 10 of its records are no-source records
 and 2 are coherence errors. Scored against MUSIC fed with the engine's own
-offset step, 49 of its 66 solved packets are within 1 degree, against 31
+offset step, 55 of its 88 solved packets are within 1 degree, against 32
 with the true step. For the other populations the engine's step changes the
 figure by at most one packet. MUSIC itself has every path within 1 degree of
 the true directions in 29 of the 100 three-path packets, 59 of the two-path
@@ -312,7 +315,7 @@ Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
      - 905 of 979 (92.4%)
      - 9.16 degrees
    * - Raw
-     - 898 of 979 (91.7%)
+     - 897 of 979 (91.6%)
      - 9.25 degrees
 
 The 95th percentiles are set by the misses, whose paired peak can be a
