@@ -25,17 +25,17 @@ Accuracy
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6
   of 200 two-path and three-path packets at 20 dB, 6 of 120 at 10 dB and
   none of 80 at 30 dB.
-- In smoothing mode even double-precision MUSIC has both paths within 1
-  degree of the true directions in only 67.8% of the use case 4
-  packets, because the 3x3 subarray spans two element spacings where the
-  array spans three. The acceptance figure, which is judged against MUSIC in the same
-  mode, does not show this.
+- In smoothing mode even double-precision MUSIC has both paths within 1 degree
+  of the true directions in only 67.8% of the use case 4 packets, because the
+  3x3 subarray spans two element spacings where the array spans three. The
+  acceptance figure, which is judged against MUSIC in the same mode, does not
+  show this.
 - The MUSIC truth takes the best minima at least 1 degree apart, so in the
   broad minima of the smoothing mode it can return two peaks close together
-  for one path and none for the other. In 14 of the 111 use case 4 misses
-  the two MUSIC peaks lie within 5 degrees of each other although the paths
-  are 25 degrees apart, so part of the miss count is against a truth
-  that itself misses a path.
+  for one path and none for the other. In 14 of the 111 use case 4 misses the
+  two MUSIC peaks lie within 5 degrees of each other although the paths are 25
+  degrees apart, so part of the miss count is against a truth that itself
+  misses a path.
 - The top-level run of use case 4 in smoothing mode has not been made, so
   the source counts and ranked peaks of the design in that mode are not yet
   compared with the bit-true model.
