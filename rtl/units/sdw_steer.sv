@@ -17,7 +17,6 @@ module sdw_steer
 );
 
   localparam int unsigned TURN_W = 22;
-  localparam int unsigned QUARTER = 1 << (TURN_W - 2);
   localparam int unsigned ANGLE_K = 4772186;
   localparam int unsigned ANGLE_K_W = 23;
   localparam int unsigned ANGLE_SHIFT = 12;
@@ -33,6 +32,7 @@ module sdw_steer
   localparam int unsigned PSI_SHIFT = 14;
   localparam int unsigned PSI_SUM_W = PSI_SHIFT + TURN_W;
   localparam int unsigned STAGES = 13;
+  localparam logic signed [STEER_W-1:0] CENTRE_VALUE = STEER_W'(92682);
 
   // Stage numbers of the lane pipeline
   localparam int unsigned ST_REQ = 0;
@@ -47,14 +47,16 @@ module sdw_steer
   // Job constants
   logic                          load_s1_q;
   logic                          load_s2_q;
-  logic signed [      POS_W-1:0] load_pos_x_s1 [N_HALF];
-  logic signed [      POS_W-1:0] load_pos_y_s1 [N_HALF];
+  logic signed [      POS_W-1:0] load_pos_x_s1  [N_HALF];
+  logic signed [      POS_W-1:0] load_pos_y_s1  [N_HALF];
   logic        [    SCALE_W-1:0] load_scale_s1;
-  logic signed [GAIN_PROD_W-1:0] load_prod_x_s2[N_HALF];
-  logic signed [GAIN_PROD_W-1:0] load_prod_y_s2[N_HALF];
-  logic signed [     GAIN_W-1:0] gain_x_q      [N_HALF];
-  logic signed [     GAIN_W-1:0] gain_y_q      [N_HALF];
+  logic signed [GAIN_PROD_W-1:0] load_prod_x_s2 [N_HALF];
+  logic signed [GAIN_PROD_W-1:0] load_prod_y_s2 [N_HALF];
+  logic signed [     GAIN_W-1:0] gain_x_q       [N_HALF];
+  logic signed [     GAIN_W-1:0] gain_y_q       [N_HALF];
   logic                          load_bank;
+  logic                          load_smooth_s1;
+  logic                          smooth_q;
 
   assign load_bank = sched_all_desc[search_steer_job.slot].bank;
 
@@ -68,12 +70,32 @@ module sdw_steer
     end
   end
 
+  // Hold the bank's smoothing mode
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_smooth_s1 <= 1'b0;
+      smooth_q       <= 1'b0;
+    end else begin
+      if (search_steer_load) begin
+        load_smooth_s1 <= cfg_all_tab[load_bank].smooth;
+      end
+      if (load_s2_q) begin
+        smooth_q <= load_smooth_s1;
+      end
+    end
+  end
+
   // Capture the bank positions and the merged scale
   always_ff @(posedge clk) begin
     if (search_steer_load) begin
       for (int k = 0; k < N_HALF; k++) begin
-        load_pos_x_s1[k] <= cfg_all_tab[load_bank].pos_x[k];
-        load_pos_y_s1[k] <= cfg_all_tab[load_bank].pos_y[k];
+        if (k < SUB_HALF && cfg_all_tab[load_bank].smooth) begin
+          load_pos_x_s1[k] <= cfg_all_tab[load_bank].sub_x[k];
+          load_pos_y_s1[k] <= cfg_all_tab[load_bank].sub_y[k];
+        end else begin
+          load_pos_x_s1[k] <= cfg_all_tab[load_bank].pos_x[k];
+          load_pos_y_s1[k] <= cfg_all_tab[load_bank].pos_y[k];
+        end
       end
       load_scale_s1 <= search_steer_job.scale;
     end
@@ -105,9 +127,9 @@ module sdw_steer
     logic           [ANGLE_PROD_W-1:0] angle_el_prod_q;
     logic           [ANGLE_PROD_W-1:0] angle_az_prod_q;
     logic           [      TURN_W-1:0] phase_el_q;
-    logic           [      TURN_W-1:0] phase_sin_q;
-    logic           [      TURN_W-1:0] phase_cos_q;
+    logic           [      TURN_W-1:0] phase_az_q;
     logic signed    [     STEER_W-1:0] sin_el;
+    logic signed    [     STEER_W-1:0] cos_el;
     logic signed    [     STEER_W-1:0] cos_az;
     logic signed    [     STEER_W-1:0] sin_az;
     logic signed    [ TRIG_PROD_W-1:0] u_prod_q;
@@ -116,8 +138,7 @@ module sdw_steer
     logic signed    [        UV_W-1:0] v_q;
     logic signed    [  PSI_PROD_W-1:0] psi_x_prod_q    [N_HALF];
     logic signed    [  PSI_PROD_W-1:0] psi_y_prod_q    [N_HALF];
-    logic           [      TURN_W-1:0] psi_sin_q       [N_HALF];
-    logic           [      TURN_W-1:0] psi_cos_q       [N_HALF];
+    logic           [      TURN_W-1:0] psi_q           [N_HALF];
     logic signed    [     STEER_W-1:0] psi_sin_value   [N_HALF];
     logic signed    [     STEER_W-1:0] psi_cos_value   [N_HALF];
 
@@ -155,44 +176,34 @@ module sdw_steer
     // Round the angle phases
     always_ff @(posedge clk) begin
       if (valid_q[ST_ANGLE]) begin
-        phase_el_q  <= TURN_W'((angle_el_prod_q + ANGLE_ROUND) >> ANGLE_SHIFT);
-        phase_sin_q <= TURN_W'((angle_az_prod_q + ANGLE_ROUND) >> ANGLE_SHIFT);
-        phase_cos_q <= TURN_W'((angle_az_prod_q + ANGLE_ROUND) >> ANGLE_SHIFT) + TURN_W'(QUARTER);
+        phase_el_q <= TURN_W'((angle_el_prod_q + ANGLE_ROUND) >> ANGLE_SHIFT);
+        phase_az_q <= TURN_W'((angle_az_prod_q + ANGLE_ROUND) >> ANGLE_SHIFT);
       end
     end
 
     // Look up sin(el), cos(az) and sin(az)
     sdw_steer_sine #(
         .TURN_W(TURN_W)
-    ) u_sin_el (
+    ) u_el (
         .clk      (clk),
         .table_en (valid_q[ST_PHASE]),
         .interp_en(valid_q[ST_PHASE+1]),
         .sum_en   (valid_q[ST_PHASE+2]),
         .phase    (phase_el_q),
-        .value    (sin_el)
+        .sin_value(sin_el),
+        .cos_value(cos_el)
     );
 
     sdw_steer_sine #(
         .TURN_W(TURN_W)
-    ) u_cos_az (
+    ) u_az (
         .clk      (clk),
         .table_en (valid_q[ST_PHASE]),
         .interp_en(valid_q[ST_PHASE+1]),
         .sum_en   (valid_q[ST_PHASE+2]),
-        .phase    (phase_cos_q),
-        .value    (cos_az)
-    );
-
-    sdw_steer_sine #(
-        .TURN_W(TURN_W)
-    ) u_sin_az (
-        .clk      (clk),
-        .table_en (valid_q[ST_PHASE]),
-        .interp_en(valid_q[ST_PHASE+1]),
-        .sum_en   (valid_q[ST_PHASE+2]),
-        .phase    (phase_sin_q),
-        .value    (sin_az)
+        .phase    (phase_az_q),
+        .sin_value(sin_az),
+        .cos_value(cos_az)
     );
 
     // Form the direction cosine products
@@ -225,11 +236,8 @@ module sdw_steer
     always_ff @(posedge clk) begin
       if (valid_q[ST_PSI_PROD]) begin
         for (int k = 0; k < N_HALF; k++) begin
-          psi_sin_q[k] <= TURN_W'((PSI_SUM_W'(psi_x_prod_q[k]) + PSI_SUM_W'(psi_y_prod_q[k]) +
-                                    PSI_SUM_W'(1 << (PSI_SHIFT - 1))) >> PSI_SHIFT);
-          psi_cos_q[k] <= TURN_W'((PSI_SUM_W'(psi_x_prod_q[k]) + PSI_SUM_W'(psi_y_prod_q[k]) +
-                                    PSI_SUM_W'(1 << (PSI_SHIFT - 1))) >> PSI_SHIFT) +
-              TURN_W'(QUARTER);
+          psi_q[k] <= TURN_W'((PSI_SUM_W'(psi_x_prod_q[k]) + PSI_SUM_W'(psi_y_prod_q[k]) +
+                               PSI_SUM_W'(1 << (PSI_SHIFT - 1))) >> PSI_SHIFT);
         end
       end
     end
@@ -238,28 +246,31 @@ module sdw_steer
     for (genvar k = 0; k < N_HALF; k++) begin : g_elem
       sdw_steer_sine #(
           .TURN_W(TURN_W)
-      ) u_sin_psi (
+      ) u_psi (
           .clk      (clk),
           .table_en (valid_q[ST_PSI]),
           .interp_en(valid_q[ST_PSI+1]),
           .sum_en   (valid_q[ST_PSI+2]),
-          .phase    (psi_sin_q[k]),
-          .value    (psi_sin_value[k])
+          .phase    (psi_q[k]),
+          .sin_value(psi_sin_value[k]),
+          .cos_value(psi_cos_value[k])
       );
+    end
 
-      sdw_steer_sine #(
-          .TURN_W(TURN_W)
-      ) u_cos_psi (
-          .clk      (clk),
-          .table_en (valid_q[ST_PSI]),
-          .interp_en(valid_q[ST_PSI+1]),
-          .sum_en   (valid_q[ST_PSI+2]),
-          .phase    (psi_cos_q[k]),
-          .value    (psi_cos_value[k])
-      );
-
-      assign steer_search_vec[lane].sin_psi[k] = psi_sin_value[k];
-      assign steer_search_vec[lane].cos_psi[k] = psi_cos_value[k];
+    // Keep the subarray lanes in smoothing mode
+    always_comb begin
+      for (int k = 0; k < N_HALF; k++) begin
+        if (!smooth_q || k < SUB_HALF) begin
+          steer_search_vec[lane].sin_psi[k] = psi_sin_value[k];
+          steer_search_vec[lane].cos_psi[k] = psi_cos_value[k];
+        end else if (k == SUB_CENTRE) begin
+          steer_search_vec[lane].sin_psi[k] = '0;
+          steer_search_vec[lane].cos_psi[k] = CENTRE_VALUE;
+        end else begin
+          steer_search_vec[lane].sin_psi[k] = '0;
+          steer_search_vec[lane].cos_psi[k] = '0;
+        end
+      end
     end
 
     assign steer_search_vec[lane].point = point_q[STAGES-1];

@@ -1,4 +1,4 @@
-// Interpolated sine lookup
+// Sine and cosine of one phase
 
 module sdw_steer_sine
   import sdw_pkg::*;
@@ -10,75 +10,127 @@ module sdw_steer_sine
     input  logic                      interp_en,
     input  logic                      sum_en,
     input  logic        [ TURN_W-1:0] phase,
-    output logic signed [STEER_W-1:0] value
+    output logic signed [STEER_W-1:0] sin_value,
+    output logic signed [STEER_W-1:0] cos_value
 );
 
-  localparam int unsigned QUAD_W = TURN_W - 2;
-  localparam int unsigned INDEX_W = 10;
-  localparam int unsigned FRAC_W = QUAD_W - (INDEX_W - 1);
-  localparam int unsigned BASE_W = 18;
-  localparam int unsigned DELTA_W = 9;
-  localparam int unsigned PROD_W = DELTA_W + FRAC_W;
+  localparam int unsigned OCTANT_W = TURN_W - 3;
+  localparam int unsigned INDEX_W = 7;
+  localparam int unsigned CELL_W = OCTANT_W - INDEX_W;
+  localparam int unsigned OFFSET_W = CELL_W + 1;
+  localparam int unsigned GUARD_W = 2;
+  localparam int unsigned TABLE_W = STEER_FRAC + GUARD_W;
+  localparam int unsigned OPERAND_W = TABLE_W + 1;
+  localparam int unsigned TWO_PI = 25736;
+  localparam int unsigned TWO_PI_SHIFT = 12;
+  localparam int unsigned STEP_PROD_W = OFFSET_W + 16;
+  localparam int unsigned STEP_W = 16;
+  localparam int unsigned PROD_W = OPERAND_W + STEP_W;
+  localparam int unsigned STEP_SHIFT = 23;
+  localparam int unsigned OUT_SHIFT = STEP_SHIFT + GUARD_W;
+  localparam int unsigned SUM_W = OPERAND_W + STEP_SHIFT + 1;
+  localparam logic signed [SUM_W-1:0] SUM_ROUND = SUM_W'(1 << (OUT_SHIFT - 1));
 
-  logic [QUAD_W:0] fold;
-  logic [INDEX_W-1:0] rom_index;
-  logic [BASE_W-1:0] rom_base;
-  logic [DELTA_W-1:0] rom_delta;
+  logic        [            2:0] octant;
+  logic        [   OCTANT_W-1:0] rest;
+  logic        [    INDEX_W-1:0] rom_index;
+  logic signed [   OFFSET_W-1:0] offset;
+  logic signed [STEP_PROD_W-1:0] step_prod;
+  logic        [    TABLE_W-1:0] rom_sin;
+  logic        [    TABLE_W-1:0] rom_cos;
+  logic                          swap;
+  logic                          sin_neg;
+  logic                          cos_neg;
+  logic signed [  OPERAND_W-1:0] table_sin_base;
+  logic signed [  OPERAND_W-1:0] table_sin_factor;
+  logic signed [  OPERAND_W-1:0] table_cos_base;
+  logic signed [  OPERAND_W-1:0] table_cos_factor;
 
-  logic [BASE_W-1:0] table_base_q;
-  logic [DELTA_W-1:0] table_delta_q;
-  logic [FRAC_W-1:0] table_frac_q;
-  logic table_neg_q;
+  logic signed [  OPERAND_W-1:0] table_sin_base_q;
+  logic signed [  OPERAND_W-1:0] table_sin_factor_q;
+  logic signed [  OPERAND_W-1:0] table_cos_base_q;
+  logic signed [  OPERAND_W-1:0] table_cos_factor_q;
+  logic signed [     STEP_W-1:0] table_step_q;
 
-  logic [BASE_W-1:0] interp_base_q;
-  logic [PROD_W-1:0] interp_prod_q;
-  logic interp_neg_q;
+  logic signed [  OPERAND_W-1:0] interp_sin_base_q;
+  logic signed [  OPERAND_W-1:0] interp_cos_base_q;
+  logic signed [     PROD_W-1:0] interp_sin_prod_q;
+  logic signed [     PROD_W-1:0] interp_cos_prod_q;
 
-  logic [STEER_W-1:0] magnitude;
+  logic signed [      SUM_W-1:0] sin_sum;
+  logic signed [      SUM_W-1:0] cos_sum;
 
-  // Fold into the first quadrant
-  always_comb begin
-    if (phase[QUAD_W]) begin
-      fold = (QUAD_W + 1)'(1 << QUAD_W) - {1'b0, phase[QUAD_W-1:0]};
-    end else begin
-      fold = {1'b0, phase[QUAD_W-1:0]};
-    end
-  end
+  // Mirror odd octants onto the first
+  assign octant = phase[TURN_W-1-:3];
+  assign rest = phase[OCTANT_W-1:0] ^ {OCTANT_W{octant[0]}};
+  assign rom_index = rest[OCTANT_W-1-:INDEX_W];
 
-  assign rom_index = fold[QUAD_W-:INDEX_W];
+  // Offset from the cell centre in half phase steps. The inverted residual is
+  // exactly the mirrored offset because the offset is odd.
+  assign offset = {~rest[CELL_W-1], rest[CELL_W-2:0], 1'b1};
+  assign step_prod = offset * $signed(STEP_PROD_W'(TWO_PI));
 
   sdw_sine_rom u_rom (
-      .index(rom_index),
-      .base (rom_base),
-      .delta(rom_delta)
+      .index   (rom_index),
+      .sin_cell(rom_sin),
+      .cos_cell(rom_cos)
   );
 
-  // Read the table
+  // Pick the octant's columns and signs
+  assign swap = octant[0] ^ octant[1];
+  assign sin_neg = octant[2];
+  assign cos_neg = octant[1] ^ octant[2];
+
+  always_comb begin
+    table_sin_base   = $signed({1'b0, swap ? rom_cos : rom_sin});
+    table_sin_factor = $signed({1'b0, swap ? rom_sin : rom_cos});
+    table_cos_base   = $signed({1'b0, swap ? rom_sin : rom_cos});
+    table_cos_factor = $signed({1'b0, swap ? rom_cos : rom_sin});
+    if (sin_neg) begin
+      table_sin_base = -table_sin_base;
+    end
+    if (sin_neg ^ swap) begin
+      table_sin_factor = -table_sin_factor;
+    end
+    if (cos_neg) begin
+      table_cos_base = -table_cos_base;
+    end
+    if (!(cos_neg ^ swap)) begin
+      table_cos_factor = -table_cos_factor;
+    end
+  end
+
+  // Register the table stage
   always_ff @(posedge clk) begin
     if (table_en) begin
-      table_base_q  <= rom_base;
-      table_delta_q <= rom_delta;
-      table_frac_q  <= fold[FRAC_W-1:0];
-      table_neg_q   <= phase[TURN_W-1];
+      table_sin_base_q   <= table_sin_base;
+      table_sin_factor_q <= table_sin_factor;
+      table_cos_base_q   <= table_cos_base;
+      table_cos_factor_q <= table_cos_factor;
+      table_step_q       <= STEP_W'(step_prod >>> TWO_PI_SHIFT);
     end
   end
 
-  // Scale the slope
+  // Scale the step
   always_ff @(posedge clk) begin
     if (interp_en) begin
-      interp_base_q <= table_base_q;
-      interp_prod_q <= PROD_W'(table_delta_q) * PROD_W'(table_frac_q);
-      interp_neg_q  <= table_neg_q;
+      interp_sin_base_q <= table_sin_base_q;
+      interp_cos_base_q <= table_cos_base_q;
+      interp_sin_prod_q <= PROD_W'(table_sin_factor_q) * PROD_W'(table_step_q);
+      interp_cos_prod_q <= PROD_W'(table_cos_factor_q) * PROD_W'(table_step_q);
     end
   end
 
-  // Add the rounded step and apply the sign
-  assign magnitude = STEER_W'(interp_base_q) +
-      STEER_W'((interp_prod_q + PROD_W'(1 << (FRAC_W - 1))) >> FRAC_W);
+  // Add the step and round
+  assign sin_sum = {interp_sin_base_q[OPERAND_W-1], interp_sin_base_q, STEP_SHIFT'(0)} +
+      SUM_W'(interp_sin_prod_q) + SUM_ROUND;
+  assign cos_sum = {interp_cos_base_q[OPERAND_W-1], interp_cos_base_q, STEP_SHIFT'(0)} +
+      SUM_W'(interp_cos_prod_q) + SUM_ROUND;
 
   always_ff @(posedge clk) begin
     if (sum_en) begin
-      value <= interp_neg_q ? -magnitude : magnitude;
+      sin_value <= STEER_W'(sin_sum >>> OUT_SHIFT);
+      cos_value <= STEER_W'(cos_sum >>> OUT_SHIFT);
     end
   end
 

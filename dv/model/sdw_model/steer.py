@@ -8,8 +8,12 @@ angle constant are built here from their definitions.
 import math
 
 PHASE_BITS = 22
-QUARTER_BITS = PHASE_BITS - 2
-TABLE_BITS = 9
+OCTANT_BITS = PHASE_BITS - 3
+TABLE_BITS = 7
+GUARD_BITS = 2
+STEP_SHIFT = 23
+TWO_PI = 25736
+TWO_PI_SHIFT = 12
 STEER_FRAC = 17
 ANGLE_TURN = (2 ** 35 // 3600 + 1) // 2
 
@@ -18,25 +22,58 @@ def _round_away(value):
     return int(math.floor(abs(value) + 0.5)) * (1 if value >= 0 else -1)
 
 
-TAB = [_round_away((1 << STEER_FRAC) * math.sin(math.pi * i / (2 << TABLE_BITS)))
-       for i in range((1 << TABLE_BITS) + 1)]
-DEL = [TAB[i + 1] - TAB[i] for i in range(1 << TABLE_BITS)] + [0]
+def octant_tables(index_bits=TABLE_BITS, guard=GUARD_BITS, compensate=True):
+    """SIN_TAB and COS_TAB at the centres of the first octant's cells.
+
+    With ``compensate`` both columns are scaled by (1 + cos(h/2)) / 2, h the
+    cell width, which centres the error of the first-order step.
+    """
+    half_cell = math.pi / (8 << index_bits)
+    gain = (1.0 + math.cos(half_cell)) / 2.0 if compensate else 1.0
+    one = 1 << (STEER_FRAC + guard)
+    centres = [(2 * i + 1) * half_cell for i in range(1 << index_bits)]
+    return ([_round_away(one * gain * math.sin(x)) for x in centres],
+            [_round_away(one * gain * math.cos(x)) for x in centres])
+
+
+def octant_pair(phi, tables, index_bits=TABLE_BITS, guard=GUARD_BITS):
+    """(SIN(phi), COS(phi)) for a 22-bit phase, 17 fraction bits."""
+    sin_tab, cos_tab = tables
+    octant = phi >> OCTANT_BITS
+    rest = phi % (1 << OCTANT_BITS)
+    if octant & 1:
+        rest ^= (1 << OCTANT_BITS) - 1
+    shift = OCTANT_BITS - index_bits
+    index = rest >> shift
+    offset = 2 * (rest % (1 << shift)) + 1 - (1 << shift)
+    step = (offset * TWO_PI) >> TWO_PI_SHIFT
+    s, c = sin_tab[index], cos_tab[index]
+    forward = (s << STEP_SHIFT) + c * step
+    backward = (c << STEP_SHIFT) - s * step
+    swap = (octant ^ (octant >> 1)) & 1
+    sin_sum, cos_sum = (backward, forward) if swap else (forward, backward)
+    if octant & 4:
+        sin_sum = -sin_sum
+    if ((octant >> 1) ^ (octant >> 2)) & 1:
+        cos_sum = -cos_sum
+    shift_out = STEP_SHIFT + guard
+    return (sin_sum + (1 << (shift_out - 1))) >> shift_out, (cos_sum + (1 << (shift_out - 1))) >> shift_out
+
+
+SIN_TAB, COS_TAB = octant_tables()
+
+
+def pair_fixed(phi):
+    """(SIN(phi), COS(phi)) from one lookup."""
+    return octant_pair(phi, (SIN_TAB, COS_TAB))
 
 
 def sin_fixed(phi):
-    """SIN(phi) for a 22-bit phase, 17 fraction bits."""
-    quadrant = phi >> QUARTER_BITS
-    rest = phi % (1 << QUARTER_BITS)
-    folded = (1 << QUARTER_BITS) - rest if quadrant in (1, 3) else rest
-    shift = QUARTER_BITS - TABLE_BITS
-    index = folded >> shift
-    frac = folded % (1 << shift)
-    magnitude = TAB[index] + ((DEL[index] * frac + (1 << (shift - 1))) >> shift)
-    return -magnitude if quadrant in (2, 3) else magnitude
+    return pair_fixed(phi)[0]
 
 
 def cos_fixed(phi):
-    return sin_fixed((phi + (1 << QUARTER_BITS)) % (1 << PHASE_BITS))
+    return pair_fixed(phi)[1]
 
 
 def angle_phase(angle):
