@@ -206,11 +206,17 @@ def test_order_tables_match_definitions():
 # Steer and search
 
 def test_sine_table():
-    assert steer.TAB[0] == 0 and steer.TAB[512] == 1 << 17 and len(steer.TAB) == 513
+    gain = (1.0 + math.cos(math.pi / 1024)) / 2.0
+    assert len(steer.SIN_TAB) == len(steer.COS_TAB) == 128
+    for i in (0, 1, 64, 127):
+        x = math.pi * (2 * i + 1) / 1024
+        assert steer.SIN_TAB[i] == int(math.floor(2 ** 19 * gain * math.sin(x) + 0.5))
+        assert steer.COS_TAB[i] == int(math.floor(2 ** 19 * gain * math.cos(x) + 0.5))
     assert steer.ANGLE_TURN == 4772186
-    for phi in range(0, 1 << 22, 16411):
-        assert abs(steer.sin_fixed(phi) / 2.0 ** 17 - math.sin(2 * math.pi * phi / (1 << 22))) < 2e-5
-        assert abs(steer.cos_fixed(phi) / 2.0 ** 17 - math.cos(2 * math.pi * phi / (1 << 22))) < 2e-5
+    for phi in list(range(0, 1 << 22, 16411)) + [k << 19 for k in range(8)] + [(k << 19) - 1 for k in range(1, 9)]:
+        assert abs(steer.sin_fixed(phi) / 2.0 ** 17 - math.sin(2 * math.pi * phi / (1 << 22))) < 1.0 / 2 ** 17
+        assert abs(steer.cos_fixed(phi) / 2.0 ** 17 - math.cos(2 * math.pi * phi / (1 << 22))) < 1.0 / 2 ** 17
+        assert steer.cos_fixed(phi) == steer.sin_fixed((phi + (1 << 20)) % (1 << 22))
 
 
 @pytest.mark.parametrize("el,az", [(40.0, 123.0), (1.2, 300.0), (0.0, 0.0), (2.7, 45.0), (88.0, 359.9),
