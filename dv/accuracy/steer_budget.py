@@ -113,6 +113,7 @@ def first_peak(job):
         exact = (sub["scale"] / 16384, [x / 4096 for x in pos_x], [y / 4096 for y in pos_y])
         steer.vector = lambda el, az, constants: float_vector(el, az, exact)
         search.costs = float_costs
+        search.to_word = lambda cost: cost
     else:
         pair = candidates()[name]
         steer.sin_fixed = lambda phi: pair(phi)[0]
