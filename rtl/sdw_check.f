@@ -11,3 +11,4 @@ rtl/check/sdw_rvt_chk.sv
 rtl/check/sdw_sched_chk.sv
 rtl/check/sdw_search_chk.sv
 rtl/check/sdw_wr_chk.sv
+rtl/check/sdw_steer_chk.sv

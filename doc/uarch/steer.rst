@@ -70,25 +70,75 @@ and X, Y the positions of that bank, steer computes for k = 0 to 7
 s * X(k) has 26 fraction bits, so GX and GY are ``s * X / 2`` in turns per
 unit of u with 18 fraction bits, 23 bits signed.
 
+Smoothing mode
+--------------
+
+When the bank of the loaded job has ``smooth`` set, steer builds the
+nine-element subarray vector in the same lanes. GX(k) and GY(k) for k = 0 to
+3 are then computed from the bank's ``sub_x`` and ``sub_y`` (subarray
+elements 0 to 3 from the subarray centre, signed Q4.12) in place of
+``pos_x`` and ``pos_y``, and the lanes carry the values below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane k
+     - ``cos_psi[k]``
+     - ``sin_psi[k]``
+   * - 0 to 3
+     - ``COS(phi(k))``
+     - ``SIN(phi(k))``
+   * - 4
+     - 92682 (1/sqrt 2 with 17 fraction bits)
+     - 0
+   * - 5 to 7
+     - 0
+     - 0
+
+The mode is taken from the bank at the load together with the positions, so
+it holds for the whole job. ``STEER_LAT`` and the rate of one point per lane
+a cycle are the same in both modes.
+
 Sine lookup
 -----------
 
-``SIN(phi)`` takes a 22-bit phase phi (unsigned, a full turn is 2^22) and
-returns a signed value with 17 fraction bits (``STEER_W`` = 19 bits, -131072 to
-131072).
+One lookup gives both ``SIN(phi)`` and ``COS(phi)`` of a 22-bit phase phi
+(unsigned, a full turn is 2^22). The results are signed with 17 fraction bits
+(``STEER_W`` = 19 bits, -131072 to 131072). The table holds sine and cosine
+at the centres of 64 cells of the first octant, and a second-order step
+from the cell centre gives the value in between.
 
-1. ``q = phi >> 20`` (quadrant) and ``r = phi mod 2^20``.
-2. ``r2 = 2^20 - r`` when q is 1 or 3, and ``r2 = r`` otherwise (21 bits, 0
-   to 2^20).
-3. ``i = r2 >> 11`` (0 to 512) and ``f = r2 mod 2^11``.
-4. ``m = TAB[i] + ((DEL[i] * f + 2^10) >> 11)``.
-5. ``SIN(phi) = -m`` when q is 2 or 3, and m otherwise.
+1. ``o = phi >> 19`` is the octant and ``r = phi mod 2^19``. When o is odd,
+   r is replaced by ``r xor (2^19 - 1)``, which mirrors it onto the first
+   octant.
+2. ``i = r >> 13`` (0 to 63) and ``e = 2 * (r mod 2^13) + 1 - 2^13``, an odd
+   offset from the cell centre in half phase steps (-8191 to 8191).
+3. ``w = (e * 25736) >>> 12``, where 25736 is 2 pi rounded to 12 fraction
+   bits. w is the offset in radians with 23 fraction bits (17 bits signed).
+4. ``b = BEND_TAB[|e| >> 7]`` is 1 - cos of the offset with 23 fraction bits.
+5. With ``S = SIN_TAB[i]`` and ``C = COS_TAB[i]``, the two sums are
+   ``F = S * 2^23 + C * w - S * b`` and ``B = C * 2^23 - S * w - C * b``.
+6. When ``o[0] xor o[1]`` is set, the sine sum is B and the cosine sum F.
+   Otherwise the sine sum is F and the cosine sum B. The sine sum is negated
+   when ``o[2]`` is set, and the cosine sum when ``o[1] xor o[2]`` is set.
+7. ``SIN(phi) = (sine sum + 2^24) >>> 25`` and ``COS(phi)`` likewise.
 
-``TAB[i] = round(2^17 * sin(pi * i / 1024))`` for i = 0 to 512 (halves away
-from zero), ``DEL[i] = TAB[i+1] - TAB[i]`` for i < 512 and ``DEL[512] = 0``.
-TAB is 18 bits unsigned and DEL at most 403. ``COS(phi) = SIN((phi + 2^20)
-mod 2^22)``. The table is the generated module ``sdw_sine_rom``, written by
-``scripts/gen_sine_rom.py``.
+The tables are, with halves rounded away from zero:
+
+- ``SIN_TAB[i] = round(2^19 * sin(x(i)))`` and ``COS_TAB[i] = round(2^19 *
+  cos(x(i)))`` at the cell centres ``x(i) = pi * (2i + 1) / 512``, 19 bits
+  unsigned (3217 to 524278);
+- ``BEND_TAB[j] = round(2^23 * d(j)^2 / 2)`` with ``d(j) = 2 pi * (128j +
+  64) / 2^23``, the middle of offset bin j, 8 bits unsigned (0 to 155).
+
+The three columns are the generated module ``sdw_sine_rom``, written by
+``scripts/gen_sine_rom.py``. Each column is its own case statement, so
+synthesis sees tables of 1,216, 1,216 and 512 bits, all under the flow's
+4,096-bit memory limit, and maps them to logic.
+
+Note that the mirror in step 1 is a bit inversion, so the lookup evaluates
+the phase half a step late, at ``phi + 1/2``. This offset is 0.75 urad and is
+included in the error figures below.
 
 Direction to phase
 ------------------
@@ -97,20 +147,28 @@ An angle a in 0.1 degree (0 to 3599 for azimuth, 0 to 900 for elevation)
 becomes the phase ``P(a) = ((a * 4772186 + 2^11) >> 12) mod 2^22``, where
 4772186 = round(2^34 / 3600).
 
-1. ``se = SIN(P(el))``, ``ca = COS(P(az))``, ``sa = SIN(P(az))``.
+1. ``se = SIN(P(el))``, and ``ca = COS(P(az))`` and ``sa = SIN(P(az))`` from
+   one lookup of P(az).
 2. ``u = (se * ca + 2^15) >>> 16`` and ``v = (se * sa + 2^15) >>> 16``, signed
    with 18 fraction bits (20 bits).
 3. ``phi(k) = ((GX(k) * u + GY(k) * v + 2^13) >>> 14) mod 2^22``, the phase
    ``psi(k) / 2 pi`` in turns.
-4. ``cos_psi[k] = COS(phi(k))`` and ``sin_psi[k] = SIN(phi(k))``.
+4. ``cos_psi[k] = COS(phi(k))`` and ``sin_psi[k] = SIN(phi(k))``, from one
+   lookup of phi(k).
 
 Pipeline
 --------
 
 Each lane is a 13-stage pipeline with no stall: request register, angle
-multiply, phase rounding, three sine stages (table, interpolation multiply,
-sum and sign), the u and v products, their rounding, the 16 position
-products, the phase sums, and three sine stages again. No stage chains a
+multiply, phase rounding, three lookup stages (table, step and bend
+multiplies, sum), the u and v products, their rounding, the 16 position
+products, the phase sums, and three lookup stages again. No stage chains a
 multiply with an add. The job constants take three cycles after the load
 (bank registers, products, rounding) and are first used nine cycles after a
 point is requested.
+
+A lane makes ten lookups a point: one of P(el), whose cosine half is unused
+and removed by synthesis, one of P(az) and one for each of the eight
+phi(k). Two lanes therefore hold 20 lookups, each with its own copy of the
+three tables. The smoothing-mode lane select sits after the output
+registers and is driven by a flop that changes only at a load.

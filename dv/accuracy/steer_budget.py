@@ -56,20 +56,22 @@ def quarter_linear(table_bits=9):
     return pair
 
 
-def octant_pair(index_bits, guard=2, compensate=True):
-    """Octant table of sin and cos at cell centres with a first-order step."""
-    tables = steer.octant_tables(index_bits, guard, compensate)
+def octant_pair(index_bits, guard=2, order=2):
+    """Octant table of sin and cos at cell centres with a first or second-order step."""
+    tables = steer.octant_tables(index_bits, guard, order)
     return lambda phi: steer.octant_pair(phi, tables, index_bits, guard)
 
 
 def candidates():
     return {
         "quarter 512 linear": quarter_linear(9),
-        "octant 32 first order": octant_pair(5),
-        "octant 64 first order": octant_pair(6),
-        "octant 128 first order": octant_pair(7),
-        "octant 128 uncompensated": octant_pair(7, compensate=False),
-        "octant 256 first order": octant_pair(8),
+        "octant 64 first order": octant_pair(6, order=1),
+        "octant 128 first order": octant_pair(7, order=1),
+        "octant 128 uncompensated": octant_pair(7, order=0),
+        "octant 256 first order": octant_pair(8, order=1),
+        "octant 32 second order": octant_pair(5),
+        "octant 64 second order": octant_pair(6),
+        "octant 128 second order": octant_pair(7),
     }
 
 
@@ -106,9 +108,13 @@ def float_costs(vec, cos_psi, sin_psi):
     return (norm * 16384 - plus) / 4194304, (norm * 16384 - minus) / 4194304
 
 
+ORIGINAL = (steer.vector, steer.sin_fixed, steer.cos_fixed, search.costs, search.to_word)
+
+
 def first_peak(job):
     """First peak (el, az) of the search with the named lookup or in floating point."""
     name, sub, pos_x, pos_y = job
+    steer.vector, steer.sin_fixed, steer.cos_fixed, search.costs, search.to_word = ORIGINAL
     if name == "float":
         exact = (sub["scale"] / 16384, [x / 4096 for x in pos_x], [y / 4096 for y in pos_y])
         steer.vector = lambda el, az, constants: float_vector(el, az, exact)

@@ -9,11 +9,12 @@ import math
 
 PHASE_BITS = 22
 OCTANT_BITS = PHASE_BITS - 3
-TABLE_BITS = 7
+TABLE_BITS = 6
 GUARD_BITS = 2
 STEP_SHIFT = 23
 TWO_PI = 25736
 TWO_PI_SHIFT = 12
+BEND_BITS = 6
 STEER_FRAC = 17
 ANGLE_TURN = (2 ** 35 // 3600 + 1) // 2
 
@@ -22,23 +23,30 @@ def _round_away(value):
     return int(math.floor(abs(value) + 0.5)) * (1 if value >= 0 else -1)
 
 
-def octant_tables(index_bits=TABLE_BITS, guard=GUARD_BITS, compensate=True):
-    """SIN_TAB and COS_TAB at the centres of the first octant's cells.
+def octant_tables(index_bits=TABLE_BITS, guard=GUARD_BITS, order=2):
+    """SIN_TAB and COS_TAB at the centres of the first octant's cells, and BEND_TAB.
 
-    With ``compensate`` both columns are scaled by (1 + cos(h/2)) / 2, h the
-    cell width, which centres the error of the first-order step.
+    ``order`` 2 adds the bend term d^2 / 2 from BEND_TAB.  ``order`` 1 has no
+    bend term and scales both columns by (1 + cos(h/2)) / 2, h the cell width,
+    which centres the error of the first-order step; ``order`` 0 is order 1
+    without that gain.
     """
     half_cell = math.pi / (8 << index_bits)
-    gain = (1.0 + math.cos(half_cell)) / 2.0 if compensate else 1.0
+    gain = (1.0 + math.cos(half_cell)) / 2.0 if order == 1 else 1.0
     one = 1 << (STEER_FRAC + guard)
     centres = [(2 * i + 1) * half_cell for i in range(1 << index_bits)]
+    bend = None
+    if order == 2:
+        width = 1 << (OCTANT_BITS - index_bits - BEND_BITS)
+        bend = [_round_away((2 * math.pi * (j + 0.5) * width / 2 ** STEP_SHIFT) ** 2 / 2 * 2 ** STEP_SHIFT)
+                for j in range(1 << BEND_BITS)]
     return ([_round_away(one * gain * math.sin(x)) for x in centres],
-            [_round_away(one * gain * math.cos(x)) for x in centres])
+            [_round_away(one * gain * math.cos(x)) for x in centres], bend)
 
 
 def octant_pair(phi, tables, index_bits=TABLE_BITS, guard=GUARD_BITS):
     """(SIN(phi), COS(phi)) for a 22-bit phase, 17 fraction bits."""
-    sin_tab, cos_tab = tables
+    sin_tab, cos_tab, bend_tab = tables
     octant = phi >> OCTANT_BITS
     rest = phi % (1 << OCTANT_BITS)
     if octant & 1:
@@ -47,9 +55,10 @@ def octant_pair(phi, tables, index_bits=TABLE_BITS, guard=GUARD_BITS):
     index = rest >> shift
     offset = 2 * (rest % (1 << shift)) + 1 - (1 << shift)
     step = (offset * TWO_PI) >> TWO_PI_SHIFT
+    bend = 0 if bend_tab is None else bend_tab[abs(offset) >> (shift - BEND_BITS)]
     s, c = sin_tab[index], cos_tab[index]
-    forward = (s << STEP_SHIFT) + c * step
-    backward = (c << STEP_SHIFT) - s * step
+    forward = (s << STEP_SHIFT) + c * step - s * bend
+    backward = (c << STEP_SHIFT) - s * step - c * bend
     swap = (octant ^ (octant >> 1)) & 1
     sin_sum, cos_sum = (backward, forward) if swap else (forward, backward)
     if octant & 4:
@@ -60,12 +69,12 @@ def octant_pair(phi, tables, index_bits=TABLE_BITS, guard=GUARD_BITS):
     return (sin_sum + (1 << (shift_out - 1))) >> shift_out, (cos_sum + (1 << (shift_out - 1))) >> shift_out
 
 
-SIN_TAB, COS_TAB = octant_tables()
+SIN_TAB, COS_TAB, BEND_TAB = octant_tables()
 
 
 def pair_fixed(phi):
     """(SIN(phi), COS(phi)) from one lookup."""
-    return octant_pair(phi, (SIN_TAB, COS_TAB))
+    return octant_pair(phi, (SIN_TAB, COS_TAB, BEND_TAB))
 
 
 def sin_fixed(phi):

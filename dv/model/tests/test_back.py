@@ -206,12 +206,13 @@ def test_order_tables_match_definitions():
 # Steer and search
 
 def test_sine_table():
-    gain = (1.0 + math.cos(math.pi / 1024)) / 2.0
-    assert len(steer.SIN_TAB) == len(steer.COS_TAB) == 128
-    for i in (0, 1, 64, 127):
-        x = math.pi * (2 * i + 1) / 1024
-        assert steer.SIN_TAB[i] == int(math.floor(2 ** 19 * gain * math.sin(x) + 0.5))
-        assert steer.COS_TAB[i] == int(math.floor(2 ** 19 * gain * math.cos(x) + 0.5))
+    assert len(steer.SIN_TAB) == len(steer.COS_TAB) == len(steer.BEND_TAB) == 64
+    for i in (0, 1, 32, 63):
+        x = math.pi * (2 * i + 1) / 512
+        assert steer.SIN_TAB[i] == int(math.floor(2 ** 19 * math.sin(x) + 0.5))
+        assert steer.COS_TAB[i] == int(math.floor(2 ** 19 * math.cos(x) + 0.5))
+        d = 2 * math.pi * (128 * i + 64) / 2 ** 23
+        assert steer.BEND_TAB[i] == int(math.floor(2 ** 23 * d * d / 2 + 0.5))
     assert steer.ANGLE_TURN == 4772186
     for phi in list(range(0, 1 << 22, 16411)) + [k << 19 for k in range(8)] + [(k << 19) - 1 for k in range(1, 9)]:
         assert abs(steer.sin_fixed(phi) / 2.0 ** 17 - math.sin(2 * math.pi * phi / (1 << 22))) < 1.0 / 2 ** 17

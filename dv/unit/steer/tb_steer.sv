@@ -30,7 +30,7 @@ module tb_steer;
   int unsigned n_points;
   int unsigned checked;
   int unsigned errors;
-  int unsigned cycle;
+  int unsigned cycle = 0;
   int unsigned seed;
   logic [31:0] rng_state;
   string vec_dir;
@@ -228,7 +228,6 @@ module tb_steer;
       end
     end
     rng_state = seed | 32'h1;
-    cycle = 0;
     checked = 0;
     errors = 0;
     search_steer_load = 1'b0;
