@@ -76,9 +76,22 @@ Verification
 Implementation
 --------------
 
-- sdw_steer cannot be synthesized by the flow: Yosys turns the case table of
-  ``sdw_sine_rom`` into a 27,648-bit ROM in 38 places, over the flow's
-  4,096-bit memory limit. The table must become logic or a shared constant.
+- sdw_steer synthesizes alone with 1,251 ps of setup slack at the slow corner
+  before placement, but at 523,735 cells (57,492 um^2) it is well over the
+  size at which units are laid out whole. The 20 lookups take about half of
+  it. Each elevation lookup also keeps its unused cosine half (about
+  700 um^2 a lane), because synthesis keeps the lookup as its own module.
+- The steer lookup evaluates every phase half a phase step late (0.75 urad),
+  because the octant mirror is a bit inversion. The error is included in the
+  0.73 LSB worst case of the steering vector specification.
+- The smoothing-mode lanes of steer are checked by the steer unit cases only.
+  No search or top-level case runs a smoothing bank through steer yet.
+- The search cases stop in vector generation, because the subspace payloads
+  written for them lack the ``smooth`` field of ``sdw_subspace_t``, and
+  ``make lint`` stops on the unused ``smooth`` bit of that payload in
+  sdw_search. The steer changes were checked with the search cases run with
+  that field set to zero in a working copy and with the search lint warning
+  waived there.
 - sdw_search did not map: ABC stopped with status F after 19 minutes.
   Full-design synthesis (``make synth``) therefore has not run.
 - A block laid out alone fails hold at its inputs, because the minimum input

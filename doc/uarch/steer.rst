@@ -167,8 +167,100 @@ multiply with an add. The job constants take three cycles after the load
 (bank registers, products, rounding) and are first used nine cycles after a
 point is requested.
 
-A lane makes ten lookups a point: one of P(el), whose cosine half is unused
-and removed by synthesis, one of P(az) and one for each of the eight
-phi(k). Two lanes therefore hold 20 lookups, each with its own copy of the
+A lane makes ten lookups a point: one of P(el), whose cosine half is unused,
+one of P(az) and one for each of the eight phi(k). Two lanes therefore hold 20 lookups, each with its own copy of the
 three tables. The smoothing-mode lane select sits after the output
 registers and is driven by a flop that changes only at a load.
+
+Lookup error budget
+-------------------
+
+The lookup is budgeted at a worst error of 1 LSB of ``STEER_FRAC`` against
+the true sine and cosine. The earlier quarter-wave table with linear
+interpolation (513 entries of 27 bits) reached 1.11 LSB. The effect of a
+lookup on angles is judged against exact rounding, the best any table can
+give at ``STEER_W`` bits.
+
+You can repeat the figures with ``dv/accuracy/steer_budget.py``. The worst
+error is taken over all 2^22 phases against double-precision sine and
+cosine. For the angle figures the bit-true search runs on 1,500 single
+sources (random directions on the upper hemisphere, 10 to 30 dB, seed name
+``steer_budget``), once with each lookup and once with floating-point
+steering vectors and costs. A source counts as moved when the first peak
+differs from the floating-point one, in elevation or in azimuth along the
+sphere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup
+     - Table bits
+     - Worst error (LSB)
+     - Moved from floating point
+     - Apart from exact rounding
+   * - exact rounding
+     - none
+     - 0.50 (by its definition)
+     - 82 (5.5%), worst 0.3 degree
+     - none
+   * - quarter wave, 513 entries, linear
+     - 13,851
+     - 1.11
+     - 52 (3.5%), worst 0.2 degree
+     - 107, worst 0.3 degree
+   * - octant, 64 cells, second order (built)
+     - 2,944
+     - 0.73
+     - 85 (5.7%), worst 0.2 degree
+     - 46, worst 0.3 degree
+   * - octant, 32 cells, second order
+     - 1,856
+     - 0.78
+     - 79 (5.3%), worst 0.3 degree
+     - 43, worst 0.3 degree
+
+Every lookup moves a few percent of the sources by 0.1 to 0.3 degree, and
+exact rounding moves them as often as the tables do. These moves come from
+costs that tie within the rounding of the cost arithmetic, so they are not a
+property of the table. The octant tables with the bend term stay closer to
+exact rounding than the quarter-wave table does (46 and 43 sources apart
+against 107).
+
+The 64-cell table was chosen from the measured options without a synthesis
+comparison. The 32-cell table has half the sine and cosine bits but needs a
+10-bit bend and an 18-bit step, and 128 cells double the table for no gain
+in error (0.74 LSB). First-order tables without the bend term were measured
+on 400 sources only. They need 128 cells to meet the budget (0.94 LSB, with
+the columns scaled by (1 + cos(h/2)) / 2), and 64 cells give 1.85 LSB.
+
+Synthesis
+---------
+
+``make -C syn synth-block SDW_BLOCK=steer`` maps the unit with the flow's
+area script. The timing is taken at the slow corner (WC) before placement,
+with ideal clocks and the 500 ps input and output delays of the
+constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 523,735
+   * - Area
+     - 57,492 um^2
+   * - Worst setup slack at 2,500 ps
+     - 1,251 ps
+   * - Worst path
+     - ``phase_el_q`` of lane 1 through the table, swap and negation to
+       ``table_sin_base_q`` of its elevation lookup
+   * - Memories
+     - none over 4,096 bits (three tables of 1,216, 1,216 and 512 bits in
+       each of the 20 lookups, mapped to logic)
+
+The 20 lookups take 30,900 um^2 (1,545 each, of which the tables are 62),
+and the rest of the unit, mostly the 32 position products, takes 25,300
+um^2. Synthesis keeps each lookup as its own module, so the unused cosine
+half of the elevation lookups is not removed and costs about 700 um^2 a
+lane.

@@ -7,10 +7,12 @@ output LSBs (17 fraction bits) over every 22-bit phase, and runs the
 bit-true search on random single sources, once with the lookup and once
 with floating-point steering vectors and costs.  A source counts as moved
 when the first peak of the two searches differs, and the worst difference
-is printed in 0.1 degree.
+is printed in 0.1 degree.  The lookup "exact rounding" rounds the true sine
+to the output LSB, the best any table can give, and every later lookup is
+also compared with it.
 
 Usage:
-    steer_budget.py [--count 300] [--seed-name steer_budget] [--jobs 2]
+    steer_budget.py [--count 300] [--seed-name steer_budget] [--jobs 2] [--skip-lsb] [--only NAME ...]
 """
 
 import argparse
@@ -62,8 +64,15 @@ def octant_pair(index_bits, guard=2, order=2):
     return lambda phi: steer.octant_pair(phi, tables, index_bits, guard)
 
 
+def exact_rounding(phi):
+    """Sine and cosine rounded to the output LSB, the best any lookup can do."""
+    angle = 2 * math.pi * phi / FULL
+    return _round_away((1 << 17) * math.sin(angle)), _round_away((1 << 17) * math.cos(angle))
+
+
 def candidates():
     return {
+        "exact rounding": exact_rounding,
         "quarter 512 linear": quarter_linear(9),
         "octant 64 first order": octant_pair(6, order=1),
         "octant 128 first order": octant_pair(7, order=1),
@@ -142,11 +151,14 @@ def main():
     parser.add_argument("--seed-name", default="steer_budget")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--skip-lsb", action="store_true")
+    parser.add_argument("--only", action="append", help="measure only these lookups")
     args = parser.parse_args()
+    names = [name for name in candidates() if not args.only or name in args.only]
 
     # Measure the worst lookup error
     if not args.skip_lsb:
-        for name, pair in candidates().items():
+        for name in names:
+            pair = candidates()[name]
             print("lsb: %-26s worst %.3f LSB" % (name, worst_lsb(pair)), flush=True)
 
     # Draw the sources
@@ -163,13 +175,20 @@ def main():
     with multiprocessing.Pool(args.jobs) as pool:
         truth = pool.map(first_peak, [("float", sub, pos_x, pos_y) for sub in subs])
         print("search: floating point done", flush=True)
-        for name in candidates():
+        rounded = None
+        for name in names:
             peaks = pool.map(first_peak, [(name, sub, pos_x, pos_y) for sub in subs])
+            if name == "exact rounding":
+                rounded = peaks
             steps = [angle_step(a, b) for a, b in zip(truth, peaks)]
             moved = sum(1 for step in steps if step > 0.05)
-            print("search: %-26s moved %3d of %d (%.1f%%), worst %.2f x 0.1 degree, mean %.3f"
-                  % (name, moved, len(steps), 100.0 * moved / len(steps), max(steps), float(np.mean(steps))),
-                  flush=True)
+            line = ("search: %-26s moved %3d of %d (%.1f%%), worst %.2f x 0.1 degree"
+                    % (name, moved, len(steps), 100.0 * moved / len(steps), max(steps)))
+            if rounded is not None and name != "exact rounding":
+                apart = [angle_step(a, b) for a, b in zip(rounded, peaks)]
+                line += ", %d apart from exact rounding (worst %.2f)" % (sum(1 for step in apart if step > 0.05),
+                                                                         max(apart))
+            print(line, flush=True)
     return 0
 
 
