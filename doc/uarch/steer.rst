@@ -167,10 +167,11 @@ multiply with an add. The job constants take three cycles after the load
 (bank registers, products, rounding) and are first used nine cycles after a
 point is requested.
 
-A lane makes ten lookups a point: one of P(el), whose cosine half is unused,
-one of P(az) and one for each of the eight phi(k). Two lanes therefore hold 20 lookups, each with its own copy of the
-three tables. The smoothing-mode lane select sits after the output
-registers and is driven by a flop that changes only at a load.
+A lane makes ten lookups a point: one of P(el), built without its cosine
+half (parameter ``COSINE`` of ``sdw_steer_sine``), one of P(az) and one for
+each of the eight phi(k). Two lanes therefore hold 20 lookups, each with its
+own copy of the three tables. The smoothing-mode lane select sits after the
+output registers and is driven by a flop that changes only at a load.
 
 Lookup error budget
 -------------------

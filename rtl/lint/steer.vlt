@@ -1,4 +1,4 @@
 `verilator_config
 
-// The elevation lookup uses the sine and cosine module, and only its sine is needed
+// The elevation lookup is built without its cosine half, so its cosine output is a constant zero and is not read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/sdw_steer.sv" -match "*cos_el*"

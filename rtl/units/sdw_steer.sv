@@ -183,7 +183,8 @@ module sdw_steer
 
     // Look up sin(el), cos(az) and sin(az)
     sdw_steer_sine #(
-        .TURN_W(TURN_W)
+        .TURN_W(TURN_W),
+        .COSINE(1'b0)
     ) u_el (
         .clk      (clk),
         .table_en (valid_q[ST_PHASE]),

@@ -3,7 +3,8 @@
 module sdw_steer_sine
   import sdw_pkg::*;
 #(
-    parameter int unsigned TURN_W = 22
+    parameter int unsigned TURN_W = 22,
+    parameter bit          COSINE = 1'b1
 ) (
     input  logic                      clk,
     input  logic                      table_en,
@@ -45,28 +46,19 @@ module sdw_steer_sine
   logic        [      BEND_W-1:0] rom_bend;
   logic                           swap;
   logic                           sin_neg;
-  logic                           cos_neg;
   logic signed [   OPERAND_W-1:0] table_sin_base;
   logic signed [   OPERAND_W-1:0] table_sin_factor;
-  logic signed [   OPERAND_W-1:0] table_cos_base;
-  logic signed [   OPERAND_W-1:0] table_cos_factor;
 
   logic signed [   OPERAND_W-1:0] table_sin_base_q;
   logic signed [   OPERAND_W-1:0] table_sin_factor_q;
-  logic signed [   OPERAND_W-1:0] table_cos_base_q;
-  logic signed [   OPERAND_W-1:0] table_cos_factor_q;
   logic signed [      STEP_W-1:0] table_step_q;
   logic        [      BEND_W-1:0] table_bend_q;
 
   logic signed [   OPERAND_W-1:0] interp_sin_base_q;
-  logic signed [   OPERAND_W-1:0] interp_cos_base_q;
   logic signed [      PROD_W-1:0] interp_sin_prod_q;
-  logic signed [      PROD_W-1:0] interp_cos_prod_q;
   logic signed [ BEND_PROD_W-1:0] interp_sin_bend_q;
-  logic signed [ BEND_PROD_W-1:0] interp_cos_bend_q;
 
   logic signed [       SUM_W-1:0] sin_sum;
-  logic signed [       SUM_W-1:0] cos_sum;
 
   // Mirror odd octants onto the first
   assign octant = phase[TURN_W-1-:3];
@@ -93,24 +85,15 @@ module sdw_steer_sine
   // Pick the octant's columns and signs
   assign swap = octant[0] ^ octant[1];
   assign sin_neg = octant[2];
-  assign cos_neg = octant[1] ^ octant[2];
 
   always_comb begin
     table_sin_base   = $signed({1'b0, swap ? rom_cos : rom_sin});
     table_sin_factor = $signed({1'b0, swap ? rom_sin : rom_cos});
-    table_cos_base   = $signed({1'b0, swap ? rom_sin : rom_cos});
-    table_cos_factor = $signed({1'b0, swap ? rom_cos : rom_sin});
     if (sin_neg) begin
       table_sin_base = -table_sin_base;
     end
     if (sin_neg ^ swap) begin
       table_sin_factor = -table_sin_factor;
-    end
-    if (cos_neg) begin
-      table_cos_base = -table_cos_base;
-    end
-    if (!(cos_neg ^ swap)) begin
-      table_cos_factor = -table_cos_factor;
     end
   end
 
@@ -119,8 +102,6 @@ module sdw_steer_sine
     if (table_en) begin
       table_sin_base_q   <= table_sin_base;
       table_sin_factor_q <= table_sin_factor;
-      table_cos_base_q   <= table_cos_base;
-      table_cos_factor_q <= table_cos_factor;
       table_step_q       <= STEP_W'(step_prod >>> TWO_PI_SHIFT);
       table_bend_q       <= rom_bend;
     end
@@ -130,25 +111,71 @@ module sdw_steer_sine
   always_ff @(posedge clk) begin
     if (interp_en) begin
       interp_sin_base_q <= table_sin_base_q;
-      interp_cos_base_q <= table_cos_base_q;
       interp_sin_prod_q <= PROD_W'(table_sin_factor_q) * PROD_W'(table_step_q);
-      interp_cos_prod_q <= PROD_W'(table_cos_factor_q) * PROD_W'(table_step_q);
       interp_sin_bend_q <= BEND_PROD_W'(table_sin_base_q) * $signed(BEND_PROD_W'(table_bend_q));
-      interp_cos_bend_q <= BEND_PROD_W'(table_cos_base_q) * $signed(BEND_PROD_W'(table_bend_q));
     end
   end
 
   // Add the step, take off the bend and round
   assign sin_sum = {interp_sin_base_q[OPERAND_W-1], interp_sin_base_q, STEP_SHIFT'(0)} +
       SUM_W'(interp_sin_prod_q) - SUM_W'(interp_sin_bend_q) + SUM_ROUND;
-  assign cos_sum = {interp_cos_base_q[OPERAND_W-1], interp_cos_base_q, STEP_SHIFT'(0)} +
-      SUM_W'(interp_cos_prod_q) - SUM_W'(interp_cos_bend_q) + SUM_ROUND;
 
   always_ff @(posedge clk) begin
     if (sum_en) begin
       sin_value <= STEER_W'(sin_sum >>> OUT_SHIFT);
-      cos_value <= STEER_W'(cos_sum >>> OUT_SHIFT);
     end
+  end
+
+  // Build the cosine half where it is used
+  if (COSINE) begin : g_cos
+    logic signed [  OPERAND_W-1:0] table_cos_base;
+    logic signed [  OPERAND_W-1:0] table_cos_factor;
+    logic signed [  OPERAND_W-1:0] table_cos_base_q;
+    logic signed [  OPERAND_W-1:0] table_cos_factor_q;
+    logic signed [  OPERAND_W-1:0] interp_cos_base_q;
+    logic signed [     PROD_W-1:0] interp_cos_prod_q;
+    logic signed [BEND_PROD_W-1:0] interp_cos_bend_q;
+    logic signed [      SUM_W-1:0] cos_sum;
+    logic                          cos_neg;
+
+    assign cos_neg = octant[1] ^ octant[2];
+
+    always_comb begin
+      table_cos_base   = $signed({1'b0, swap ? rom_sin : rom_cos});
+      table_cos_factor = $signed({1'b0, swap ? rom_cos : rom_sin});
+      if (cos_neg) begin
+        table_cos_base = -table_cos_base;
+      end
+      if (!(cos_neg ^ swap)) begin
+        table_cos_factor = -table_cos_factor;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (table_en) begin
+        table_cos_base_q   <= table_cos_base;
+        table_cos_factor_q <= table_cos_factor;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (interp_en) begin
+        interp_cos_base_q <= table_cos_base_q;
+        interp_cos_prod_q <= PROD_W'(table_cos_factor_q) * PROD_W'(table_step_q);
+        interp_cos_bend_q <= BEND_PROD_W'(table_cos_base_q) * $signed(BEND_PROD_W'(table_bend_q));
+      end
+    end
+
+    assign cos_sum = {interp_cos_base_q[OPERAND_W-1], interp_cos_base_q, STEP_SHIFT'(0)} +
+        SUM_W'(interp_cos_prod_q) - SUM_W'(interp_cos_bend_q) + SUM_ROUND;
+
+    always_ff @(posedge clk) begin
+      if (sum_en) begin
+        cos_value <= STEER_W'(cos_sum >>> OUT_SHIFT);
+      end
+    end
+  end else begin : g_no_cos
+    assign cos_value = '0;
   end
 
 endmodule
