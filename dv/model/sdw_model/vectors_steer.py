@@ -26,6 +26,7 @@ CASES = {
     "octant_edges": "azimuths and elevations on multiples of 45 degrees and one step either side",
     "smooth_points": "random points with smoothing set in both banks",
     "smooth_bank_switch": "jobs alternating between a smoothing bank and a full-array bank",
+    "clear_in_flight": "random points in both modes, the testbench clears the pipeline and sends dropped points again",
 }
 
 
@@ -52,7 +53,7 @@ def _banks(generator, case):
     banks = [bank_tab(), bank_tab()]
     if case in ("random_points", "smooth_points"):
         banks[1]["pos_x"], banks[1]["pos_y"] = _positions(generator)
-    if case in ("smooth_points", "smooth_bank_switch"):
+    if case in ("smooth_points", "smooth_bank_switch", "clear_in_flight"):
         banks[0]["smooth"] = 1
     if case == "smooth_points":
         banks[1]["smooth"] = 1

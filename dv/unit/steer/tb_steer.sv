@@ -35,6 +35,7 @@ module tb_steer;
   logic [31:0] rng_state;
   string vec_dir;
   string case_name;
+  logic clear_mode;
 
   sdw_steer u_steer (
       .clk               (clk),
@@ -187,26 +188,58 @@ module tb_steer;
 
   // Load a job and send its points on both lanes with random gaps
   task automatic run_job(input int unsigned job, inout int unsigned next);
+    int unsigned resend  [$];
+    int unsigned dropped;
+
     @(negedge clk);
     search_steer_load = 1'b1;
     search_steer_job  = job_list[job];
     @(negedge clk);
     search_steer_load = 1'b0;
 
-    while (next < n_points && point_job[next] == job) begin
-      for (int lane = 0; lane < STEER_LANES; lane++) begin
-        search_steer_valid[lane] = 1'b0;
-        if (next < n_points && point_job[next] == job && draw() % 4 != 0) begin
-          search_steer_valid[lane] = 1'b1;
-          search_steer_req[lane]   = point_list[next];
-          lane_point[lane].push_back(next);
-          lane_cycle[lane].push_back(cycle);
-          next++;
+    dropped = 0;
+    while ((next < n_points && point_job[next] == job) || resend.size() != 0) begin
+
+      // Clear the pipeline now and then, and send the dropped points again
+      if (clear_mode && draw() % 24 == 0) begin
+        search_steer_valid = '0;
+        search_steer_clear = 1'b1;
+        @(negedge clk);
+        search_steer_clear = 1'b0;
+        for (int lane = 0; lane < STEER_LANES; lane++) begin
+          while (lane_point[lane].size() != 0) begin
+            resend.push_back(lane_point[lane].pop_front());
+            void'(lane_cycle[lane].pop_front());
+            dropped++;
+          end
         end
+        continue;
+      end
+
+      for (int lane = 0; lane < STEER_LANES; lane++) begin
+        int unsigned index;
+        search_steer_valid[lane] = 1'b0;
+        if (draw() % 4 == 0) continue;
+        if (resend.size() != 0) begin
+          index = resend.pop_front();
+        end else if (next < n_points && point_job[next] == job) begin
+          index = next;
+          next++;
+        end else begin
+          continue;
+        end
+        search_steer_valid[lane] = 1'b1;
+        search_steer_req[lane]   = point_list[index];
+        lane_point[lane].push_back(index);
+        lane_cycle[lane].push_back(cycle);
       end
       @(negedge clk);
     end
     search_steer_valid = '0;
+    if (clear_mode)
+      $display(
+          "steer %s: job %0d, %0d points dropped by clears and sent again", case_name, job, dropped
+      );
 
     // Drain before the next load
     while (lane_point[0].size() != 0 || lane_point[1].size() != 0) @(negedge clk);
@@ -227,6 +260,7 @@ module tb_steer;
         break;
       end
     end
+    clear_mode = case_name.substr(0, 4) == "clear";
     rng_state = seed | 32'h1;
     checked = 0;
     errors = 0;
