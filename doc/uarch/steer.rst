@@ -234,6 +234,39 @@ in error (0.74 LSB). First-order tables without the bend term were measured
 on 400 sources only. They need 128 cells to meet the budget (0.94 LSB, with
 the columns scaled by (1 + cos(h/2)) / 2), and 64 cells give 1.85 LSB.
 
+Testing
+-------
+
+The steer testbench (``dv/unit/steer``) loads each job, sends its points on
+both lanes with random gaps and compares every vector with the bit-true model
+(``steer.vector`` or ``steer.smooth_vector``) bit for bit. It also checks that
+every vector arrives exactly ``STEER_LAT`` cycles after its request on the
+same lane. The bound checker ``sdw_steer_chk`` asserts that a load never meets
+a point in flight, that every value lies within one, and the fixed lanes of
+smoothing mode. It runs in the steer and top-level testbenches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - ``random_points``
+     - random points, scales from 0 to 65535 and positions over the whole
+       Q4.12 range, so the phases wrap
+   * - ``octant_edges``
+     - azimuths on multiples of 45 degrees and one step either side, at seven
+       elevations from 0 to 90 degrees
+   * - ``smooth_points``
+     - smoothing set in both banks, one with random subarray positions
+   * - ``smooth_bank_switch``
+     - jobs alternating between a smoothing bank and a full-array bank
+   * - ``clear_in_flight``
+     - ``search_steer_clear`` at random times, with the dropped points sent
+       again
+
+The search cases (``dv/unit/search``) run steer inside the search
+testbench in full-array mode.
+
 Synthesis
 ---------
 
