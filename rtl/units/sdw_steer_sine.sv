@@ -65,8 +65,8 @@ module sdw_steer_sine
   assign rest = phase[OCTANT_W-1:0] ^ {OCTANT_W{octant[0]}};
   assign rom_index = rest[OCTANT_W-1-:INDEX_W];
 
-  // Offset from the cell centre in half phase steps. The inverted residual is
-  // exactly the mirrored offset because the offset is odd.
+  // Take the offset from the cell centre in half phase steps. Inverting the
+  // residual mirrors the offset exactly, because the offset is odd.
   assign offset = {~rest[CELL_W-1], rest[CELL_W-2:0], 1'b1};
   assign step_prod = offset * $signed(STEP_PROD_W'(TWO_PI));
 
