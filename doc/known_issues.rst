@@ -76,11 +76,11 @@ Verification
 Implementation
 --------------
 
-- sdw_steer synthesizes alone with 1,251 ps of setup slack at the slow corner
-  before placement, but at 523,735 cells (57,492 um^2) it is well over the
+- sdw_steer synthesizes alone with 1,248 ps of setup slack at the slow corner
+  before placement, but at 513,363 cells (56,697 um^2) it is well over the
   size at which units are laid out whole. The 20 lookups take about half of
-  it. Each elevation lookup also keeps its unused cosine half (about
-  700 um^2 a lane), because synthesis keeps the lookup as its own module.
+  it. Their step products keep the full 20 x 17 bits, although the output
+  needs fewer, and the 32 position products are the rest.
 - The steer lookup evaluates every phase half a phase step late (0.75 urad),
   because the octant mirror is a bit inversion. The error is included in the
   0.73 LSB worst case of the steering vector specification.

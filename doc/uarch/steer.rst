@@ -281,20 +281,19 @@ constraints.
    * - Figure
      - Value
    * - Cells
-     - 523,735
+     - 513,363
    * - Area
-     - 57,492 um^2
+     - 56,697 um^2
    * - Worst setup slack at 2,500 ps
-     - 1,251 ps
+     - 1,248 ps
    * - Worst path
-     - ``phase_el_q`` of lane 1 through the table, swap and negation to
-       ``table_sin_base_q`` of its elevation lookup
+     - ``psi_q[0]`` of lane 0 through the table, swap and negation to
+       ``table_sin_base_q`` of its lookup
    * - Memories
      - none over 4,096 bits (three tables of 1,216, 1,216 and 512 bits in
        each of the 20 lookups, mapped to logic)
 
-The 20 lookups take 30,900 um^2 (1,545 each, of which the tables are 62),
-and the rest of the unit, mostly the 32 position products, takes 25,300
-um^2. Synthesis keeps each lookup as its own module, so the unused cosine
-half of the elevation lookups is not removed and costs about 700 um^2 a
-lane.
+The 18 full lookups take 1,644 um^2 each (62 of it the tables), and the two
+elevation lookups without a cosine half take about 890 um^2 each. The rest of
+the unit, mostly the 32 position products, takes 25,327 um^2. Every stage
+has at least 1,248 ps of slack, so no path had to be pipelined further.
