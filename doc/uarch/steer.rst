@@ -6,7 +6,8 @@ steering vector ``[cos psi(0..7), sin psi(0..7)]`` of the unitary-transformed
 array, without the factor sqrt 2, which scales every cost equally. It serves
 search on two lanes. Each lane takes one point a cycle and returns its vector
 a fixed number of cycles later, so on the coarse grid two azimuth pairs are
-handled a cycle. All phases are in turns and wrap.
+handled a cycle. All phases are in turns and wrap. A bank in smoothing mode
+gets the nine-element subarray vector in the same lanes.
 
 For element k (0 to 7) at position (X(k), Y(k)) in half-wavelengths,
 
@@ -35,7 +36,8 @@ Ports
    * - ``cfg_all_tab``
      - in
      - ``sdw_bank_tab_t [N_BANKS]``
-     - ``pos_x``, ``pos_y`` of elements 0 to 7, signed Q4.12
+     - ``pos_x``, ``pos_y`` of elements 0 to 7, ``sub_x``, ``sub_y`` of
+       subarray elements 0 to 3 (signed Q4.12) and ``smooth``
    * - ``search_steer_load``, ``search_steer_job``
      - in
      - bit, ``sdw_steer_job_t``
