@@ -12,7 +12,7 @@ Accuracy
   degrees apart at 20 dB, 35.0% have both angles within 1 degree against the
   90% required (``make use-case-4``). Most misses report three sources,
   because of the offset bias of the next-but-one line.
-- Use case 1 meets its target only for full-length CTEs (98.10% of 2,000
+- Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.3% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
   next line. Every miss of the full-length run is an elevation error between
@@ -86,6 +86,10 @@ Implementation
   0.73 LSB worst case of the steering vector specification.
 - The smoothing-mode lanes of steer are checked by the steer unit cases only.
   No search or top-level case runs a smoothing bank through steer yet.
+- Of the accuracy runs, only the 2,000-packet model run of use case 1 was
+  repeated with the octant lookup. The mixed-length run, the top-level run
+  of use case 1 and the use case 4 runs were measured with the earlier
+  quarter-wave lookup.
 - The search cases stop in vector generation, because the subspace payloads
   written for them lack the ``smooth`` field of ``sdw_subspace_t``, and
   ``make lint`` stops on the unused ``smooth`` bit of that payload in

@@ -157,7 +157,7 @@ Results
      - Result
      - Target
    * - Use case 1, model, 2,000 packets (seed ``single_source_walk``)
-     - 1,962 within 0.25 degree (98.1%). The 38 misses are all in elevation,
+     - 1,961 within 0.25 degree (98.05%). The 39 misses are all in elevation,
        at MUSIC elevations from 75 to 90 degrees (26 above 85 degrees). The
        azimuth error along the sphere is at most 0.13 degree.
      - 98%

@@ -77,7 +77,7 @@ Python needs NumPy, SciPy and pytest.
 | Latency, steady stream of 12 packets with repeated tags | 12,514 cycles max | 14,000 | `make test` (top steady_stream) |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make test` (jac cases) |
 | Search at three sources with the full field of view | 1,312 cycles | 1,400 budget | `make test` (search cases) |
-| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.10% within 0.25 degree of MUSIC | 98% | `make use-case-1` |
+| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% within 0.25 degree of MUSIC | 98% | `make use-case-1` |
 | Use case 1 through the RTL, 200 packets | every record equal to the model, 98.5% within 0.25 degree | 98% | `make use-case-1-rtl` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets | 59.3%, missed | 98% | `make use-case-1` with `--cte mixed` (see known issues) |
 | Use case 4, two equal sources 25 degrees apart at 20 dB, 500 packets | 35.0% both within 1 degree, missed | 90% | `make use-case-4` |
