@@ -137,10 +137,10 @@ Slack is the worst setup slack of any path, in ps.
      - 993
      - ``jac_order_beat[392]`` to ``lam_q[309]``
    * - steer
-     - not built
-     -
-     -
-     - stops at the memory check (see below)
+     - 513,363
+     - 56,697
+     - 1,248
+     - ``g_lane[0].psi_q[0]`` to ``table_sin_base_q`` of its lookup
    * - search
      - not built
      -
@@ -187,12 +187,10 @@ repaired after the clock tree is built.
 steer
 ~~~~~
 
-steer stops at the memory check of synthesis. Yosys turns the ``case`` table
-of ``sdw_sine_rom`` into a read-only memory of 1,024 x 27 = 27,648 bits, and
-steer holds 38 copies of it (1,050,624 bits). The check refuses any memory
-over 4,096 bits. ``sdw_top`` contains steer, so ``make synth`` stops at the
-same check until the table is built as logic (a packed constant selected by
-the index passes the check).
+steer builds its sine and cosine lookups from three small tables of 1,216,
+1,216 and 512 bits each, which pass the memory check and are mapped to
+logic. The 20 lookups take about half of the unit's area. The lookup and its
+error budget are described in the steering vector specification.
 
 Full design
 -----------
@@ -202,8 +200,7 @@ search are counted: the Jacobi array at N = 16 (about 700,000 cells, from
 3.8 times the elements of jac8), cov (357,000), order (183,000), ctx (132,000),
 drift (100,000) and rvt (55,000). The area script of ABC mapped cov at about
 36,000 cells a minute here, so a full synthesis is expected to take 45 minutes
-or more, and it was not run to the end. ``make synth`` also stops at the
-memory check of steer, as described above.
+or more, and it was not run to the end. steer adds about 513,000 cells.
 
 Place and route
 ---------------
@@ -234,13 +231,12 @@ Open points
    * - Point
      - State
    * - steer
-     - Not synthesized. The sine tables are inferred as memories over the
-       4,096-bit limit.
+     - Synthesized alone with 1,248 ps of slack. At 513,363 cells it is too
+       large to be laid out whole.
    * - search
      - Not synthesized. ABC stopped with status F on the second cost lane.
    * - ``sdw_top``
-     - Not synthesized. It is about 1.6 million cells and stops at the steer
-       tables.
+     - Not synthesized. It is about 2.1 million cells with steer.
    * - Input delays of a block run alone
      - Hold fails at the clock tree on every input path, so no layout was
        finished.

@@ -82,7 +82,7 @@ Python needs NumPy, SciPy and pytest.
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets | 59.3%, missed | 98% | `make use-case-1` with `--cte mixed` (see known issues) |
 | Use case 4, two equal sources 25 degrees apart at 20 dB, 500 packets | 35.0% both within 1 degree, missed | 90% | `make use-case-4` |
 | Mutant table, 30 one-line faults across the units | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
-| Unit synthesis at the slow corner (ASAP7 WC, before placement) | every timed unit meets 2,500 ps; steer and search not synthesized | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
+| Unit synthesis at the slow corner (ASAP7 WC, before placement) | every timed unit meets 2,500 ps, steer with 1,248 ps of slack; search not synthesized | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 
 The misses and their causes are listed in `doc/known_issues.rst`. Layout
 (`make pnr`) and full-design synthesis (`make synth`) have not completed.
