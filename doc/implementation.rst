@@ -236,7 +236,8 @@ Open points
    * - search
      - Not synthesized. ABC stopped with status F on the second cost lane.
    * - ``sdw_top``
-     - Not synthesized. It is about 2.1 million cells with steer.
+     - Not synthesized. It is about 2.1 million cells before search is
+       counted.
    * - Input delays of a block run alone
      - Hold fails at the clock tree on every input path, so no layout was
        finished.
