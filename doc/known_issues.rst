@@ -39,7 +39,7 @@ Accuracy
 - The top-level run of use case 4 in smoothing mode has not been made, so
   the source counts and ranked peaks of the design in that mode are not yet
   compared with the bit-true model.
-- Use case 1 meets its target only for full-length CTEs (98.10% of 2,000
+- Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.3% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
   next line. Every miss of the full-length run is an elevation error between
@@ -188,9 +188,6 @@ Implementation
   lowest-numbered way as a late or new-epoch job. This was found by
   reasoning and is not tested.
 
-- sdw_steer cannot be synthesized by the flow: Yosys turns the case table of
-  ``sdw_sine_rom`` into a 27,648-bit ROM in 38 places, over the flow's
-  4,096-bit memory limit. The table must become logic or a shared constant.
 - sdw_search maps and meets 2,500 ps before placement (963 ps of slack), but
   it is 930,867 cells (104,496 um^2). Each of its 160 multipliers is mapped
   at about 5,100 cells by the area script of ABC. That is far over the size at
@@ -206,6 +203,18 @@ Implementation
   are mapped one by one. The search synthesis therefore takes about 40
   minutes with two cores.
 - Full-design synthesis (``make synth``) has not run.
+- sdw_steer synthesizes alone with 1,248 ps of setup slack at the slow corner
+  before placement, but at 513,363 cells (56,697 um^2) it is well over the
+  size at which units are laid out whole. The 20 lookups take about half of
+  it. Their step products keep the full 20 x 17 bits, although the output
+  needs fewer, and the 32 position products are the rest.
+- The steer lookup evaluates every phase half a phase step late (0.75 urad),
+  because the octant mirror is a bit inversion. The error is included in the
+  0.73 LSB worst case of the steering vector specification.
+- Of the accuracy runs, only the 2,000-packet model run of use case 1 was
+  repeated with the octant lookup. The mixed-length run, the top-level run
+  of use case 1 and the use case 4 runs were measured with the earlier
+  quarter-wave lookup.
 - A block laid out alone fails hold at its inputs, because the minimum input
   delay is counted from the ideal clock while the capturing flops see the
   clock-tree delay. The wr layout stopped in clock-tree synthesis for this
