@@ -137,9 +137,12 @@ Second review
        two sources, and their subspace holds none of the three steering
        vectors.
      - wrong result (three coherent paths)
-     - Not fixed. Spatial smoothing over subarrays, selectable per job, was
-       suggested and is not built.
-     - listed in :doc:`known_issues`; measured by ``dv/accuracy/use_case_4.py``.
+     - Spatial smoothing over the four 3x3 subarrays, selected by the bank's
+       ``SMOOTH`` bit, restores the rank before the real transform.
+     - rvt, order, steer and search smoothing cases against the bit-true
+       model; top cases smooth_paths, smooth_commits and
+       epoch_commits_smooth. ``make use-case-4`` measures three paths, and
+       the remaining miss is listed in :doc:`known_issues`.
    * - A tag returns after 71.6 minutes. The microsecond timestamp has
        wrapped, so its age modulo 2^32 looks like 5 s, and the packet merges
        with a stale matrix.
@@ -156,3 +159,70 @@ Second review
      - A bank with a pending commit is locked. A load of it is refused with
        PSLVERR and ``LOAD_ERR`` until the flip has happened.
      - control-plane test pending_commit_lock.
+
+Review of the spatial smoothing amendment
+-----------------------------------------
+
+The amended plan (spatial smoothing, the context victim rule, the accuracy
+reference and the population of use case 4) was read by one reviewer who
+had only the requirements and the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - An abort comes after job A's lookup in set 17 and before its
+       write-back. Way 2 is invalidated but stays pinned. After ``ENABLE``
+       the next miss in set 17 prefers the invalid way 2 and waits for a
+       write-back that never comes, the job table fills and
+       ``s_axis_tready`` stays low. A's lookup may also have evicted
+       another tag, which the ABORTED record did not show.
+     - hang
+     - An abort releases every pin once a started write-back has finished.
+       The record's ``CTX_LOOKUP`` bit says whether the lookup was made, so
+       the model replays it.
+     - ctx cases abort_then_miss, abort_waiting_lookup and
+       abort_lookup_edge; the store's ordering models (liveness with aborts);
+       top cases abort_drain and abort_storm, whose records are replayed by
+       ``dv/accuracy/replay_records.py``.
+   * - The reference MUSIC de-rotates with the true carrier offset, so the
+       accuracy runs measure the offset estimate and not only the fixed-point
+       loss.
+     - none (the plan had not described the offset refinement)
+     - No change. Drift refines the step from same-element pairs one
+       snapshot apart, and the reference stays independent of the engine's
+       estimate.
+     - ``make use-case-1``, ``make use-case-1-rtl`` and ``make use-case-4``.
+   * - At 20 degrees elevation a 0.7 degree azimuth error scores 0.24 degree
+       along the sphere, so the accuracy figure hides azimuth errors at
+       middle elevations.
+     - misleading figure
+     - The error along the sphere stays the figure judged, and every
+       accuracy run also prints the raw azimuth figure at elevations of 10
+       degrees and more.
+     - ``make use-case-1`` and ``make use-case-4`` print both.
+   * - Contexts merge packets of several channels with one wavelength.
+     - wrong result
+     - Already fixed by the merged wavelength scale (second review).
+     - ctx case channel_hop.
+   * - Use case 4 was narrowed to coherent paths of one tag.
+     - test gap
+     - Kept as the acceptance population, because one CTE is one
+       transmitter's tone. The relative phase is drawn over the whole
+       circle, 0 and 180 degrees included, with a fresh context per packet.
+       Two sources of independent phase are measured and listed.
+     - ``make use-case-4`` (acceptance and measured populations).
+   * - The victim was chosen among unpinned ways only, so whether an invalid
+       or aged-out way of the previous job was evicted depended on whether
+       its write-back had finished, and a later packet of the evicted tag
+       merged or restarted by timing.
+     - wrong result (timing-dependent)
+     - The victim is chosen over all four ways and the lookup waits when it
+       falls on a pinned way.
+     - ctx case victim_timing (one sequence at four arrival patterns); top
+       cases evict_in_flight and use_case_3_late; ``make use-case-3
+       LATE=0.5``.
