@@ -4,15 +4,58 @@ ROOT := $(abspath ..)
 BUILD ?= $(ROOT)/build/syn
 NUM_CORES ?= $(shell nproc)
 UNITS ?= ingest drift cov rvt ctx order steer search sched cfg wr
+TOP_UNITS ?= ingest drift cov rvt ctx jac order steer search sched cfg wr
 PNR_BLOCKS ?= jac8 $(UNITS)
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(NUM_CORES)
+BASE = results/asap7/sdw_$(1)/base
+JOINED = $(BUILD)/top/joined
 export TMPDIR := /tmp
 
-.PHONY: synth synth-block synth-units pnr
+.PHONY: synth synth-join synth-block synth-units pnr
 
-# Synthesize and time the full design
-synth:
-	@$(MAKE) --no-print-directory synth-block SDW_BLOCK=top
+# Synthesize every unit, join the netlists under the top and time the whole
+synth: $(addprefix unit-,$(TOP_UNITS))
+	@failed=""; for u in $(TOP_UNITS); do \
+	  grep -q pass $(BUILD)/$$u.status 2>/dev/null || failed="$$failed $$u"; \
+	done; \
+	$(MAKE) --no-print-directory synth-join SDW_FAILED="$$failed" || failed="$$failed top"; \
+	if [ -n "$$failed" ]; then echo "synth: FAILED:$$failed"; exit 1; fi; \
+	echo "synth: sdw_top and every unit passed"
+
+# Synthesize one unit and record whether it passed
+unit-%:
+	@mkdir -p $(BUILD); rm -f $(BUILD)/$*.status; \
+	if $(MAKE) --no-print-directory synth-block SDW_BLOCK=$*; then \
+	  echo pass > $(BUILD)/$*.status; else echo fail > $(BUILD)/$*.status; fi
+
+# Join the unit netlists under the glue of sdw_top and time it at the slow corner.
+# A unit named in SDW_FAILED is joined as an empty module, so the rest is timed.
+# OpenSTA reads the joined netlist as it is, because linking it into the flow's
+# database flattens it and took 15 minutes for one unit.
+synth-join:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@echo "synth: top glue in $(BUILD)/top"
+	@mkdir -p $(BUILD)/top $(JOINED)/$(call BASE,top)
+	@$(FLOW) SDW_BLOCK=top WORK_HOME=$(BUILD)/top $(BUILD)/top/$(call BASE,top)/1_2_yosys.v \
+	  > $(BUILD)/top.synth.log 2>&1 || { tail -30 $(BUILD)/top.synth.log; echo "synth: top glue FAILED"; exit 1; }
+	@args=""; for u in $(TOP_UNITS); do \
+	  if echo " $(SDW_FAILED) " | grep -q " $$u "; then \
+	    python3 $(ROOT)/syn/unit_stub.py --root $(ROOT) --unit $$u --out $(BUILD)/stub_$$u.v || exit 1; \
+	    args="$$args --stub $$u=$(BUILD)/stub_$$u.v"; \
+	  else \
+	    args="$$args --unit $$u=$(BUILD)/$$u/$(call BASE,$$u)/1_2_yosys.v"; \
+	  fi; \
+	done; \
+	python3 $(ROOT)/syn/join_netlist.py --top $(BUILD)/top/$(call BASE,top)/1_2_yosys.v $$args \
+	  --out $(JOINED)/$(call BASE,top)/1_2_yosys.v || exit 1
+	@echo "synth: timing sdw_top, log in $(BUILD)/top.sta.log"
+	@mkdir -p $(JOINED)/reports
+	@SDW_LIBS="$$($(FLOW) SDW_BLOCK=top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  SDW_NETLIST=$(JOINED)/$(call BASE,top)/1_2_yosys.v SDW_SDC=$(ROOT)/syn/constraint.sdc \
+	  SDW_REPORTS=$(JOINED)/reports sta -no_splash -exit $(ROOT)/syn/sta_top.tcl \
+	  > $(BUILD)/top.sta.log 2>&1 || { tail -30 $(BUILD)/top.sta.log; echo "synth: top timing FAILED"; exit 1; }
+	@grep "^summary:" $(BUILD)/top.sta.log || { echo "synth: top no timing summary"; exit 1; }
+	@python3 $(ROOT)/syn/unit_slack.py $(JOINED)/reports/synth_endpoints.rpt
 
 # Synthesize one block and time it at the slow corner
 synth-block:

@@ -1,5 +1,4 @@
 # OpenROAD flow configuration for every block
-#   SDW_BLOCK selects the top: top (synthesis only), jac8, or a unit name
 
 SDW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SDW_BLOCK ?= top
@@ -7,6 +6,11 @@ SDW_BLOCK ?= top
 export PLATFORM = asap7
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Map multipliers as Booth arrays and adders with the Brent-Kung scheme of
+# Yosys instead of the flow's Kogge-Stone map. A 16x16 multiply drops from
+# 3,654 to 1,978 cells and a 40-bit three-input add from 1,126 to 785, for
+# 15 ps and 50 ps more delay at the slow corner.
+export SYNTH_OPERATIONS_ARGS = -booth
 export SYNTH_HIERARCHICAL ?= 1
 # Map with the area script of ABC, because the speed script spent 8 minutes on
 # 100,000 cells and would not finish the full design in an hour
@@ -17,8 +21,14 @@ export ADDER_MAP_FILE :=
 
 # Source files of the selected block
 ifeq ($(SDW_BLOCK),top)
+  # Build the top with every unit as a black box. The units are synthesized
+  # alone and their netlists are joined under this one before timing.
   export DESIGN_NAME = sdw_top
   SDW_FILES = $(addprefix $(SDW_ROOT)/,$(shell grep -v -e '^\s*$$' -e '^-' $(SDW_ROOT)/rtl/sdw.f))
+  SDW_UNITS ?= ingest drift cov rvt ctx jac order steer search sched cfg wr
+  export SYNTH_BLACKBOXES = $(addprefix sdw_,$(SDW_UNITS))
+  # Flatten the glue, because the hierarchy pass has no size for a black box
+  export SYNTH_HIERARCHICAL = 0
 else ifeq ($(SDW_BLOCK),jac8)
   export DESIGN_NAME = sdw_jac8_top
   SDW_FILES = $(addprefix $(SDW_ROOT)/,$(shell grep -v -e '^\s*$$' -e '^-' $(SDW_ROOT)/rtl/sdw_jac8.f))

@@ -1,22 +1,34 @@
 # Timing constraints, ASAP7 (times in ps)
 
 set clk_period 2500
+set setup_uncertainty 50
+set hold_uncertainty 20
 set input_max 500
 set input_min 50
 set output_max 500
 set output_min 50
 
-create_clock -name core_clock -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
+# Clock insertion delay budgeted for every block. The ports are timed against a
+# virtual clock with this latency, because the flops on the far side of every
+# port sit at the same depth of the top-level clock tree as the block's own.
+set tree_latency 150
 
+# Clocks
+create_clock -name core_clock -period $clk_period [get_ports clk]
+create_clock -name io_clock -period $clk_period
+set_clock_latency $tree_latency [get_clocks {core_clock io_clock}]
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
+
+# Ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $output_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock io_clock $data_inputs
+set_input_delay -min $input_min -clock io_clock $data_inputs
+set_output_delay -max $output_max -clock io_clock [all_outputs]
+set_output_delay -min $output_min -clock io_clock [all_outputs]
 
 # The reset input asserts asynchronously and is released through sdw_rst_sync,
 # so only its path into the synchronizer is left untimed.
-set_input_delay -max $input_max -clock core_clock [get_ports rst_n]
-set_input_delay -min $input_min -clock core_clock [get_ports rst_n]
+set_input_delay -max $input_max -clock io_clock [get_ports rst_n]
+set_input_delay -min $input_min -clock io_clock [get_ports rst_n]
 set_false_path -from [get_ports rst_n]

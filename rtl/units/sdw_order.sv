@@ -23,6 +23,12 @@ module sdw_order
   localparam int unsigned BEAT_W = ELEM_W;
   localparam int signed SUB_MAX = 2 ** (SUBVEC_W - 1) - 1;
   localparam int signed SUB_MIN = -(2 ** (SUBVEC_W - 1));
+  // Two multipliers scale the 48 entries in 24 cycles, which ends well before
+  // the source count, so the payload leaves in the same cycle as with sixteen
+  localparam int unsigned VEC_LANES = 2;
+  localparam int unsigned GROUPS = N_ELEM / VEC_LANES;
+  localparam int unsigned GROUP_W = $clog2(GROUPS);
+  localparam int unsigned LANE_W = $clog2(VEC_LANES);
 
   // round(2^23 / G(s)) for sweep counts 4 to 8
   localparam logic [GAIN_W-1:0] INV_GAIN[SWEEP_MAX-SWEEP_MIN+1] = '{
@@ -66,11 +72,14 @@ module sdw_order
   logic          [     SRC_W-1:0]               count_n_src;
   sdw_quality_t                                 count_quality;
 
-  logic          [       SRC_W:0]               scale_step_q;
-  logic                                         scale_valid_q;
+  logic                                         scale_run_q;
   logic          [     SRC_W-1:0]               scale_src_q;
+  logic          [   GROUP_W-1:0]               scale_group_q;
+  logic                                         prod_valid_q;
+  logic          [     SRC_W-1:0]               prod_src_q;
+  logic          [   GROUP_W-1:0]               prod_group_q;
   logic          [    GAIN_W-1:0]               inv_gain_q;
-  logic signed   [VEC_PROD_W-1:0]               vec_prod_q       [ N_ELEM];
+  logic signed   [VEC_PROD_W-1:0]               vec_prod_q       [VEC_LANES];
   logic          [  SUBVEC_W-1:0]               vec_scaled_q     [MAX_SRC] [N_ELEM];
 
   sdw_subspace_t                                payload_q;
@@ -207,27 +216,37 @@ module sdw_order
       .quality       (count_quality)
   );
 
-  // Remove the residual gain, one vector a cycle
+  // Step through the entries, two a cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_step_q  <= '0;
-      scale_valid_q <= 1'b0;
+      scale_run_q   <= 1'b0;
+      scale_src_q   <= '0;
+      scale_group_q <= '0;
+      prod_valid_q  <= 1'b0;
     end else if (sched_all_abort) begin
-      scale_step_q  <= '0;
-      scale_valid_q <= 1'b0;
-    end else if (job_end) begin
-      scale_step_q  <= (SRC_W + 1)'(1);
-      scale_valid_q <= 1'b0;
+      scale_run_q   <= 1'b0;
+      scale_src_q   <= '0;
+      scale_group_q <= '0;
+      prod_valid_q  <= 1'b0;
     end else begin
-      scale_valid_q <= (scale_step_q != '0);
-      if (scale_step_q == (SRC_W + 1)'(MAX_SRC)) begin
-        scale_step_q <= '0;
-      end else if (scale_step_q != '0) begin
-        scale_step_q <= scale_step_q + 1'b1;
+      prod_valid_q <= scale_run_q;
+      if (job_end) begin
+        scale_run_q   <= 1'b1;
+        scale_src_q   <= '0;
+        scale_group_q <= '0;
+      end else if (scale_run_q) begin
+        scale_group_q <= scale_group_q + 1'b1;
+        if (scale_group_q == GROUP_W'(GROUPS - 1)) begin
+          scale_src_q <= scale_src_q + 1'b1;
+          if (scale_src_q == SRC_W'(MAX_SRC - 1)) begin
+            scale_run_q <= 1'b0;
+          end
+        end
       end
     end
   end
 
+  // Pick the gain of the sweep count
   always_ff @(posedge clk) begin
     if (job_end) begin
       if (sweeps_q <= SWEEP_W'(SWEEP_MIN)) begin
@@ -238,23 +257,32 @@ module sdw_order
         inv_gain_q <= INV_GAIN[3'(sweeps_q-SWEEP_W'(SWEEP_MIN))];
       end
     end
-    if (scale_step_q != '0) begin
-      scale_src_q <= SRC_W'(scale_step_q - 1'b1);
-      for (int k = 0; k < N_ELEM; k++) begin
-        vec_prod_q[k] <= $signed(top_vec_q[SRC_W'(scale_step_q-1'b1)][k]) *
+  end
+
+  // Multiply
+  always_ff @(posedge clk) begin
+    if (scale_run_q) begin
+      prod_src_q   <= scale_src_q;
+      prod_group_q <= scale_group_q;
+      for (int l = 0; l < VEC_LANES; l++) begin
+        vec_prod_q[l] <= $signed(top_vec_q[scale_src_q][{scale_group_q, LANE_W'(l)}]) *
             $signed({1'b0, inv_gain_q});
       end
     end
-    if (scale_valid_q) begin
-      for (int k = 0; k < N_ELEM; k++) begin
+  end
+
+  // Round and saturate
+  always_ff @(posedge clk) begin
+    if (prod_valid_q) begin
+      for (int l = 0; l < VEC_LANES; l++) begin
         logic signed [VEC_PROD_W-1:0] rounded;
-        rounded = (vec_prod_q[k] + VEC_PROD_W'(1 << (VEC_SHIFT - 1))) >>> VEC_SHIFT;
+        rounded = (vec_prod_q[l] + VEC_PROD_W'(1 << (VEC_SHIFT - 1))) >>> VEC_SHIFT;
         if (rounded > VEC_PROD_W'(SUB_MAX)) begin
-          vec_scaled_q[scale_src_q][k] <= SUBVEC_W'(SUB_MAX);
+          vec_scaled_q[prod_src_q][{prod_group_q, LANE_W'(l)}] <= SUBVEC_W'(SUB_MAX);
         end else if (rounded < VEC_PROD_W'(SUB_MIN)) begin
-          vec_scaled_q[scale_src_q][k] <= SUBVEC_W'(SUB_MIN);
+          vec_scaled_q[prod_src_q][{prod_group_q, LANE_W'(l)}] <= SUBVEC_W'(SUB_MIN);
         end else begin
-          vec_scaled_q[scale_src_q][k] <= SUBVEC_W'(rounded);
+          vec_scaled_q[prod_src_q][{prod_group_q, LANE_W'(l)}] <= SUBVEC_W'(rounded);
         end
       end
     end
