@@ -11,7 +11,7 @@ cycles, which matches an input of one sample a cycle, and two snapshot
 buffers let one snapshot be collected while the previous one is accumulated.
 
 At the end of a good packet the accumulators are normalized in one pass of
-17 cycles, eight complex entries a cycle, into an output buffer that streams
+34 cycles, four complex entries a cycle, into an output buffer that streams
 the matrix to rvt. The accumulators are then free for the next packet.
 
 Ports
@@ -166,22 +166,24 @@ Good marker
    or accumulate stage and the output buffer has sent the previous matrix.
    In that cycle the exponent is computed and the marker is removed. The end
    event is valid in the next cycle, in which the normalization pass also
-   starts. The pass reads beat b in its cycle b and writes the rounded beat
-   into the output buffer one cycle later, where it can leave from the next
-   cycle. Issue of the next snapshot may start three cycles after the pass
-   starts: a row issued then is accumulated only after the pass has read
-   every entry of that row.
+   starts. The pass reads entries 4s to 4s+3 (half a beat) in its cycle s
+   and writes them rounded into the output buffer one cycle later. A beat
+   can leave from the cycle after its second half is written. Issue of the
+   next snapshot may start 18 cycles after the pass starts. This is the
+   shortest lead for which every row issued is accumulated only after the
+   pass has read every entry of that row.
 
 Output
    ``cov_rvt_valid`` is high while the output buffer holds a written beat
-   that has not been sent, so the matrix leaves in 17 consecutive cycles
-   when ``rvt_cov_ready`` stays high. ``cov_rvt_valid`` and the payload
+   that has not been sent, so the matrix leaves one beat every second cycle
+   while the pass runs when ``rvt_cov_ready`` stays high. ``cov_rvt_valid`` and the payload
    depend on flops only (the payload through a 17-way select on a flop
    pointer).
 
 With an idle unit and no backpressure, if you send a good packet whose last
 sample is accepted in cycle a and whose marker follows in cycle a+1, you see
-its end event in cycle a+20, beat 0 in cycle a+22 and beat 16 in cycle a+38.
+its end event in cycle a+20, beat 0 in cycle a+23 and beat b in cycle
+a+23+2b (beat 16 in cycle a+55).
 
 .. list-table:: Gaps between packets
    :header-rows: 1
@@ -190,18 +192,18 @@ its end event in cycle a+20, beat 0 in cycle a+22 and beat 16 in cycle a+38.
      - Cycles without a row issue
      - Input stall in a continuous stream
    * - good packet, output buffer empty
-     - 6
-     - 5 cycles per packet on average, at most 6 in a row
+     - 21
+     - 20 cycles per packet on average, at most 21 in a row
    * - error packet
      - 1
      - none
    * - good packet, previous matrix not yet sent
-     - 6 plus the wait for the output buffer
+     - 21 plus the wait for the output buffer
      - as long as rvt holds the previous matrix
 
-The output buffer is empty 19 cycles after its pass starts when rvt takes
+The output buffer is empty 36 cycles after its pass starts when rvt takes
 every beat at once. Packets with at least one snapshot reach their good
-markers at least 22 cycles apart, so they never wait for it. A good marker
+markers at least 37 cycles apart, so they never wait for it. A good marker
 that follows another one with no snapshot between them waits for the output
 buffer.
 
@@ -234,8 +236,9 @@ The checker ``sdw_cov_chk`` is bound to the unit and asserts:
 - that every beat of a matrix carries the same tag, exponent and n_snap, with
   beat numbers 0 to 16 and ``last`` on beat 16;
 - that the first snapshot after reset, an abort or a marker is loaded, not
-  added, and that the next packet's first row is issued no earlier than three
-  cycles after the normalization pass starts.
+  added, and that no row of the next packet is issued before the
+  normalization pass has read the last entry of that row (a row issued in
+  cycle c is written back at the end of cycle c+2).
 
 Unit test vectors
 -----------------

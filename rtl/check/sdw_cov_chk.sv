@@ -23,7 +23,9 @@ module sdw_cov_chk
     input logic          [COV_ACC_W-1:0] diag_or
 );
 
-  localparam int unsigned NORM_LEAD = 3;
+  localparam int unsigned PASS_LANES = 4;
+  localparam int unsigned PASS_STEPS = N_UPPER / PASS_LANES;
+  localparam int unsigned SINCE_W = 8;
   localparam int signed ZERO_EXP = -int'(MANT_LEAD_BIT);
   localparam logic signed [MANT_W-1:0] MANT_MAX = MANT_W'(1 << (MANT_LEAD_BIT + 1));
   localparam logic signed [MANT_W-1:0] MANT_MIN = -MANT_MAX;
@@ -44,6 +46,17 @@ module sdw_cov_chk
 
   localparam logic [MAT_BEATS-1:0][MAT_LANES-1:0] DIAG = diag_mask();
 
+  // Pass step that reads the last entry of each row
+  function automatic logic [N_ELEM-1:0][SINCE_W-1:0] row_read_steps();
+    logic [N_ELEM-1:0][SINCE_W-1:0] steps;
+    for (int unsigned r = 0; r < N_ELEM; r++) begin
+      steps[r] = SINCE_W'((N_ELEM * r - (r * (r - 1)) / 2 + (N_ELEM - 1 - r)) / PASS_LANES);
+    end
+    return steps;
+  endfunction
+
+  localparam logic [N_ELEM-1:0][SINCE_W-1:0] ROW_READ_STEP = row_read_steps();
+
   logic in_fire;
   logic out_fire;
   logic in_eop;
@@ -57,6 +70,8 @@ module sdw_cov_chk
   logic [EVT_W-1:0] goods_q;
   logic [MAT_BEAT_W-1:0] next_beat_q;
   logic signed [MANT_W-1:0] diag_max_q;
+  logic pass_open_q;
+  logic [SINCE_W-1:0] since_start_q;
   logic nonzero_q;
   sdw_job_tag_t first_tag_q;
   logic [EXP_W-1:0] first_exp_q;
@@ -207,9 +222,31 @@ module sdw_cov_chk
   ))
   else $error("load flag changed within a snapshot");
 
-  // Keep the next packet behind the normalization read
+  // Count cycles from the start of the normalization pass
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_open_q   <= 1'b0;
+      since_start_q <= '0;
+    end else if (sched_all_abort) begin
+      pass_open_q   <= 1'b0;
+      since_start_q <= '0;
+    end else if (ok_start) begin
+      pass_open_q   <= 1'b1;
+      since_start_q <= SINCE_W'(1);
+    end else if (pass_open_q) begin
+      since_start_q <= since_start_q + 1'b1;
+      if (since_start_q > SINCE_W'(PASS_STEPS + 1)) begin
+        pass_open_q <= 1'b0;
+      end
+    end
+  end
+
+  // Keep the next packet behind the normalization read. A row issued in cycle c
+  // is written back at the end of c+2, and step s is read at the end of cycle
+  // s+1 after the good marker.
   a_norm_lead :
-  assert property (@(posedge clk) disable iff (!rst_n) ok_start |=> !issue [* NORM_LEAD])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && pass_open_q |-> since_start_q + SINCE_W'(1) >= ROW_READ_STEP[row_q])
   else $error("row issued before the normalization pass was ahead");
 
   // Diagonal sums are never negative at a good marker

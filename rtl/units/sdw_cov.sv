@@ -21,12 +21,18 @@ module sdw_cov
 
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
-  // Hold the next packet's rows three cycles behind the normalization read, so
-  // that no accumulator is overwritten before the pass has read it
-  localparam int unsigned NORM_LEAD = 3;
+  // Normalize four entries a cycle, half a beat, because a pass of 34 cycles
+  // is far inside the budget and saves eight of the sixteen shifters
+  localparam int unsigned PASS_LANES = 4;
+  localparam int unsigned PASS_STEPS = N_UPPER / PASS_LANES;
+  localparam int unsigned STEP_W = $clog2(PASS_STEPS);
+  localparam int unsigned PARTS = MAT_LANES / PASS_LANES;
+  localparam int unsigned PART_W = $clog2(PARTS);
+  localparam int unsigned NORM_LEAD = norm_lead();
   localparam int unsigned LEAD_POS_W = $clog2(COV_ACC_W);
   localparam logic [ELEM_W-1:0] LAST_ROW = ELEM_W'(N_ELEM - 1);
   localparam logic [MAT_BEAT_W-1:0] LAST_BEAT = MAT_BEAT_W'(MAT_BEATS - 1);
+  localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(PASS_STEPS - 1);
 
   // Pending snapshot or end-of-packet marker
   typedef struct packed {
@@ -74,18 +80,21 @@ module sdw_cov
   logic           [     SNAP_W-1:0]             out_n_snap_q;
 
   logic                                         pass_q;
-  logic           [ MAT_BEAT_W-1:0]             pass_beat_q;
-  logic signed    [  COV_ACC_W-1:0]             rd_re           [MAT_LANES];
-  logic signed    [  COV_ACC_W-1:0]             rd_im           [MAT_LANES];
+  logic           [     STEP_W-1:0]             pass_step_q;
+  logic signed    [  COV_ACC_W-1:0]             rd_re           [PASS_LANES];
+  logic signed    [  COV_ACC_W-1:0]             rd_im           [PASS_LANES];
   logic                                         norm_valid_s1;
-  logic           [ MAT_BEAT_W-1:0]             norm_beat_s1;
-  logic signed    [  COV_ACC_W-1:0]             norm_re_s1      [MAT_LANES];
-  logic signed    [  COV_ACC_W-1:0]             norm_im_s1      [MAT_LANES];
+  logic           [     STEP_W-1:0]             norm_step_s1;
+  logic signed    [  COV_ACC_W-1:0]             norm_re_s1      [PASS_LANES];
+  logic signed    [  COV_ACC_W-1:0]             norm_im_s1      [PASS_LANES];
+  logic           [ MAT_BEAT_W-1:0]             norm_beat;
+  logic           [  MAT_LANES-1:0]             norm_lane_en;
+  logic                                         norm_beat_done;
 
-  logic           [  MAT_LANES-1:0][MANT_W-1:0] slot_re_q       [MAT_BEATS];
-  logic           [  MAT_LANES-1:0][MANT_W-1:0] slot_im_q       [MAT_BEATS];
-  logic           [  MAT_LANES-1:0][MANT_W-1:0] round_re;
-  logic           [  MAT_LANES-1:0][MANT_W-1:0] round_im;
+  logic           [  MAT_LANES-1:0][MANT_W-1:0] slot_re_q       [ MAT_BEATS];
+  logic           [  MAT_LANES-1:0][MANT_W-1:0] slot_im_q       [ MAT_BEATS];
+  logic           [ PASS_LANES-1:0][MANT_W-1:0] round_re;
+  logic           [ PASS_LANES-1:0][MANT_W-1:0] round_im;
   logic                                         out_busy_q;
   logic           [   MAT_BEAT_W:0]             written_q;
   logic           [ MAT_BEAT_W-1:0]             out_ptr_q;
@@ -93,6 +102,21 @@ module sdw_cov
 
   logic                                         end_valid_q;
   sdw_end_evt_t                                 end_q;
+
+  // Find the shortest lead that lets the pass read each row before the next
+  // packet's row is written back, two cycles after its issue
+  function automatic int unsigned norm_lead();
+    int lead;
+    lead = 0;
+    for (int r = 0; r < int'(N_ELEM); r++) begin
+      int last;
+      last = int'(N_ELEM) * r - (r * (r - 1)) / 2 + (int'(N_ELEM) - 1 - r);
+      if (last / int'(PASS_LANES) - r - 2 > lead) begin
+        lead = last / int'(PASS_LANES) - r - 2;
+      end
+    end
+    return int'(lead);
+  endfunction
 
   // Scale one component to a mantissa, rounding halves up
   function automatic logic [MANT_W-1:0] shift_round(input logic signed [COV_ACC_W-1:0] value,
@@ -176,7 +200,7 @@ module sdw_cov
   );
 
   // Decide the head action
-  assign lead_block = pass_q && (pass_beat_q < MAT_BEAT_W'(NORM_LEAD));
+  assign lead_block = pass_q && (pass_step_q < STEP_W'(NORM_LEAD));
   assign issue = head_valid && !head.eop && !lead_block && !sched_all_abort;
   assign issue_first = (row_q == '0) ? first_pending_q : snap_first_q;
   assign err_pop = head_valid && head.eop && (head.err != ST_OK) && !sched_all_abort;
@@ -207,7 +231,9 @@ module sdw_cov
     end
   end
 
-  sdw_cov_array u_array (
+  sdw_cov_array #(
+      .READ_LANES(PASS_LANES)
+  ) u_array (
       .clk         (clk),
       .rst_n       (rst_n),
       .clr         (sched_all_abort),
@@ -222,7 +248,7 @@ module sdw_cov
       .issue_first (issue_first),
       .busy        (array_busy),
       .diag_or     (diag_or),
-      .rd_beat     (pass_beat_q),
+      .rd_step     (pass_step_q),
       .rd_re       (rd_re),
       .rd_im       (rd_im)
   );
@@ -255,30 +281,30 @@ module sdw_cov
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_q        <= 1'b0;
-      pass_beat_q   <= '0;
+      pass_step_q   <= '0;
       norm_valid_s1 <= 1'b0;
     end else if (sched_all_abort) begin
       pass_q        <= 1'b0;
-      pass_beat_q   <= '0;
+      pass_step_q   <= '0;
       norm_valid_s1 <= 1'b0;
     end else begin
       norm_valid_s1 <= pass_q;
       if (ok_start) begin
         pass_q      <= 1'b1;
-        pass_beat_q <= '0;
+        pass_step_q <= '0;
       end else if (pass_q) begin
-        pass_beat_q <= pass_beat_q + 1'b1;
-        if (pass_beat_q == LAST_BEAT) begin
+        pass_step_q <= pass_step_q + 1'b1;
+        if (pass_step_q == LAST_STEP) begin
           pass_q <= 1'b0;
         end
       end
     end
   end
 
-  // Register one beat of accumulators
+  // Register one step of accumulators
   always_ff @(posedge clk) begin
     if (pass_q) begin
-      norm_beat_s1 <= pass_beat_q;
+      norm_step_s1 <= pass_step_q;
       norm_re_s1   <= rd_re;
       norm_im_s1   <= rd_im;
     end
@@ -286,16 +312,27 @@ module sdw_cov
 
   // Round into the output buffer
   always_comb begin
-    for (int l = 0; l < MAT_LANES; l++) begin
+    for (int l = 0; l < PASS_LANES; l++) begin
       round_re[l] = zero_q ? '0 : shift_round(norm_re_s1[l], exp_q);
       round_im[l] = zero_q ? '0 : shift_round(norm_im_s1[l], exp_q);
     end
   end
 
+  // Place the step in its beat and lanes
+  always_comb begin
+    norm_beat = MAT_BEAT_W'(int'(norm_step_s1) >> PART_W);
+    norm_beat_done = (int'(norm_step_s1) & (PARTS - 1)) == PARTS - 1;
+    for (int l = 0; l < MAT_LANES; l++) begin
+      norm_lane_en[l] = (l / PASS_LANES) == (int'(norm_step_s1) & (PARTS - 1));
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (norm_valid_s1) begin
-      slot_re_q[norm_beat_s1] <= round_re;
-      slot_im_q[norm_beat_s1] <= round_im;
+    for (int l = 0; l < MAT_LANES; l++) begin
+      if (norm_valid_s1 && norm_lane_en[l]) begin
+        slot_re_q[norm_beat][l] <= round_re[l%PASS_LANES];
+        slot_im_q[norm_beat][l] <= round_im[l%PASS_LANES];
+      end
     end
   end
 
@@ -321,7 +358,7 @@ module sdw_cov
         written_q <= '0;
         out_ptr_q <= '0;
       end else begin
-        if (norm_valid_s1) begin
+        if (norm_valid_s1 && norm_beat_done) begin
           written_q <= written_q + 1'b1;
         end
         if (out_fire) begin

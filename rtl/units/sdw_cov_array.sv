@@ -2,27 +2,31 @@
 
 module sdw_cov_array
   import sdw_pkg::*;
-(
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         clr,
+#(
+    parameter  int unsigned READ_LANES = MAT_LANES,
+    localparam int unsigned READ_STEPS = N_UPPER / READ_LANES,
+    localparam int unsigned STEP_W     = $clog2(READ_STEPS)
+) (
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        clr,
     // Snapshot buffer write
-    input  logic                         snap_wr_en,
-    input  logic                         snap_wr_sel,
-    input  logic        [    ELEM_W-1:0] snap_wr_elem,
-    input  logic signed [      IQ_W-1:0] snap_wr_i,
-    input  logic signed [      IQ_W-1:0] snap_wr_q,
+    input  logic                        snap_wr_en,
+    input  logic                        snap_wr_sel,
+    input  logic        [   ELEM_W-1:0] snap_wr_elem,
+    input  logic signed [     IQ_W-1:0] snap_wr_i,
+    input  logic signed [     IQ_W-1:0] snap_wr_q,
     // Row issue
-    input  logic                         issue_valid,
-    input  logic                         issue_sel,
-    input  logic        [    ELEM_W-1:0] issue_row,
-    input  logic                         issue_first,
-    output logic                         busy,
+    input  logic                        issue_valid,
+    input  logic                        issue_sel,
+    input  logic        [   ELEM_W-1:0] issue_row,
+    input  logic                        issue_first,
+    output logic                        busy,
     // Normalization read
-    output logic        [ COV_ACC_W-1:0] diag_or,
-    input  logic        [MAT_BEAT_W-1:0] rd_beat,
-    output logic signed [ COV_ACC_W-1:0] rd_re       [MAT_LANES],
-    output logic signed [ COV_ACC_W-1:0] rd_im       [MAT_LANES]
+    output logic        [COV_ACC_W-1:0] diag_or,
+    input  logic        [   STEP_W-1:0] rd_step,
+    output logic signed [COV_ACC_W-1:0] rd_re       [READ_LANES],
+    output logic signed [COV_ACC_W-1:0] rd_im       [READ_LANES]
 );
 
   localparam int unsigned PROD_W = 2 * IQ_W;
@@ -186,18 +190,18 @@ module sdw_cov_array
     end
   end
 
-  // Select one beat of entries per lane
-  for (genvar lane = 0; lane < MAT_LANES; lane++) begin : g_lane
-    logic signed [COV_ACC_W-1:0] lane_re[MAT_BEATS];
-    logic signed [COV_ACC_W-1:0] lane_im[MAT_BEATS];
+  // Select one step of entries per lane
+  for (genvar lane = 0; lane < READ_LANES; lane++) begin : g_lane
+    logic signed [COV_ACC_W-1:0] lane_re[READ_STEPS];
+    logic signed [COV_ACC_W-1:0] lane_im[READ_STEPS];
 
-    for (genvar beat = 0; beat < MAT_BEATS; beat++) begin : g_beat
-      assign lane_re[beat] = acc_re[MAT_LANES*beat+lane];
-      assign lane_im[beat] = acc_im[MAT_LANES*beat+lane];
+    for (genvar step = 0; step < READ_STEPS; step++) begin : g_step
+      assign lane_re[step] = acc_re[READ_LANES*step+lane];
+      assign lane_im[step] = acc_im[READ_LANES*step+lane];
     end
 
-    assign rd_re[lane] = lane_re[rd_beat];
-    assign rd_im[lane] = lane_im[rd_beat];
+    assign rd_re[lane] = lane_re[rd_step];
+    assign rd_im[lane] = lane_im[rd_step];
   end
 
 endmodule

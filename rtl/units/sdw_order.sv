@@ -60,10 +60,10 @@ module sdw_order
   logic          [    LOG2_W-1:0]               threshold_q;
 
   logic          [     LAM_W-1:0]               lam_new;
-  logic          [     LAM_W-1:0]               lam_q            [ N_ELEM];
+  logic          [     LAM_W-1:0]               lam_q            [   N_ELEM];
   logic          [    N_ELEM-1:0]               lam_valid_q;
   logic          [    N_ELEM-1:0]               keeps;
-  logic          [    N_ELEM-1:0][EIGVEC_W-1:0] top_vec_q        [MAX_SRC];
+  logic          [    N_ELEM-1:0][EIGVEC_W-1:0] top_vec_q        [  MAX_SRC];
 
   logic          [    NEFF_W-1:0]               n_eff;
   logic          [     SRC_W-1:0]               k_max;
@@ -80,7 +80,7 @@ module sdw_order
   logic          [   GROUP_W-1:0]               prod_group_q;
   logic          [    GAIN_W-1:0]               inv_gain_q;
   logic signed   [VEC_PROD_W-1:0]               vec_prod_q       [VEC_LANES];
-  logic          [  SUBVEC_W-1:0]               vec_scaled_q     [MAX_SRC] [N_ELEM];
+  logic          [  SUBVEC_W-1:0]               vec_scaled_q     [  MAX_SRC] [N_ELEM];
 
   sdw_subspace_t                                payload_q;
   logic                                         push_valid_q;
