@@ -104,10 +104,6 @@ Implementation
   sizes. Routed timing at both corners is therefore not measured.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
-- The smoothing sample size of the source count is the named constant
-  ``SMOOTH_SAMPLE_LOG2`` = 3 in ``sdw_order_count``, the value the bit-true
-  model uses. It has to follow any other value that the sample-size study
-  settles for the order specification.
 - The 400 MHz timing of the smoothing datapath in sdw_rvt is an estimate,
   not a synthesis result. The longest paths are the 64-way operand select
   (mode and step) ahead of the first stage, and the 54-bit carry-propagate
@@ -117,6 +113,10 @@ Implementation
   costs throughput only under backpressure from ctx. A normal matrix that
   arrives while a smoothed one is still in pass 2 starts one cycle later
   than it would after a normal matrix.
+- The rvt unit testbench gives an abort only after every expected output
+  beat has left, so no unit case aborts the smoothing schedule in pass 1,
+  in pass 2 or while the sqrt 2 lanes run. That the abort clears the step
+  counter and both stages there rests on review of the RTL only.
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.
