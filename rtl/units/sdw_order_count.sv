@@ -39,19 +39,20 @@ module sdw_order_count
   localparam int unsigned LOG_T_OFFSET = 7 << LOG_FRAC;
   localparam int unsigned Q_SHIFT = 4;
   localparam int unsigned MARGIN_SHIFT = 12;
-  localparam int unsigned PHASES = 10;
+  localparam int unsigned PHASES = 13;
 
-  // Phase numbers after the last log2 result
+  // Phase numbers after the last log2 result. The four MDL terms share one
+  // lane, so term k passes stage PH_PROD to PH_MDL k phases after term 0.
   localparam int unsigned PH_PREP = 0;
   localparam int unsigned PH_PROD = 1;
   localparam int unsigned PH_A = 2;
   localparam int unsigned PH_T = 3;
   localparam int unsigned PH_MDL = 4;
-  localparam int unsigned PH_DECIDE = 5;
-  localparam int unsigned PH_PICK = 6;
-  localparam int unsigned PH_PAIR = 7;
-  localparam int unsigned PH_MIN = 8;
-  localparam int unsigned PH_ROUND = 9;
+  localparam int unsigned PH_DECIDE = PH_MDL + KS;
+  localparam int unsigned PH_PICK = PH_DECIDE + 1;
+  localparam int unsigned PH_PAIR = PH_DECIDE + 2;
+  localparam int unsigned PH_MIN = PH_DECIDE + 3;
+  localparam int unsigned PH_ROUND = PH_DECIDE + 4;
 
   // round(2^12 log2 n) and round(2^12 n log2 n), n = 1 to 16
   localparam logic [LOG_W-1:0] LOG_N[N_ELEM] = '{
@@ -115,16 +116,18 @@ module sdw_order_count
   logic signed  [  LOG_W+1:0] mean_log_q    [     KS];
   logic signed  [    LOG_W:0] log_t_q;
   logic                       signal_q      [MAX_SRC];
-  logic         [  LSN_W-1:0] lsn_q         [     KS];
   logic         [ NEFF_W-1:0] size_q        [     KS];
   logic         [PEN_K_W-1:0] pen_k_q       [     KS];
-  logic signed  [  PEN_W-1:0] pen_q         [     KS];
-  logic         [   SL_W-1:0] tail_log_s2_q [     KS];
-  logic         [  LOG_W+1:0] nln_q         [     KS];
-  logic signed  [    A_W-1:0] a_q           [     KS];
-  logic signed  [  PEN_W-1:0] pen_s3_q      [     KS];
-  mdl_t                       prod_t_q      [     KS];
-  logic signed  [  PEN_W-1:0] pen_s4_q      [     KS];
+  logic         [  SRC_W-1:0] prod_lane;
+  logic         [  SRC_W-1:0] mdl_lane;
+  logic         [  LSN_W-1:0] lsn_q;
+  logic signed  [  PEN_W-1:0] pen_q;
+  logic         [   SL_W-1:0] tail_log_s2_q;
+  logic         [  LOG_W+1:0] nln_q;
+  logic signed  [    A_W-1:0] a_q;
+  logic signed  [  PEN_W-1:0] pen_s3_q;
+  mdl_t                       prod_t_q;
+  logic signed  [  PEN_W-1:0] pen_s4_q;
   mdl_t                       mdl_q         [     KS];
   logic         [  SRC_W-1:0] d_q;
   mdl_t                       diff_q        [     KS];
@@ -136,6 +139,18 @@ module sdw_order_count
   logic signed  [  LOG_W+1:0] noise_q;
   sdw_quality_t               quality_q;
   logic                       done_q;
+
+  // Number the MDL term in a stage window
+  function automatic logic [SRC_W-1:0] lane_of(input logic [KS-1:0] window);
+    logic [SRC_W-1:0] lane;
+    lane = '0;
+    for (int k = 0; k < KS; k++) begin
+      if (window[k]) begin
+        lane = SRC_W'(k);
+      end
+    end
+    return lane;
+  endfunction
 
   // Round 12 fraction bits to 8
   function automatic logic [LOG2_W-1:0] to_quality(input logic signed [LOG_W+1:0] value);
@@ -263,15 +278,22 @@ module sdw_order_count
     end
   end
 
-  // Form n log2 S and the penalty
+  // Form n log2 S and the penalty, one term a cycle
+  assign prod_lane = lane_of(phase_q[PH_PROD+:KS]);
+  assign mdl_lane  = lane_of(phase_q[PH_MDL+:KS]);
+
+  always_ff @(posedge clk) begin
+    if (|phase_q[PH_PROD+:KS]) begin
+      lsn_q <= LSN_W'(size_q[prod_lane]) * LSN_W'(sum_log_q[3'(prod_lane)]);
+      pen_q <= $signed({1'b0, pen_k_q[prod_lane]}) * log_t_q;
+      tail_log_s2_q <= tail_log_q[prod_lane];
+      nln_q <= N_LOG_N[ELEM_W'(size_q[prod_lane]-NEFF_W'(1))];
+    end
+  end
+
+  // Test each eigenvalue against the threshold
   always_ff @(posedge clk) begin
     if (phase_q[PH_PROD]) begin
-      for (int k = 0; k < KS; k++) begin
-        lsn_q[k] <= LSN_W'(size_q[k]) * LSN_W'(sum_log_q[k]);
-        pen_q[k] <= $signed({1'b0, pen_k_q[k]}) * log_t_q;
-        tail_log_s2_q[k] <= tail_log_q[k];
-        nln_q[k] <= N_LOG_N[ELEM_W'(size_q[k]-NEFF_W'(1))];
-      end
       for (int j = 0; j < MAX_SRC; j++) begin
         logic signed [LOG_W+2:0] excess;
         excess = $signed((LOG_W + 3)'(lam_log_q[j])) - (LOG_W + 3)'(mean_log_q[j+1]) -
@@ -282,29 +304,23 @@ module sdw_order_count
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q[PH_A]) begin
-      for (int k = 0; k < KS; k++) begin
-        a_q[k] <= A_W'(lsn_q[k]) - A_W'(tail_log_s2_q[k]) - A_W'(nln_q[k]);
-        pen_s3_q[k] <= pen_q[k];
-      end
+    if (|phase_q[PH_A+:KS]) begin
+      a_q <= A_W'(lsn_q) - A_W'(tail_log_s2_q) - A_W'(nln_q);
+      pen_s3_q <= pen_q;
     end
   end
 
   // Multiply by the sample size
   always_ff @(posedge clk) begin
-    if (phase_q[PH_T]) begin
-      for (int k = 0; k < KS; k++) begin
-        prod_t_q[k] <= $signed({1'b0, count_code, 1'b0}) * a_q[k];
-        pen_s4_q[k] <= pen_s3_q[k];
-      end
+    if (|phase_q[PH_T+:KS]) begin
+      prod_t_q <= $signed({1'b0, count_code, 1'b0}) * a_q;
+      pen_s4_q <= pen_s3_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (phase_q[PH_MDL]) begin
-      for (int k = 0; k < KS; k++) begin
-        mdl_q[k] <= prod_t_q[k] + (mdl_t'(pen_s4_q[k]) <<< PEN_SHIFT);
-      end
+    if (|phase_q[PH_MDL+:KS]) begin
+      mdl_q[mdl_lane] <= prod_t_q + (mdl_t'(pen_s4_q) <<< PEN_SHIFT);
     end
   end
 
