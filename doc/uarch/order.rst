@@ -282,8 +282,14 @@ and low from the cycle after the beat with ``last`` until the payload has
 entered the output buffer. The output buffer holds two payloads (a two-entry
 ``sdw_fifo``), so order can finish a job while search still holds the
 previous one. The payload is valid at most 100 cycles after the last beat is
-accepted, when the output buffer has room. The unit testbench measures 38
+accepted, when the output buffer has room. The unit testbench measures 41
 cycles.
+
+The four MDL terms (k = 0 to 3) share one multiply lane and pass it one a
+cycle, so the count takes three cycles more than with a lane per term. The
+signal eigenvectors are scaled by two shared multipliers, two entries a cycle
+over 24 cycles from the last beat, which ends before the source count does.
+Both serve the 100-cycle budget with a quarter of the multipliers or less.
 
 ``sched_all_abort`` empties the output buffer and drops the job being
 collected or computed. Order accepts the first beat of a new job in the
@@ -294,7 +300,7 @@ Smoothing mode implementation
 -----------------------------
 
 The mode changes two things in the unit, and the cycle count of a job stays
-the same (38 cycles in the unit testbench, in both modes).
+the same (41 cycles in the unit testbench, in both modes).
 
 - ``n_eff`` is 8 when ``count >> 8`` is 0 or 1, and 9 from two snapshots
   on. Kmax follows from it as in the normal mode. The sample size and the
