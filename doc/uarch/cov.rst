@@ -240,6 +240,30 @@ The checker ``sdw_cov_chk`` is bound to the unit and asserts:
   normalization pass has read the last entry of that row (a row issued in
   cycle c is written back at the end of cycle c+2).
 
+Implementation
+--------------
+
+The figures below are from ``make -C syn synth-block SDW_BLOCK=cov`` at the
+slow corner, before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+   * - ``sdw_cov_array`` (CMACs, accumulators, row and pass selects)
+     - 206,379
+   * - ``sdw_cov`` (queue, exponent, normalization, output buffer)
+     - 36,856
+   * - Whole unit
+     - 243,235
+
+Most of the array is the 64 multipliers of the sixteen CMACs, at about 2,000
+cells each, and their 32 three-input 40-bit adders, at about 800 cells each.
+The requirements fix both. The normalization pass works on four entries a
+cycle, which needs eight shifters instead of sixteen, because the solve rate
+of one matrix every 8,000 cycles leaves ample room for a 34-cycle pass.
+
 Unit test vectors
 -----------------
 
