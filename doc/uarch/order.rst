@@ -312,6 +312,29 @@ the same (41 cycles in the unit testbench, in both modes).
 The bound checker asserts that lanes 5 to 7 and 12 to 15 are 0 in every
 smoothing-mode payload.
 
+Implementation
+--------------
+
+The figures below are from ``make -C syn synth-block SDW_BLOCK=order`` at the
+slow corner, before placement. Each row counts the cells of that module
+without the ones below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+   * - ``sdw_order`` (capture, sort, gain removal, payload)
+     - 28,584
+   * - ``sdw_order_count``
+     - 17,334
+   * - ``sdw_order_log2``
+     - 2,538
+   * - ``sdw_fifo`` (two payloads for search)
+     - 9,245
+   * - Whole unit
+     - 57,701
+
 Test vectors
 ------------
 
