@@ -64,8 +64,13 @@ synth-block:
 	@mkdir -p $(BUILD)
 	@$(FLOW) SDW_BLOCK=$(SDW_BLOCK) WORK_HOME=$(BUILD)/$(SDW_BLOCK) synth > $(BUILD)/$(SDW_BLOCK).synth.log 2>&1 \
 	  || { tail -30 $(BUILD)/$(SDW_BLOCK).synth.log; echo "synth: $(SDW_BLOCK) FAILED"; exit 1; }
-	@$(FLOW) SDW_BLOCK=$(SDW_BLOCK) WORK_HOME=$(BUILD)/$(SDW_BLOCK) run RUN_SCRIPT=$(ROOT)/syn/sta_synth.tcl \
-	  > $(BUILD)/$(SDW_BLOCK).sta.log 2>&1 || { tail -30 $(BUILD)/$(SDW_BLOCK).sta.log; exit 1; }
+	@log=$(BUILD)/$(SDW_BLOCK).sta.log; netlist=$(BUILD)/$(SDW_BLOCK)/$(call BASE,$(SDW_BLOCK))/1_2_yosys.v; \
+	if [ $$log -nt $$netlist ] && [ $$log -nt $(ROOT)/syn/constraint.sdc ] && grep -q "^summary:" $$log; then \
+	  echo "synth: $(SDW_BLOCK) timing is up to date"; \
+	else \
+	  $(FLOW) SDW_BLOCK=$(SDW_BLOCK) WORK_HOME=$(BUILD)/$(SDW_BLOCK) run RUN_SCRIPT=$(ROOT)/syn/sta_synth.tcl \
+	    > $$log 2>&1 || { tail -30 $$log; exit 1; }; \
+	fi
 	@grep "^summary:" $(BUILD)/$(SDW_BLOCK).sta.log || { echo "synth: $(SDW_BLOCK) no timing summary"; exit 1; }
 
 # Synthesize every unit alone, going on past a failing one
