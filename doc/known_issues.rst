@@ -161,19 +161,18 @@ Implementation
   sizes. Routed timing at both corners is therefore not measured.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
-- The 400 MHz timing of the smoothing datapath in sdw_rvt is an estimate,
-  not a synthesis result. The longest paths are the 64-way operand select
-  (mode and step) ahead of the first stage, and the 54-bit carry-propagate
-  add in ``sdw_rvt_root2`` that writes the centre buffer.
+- The smoothing mode raised sdw_rvt from 55,452 to 94,943 cells after
+  synthesis. The part and centre buffers add about 2,400 flops (10,119 in
+  all) and the two sqrt 2 lanes take 697 um^2 of the 11,577 um^2. The rest
+  is combinational. The operand select, which now picks each of the 32
+  operands from 64 schedule points (mode and step), is the largest new
+  piece of it by reasoning, but its share was not measured, and sharing the
+  selects of the normal mode and pass 1 has not been tried.
 - In smoothing mode the whole rvt schedule, pass 1 included, holds while
   the skid buffer is full, although pass 1 writes only the part buffer. This
   costs throughput only under backpressure from ctx. A normal matrix that
   arrives while a smoothed one is still in pass 2 starts one cycle later
   than it would after a normal matrix.
-- The rvt unit testbench gives an abort only after every expected output
-  beat has left, so no unit case aborts the smoothing schedule in pass 1,
-  in pass 2 or while the sqrt 2 lanes run. That the abort clears the step
-  counter and both stages there rests on review of the RTL only.
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.
