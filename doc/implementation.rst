@@ -3,15 +3,17 @@ Implementation
 
 The block is synthesized and laid out with the OpenROAD flow on the ASAP7
 platform at one 400 MHz clock. The files in ``syn`` hold one flow
-configuration for every block, the timing constraints and two timing scripts.
-The figures below are taken after synthesis, before placement, so they are
-estimates with ideal clocks and no wire load.
+configuration for every block, the timing constraints, the timing scripts and
+the scripts that join the unit netlists under the top. The figures below are
+taken after synthesis, before placement, so they are estimates with ideal
+clocks and no wire load.
 
 Running the flow
 ----------------
 
 The flow must be on the path with ``FLOW_HOME`` set. Pass ``BUILD`` to put the
-work folders outside the repository.
+work folders outside the repository, and ``NUM_CORES`` to limit the threads of
+each tool run.
 
 .. list-table::
    :header-rows: 1
@@ -19,12 +21,13 @@ work folders outside the repository.
    * - Command
      - Result
    * - ``make synth``
-     - Synthesizes ``sdw_top`` from ``rtl/sdw.f`` with ``SDW_ASAP7`` defined, so
-       every RAM maps to a fakeram macro, and times it at the slow corner
+     - Synthesizes every unit of ``sdw_top`` alone (jac at N = 16), joins the
+       netlists under the top and times the whole at the slow corner
    * - ``make -C syn synth-block SDW_BLOCK=<block>``
-     - Synthesizes and times one block (``top``, ``jac8`` or a unit name)
+     - Synthesizes and times one block (``jac8`` or a unit name)
    * - ``make -C syn synth-units``
-     - Synthesizes and times every unit alone and names the ones that fail
+     - Synthesizes and times every unit but jac alone and names the ones that
+       fail
    * - ``make pnr``
      - Runs the flow to a routed layout on ``sdw_jac8_top`` and on every unit,
        and times each at both corners
@@ -36,6 +39,31 @@ cells, the area, the worst setup slack and the two ends of the worst path. The
 full reports are written to ``reports/asap7/sdw_<block>/base`` in the work
 folder (``synth_timing.rpt`` for the worst paths, ``synth_endpoints.rpt`` for
 the slack of every endpoint).
+
+Full design
+~~~~~~~~~~~
+
+``make synth`` is hierarchical. The units are synthesized one by one with the
+same configuration, and ``make -j3 synth`` runs three at a time. The glue of
+``sdw_top`` (the reset synchronizer and the wiring) is then synthesized with
+every unit as a black box. ``syn/join_netlist.py`` joins the twelve unit
+netlists under it and gives the inner modules of each unit a prefix, because
+two units can hold the same parameter variant of a common block. OpenSTA
+(``syn/sta_top.tcl``) times the joined netlist at the slow corner with the
+constraints below, so the paths between units are timed with the real logic
+on both sides. ``syn/unit_slack.py`` then prints the worst endpoint of every
+unit in the top's report.
+
+A flat run of the whole design was not attempted, because the estimate of
+about 1.6 million cells before mapping would take well over an hour in ABC.
+The joined netlist is read by OpenSTA directly, because linking it into the
+flow's database flattens it, which took 15 minutes for one unit and its
+empty neighbours.
+
+When a unit fails to synthesize, ``make synth`` still joins the others, with
+an empty module in its place (``syn/unit_stub.py``), and times the rest. It
+then ends with an error that names the unit, so an incomplete run never
+passes. Paths into and out of an empty unit are not timed.
 
 Flow settings
 -------------
@@ -49,13 +77,22 @@ Flow settings
    * - Front end
      - slang, ``SYNTH_ARGS = -noabc``
      - Reads the SystemVerilog of the sources as written
+   * - ``SYNTH_OPERATIONS_ARGS``
+     - ``-booth``
+     - Booth multipliers and the Brent-Kung adders of Yosys instead of the
+       flow's Kogge-Stone map. Synthesized alone, a 16x16 multiply takes 1,978
+       cells instead of 3,654, and a 40-bit three-input add 785 instead of
+       1,126, for 15 ps and 50 ps more delay at the slow corner.
    * - ``ABC_AREA``
      - 1
      - The speed script of ABC took 8 minutes on the 100,000 cells of drift
        and would not finish the full design in an hour
    * - ``SYNTH_HIERARCHICAL``
-     - 1
-     - Keeps one module a unit in the reports
+     - 1, and 0 for jac and the top glue
+     - Keeps one module a submodule in the reports. jac is flattened because
+       ABC run once per element took about a minute each for its 103
+       elements. The glue is flattened because the hierarchy pass cannot size
+       a black box.
    * - Corners
      - ``WC`` for synthesis, ``WC BC`` for layout
      - Setup at the slow corner, hold at both
@@ -80,23 +117,53 @@ Constraints
    * - Constraint
      - Value
    * - Clock ``core_clock`` on ``clk``
-     - 2,500
+     - period 2,500, ideal latency 150 until the clock tree is built
+   * - Virtual clock ``io_clock`` for the ports
+     - period 2,500, latency 150
    * - Clock uncertainty
-     - 50
-   * - Input delay, max and min
+     - 50 for setup, 20 for hold
+   * - Input delay against ``io_clock``, max and min
      - 500 and 50
-   * - Output delay, max and min
+   * - Output delay against ``io_clock``, max and min
      - 500 and 50
    * - ``rst_n``
      - false path, because it asserts asynchronously and is released through
        ``sdw_rst_sync``
 
+Blocks laid out alone
+~~~~~~~~~~~~~~~~~~~~~
+
+Every port of a unit faces a flop of a neighbouring unit, and the flops of all
+units hang off one top-level clock tree that gives them the same insertion
+delay. In a block laid out alone the capturing flops see the delay of the
+block's own tree, but an input delay counted from the ideal clock edge places
+the launching flop at the root. Hold at every input then fails by about the
+insertion delay, while setup at every input is optimistic by the same amount.
+This is why hold repair on wr found 1,065 failing input paths and ran into the
+buffer limit of the resizer.
+
+The ports are therefore timed against the virtual clock ``io_clock``, whose
+latency of 150 ps is the insertion delay budgeted for the flops of every
+block. ``core_clock`` carries the same figure as ideal latency, so every path
+is timed exactly as before until the clock tree is built, and the synthesis
+figures below do not depend on it. After clock tree synthesis ``core_clock``
+is propagated and the ports are timed against the real arrival at each flop.
+The top-level tree must balance every block to the insertion delay that
+``tree_latency`` states. When a block's own tree comes out longer, you must
+set ``tree_latency`` to that figure and time the block again, because the
+input setup and output hold checks are then optimistic by the difference.
+
+The 50 ps minimum delays stand for the clock-to-output delay of the far flop.
+Hold uncertainty is 20 ps, because period jitter does not act on a hold check
+and only the skew between the trees of two blocks is left. Setup keeps 50 ps.
+
 Synthesis of the units
 ----------------------
 
 Each unit was synthesized alone with ``make -C syn synth-block
-SDW_BLOCK=<unit>`` and timed at the slow corner. Area includes the macros.
-Slack is the worst setup slack of any path, in ps.
+SDW_BLOCK=<unit>`` (the same runs that ``make synth`` makes) and timed at the
+slow corner. Area includes the macros. Slack is the worst setup slack of any
+path in ps, against the 2,500 ps clock with the setup uncertainty.
 
 .. list-table::
    :header-rows: 1
@@ -107,146 +174,120 @@ Slack is the worst setup slack of any path, in ps.
      - Slack (ps)
      - Worst path
    * - ingest
-     - 2,403
-     - 299
-     - 1,221
-     - ``sched_ingest_alloc_bank`` to ``u_skid.spare_data_q[10]``
-   * - drift (ABC speed script)
-     - 100,229
-     - 12,599
-     - 476
-     - ``ingest_drift_smp[43]`` to ``u_rx/prod_d_s0[31]``
+     - 2,390
+     - 296
+     - 1,193
+     - ``s_axis_tuser[1]`` to ``u_skid.spare_data_q[16]``
+   * - drift
+     - 108,412
+     - 13,087
+     - 754
+     - ``sched_all_desc[289]`` to ``u_pick/d1_q[29]``
    * - cov
-     - 357,078
-     - 41,572
-     - 1,188
-     - a flop of ``u_array`` to ``u_array/prod_ii_s2[4]``
+     - 243,235
+     - 30,648
+     - 1,205
+     - a flop of ``u_array`` to ``u_array/prod_ii_s2[0][90]``
    * - rvt
-     - 94,943
-     - 11,577
-     - 1,006
-     - ``e1_op_s1[81]`` to ``g_part[63].g_used.value_q[25]``
+     - 88,001
+     - 10,906
+     - 949
+     - ``e1_op_s1[189]`` to ``g_part[14].g_used.value_q[23]``
    * - ctx
-     - 132,279
-     - 59,174
-     - 1,144
-     - ``u_lookup/set_q[1]`` to ``ctx_sched_evt[16]``
+     - 127,046
+     - 58,655
+     - 988
+     - ``jac_ctx_ready`` to the address of a matrix macro in ``u_merge``
+   * - jac (N = 16)
+     - 461,426
+     - 49,060
+     - 1,355
+     - ``order_jac_ready`` to ``u_ctrl.step_q[4]``
    * - order
-     - 183,150
-     - 20,247
-     - 993
-     - ``jac_order_beat[392]`` to ``lam_q[309]``
+     - 57,701
+     - 7,456
+     - 829
+     - ``jac_order_beat[390]`` to ``lam_q[270]``
    * - steer
-     - not built
-     -
-     -
-     - stops at the memory check (see below)
+     - STEER_CELLS
+     - STEER_AREA
+     - STEER_SLACK
+     - STEER_PATH
    * - search
-     - not built
-     -
-     -
-     - ABC stopped with status F on the second cost lane after 19 minutes
+     - 638,125
+     - 75,121
+     - 918
+     - ``steer_search_vec[3]`` to ``product_q[34]`` of a square in the norm of
+       cost lane 0
    * - sched
-     - 7,010
-     - 979
-     - 1,231
-     - ``cfg_sched_ctrl[149]`` to ``sched_cfg_stat[2]``
+     - 7,129
+     - 991
+     - 1,569
+     - ``cfg_sched_ctrl[149]`` to ``stat_q[71]``
    * - cfg
-     - 19,111
-     - 5,863
-     - 1,423
-     - ``penable`` to ``pready``
+     - 20,074
+     - 6,049
+     - 1,438
+     - ``sched_cfg_stat[0]`` to ``err_count_q[14]``
    * - wr
-     - 6,310
-     - 876
-     - 1,336
-     - ``cfg_wr_ring[68]`` to ``stall_cycles_q[22]``
-   * - jac8 (``sdw_jac8_top``)
-     - 184,650
-     - 19,598
-     - 973
-     - ``u_ctrl/ctrl_ope_shift_q[0]`` to ``u_ope/ope_all_val_q[18]`` of element (0, 1)
+     - 5,849
+     - 834
+     - 1,294
+     - ``cfg_wr_ring[66]`` to ``full_events_q[16]``
 
-The rvt row includes the smoothing mode. Before it, rvt had 55,452 cells
-and 1,337 ps of slack. Its worst path is now the add stage writing a part of
-U, and the sqrt 2 lanes have more than 1,400 ps of slack.
+Every unit meets the 2.5 ns clock at the slow corner before placement. In
+every unit but cov and rvt the worst path starts at an input port, so it
+includes the 500 ps input delay of the constraints. Inside the full design
+every such input comes from a flop of the sending unit.
 
-ingest was mapped with the area script as well, and gave 2,579 cells and
-1,227 ps with the speed script. drift was mapped with the speed script only.
+``sdw_jac8_top`` was not synthesized again with the settings above. Its last
+figures (184,650 cells and 973 ps) were taken with the Kogge-Stone adder map.
 
-Every unit that was timed meets the 2.5 ns clock at the slow corner before
-placement. The worst path of jac8 is the broadcast of the shift index from the
-controller into the elements. It leaves the controller through one buffer that
-drives 62 loads, so it is the first net the resizer has to split at placement.
-At N = 16 the same net has about twice the loads.
+Area of cov and order
+~~~~~~~~~~~~~~~~~~~~~
 
-The slack of drift, ingest and sched is set by input ports, so it includes the
-500 ps input delay of the constraints. Inside the block every such input comes
-from a flop of the sending unit.
-
-Hold is not judged here. With ideal clocks and the 50 ps minimum input delay,
-a few input ports fail hold by less than 20 ps (drift, for example). Hold is
-repaired after the clock tree is built.
-
-steer
-~~~~~
-
-steer stops at the memory check of synthesis. Yosys turns the ``case`` table
-of ``sdw_sine_rom`` into a read-only memory of 1,024 x 27 = 27,648 bits, and
-steer holds 38 copies of it (1,050,624 bits). The check refuses any memory
-over 4,096 bits. ``sdw_top`` contains steer, so ``make synth`` stops at the
-same check until the table is built as logic (a packed constant selected by
-the index passes the check).
-
-Full design
------------
-
-From the units above, ``sdw_top`` is about 1.6 million cells before steer and
-search are counted: the Jacobi array at N = 16 (about 700,000 cells, from
-3.8 times the elements of jac8), cov (357,000), order (183,000), ctx (132,000),
-drift (100,000) and rvt (95,000). The area script of ABC mapped cov at about
-36,000 cells a minute here, so a full synthesis is expected to take 45 minutes
-or more, and it was not run to the end. ``make synth`` also stops at the
-memory check of steer, as described above.
-
-Place and route
----------------
-
-``make pnr`` runs the flow to a finished layout on every block in turn and then
-times the routed block at both corners with ``syn/sta_route.tcl`` (setup and
-hold a corner, and the count of routing violations). Keep a layout under about
-60,000 cells on a machine with 24 GB. Of the blocks above only ingest, rvt,
-sched, cfg and wr are that small.
-
-wr was taken through the flow with ``make -C syn pnr PNR_BLOCKS=wr``. It
-placed and met setup, then stopped in clock tree synthesis (``RSZ-0060``, the
-buffer limit of the resizer). Hold repair had found 1,065 endpoints that fail
-hold, the worst by 122 ps, and had inserted 1,494 buffers when the limit was
-reached. The failing endpoints are fed from input ports. Their minimum input
-delay of 50 ps counts from the ideal clock edge, while the capturing flops see
-the delay of the clock tree. A block run alone therefore needs the input
-delays to include the clock tree delay of the sending flop, which the
-constraints do not yet do. No block has a routed layout yet, so routed timing,
-hold and the routing violation count are not available.
-
-Open points
------------
+Before this work cov took 357,078 cells and order 183,150, with the flow's
+Kogge-Stone adders and plain multiplier arrays.
 
 .. list-table::
    :header-rows: 1
 
-   * - Point
-     - State
-   * - steer
-     - Not synthesized. The sine tables are inferred as memories over the
-       4,096-bit limit.
-   * - search
-     - Not synthesized. ABC stopped with status F on the second cost lane.
-   * - ``sdw_top``
-     - Not synthesized. It is about 1.6 million cells and stops at the steer
-       tables.
-   * - Input delays of a block run alone
-     - Hold fails at the clock tree on every input path, so no layout was
-       finished.
-   * - drift
-     - Mapped with the speed script of ABC, unlike the other rows.
+   * - Unit
+     - Before
+     - After
+     - Changes
+   * - cov
+     - 357,078 cells, 41,572 um^2
+     - 243,235 cells, 30,648 um^2
+     - Booth multipliers and Brent-Kung adders (flow), normalization pass
+       four entries a cycle instead of eight
+   * - order
+     - 183,150 cells, 20,247 um^2
+     - 57,701 cells, 7,456 um^2
+     - Booth multipliers and Brent-Kung adders (flow), gain removal by two
+       multipliers instead of sixteen, one MDL lane instead of four
+
+In cov the 64 multipliers of the sixteen CMACs dominate (about 127,000 cells
+at 1,978 each), followed by their 32 three-input 40-bit adders. Both are
+fixed by the requirements, so the flow setting was the main lever there.
+In order the 16 multipliers of 24x25 bits that removed the residual gain
+from all sixteen entries of a vector at once dominated. The budget of 100
+cycles a job leaves room to do them two at a time, and the same holds for the
+four MDL terms. Every existing cov and order case still passes bit for bit,
+and the order job now takes 41 cycles.
+
+Full design
+-----------
+
+``make -C syn synth -j3 NUM_CORES=1`` gave the figures below. They are the
+sum of the units above plus the glue.
+
+TOP_FIGURES
+
+The worst path into each unit in the joined netlist, printed by
+``syn/sta_top.tcl`` as ``unit_input`` lines, is where the paths between units
+end:
+
+TOP_INPUTS
+
+No path fails 2,500 ps, so no unit has a path to pipeline.

@@ -33,9 +33,9 @@ else ifeq ($(SDW_BLOCK),jac8)
   export DESIGN_NAME = sdw_jac8_top
   SDW_FILES = $(addprefix $(SDW_ROOT)/,$(shell grep -v -e '^\s*$$' -e '^-' $(SDW_ROOT)/rtl/sdw_jac8.f))
 else
-  # Flatten the Jacobi array before mapping, because ABC run once per element
-  # took about a minute each for its 103 elements
-  ifeq ($(SDW_BLOCK),jac)
+  # Flatten jac and steer before mapping, because ABC run once per element
+  # took about a minute each for the 103 elements of jac
+  ifneq ($(filter $(SDW_BLOCK),jac steer),)
     export SYNTH_HIERARCHICAL = 0
   endif
   # Take a unit with the common blocks and its own files (sdw_<unit>*.sv).

@@ -16,7 +16,13 @@ set tree_latency 150
 # Clocks
 create_clock -name core_clock -period $clk_period [get_ports clk]
 create_clock -name io_clock -period $clk_period
-set_clock_latency $tree_latency [get_clocks {core_clock io_clock}]
+
+# Give io_clock its latency as source latency, because the flow marks every
+# clock propagated after clock tree synthesis and a propagated virtual clock
+# drops its network latency. The network latency of core_clock stands in for
+# its tree until then.
+set_clock_latency -source $tree_latency [get_clocks io_clock]
+set_clock_latency $tree_latency [get_clocks core_clock]
 set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 

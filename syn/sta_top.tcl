@@ -21,6 +21,23 @@ report_tns -digits 1 >> $report
 report_checks -path_delay max -group_path_count 20000 -endpoint_path_count 1 -format end -digits 1 \
   > $::env(SDW_REPORTS)/synth_endpoints.rpt
 
+# Report the worst path into each unit, which is where the paths between units end
+foreach inst [get_cells u_*] {
+  set name [get_full_name $inst]
+  if { [string first "." $name] >= 0 } {
+    continue
+  }
+  set pins [get_pins -of_objects $inst -filter "direction == input"]
+  set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1]
+  if { [llength $paths] == 0 } {
+    puts "unit_input: $name none"
+    continue
+  }
+  set path [lindex $paths 0]
+  puts [format "unit_input: %s slack %.1f from %s to %s" $name [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+
 # Print one summary line
 set ends [find_timing_paths -path_delay max -group_path_count 1]
 if { [llength $ends] == 0 } {
