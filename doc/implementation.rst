@@ -88,7 +88,7 @@ Flow settings
      - The speed script of ABC took 8 minutes on the 100,000 cells of drift
        and would not finish the full design in an hour
    * - ``SYNTH_HIERARCHICAL``
-     - 1, and 0 for jac and the top glue
+     - 1, and 0 for jac, steer and the top glue
      - Keeps one module a submodule in the reports. jac is flattened because
        ABC run once per element took about a minute each for its 103
        elements. The glue is flattened because the hierarchy pass cannot size
@@ -157,6 +157,13 @@ The 50 ps minimum delays stand for the clock-to-output delay of the far flop.
 Hold uncertainty is 20 ps, because period jitter does not act on a hold check
 and only the skew between the trees of two blocks is left. Setup keeps 50 ps.
 
+The latency of ``io_clock`` is given as source latency. The flow marks every
+clock propagated after clock tree synthesis, and a propagated virtual clock
+loses its network latency. A first layout of wr with network latency on
+``io_clock`` therefore failed hold exactly as before (783 endpoints, worst
+-91 ps, stopped at the buffer limit). With source latency, hold repair after
+clock tree synthesis of wr found no hold violation at its 20 ps margin.
+
 Synthesis of the units
 ----------------------
 
@@ -209,10 +216,11 @@ path in ps, against the 2,500 ps clock with the setup uncertainty.
      - 829
      - ``jac_order_beat[390]`` to ``lam_q[270]``
    * - steer
-     - STEER_CELLS
-     - STEER_AREA
-     - STEER_SLACK
-     - STEER_PATH
+     - 390,625
+     - 44,235
+     - 1,184
+     - ``table_step_q[3]`` to ``g_cos.interp_cos_prod_q[33]`` in the lookup
+       ``u_psi`` of lane 1, element 7
    * - search
      - 638,125
      - 75,121
@@ -236,7 +244,7 @@ path in ps, against the 2,500 ps clock with the setup uncertainty.
      - ``cfg_wr_ring[66]`` to ``full_events_q[16]``
 
 Every unit meets the 2.5 ns clock at the slow corner before placement. In
-every unit but cov and rvt the worst path starts at an input port, so it
+every unit but cov, rvt and steer the worst path starts at an input port, so it
 includes the 500 ps input delay of the constraints. Inside the full design
 every such input comes from a flop of the sending unit.
 

@@ -146,12 +146,18 @@ Implementation
   product multipliers, 32 squares, 12 dot products and 12 squarers of search
   are mapped one by one. The search synthesis therefore takes about 40
   minutes with two cores.
-- Full-design synthesis (``make synth``) has not run.
-- A block laid out alone fails hold at its inputs, because the minimum input
-  delay is counted from the ideal clock while the capturing flops see the
-  clock-tree delay. The wr layout stopped in clock-tree synthesis for this
-  reason. The constraints for blocks laid out alone must be settled before
-  ``make pnr`` can complete.
+- ``make synth`` is hierarchical: the units are synthesized alone and joined
+  under the top for timing, and no flat run of the whole design was made.
+  The figures are taken before placement, with ideal clocks and no wire
+  load.
+- The port constraints budget 150 ps of clock insertion delay for the flops
+  of every block. The figure is an estimate. Only wr has been taken through
+  clock tree synthesis with it, and its own tree was not compared with the
+  budget. The top-level tree must balance every block to the budget, or the
+  budget must be changed and the blocks timed again.
+- The area script of ABC maps every unit. Timing after placement may need
+  the speed script on the paths with the least slack (drift at 754 ps,
+  order at 829 ps).
 - The control-plane testbench takes about 12 minutes to compile in Verilator,
   which sets most of the test stage's time.
 
@@ -176,6 +182,8 @@ Implementation
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.
-- ``make lint`` reports an unused bit of ``order_search_sub`` in sdw_search
-  (the new ``smooth`` field), so the lint target is not clean until search
-  reads the field.
+- The normalization pass of cov now takes 34 cycles, so a good packet leaves
+  21 cycles without a row issue and a continuous stream of one-snapshot
+  packets stalls the input for about 20 cycles a packet. This is well inside
+  the solve rate, but the stall figures in the cov document were derived by
+  reasoning and not measured by a testbench.
