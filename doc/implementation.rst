@@ -287,15 +287,83 @@ and the order job now takes 41 cycles.
 Full design
 -----------
 
-``make -C syn synth -j3 NUM_CORES=1`` gave the figures below. They are the
-sum of the units above plus the glue.
+``make -C syn synth -j3 NUM_CORES=1`` gave the figures below at the slow
+corner. Cells and area are the sums of the unit runs above and the glue.
 
-TOP_FIGURES
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 2,150,018 (the twelve units and five cells of glue)
+   * - Area
+     - 297,337 um^2 for the units, macros included
+   * - Worst setup slack
+     - 949 ps, inside rvt (``e1_op_s1[189]`` to ``g_part[14].g_used.value_q[23]``)
+   * - Total negative slack
+     - 0
+   * - Run time
+     - 16 minutes with every unit up to date, 6 GB for OpenSTA
+
+The twenty worst paths of the top all lie inside rvt, from the first stage of
+the add network to the part buffer, as in the unit run.
 
 The worst path into each unit in the joined netlist, printed by
 ``syn/sta_top.tcl`` as ``unit_input`` lines, is where the paths between units
 end:
 
-TOP_INPUTS
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Worst path through its inputs
+   * - cfg, ingest, sched
+     - 1,115
+     - ``s_axis_tvalid`` through ingest and sched to ``u_cfg/pkt_count_q[14]``
+   * - drift
+     - 1,039
+     - read data of a calibration macro in cfg to ``u_drift/u_cal/xi_s1[30]``
+   * - jac, order
+     - 1,138
+     - ``u_sched/sched_all_abort`` to ``u_jac/u_ctrl.step_q[4]``
+   * - search
+     - 1,148
+     - ``u_steer/smooth_q`` to a square of the norm in cost lane 0
+   * - ctx
+     - 1,241
+     - ``u_sched/sched_all_abort`` to ``u_ctx/u_merge/step_q[4]``
+   * - steer
+     - 1,259
+     - ``u_sched/sched_all_abort`` to ``u_steer/load_pos_y_s1[0][48]``
+   * - wr
+     - 1,297
+     - ``m_axi_bresp[0]`` to ``u_wr/head_q[20]``
+   * - rvt
+     - 1,351
+     - ``u_sched/sched_all_abort`` to ``u_rvt/g_entry[78].re_q[10]``
+   * - cov
+     - 1,367
+     - ``u_sched/sched_all_abort`` to the input queue of cov
+
+The abort pulse of sched reaches every unit and is the longest path between
+units. It leaves sched from one flop, so it is one of the first nets the
+resizer must buffer at placement.
 
 No path fails 2,500 ps, so no unit has a path to pipeline.
+
+Place and route
+---------------
+
+``make pnr`` runs the flow to a finished layout on every block in turn and then
+times the routed block at both corners with ``syn/sta_route.tcl`` (setup and
+hold a corner, and the count of routing violations). Keep a layout under about
+60,000 cells on a machine with 24 GB. Of the blocks above only ingest, order,
+sched, cfg and wr are that small.
+
+wr was taken through placement and clock tree synthesis with ``make -C syn pnr
+PNR_BLOCKS=wr`` and the constraints above. Setup and hold repair after the
+clock tree found no violation. The detailed route had not finished when these
+figures were written, so routed timing and the routing violation count of wr
+are not reported, and no other block has been laid out.

@@ -161,10 +161,11 @@ Implementation
 - The control-plane testbench takes about 12 minutes to compile in Verilator,
   which sets most of the test stage's time.
 
-- ``make pnr`` has not completed. The Jacobi array at N = 8 is estimated at
-  about 120,000 cells, and cov, steer and search are each well over the
-  40,000-cell size at which units are laid out whole, so they need reduced
-  sizes. Routed timing at both corners is therefore not measured.
+- ``make pnr`` has not completed. Only wr has been laid out, and only as far
+  as the detailed route. drift, cov, rvt, ctx, order, steer, search and the
+  Jacobi array are over the 40,000-cell size at which units are laid out
+  whole, so they need reduced sizes. Routed timing at both corners is
+  therefore not measured.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
 - The smoothing mode raised sdw_rvt from 55,452 to 94,943 cells after
