@@ -44,7 +44,9 @@ Full design
 ~~~~~~~~~~~
 
 ``make synth`` is hierarchical. The units are synthesized one by one with the
-same configuration, and ``make -j3 synth`` runs three at a time. The glue of
+same configuration, and ``make -C syn synth -j3`` runs three at a time. A unit
+whose timing report is newer than its netlist and the constraints is not
+timed again. The glue of
 ``sdw_top`` (the reset synchronizer and the wiring) is then synthesized with
 every unit as a black box. ``syn/join_netlist.py`` joins the twelve unit
 netlists under it and gives the inner modules of each unit a prefix, because
@@ -52,10 +54,11 @@ two units can hold the same parameter variant of a common block. OpenSTA
 (``syn/sta_top.tcl``) times the joined netlist at the slow corner with the
 constraints below, so the paths between units are timed with the real logic
 on both sides. ``syn/unit_slack.py`` then prints the worst endpoint of every
-unit in the top's report.
+unit among the 20,000 worst endpoints of the top's report.
 
-A flat run of the whole design was not attempted, because the estimate of
-about 1.6 million cells before mapping would take well over an hour in ABC.
+A flat run of the whole design was not attempted. At 2.15 million cells it
+would take well over an hour in ABC, going by the 26 minutes that the
+flattened jac (461,426 cells) took on a shared machine.
 The joined netlist is read by OpenSTA directly, because linking it into the
 flow's database flattens it, which took 15 minutes for one unit and its
 empty neighbours.
@@ -81,17 +84,18 @@ Flow settings
      - ``-booth``
      - Booth multipliers and the Brent-Kung adders of Yosys instead of the
        flow's Kogge-Stone map. Synthesized alone, a 16x16 multiply takes 1,978
-       cells instead of 3,654, and a 40-bit three-input add 785 instead of
-       1,126, for 15 ps and 50 ps more delay at the slow corner.
+       cells instead of 3,654 at about the same delay, and a 40-bit
+       three-input add 785 instead of 1,126 for about 50 ps more delay at the
+       slow corner.
    * - ``ABC_AREA``
      - 1
      - The speed script of ABC took 8 minutes on the 100,000 cells of drift
        and would not finish the full design in an hour
    * - ``SYNTH_HIERARCHICAL``
      - 1, and 0 for jac, steer and the top glue
-     - Keeps one module a submodule in the reports. jac is flattened because
-       ABC run once per element took about a minute each for its 103
-       elements. The glue is flattened because the hierarchy pass cannot size
+     - Keeps one module a submodule in the reports. jac and steer are
+       flattened because ABC run once per element took about a minute each
+       for the 103 elements of jac. The glue is flattened because the hierarchy pass cannot size
        a black box.
    * - Corners
      - ``WC`` for synthesis, ``WC BC`` for layout
@@ -119,7 +123,7 @@ Constraints
    * - Clock ``core_clock`` on ``clk``
      - period 2,500, ideal latency 150 until the clock tree is built
    * - Virtual clock ``io_clock`` for the ports
-     - period 2,500, latency 150
+     - period 2,500, source latency 150
    * - Clock uncertainty
      - 50 for setup, 20 for hold
    * - Input delay against ``io_clock``, max and min
@@ -160,7 +164,7 @@ and only the skew between the trees of two blocks is left. Setup keeps 50 ps.
 The latency of ``io_clock`` is given as source latency. The flow marks every
 clock propagated after clock tree synthesis, and a propagated virtual clock
 loses its network latency. A first layout of wr with network latency on
-``io_clock`` therefore failed hold exactly as before (783 endpoints, worst
+``io_clock`` therefore failed hold in the same way (783 endpoints, worst
 -91 ps, stopped at the buffer limit). With source latency, hold repair after
 clock tree synthesis of wr found no hold violation at its 20 ps margin.
 
