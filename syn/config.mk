@@ -8,8 +8,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 # Map multipliers as Booth arrays and adders with the Brent-Kung scheme of
 # Yosys instead of the flow's Kogge-Stone map. A 16x16 multiply drops from
-# 3,654 to 1,978 cells and a 40-bit three-input add from 1,126 to 785, for
-# 15 ps and 50 ps more delay at the slow corner.
+# 3,654 to 1,978 cells at about the same delay, and a 40-bit three-input add
+# from 1,126 to 785 cells for about 50 ps more at the slow corner.
 export SYNTH_OPERATIONS_ARGS = -booth
 export SYNTH_HIERARCHICAL ?= 1
 # Map with the area script of ABC, because the speed script spent 8 minutes on
