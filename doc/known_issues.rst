@@ -187,7 +187,14 @@ Implementation
   a wrap that it would otherwise have preceded, and it then restarts in the
   lowest-numbered way as a late or new-epoch job. This was found by
   reasoning and is not tested.
-
+- sdw_steer synthesizes alone with 1,184 ps of setup slack at the slow corner
+  before placement, but at 390,625 cells (44,235 um^2) it is well over the
+  size at which units are laid out whole. The 20 lookups take about half of
+  it. Each elevation lookup also keeps its unused cosine half, because
+  synthesis keeps the lookup as its own module.
+- The steer lookup evaluates every phase half a phase step late (0.75 urad),
+  because the octant mirror is a bit inversion. The error is included in the
+  0.73 LSB worst case of the steering vector specification.
 - sdw_search maps and meets 2,500 ps before placement (963 ps of slack), but
   it is 930,867 cells (104,496 um^2). Each of its 160 multipliers is mapped
   at about 5,100 cells by the area script of ABC. That is far over the size at
@@ -202,31 +209,30 @@ Implementation
   product multipliers, 32 squares, 12 dot products and 12 squarers of search
   are mapped one by one. The search synthesis therefore takes about 40
   minutes with two cores.
-- Full-design synthesis (``make synth``) has not run.
-- sdw_steer synthesizes alone with 1,248 ps of setup slack at the slow corner
-  before placement, but at 513,363 cells (56,697 um^2) it is well over the
-  size at which units are laid out whole. The 20 lookups take about half of
-  it. Their step products keep the full 20 x 17 bits, although the output
-  needs fewer, and the 32 position products are the rest.
-- The steer lookup evaluates every phase half a phase step late (0.75 urad),
-  because the octant mirror is a bit inversion. The error is included in the
-  0.73 LSB worst case of the steering vector specification.
+- ``make synth`` is hierarchical: the units are synthesized alone and joined
+  under the top for timing, and no flat run of the whole design was made.
+  The figures are taken before placement, with ideal clocks and no wire
+  load.
+- The port constraints budget 150 ps of clock insertion delay for the flops
+  of every block. The figure is an estimate. Only wr has been taken through
+  clock tree synthesis with it, and its own tree was not compared with the
+  budget. The top-level tree must balance every block to the budget, or the
+  budget must be changed and the blocks timed again.
+- The area script of ABC maps every unit. Timing after placement may need
+  the speed script on the paths with the least slack (drift at 754 ps,
+  order at 829 ps).
 - Of the accuracy runs, only the 2,000-packet model run of use case 1 was
   repeated with the octant lookup. The mixed-length run, the top-level run
   of use case 1 and the use case 4 runs were measured with the earlier
   quarter-wave lookup.
-- A block laid out alone fails hold at its inputs, because the minimum input
-  delay is counted from the ideal clock while the capturing flops see the
-  clock-tree delay. The wr layout stopped in clock-tree synthesis for this
-  reason. The constraints for blocks laid out alone must be settled before
-  ``make pnr`` can complete.
 - The control-plane testbench takes about 12 minutes to compile in Verilator,
   which sets most of the test stage's time.
 
-- ``make pnr`` has not completed. The Jacobi array at N = 8 is estimated at
-  about 120,000 cells, and cov, steer and search are each well over the
-  40,000-cell size at which units are laid out whole, so they need reduced
-  sizes. Routed timing at both corners is therefore not measured.
+- ``make pnr`` has not completed. Only wr has been laid out, and only as far
+  as the detailed route. drift, cov, rvt, ctx, order, steer, search and the
+  Jacobi array are over the 40,000-cell size at which units are laid out
+  whole, so they need reduced sizes. Routed timing at both corners is
+  therefore not measured.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
 - The smoothing mode raised sdw_rvt from 55,452 to 94,943 cells after
@@ -244,6 +250,8 @@ Implementation
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.
-- ``make lint`` reports an unused bit of ``order_search_sub`` in sdw_search
-  (the new ``smooth`` field), so the lint target is not clean until search
-  reads the field.
+- The normalization pass of cov now takes 34 cycles, so a good packet leaves
+  21 cycles without a row issue and a continuous stream of one-snapshot
+  packets stalls the input for about 20 cycles a packet. This is well inside
+  the solve rate, but the stall figures in the cov document were derived by
+  reasoning and not measured by a testbench.
