@@ -10,35 +10,36 @@ Accuracy
 
 - Use case 4 misses its target in the bit-true model: on 500 packets of two
   equal-power coherent paths 25 degrees apart at 20 dB in smoothing mode,
-  391 (78.2%) have both paths within 1 degree of MUSIC against the 90%
-  required (``make use-case-4``). 17 misses are coherence errors (next line)
-  and 2 find no source. The other 90 are solved with a path more than 1
-  degree off, mostly in elevation above 60 degrees. For 81 of those
-  90, a double-precision search of the engine's own eigenvectors finds
-  MUSIC's peaks, so the subspace is right and the engine's search ends
-  elsewhere in the broad, shallow minima of the 3x3 subarray steering
-  vector. Its 3 degree coarse grid, its two 7x7 zooms (which reach at most
-  1.8 degrees from a coarse point) and its fixed-point cost were not tried
-  apart, so which of them decides is open.
+  389 (77.8%) have both paths within 1 degree of MUSIC against the 90%
+  required (``make use-case-4``). 17 misses are coherence errors (next
+  line). The other 94 are solved with a path more than 1 degree off, mostly
+  in elevation above 60 degrees. For 80 of those 94, a double-precision
+  search of the engine's own eigenvectors finds MUSIC's peaks, so the
+  subspace is right and the engine's search ends elsewhere in the broad,
+  shallow minima of the 3x3 subarray steering vector. Its 3 degree coarse
+  grid, its two 7x7 zooms (which reach at most 1.8 degrees from a coarse
+  point) and its fixed-point cost were not tried apart, so which of them
+  decides is open.
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
-  record: 17 of the 500 use case 4 packets, and 6 of 294 two-path and
-  three-path packets of the sample-size study.
-- In smoothing mode even double-precision MUSIC has both paths within 1
-  degree of the true directions in only 67.8% of the use case 4
-  packets, because the 3x3 subarray spans two element spacings where the
-  array spans three. The acceptance figure, which is judged against MUSIC in the same
-  mode, does not show this.
+  record: 17 of the 500 use case 4 packets, and in the sample-size study 6
+  of 200 two-path and three-path packets at 20 dB, 6 of 120 at 10 dB and
+  none of 80 at 30 dB.
+- In smoothing mode even double-precision MUSIC has both paths within 1 degree
+  of the true directions in only 67.8% of the use case 4 packets, because the
+  3x3 subarray spans two element spacings where the array spans three. The
+  acceptance figure, which is judged against MUSIC in the same mode, does not
+  show this.
 - The MUSIC truth takes the best minima at least 1 degree apart, so in the
   broad minima of the smoothing mode it can return two peaks close together
-  for one path and none for the other. In 14 of the 90 solved use case 4
-  misses the two MUSIC peaks lie within 5 degrees of each other although the
-  paths are 25 degrees apart, so part of the miss count is against a truth
-  that itself misses a path.
+  for one path and none for the other. In 14 of the 111 use case 4 misses the
+  two MUSIC peaks lie within 5 degrees of each other although the paths are 25
+  degrees apart, so part of the miss count is against a truth that itself
+  misses a path.
 - The top-level run of use case 4 in smoothing mode has not been made, so
   the source counts and ranked peaks of the design in that mode are not yet
   compared with the bit-true model.
-- Use case 1 meets its target only for full-length CTEs (98.10% of 2,000
+- Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.3% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
   next line. Every miss of the full-length run is an elevation error between
@@ -55,18 +56,18 @@ Accuracy
   transmitter's tone, so the sources keep fixed relative phases. Two sources
   whose relative phase changes between snapshots (two transmitters at once)
   bias the refined step. On 100 such packets in smoothing mode (25 degrees
-  apart, 20 dB), 31 have both angles within 1 degree of MUSIC, 32 records
+  apart, 20 dB), 32 have both angles within 1 degree of MUSIC, 10 records
   are no-source records and 2 are coherence errors. With the engine's own
-  step in MUSIC, 49 of the 66 solved packets would be within 1 degree.
+  step in MUSIC, 55 of the 88 solved packets would be within 1 degree.
   ``dv/accuracy/use_case_4.py`` keeps this measurement.
 - Three coherent paths from one packet are resolved only in smoothing mode,
-  and there only in part: on 100 packets (25 degrees apart, 20 dB) 93
-  records report three sources and 60 have every path within 1 degree of
+  and there only in part: on 100 packets (25 degrees apart, 20 dB) 96
+  records report three sources and 62 have every path within 1 degree of
   MUSIC.
-- The MDL sample size of the smoothing mode (T = 2 count) was chosen from a
-  study at 20 dB with one packet per context (count 4). The three candidates
-  differ by one to four packets in 294, and other SNRs and merged contexts
-  were not studied.
+- The MDL sample size of the smoothing mode (T = 8 count) was chosen from a
+  study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,
+  the SNR of use case 4, it counts three fewer of 194 packets right than
+  T = 2 count. Merged contexts (count above 4) were not studied.
 - When the reference antenna is switched late in each snapshot (positions 12
   to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
   the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such
@@ -95,6 +96,16 @@ Verification
 - The context store's read-modify-write ordering property is proved only to
   depth 112 by hand (``formal/ctx``, task ``deep``). CI runs it to depth 48,
   which does not reach the first merge of a second job of one tag.
+- The ``CTX_LOOKUP`` flag of an ABORTED record at the abort edge (a lookup
+  event in the abort cycle, a lookup commit held by the abort) is tested in
+  the ctx unit testbench only (case ``abort_lookup_edge``). The path through
+  sched and wr is checked by reading the RTL, and no top-level or
+  control-plane case places an abort on those cycles yet.
+- The context store's ``deep`` proof task (depth 112) has not been run since
+  the victim rule changed. The ``prove`` and ``bmc`` tasks have.
+- The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
+  265 s on the shared host, close to the run script's limit of 300 s, so a
+  run on a busier host can fail by time-out.
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
@@ -109,29 +120,74 @@ Verification
   M26 (calibration beat gathering), M27 (PRDATA on a refused read), M29
   (RING_FULL_EVENTS counting) and M30 (RING_STALL_CYCLES after reset). Each
   is a check the control-plane cases do not make yet.
-- The full 2,000-case accuracy run of use case 1 through the RTL has not been
-  run. The CI-sized runs and the model-level runs are listed in
-  :doc:`verification`.
+- The use case 1 run of CI (``make use-case-1-ci``, 40 packets) has no miss,
+  but 40 packets say little about a 98% target. The first 100 packets of the
+  same seed give 97 within 0.25 degree, and only the 2,000-packet run
+  (98.10%) decides the target.
+- The 14,000-cycle latency holds only while software frees ring space about
+  as fast as the engine solves. With the input saturated, a record waits
+  behind up to three others, so its latency is about four record intervals.
+  In use case 3 at 40 packets with a one-record ring, a consumer every 3,000
+  cycles gave 12,422 cycles at most and a consumer every 4,000 cycles gave
+  15,967.
+- The testbench times solves at their records, not at the jac input, so a
+  slow consumer sets the measured solve interval. Use case 3 shows the
+  consumer's 3,000 cycles rather than the Jacobi array's 2,917.
+- The context monitor compares the matrix words only. The tag words
+  (address, epoch, count and timestamp) are checked only through the
+  ``COUNT`` and ``CTX_RESTART`` fields of the records. The monitor is not
+  armed in cases with an abort or a reset.
+- Use case 3 draws rising timestamps, so the way of the job just before a
+  lookup is never stale or least recently used for it, and the lookup never
+  has to wait on a pending write-back. ``top evict_in_flight`` and
+  ``top use_case_3_late`` reach that wait, the second only a few times in 96
+  packets (three with seed ``late_walk``), because a set must be full for it.
+  At 2,000 packets (``make use-case-3 LATE=0.5``) 56 lookups do.
+- Use case 3 places its 256 tags on 51 of the 64 sets, five or six to a set,
+  so 13 sets see no traffic. At the CI size of 96 packets only one lookup
+  evicts a stale way, and the stale path is exercised mainly by the
+  2,000-packet run.
+- ``top smooth_paths``, ``top smooth_commits`` and ``top
+  epoch_commits_smooth`` fail on this branch. The smoothing model is merged
+  but the smoothing RTL is not, so every record of a smoothing epoch differs
+  from the model in its peaks and quality words. The plain epochs before and
+  after a smoothing epoch match. On a copy with the smoothing RTL merged, all
+  three cases pass on their nominal seed.
+- The replayed cases place commits and aborts by delays from the last TLAST,
+  chosen from the measured single-packet latency. Which stage a job was in
+  (lookup, EVD, search or record burst) is not observed inside the design.
+  Only the context flags of the ABORTED records and the records that
+  retired after an abort show where an abort landed.
+- An ABORTED record is checked for its sequence number, status, bank, epoch,
+  context flags and an all-zero result, and the restart rule is not applied
+  to it. Its header fields, ``N_SNAP``,
+  ``COUNT`` and ``OFFSET_STEP`` are not compared, because the interface
+  specification does not say which of them an aborted job keeps.
+- The interface specification does not say whether a commit of a LOADING
+  bank holds new packets back while the load runs. The cases release the
+  next packets only after the flip in that case, so they do not depend on
+  it, and they do not test it either.
+- The replay counts a flip from the cycle ``irq`` is seen, less eight
+  cycles. That is exact only when no packet shorter than 27 beats is granted
+  just before a flip, so the replayed cases carry no malformed packets.
+- The replayed cases keep their tags in distinct sets, apart from the set of
+  ``abort_drain``, so a victim choice that meets a pending write-back is left
+  to ``top evict_in_flight``.
+- Not tested at the top level: the epoch wrap from 0xFFFF to 0 (65,536
+  commits), a parameter write at a grant, and the ``DRAINED`` interrupt (only
+  ``STATUS.DRAINED`` is polled). The replay does not check that no packet is
+  granted between an abort and the next ``ENABLE``.
 
 Implementation
 --------------
 
-- sdw_steer synthesizes alone with 1,251 ps of setup slack at the slow corner
-  before placement, but at 523,735 cells (57,492 um^2) it is well over the
-  size at which units are laid out whole. The 20 lookups take about half of
-  it. Each elevation lookup also keeps its unused cosine half (about
-  700 um^2 a lane), because synthesis keeps the lookup as its own module.
-- The steer lookup evaluates every phase half a phase step late (0.75 urad),
-  because the octant mirror is a bit inversion. The error is included in the
-  0.73 LSB worst case of the steering vector specification.
-- The smoothing-mode lanes of steer are checked by the steer unit cases only.
-  No search or top-level case runs a smoothing bank through steer yet.
-- The search cases stop in vector generation, because the subspace payloads
-  written for them lack the ``smooth`` field of ``sdw_subspace_t``, and
-  ``make lint`` stops on the unused ``smooth`` bit of that payload in
-  sdw_search. The steer changes were checked with the search cases run with
-  that field set to zero in a working copy and with the search lint warning
-  waived there.
+- Whether a job in flight at an epoch wrap is looked up before or after the
+  clear of the valid bits depends on timing, as it did before the victim
+  rule changed. A lookup that waits on a pinned victim can now commit after
+  a wrap that it would otherwise have preceded, and it then restarts in the
+  lowest-numbered way as a late or new-epoch job. This was found by
+  reasoning and is not tested.
+
 - sdw_search maps and meets 2,500 ps before placement (963 ps of slack), but
   it is 930,867 cells (104,496 um^2). Each of its 160 multipliers is mapped
   at about 5,100 cells by the area script of ABC. That is far over the size at
@@ -146,18 +202,24 @@ Implementation
   product multipliers, 32 squares, 12 dot products and 12 squarers of search
   are mapped one by one. The search synthesis therefore takes about 40
   minutes with two cores.
-- ``make synth`` is hierarchical: the units are synthesized alone and joined
-  under the top for timing, and no flat run of the whole design was made.
-  The figures are taken before placement, with ideal clocks and no wire
-  load.
-- The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block. The figure is an estimate. Only wr has been taken through
-  clock tree synthesis with it, and its own tree was not compared with the
-  budget. The top-level tree must balance every block to the budget, or the
-  budget must be changed and the blocks timed again.
-- The area script of ABC maps every unit. Timing after placement may need
-  the speed script on the paths with the least slack (drift at 754 ps,
-  order at 829 ps).
+- Full-design synthesis (``make synth``) has not run.
+- sdw_steer synthesizes alone with 1,248 ps of setup slack at the slow corner
+  before placement, but at 513,363 cells (56,697 um^2) it is well over the
+  size at which units are laid out whole. The 20 lookups take about half of
+  it. Their step products keep the full 20 x 17 bits, although the output
+  needs fewer, and the 32 position products are the rest.
+- The steer lookup evaluates every phase half a phase step late (0.75 urad),
+  because the octant mirror is a bit inversion. The error is included in the
+  0.73 LSB worst case of the steering vector specification.
+- Of the accuracy runs, only the 2,000-packet model run of use case 1 was
+  repeated with the octant lookup. The mixed-length run, the top-level run
+  of use case 1 and the use case 4 runs were measured with the earlier
+  quarter-wave lookup.
+- A block laid out alone fails hold at its inputs, because the minimum input
+  delay is counted from the ideal clock while the capturing flops see the
+  clock-tree delay. The wr layout stopped in clock-tree synthesis for this
+  reason. The constraints for blocks laid out alone must be settled before
+  ``make pnr`` can complete.
 - The control-plane testbench takes about 12 minutes to compile in Verilator,
   which sets most of the test stage's time.
 
@@ -182,8 +244,6 @@ Implementation
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.
-- The normalization pass of cov now takes 34 cycles, so a good packet leaves
-  21 cycles without a row issue and a continuous stream of one-snapshot
-  packets stalls the input for about 20 cycles a packet. This is well inside
-  the solve rate, but the stall figures in the cov document were derived by
-  reasoning and not measured by a testbench.
+- ``make lint`` reports an unused bit of ``order_search_sub`` in sdw_search
+  (the new ``smooth`` field), so the lint target is not clean until search
+  reads the field.

@@ -43,6 +43,22 @@ model expects. The latency of every record, from the accepted TLAST of its
 packet to the write response of its record, is measured and checked against
 the limit that the case sets.
 
+A monitor (``dv/tb/sdw_tb_ctx_monitor.sv``) watches the write ports of the
+fourteen matrix RAMs of the context store. It gathers the words of each
+context write-back and compares the context index and every word, entries,
+scale sum, exponent and unused bits included, with the model's sequential
+merge, in order. A case arms it by giving ``ctx_writes`` in ``expect.txt``,
+and the test fails if a write-back is missing, extra, split over two
+contexts or different. The monitor reaches the RAMs by hierarchical name
+(``u_dut.u_ctx.u_merge.g_matrix_ram[g].u_matrix_ram``), so a renamed instance
+stops the testbench from building. It is not armed in cases with an abort or
+a reset, whose write-backs the model does not list.
+
+When a case gives ``max_solve_interval``, the testbench also times the solve
+jobs (records with status ``ST_OK`` or ``ST_NO_SOURCE``). The interval is the
+time from the first to the last solve record, divided by the solves in
+between, so the start from idle is left out. The test fails above the limit.
+
 The testbench reads these files from the case's vector folder:
 
 .. list-table::
@@ -55,12 +71,18 @@ The testbench reads these files from the case's vector folder:
        (0 or 1), and the idle cycles before the beat (decimal).
    * - ``mem.hex``
      - Memory preload, one 64-bit word a line: byte address and data, both hex.
+   * - ``ctx_writes.hex``
+     - Expected context write-backs in order, one a line: the context index
+       and the fourteen 256-bit matrix words of the context store's storage
+       table, group 0 first, all hex.
    * - ``records.hex``
      - Expected records in order, eight 64-bit beats each, one beat a line.
    * - ``expect.txt``
      - Settings, one ``key value`` pair a line (decimal): ``max_latency``,
        ``ring_base``, ``ring_log2``, ``allow_drops``, ``watchdog``,
-       ``stream_ready_percent`` and ``mem_ready_percent``.
+       ``stream_ready_percent`` and ``mem_ready_percent``. Optional keys are
+       ``ctx_writes`` (write-backs the monitor expects), ``max_solve_interval``
+       and ``contiguous_sequence`` (record n must carry sequence number n).
    * - ``cmd.txt``
      - The software sequence, one command a line, run in order.
 
@@ -75,6 +97,8 @@ The testbench reads these files from the case's vector folder:
      - APB write that must end with PSLVERR.
    * - ``read ADDR VALUE MASK``
      - APB read whose masked data must equal the masked value.
+   * - ``read_min ADDR MIN``
+     - APB read whose value must be at least MIN (decimal).
    * - ``poll ADDR VALUE MASK CYCLES``
      - Repeat the read until it matches, failing after the given cycles.
    * - ``wait CYCLES``
@@ -91,6 +115,244 @@ The testbench reads these files from the case's vector folder:
      - Answer the next write or read burst with SLVERR.
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
+
+Reconfiguration, abort and reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a commit, an abort or a reset falls at a random moment, which packets
+it affects depends on timing, so these cases are not given expected records.
+Instead, you write the case with ``replay 1`` and ``log_flips 1`` in
+``expect.txt``. The testbench then expects one record per packet, checks only
+ring addresses, and logs the cycle of every event in ``events.txt``. After the
+simulation has passed, ``dv/run_tests.py`` runs
+``dv/accuracy/replay_records.py`` on the folder, and the case passes only if
+that prints ``REPLAY PASSED``. You can run it by hand on any such folder.
+
+.. list-table:: Lines of ``events.txt``
+   :header-rows: 1
+
+   * - Line
+     - Logged when
+   * - ``grant P CYCLE``
+     - The first header beat of packet P of ``iq.hex`` is accepted
+   * - ``cut P CYCLE``
+     - A reset cuts packet P, and the source skips its remaining beats
+   * - ``tlast P CYCLE``
+     - The TLAST of packet P is accepted
+   * - ``record N CYCLE``
+     - The write response of the Nth record is accepted
+   * - ``flip CYCLE``
+     - ``irq`` is seen high with only ``COMMIT_DONE`` enabled, after which
+       the testbench clears the bit
+   * - ``abort CYCLE``
+     - The write to ``ABORT`` completes
+   * - ``reset CYCLE``
+     - The ``reset`` command asserts ``rst_n``
+
+The replay cuts the log at each reset and treats every part as a fresh
+engine. Within a part, records are matched with granted packets in order.
+Grants without a record are allowed only before a reset. For every record, the
+checker confirms the following:
+
+- The epoch equals the number of flips logged up to eight cycles after the
+  grant of the packet. The flip is seen one or two cycles late. Every packet
+  of these cases is at least 27 beats long, and the flip waits for the TLAST
+  of the last packet granted, so no packet is granted in the 26 cycles before
+  a flip.
+- Every packet granted before a flip had its TLAST accepted before the
+  cycle in which the flip was seen.
+- The sequence number counts from zero after every reset.
+- The bank is the one committed for that epoch.
+- A tag last seen under another epoch restarts its context. This rule is
+  checked from the records alone, apart from the model.
+- The record equals the bit-true model's, with the model's banks loaded and
+  committed up to the record's epoch from the images in memory. An ABORTED
+  record must carry no result. If its ``CTX_LOOKUP`` is set, the model makes
+  the lookup, and if ``CTX_WRITTEN`` is also set, the merge is kept.
+  Otherwise the context is invalidated. The other fields of an ABORTED
+  record are not compared.
+- Of the jobs granted before an abort, at most one record retires normally
+  after the abort is logged, and it comes before every ABORTED one. No
+  ABORTED record completes earlier than 62 cycles after the logged abort,
+  which allows two cycles of logging offset on the 64-cycle release.
+
+If a case holds a smoothing bank, the replay first confirms that the model's
+record of some packet changes with ``SMOOTH``. If it does not, the model has no
+smoothing mode and the case fails.
+
+.. list-table:: Commands for these cases
+   :header-rows: 1
+
+   * - Command
+     - Action
+   * - ``abort``
+     - Write 1 to ``ABORT``, then log the cycle
+   * - ``wait_aw``
+     - Wait for the next accepted write address of a record
+   * - ``read_error_after N``
+     - Answer the read burst after the next N with SLVERR
+   * - ``reset LOW SETUP ADDR VALUE``
+     - Assert ``rst_n`` for LOW cycles, then start a read of ADDR with its
+       setup phase SETUP rising edges after the release. The read must return
+       VALUE and complete four cycles after the release
+   * - ``note TEXT``
+     - Print the cycle and the text
+
+While reset is in force and for the two edges after its release,
+``s_axis_tready``, ``pready`` and every AXI4 valid and ready of the block must
+be low. Setup offset 2 puts the read's setup phase in the first cycle after
+reset, and offset 1 puts its access phase there. Both complete four cycles
+after the release, as the port specification's reset section describes.
+
+.. list-table:: Cases
+   :header-rows: 1
+
+   * - Case
+     - Sequence
+   * - ``epoch_commits``
+     - 50 commits with 2 to 4 packets per epoch from eight tags. Each bank has
+       its own switching map, element errors and calibration, a sweep count
+       of 4 to 8, an elevation field of view of 1 to 30 steps and an element
+       pitch of 0.96, 1 or 1.04. Each commit is one of four kinds: of a READY
+       bank 0 to 6,000 cycles after the last TLAST, of a READY bank inside the
+       last packet, during the load 0 to 6,000 cycles after the last TLAST, or
+       during the load inside the last packet
+   * - ``epoch_commits_smooth``
+     - As ``epoch_commits``, with every third bank in smoothing mode at pitch
+       1
+   * - ``abort_drain``
+     - One set is filled with four tags. The case then aborts 1,500 cycles
+       after a TLAST (mid-EVD) and at eight delays from 20 to 400 cycles after
+       a TLAST, each time followed by a new tag in the same set and by the
+       aborted tag again. It also aborts at the write address of a record,
+       sets ``DRAIN`` with a commit pending, and commits 3,300 cycles after a
+       TLAST, between the EVD and the search of an 8-sweep job
+   * - ``abort_storm``
+     - Twelve rounds of four or six packets back to back, each tag twice in a
+       row, with an abort 0 to 9,000 cycles after a random TLAST. On odd
+       rounds ``ENABLE`` is written at once, while the ABORTED records are
+       still retiring. On every fourth round a READY bank is committed just
+       before the abort, and the flip must follow
+   * - ``failed_load_commit``
+     - A commit of a LOADING bank whose load fails on its 21st read burst,
+       under traffic. The case checks that the bank is FREE with cause 2,
+       that ``LOAD_ERR`` and ``COMMIT_ERR`` are set and that ``EPOCH`` stays.
+       The image is then loaded again and committed inside a packet
+   * - ``reset_traffic``
+     - A reset inside a packet with jobs in flight, a reset during a bank
+       load and a reset at the write address of a record. Each is followed by
+       set-up and solved packets, and each has a read in the first cycle
+       after reset
+   * - ``smooth_paths``
+     - Twelve packets with two or three coherent paths of one tag's tone in
+       a smoothing bank
+   * - ``smooth_commits``
+     - A smoothing bank committed inside a packet while plain jobs run, then
+       a plain bank committed under traffic
+
+.. list-table:: Results of the CI seeds
+   :header-rows: 1
+
+   * - Case and seed
+     - Records
+     - Outcome
+   * - ``epoch_commits`` nominal, second_walk
+     - 153, 149
+     - 50 flips each. Every record equals the model under its epoch, and 126
+       and 118 records restart a tag last seen under an older epoch
+   * - ``abort_storm`` nominal, second_walk
+     - 68, 64
+     - 29 and 36 ABORTED. With a lookup and a write-back 16 and 15, with a
+       lookup only 11 and 16, without a lookup 2 and 5. The three commits
+       pending at an abort flipped. Every other record equals the model
+   * - ``abort_drain`` nominal
+     - 42
+     - 12 ABORTED (3 with a write-back, 4 with a lookup only, 5 without a
+       lookup). One record burst finished after its abort. Every other
+       record equals the model
+   * - ``failed_load_commit`` nominal
+     - 11
+     - No flip for the failed load, and every record equals the model
+   * - ``reset_traffic`` nominal, second_walk
+     - 6 each
+     - 9 packets lost to the three resets and one packet cut. The reads after
+       reset returned the reset values of ``FORGET_SHIFT`` and ``ID`` four
+       cycles after the release
+   * - ``smooth_paths``, ``smooth_commits``, ``epoch_commits_smooth``
+     - 12, 10, 148
+     - Fail with 12, 4 and 41 records of smoothing epochs differing from the
+       model, because the smoothing RTL is not merged here (see
+       :doc:`known_issues`). The records of plain epochs match
+
+The delays of ``abort_drain`` are placed from the measured single-packet
+latency, not from the design's internal timing, so the replay reports how many
+aborts landed in each state. The case fails if none landed between a lookup
+and its write-back. The replay takes about 20 seconds for the 50 commits of
+``epoch_commits``, so CI runs the full count and no separate target is needed.
+
+Top-level cases
+---------------
+
+Every case of ``vectors_top.py`` arms the context monitor, except the
+replayed cases above. The cases below cover use case 3 and the corner cases
+of the requirements.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks beyond records and write-backs
+   * - ``use_case_3``
+     - 96 packets back to back (2,000 with ``make use-case-3``) from 256
+       tags. ``AGE_LIMIT`` is 3,000 us and timestamps advance 150 to 400 us a
+       packet. The ring holds one record, software frees it every 3,000
+       cycles, and the memory is ready 40% of the time.
+     - Solve interval at most 8,000 cycles, latency at most 14,000 cycles,
+       contiguous sequence numbers, ``RING_FULL_EVENTS`` and
+       ``RING_STALL_CYCLES`` not zero, ``RING_DROPS`` zero
+   * - ``use_case_3_late``
+     - As ``use_case_3``, but a packet followed by another tag of its set is
+       stamped more than ``AGE_LIMIT`` in the past with probability 0.5. The
+       next miss in that set can then find the previous job's way stale and
+       must wait for its write-back. The vector writer fails if no lookup of
+       the run evicts the way of the job before it.
+     - As ``use_case_3``
+   * - ``zenith``
+     - Sources at 0, 0.3, 0.8 and 1.5 degrees from zenith, each on a fresh
+       tag, then one tag merged over all four.
+     - Latency
+   * - ``azimuth_wrap``
+     - Sources at azimuths 358.8 to 359.9 and 0.1 to 1.2 degrees, fresh
+       tags, then one tag merged across the wrap.
+     - Latency
+   * - ``evict_in_flight``
+     - In two sets, three solve jobs keep jac busy, then tag A misses and
+       the next job misses in A's set while A's write-back waits on jac. A's
+       timestamp is older than the next job's by more than ``AGE_LIMIT``, so
+       A's way is the only stale one and the specification evicts it. In the
+       second set A comes as a same-tag pair first. A then returns and
+       restarts.
+     - Latency
+
+The tags of use case 3 are placed five or six to a set on 51 of the 64
+sets, because 256 tags cannot overfill every set. A new tag is dealt from a
+deck ordered set by set, so the tags of a set arrive close together and
+evict each other. One packet in five repeats the tag before it, and one in
+four repeats one of the last twelve tags. The vector writer prints how the
+model's lookups chose their ways (matched, invalid way, stale victim or LRU
+victim).
+
+.. code-block:: sh
+
+   make use-case-3 COUNT=2000 BUILD=DIR
+
+writes the vector folder with ``dv/accuracy/use_case_3.py``, builds the
+top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
+
+``make use-case-1-ci``, which ``make ci`` runs, is ``make use-case-1-rtl`` at
+40 packets. Every record must equal the model's, and the angles must meet the
+98% target, with every miss printed.
 
 Use-case measurements
 ---------------------
@@ -171,9 +433,11 @@ Results
      - Result
      - Target
    * - Use case 1, model, 2,000 packets (seed ``single_source_walk``)
-     - 1,962 within 0.25 degree (98.1%). The 38 misses are all in elevation,
+     - 1,961 within 0.25 degree (98.05%). The 39 misses are all in elevation,
        at MUSIC elevations from 75 to 90 degrees (26 above 85 degrees). The
-       azimuth error along the sphere is at most 0.13 degree.
+       azimuth error along the sphere is at most 0.13 degree. At 10 degrees
+       of elevation and more, 1,969 of 1,970 raw azimuth errors are within
+       0.25 degree (95th percentile 0.05 degree).
      - 98%
    * - Use case 1, model, 300 packets of mixed CTE length (seed
        ``mixed_length_walk``)
@@ -181,15 +445,23 @@ Results
        with one snapshot (15 of them with no source found), 4 of 75 with two,
        1 of 47 with three and none of 28 with four.
      - 98%
-   * - Use case 1, top level, 200 packets
-     - 197 within 0.25 degree (98.5%). All 200 records equal the model's.
+   * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
+       COUNT=2000``)
+     - 1,962 within 0.25 degree (98.10%). All 2,000 records equal the
+       model's. The 38 misses are in elevation at MUSIC elevations above 60
+       degrees (26 above 85 degrees), and the azimuth error along the sphere
+       is at most 0.133 degree.
+     - 98%, bit-exact
+   * - Use case 1, top level, 40 packets (``make use-case-1-ci``)
+     - 40 within 0.25 degree. All 40 records equal the model's. The run took
+       9 minutes with ``JOBS=1``, most of it in building the testbench.
      - 98%, bit-exact
    * - Use case 4, model, 500 packets of two coherent paths in smoothing
        mode (seed ``two_path_walk``)
-     - 391 with both paths within 1 degree of MUSIC (78.2%). Of the 109
-       misses, 17 records are drift coherence errors, 2 find no source and
-       90 are solved with a path more than 1 degree off, 64 of the 109 with
-       a MUSIC elevation above 75 degrees. 480 records report two sources.
+     - 389 with both paths within 1 degree of MUSIC (77.8%). Of the 111
+       misses, 17 records are drift coherence errors and 94 are solved with
+       a path more than 1 degree off, 65 of the 111 with a MUSIC elevation
+       above 75 degrees. 454 records report two sources and 29 three.
      - 90%
    * - Use case 4, top level
      - Not run in smoothing mode. An earlier 20-packet run, on two sources
@@ -205,23 +477,24 @@ no snapshot-to-snapshot phase to refine the step, and the eight reference
 samples alone leave it too coarse, which the drift unit specification states
 for the step alone.
 
-The use case 4 misses fall into three groups. Two coherent paths can cancel
-each other at the reference antenna, and the reference samples then fail the
-drift coherence check (17 packets). Two packets find no source. The other 90
-are solved with a path more than 1 degree from MUSIC, and 64 of all the
-misses have a MUSIC elevation above 75 degrees. The offset estimate is not
-the cause: scored against MUSIC fed with the engine's own offset step, 388 of
-the 481 solved packets are within 1 degree and none of the misses passes.
-The signal subspace is not the cause either. A double-precision search of
-the MUSIC cost built from the engine's own selected eigenvectors
-(``use_case_4.py --subspace-check``) finds MUSIC's peaks within 1 degree in
-81 of the 90 solved misses. In
-smoothing mode the steering vector spans a 3x3 subarray only, so the minima
-are broad, and toward the horizon they are long and flat in elevation. The
-engine's search then ends on another point of the valley, or ranks a second
-minimum near the stronger path ahead of the weaker one. Its coarse grid, its
-zoom reach and its fixed-point cost were not tried apart. MUSIC itself has both paths within 1 degree of the true
-directions in 67.8% of the 500 packets.
+The use case 4 misses fall into two groups. Two coherent paths can cancel each
+other at the reference antenna, and the reference samples then fail the drift
+coherence check (17 packets). The other 94 are solved with a path more than 1
+degree from MUSIC, and 65 of all the misses have a MUSIC elevation above 75
+degrees. The offset estimate is not the cause: scored against MUSIC fed with
+the engine's own offset step, 386 of the 483 solved packets are within 1
+degree and none of the misses passes. The signal subspace is right in most of
+them: a double-precision search of the MUSIC cost built from the engine's own
+selected eigenvectors (``use_case_4.py --subspace-check``) finds MUSIC's peaks
+within 1 degree in 80 of the 94 solved misses. In smoothing mode the
+steering vector spans a 3x3 subarray only, so the minima are broad, and toward
+the horizon they are long and flat in elevation. The engine's search then ends
+on another point of the valley, or ranks a second minimum near the stronger
+path ahead of the weaker one. Its coarse grid, its zoom reach and its
+fixed-point cost were not tried apart. In 14 misses the two MUSIC peaks lie
+within 5 degrees of each other although the paths are 25 degrees apart, so
+there the truth itself misses a path. MUSIC has both paths within 1 degree of
+the true directions in 67.8% of the 500 packets.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -244,18 +517,49 @@ of its record, at 8 sweeps and with the memory ready 80% of the time.
    * - Twelve packets back to back with repeated tags (``top steady_stream``)
      - 12,514 at most, 10,583 mean
      - 14,000
-   * - 200 single-source packets back to back (use case 1 folder)
-     - 12,432 at most, 11,518 mean
+   * - 2,000 single-source packets back to back (use case 1 folder)
+     - 12,435 at most, 11,575 mean
      - 14,000
    * - 20 two-source packets back to back, 12 with three peaks (use case 4
        folder)
      - 12,879 at most
      - 14,000
 
-A probe on the ctx-to-jac stream, in a local copy of the testbench, shows a
-solve starting every 2,917 cycles in every back-to-back run. That is the
-Jacobi array's time for 8 sweeps, against a target of one solve per 8,000
-cycles. The committed testbench does not report it.
+The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the
+solve interval when software keeps up with the ring. The testbench times the
+solves at their records, so in use case 3, where software frees the ring
+every 3,000 cycles, the interval follows the consumer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Solve interval (cycles)
+     - Latency (cycles)
+     - Limits
+   * - ``top use_case_3``, 96 packets
+     - 3,004 mean
+     - 12,427 at most, 11,793 mean
+     - 8,000 and 14,000
+   * - ``make use-case-3 COUNT=2000``
+     - 3,007 mean
+     - 12,459 at most, 11,938 mean
+     - 8,000 and 14,000
+   * - ``make use-case-3 COUNT=2000 LATE=0.5``, on a copy of the design with
+       the specified victim rule
+     - 3,007 mean
+     - 12,459 at most, 11,938 mean
+     - 8,000 and 14,000
+
+In the 2,000-packet run of use case 3 every record and all 2,000 context
+write-backs equal the model's. The 256 tags give 686 merges and 1,314
+restarts, with 440 adjacent same-tag pairs. Of the lookups, 1,301 found their
+tag (merged or restarted in place), 204 took an invalid way, 258 evicted a
+stale way and 237 the least recently used way. 1,997 records found the ring
+full (``RING_FULL_EVENTS``), the writer waited 5,879,020 cycles
+(``RING_STALL_CYCLES``) and no record was dropped. In the late-stamped run,
+56 lookups evicted the way of the job just before them and waited for its
+write-back, and every record and write-back again equals the model's.
 
 Smoothing mode populations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -273,28 +577,28 @@ its bank (seed ``two_path_walk``).
      - All paths within 1 degree of MUSIC
      - All paths within 1 degree of the true directions
    * - Two coherent paths, smoothing (acceptance run, 500 packets)
-     - D = 0 in 19, D = 1 in 1, D = 2 in 480
-     - 78.2%
-     - 59.6%
+     - D = 0 in 17, D = 2 in 454, D = 3 in 29
+     - 77.8%
+     - 60.2%
    * - Three coherent paths, smoothing
-     - D = 2 in 7, D = 3 in 93
-     - 60 of 100
+     - D = 2 in 4, D = 3 in 96
+     - 62 of 100
      - 27 of 100
    * - Two coherent paths, no smoothing
      - D = 0 in 4, D = 1 in 9, D = 2 in 87
      - 74 of 100
      - 54 of 100
    * - Two sources of independent phase (a collision), smoothing
-     - D = 0 in 34, D = 1 in 4, D = 2 in 61, D = 3 in 1
-     - 31 of 100
-     - 24 of 100
+     - D = 0 in 12, D = 1 in 5, D = 2 in 53, D = 3 in 30
+     - 32 of 100
+     - 25 of 100
 
 Without smoothing, MUSIC shares the engine's blind spot at relative phases
 near 0 and 180 degrees, so agreement with MUSIC overstates that population.
 The collision population loses most packets to the offset refinement, which
-assumes one transmitter per packet. 32 of its records are no-source records
+assumes one transmitter per packet. 10 of its records are no-source records
 and 2 are coherence errors. Scored against MUSIC fed with the engine's own
-offset step, 49 of its 66 solved packets are within 1 degree, against 31
+offset step, 55 of its 88 solved packets are within 1 degree, against 32
 with the true step. For the other populations the engine's step changes the
 figure by at most one packet. MUSIC itself has every path within 1 degree of
 the true directions in 29 of the 100 three-path packets, 59 of the two-path
@@ -312,7 +616,7 @@ Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
      - 905 of 979 (92.4%)
      - 9.16 degrees
    * - Raw
-     - 898 of 979 (91.7%)
+     - 897 of 979 (91.6%)
      - 9.25 degrees
 
 The 95th percentiles are set by the misses, whose paired peak can be a

@@ -6,7 +6,8 @@ steering vector ``[cos psi(0..7), sin psi(0..7)]`` of the unitary-transformed
 array, without the factor sqrt 2, which scales every cost equally. It serves
 search on two lanes. Each lane takes one point a cycle and returns its vector
 a fixed number of cycles later, so on the coarse grid two azimuth pairs are
-handled a cycle. All phases are in turns and wrap.
+handled a cycle. All phases are in turns and wrap. A bank in smoothing mode
+gets the nine-element subarray vector in the same lanes.
 
 For element k (0 to 7) at position (X(k), Y(k)) in half-wavelengths,
 
@@ -35,7 +36,8 @@ Ports
    * - ``cfg_all_tab``
      - in
      - ``sdw_bank_tab_t [N_BANKS]``
-     - ``pos_x``, ``pos_y`` of elements 0 to 7, signed Q4.12
+     - ``pos_x``, ``pos_y`` of elements 0 to 7, ``sub_x``, ``sub_y`` of
+       subarray elements 0 to 3 (signed Q4.12) and ``smooth``
    * - ``search_steer_load``, ``search_steer_job``
      - in
      - bit, ``sdw_steer_job_t``
@@ -281,20 +283,19 @@ constraints.
    * - Figure
      - Value
    * - Cells
-     - 523,735
+     - 513,363
    * - Area
-     - 57,492 um^2
+     - 56,697 um^2
    * - Worst setup slack at 2,500 ps
-     - 1,251 ps
+     - 1,248 ps
    * - Worst path
-     - ``phase_el_q`` of lane 1 through the table, swap and negation to
-       ``table_sin_base_q`` of its elevation lookup
+     - ``psi_q[0]`` of lane 0 through the table, swap and negation to
+       ``table_sin_base_q`` of its lookup
    * - Memories
      - none over 4,096 bits (three tables of 1,216, 1,216 and 512 bits in
        each of the 20 lookups, mapped to logic)
 
-The 20 lookups take 30,900 um^2 (1,545 each, of which the tables are 62),
-and the rest of the unit, mostly the 32 position products, takes 25,300
-um^2. Synthesis keeps each lookup as its own module, so the unused cosine
-half of the elevation lookups is not removed and costs about 700 um^2 a
-lane.
+The 18 full lookups take 1,644 um^2 each (62 of it the tables), and the two
+elevation lookups without a cosine half take about 890 um^2 each. The rest of
+the unit, mostly the 32 position products, takes 25,327 um^2. Every stage
+has at least 1,248 ps of slack, so no path had to be pipelined further.

@@ -69,7 +69,6 @@ def trial(task):
     seed_name, n_paths, index, snr_db = task
     bank, engine = engine_for(seed_name)
     cte = draw(seed_name, bank, n_paths, index, snr_db)
-    engine.settle()
     record = engine.packet(list(cte.beats))
 
     # Keep packets that end in an error record out of the count, but report them
@@ -118,7 +117,7 @@ def main():
                 best[name] = right[1] + right[2]
     chosen = max(CANDIDATES, key=lambda item: (best[item[0]], -item[1]))[0]
     print("most right counts of two and three paths in the bit-true model: T = %s" % chosen)
-    print("order model uses T = %s" % [name for name, shift in CANDIDATES if shift == order.SAMPLE_LOG2][0])
+    print("order model uses T = %s" % [name for name, shift in CANDIDATES if shift == order.sample_log2(1)][0])
     return 0
 
 

@@ -135,7 +135,6 @@ def evaluate(task):
     smooth = POPULATIONS[population][2]
     bank, engine = engine_for(seed_name, smooth)
     cte = draw(seed_name, bank, index, population=population)
-    engine.settle()
     record = measure.decode_record(engine.packet(list(cte.beats)))
     row = judge(cte, record, index, smooth)
 

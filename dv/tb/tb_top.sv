@@ -165,6 +165,29 @@ module tb_top;
       .rready       (m_axi_rready)
   );
 
+  // Context write-back monitor
+  localparam int unsigned CTX_RAM_W = 256;
+
+  logic [                     CTX_GROUPS-1:0] ctx_ram_write;
+  logic [    CTX_GROUPS-1:0][CTX_INDEX_W-1:0] ctx_ram_addr;
+  logic [CTX_GROUPS-1:0][CTX_RAM_W-1:0] ctx_ram_wdata;
+
+  for (genvar group = 0; group < CTX_GROUPS; group++) begin : g_ctx_tap
+    assign ctx_ram_write[group] = u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.ce &&
+        u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.we;
+    assign ctx_ram_addr[group] = u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.addr;
+    assign ctx_ram_wdata[group] = u_dut.u_ctx.u_merge.g_matrix_ram[group].u_matrix_ram.wdata;
+  end
+
+  sdw_tb_ctx_monitor #(
+      .RAM_W(CTX_RAM_W)
+  ) u_ctx_monitor (
+      .clk      (clk),
+      .ram_write(ctx_ram_write),
+      .ram_addr (ctx_ram_addr),
+      .ram_wdata(ctx_ram_wdata)
+  );
+
   // Test state
   string           vec_dir;
   int unsigned     seed;
@@ -196,7 +219,23 @@ module tb_top;
   logic               consumer_on;
   int unsigned        consumer_period;
   logic               tb_ready = 1'b0;
+  int unsigned        ctx_writes_expected;
+  longint unsigned    max_solve_interval;
+  int unsigned        solves_seen;
+  longint unsigned    first_solve_cycle;
+  longint unsigned    last_solve_cycle;
+  longint unsigned    solve_gap_max;
+  longint unsigned    ingest_stall_cycles;
+  logic               contiguous_sequence;
   semaphore           apb_lock = new(1);
+
+  // Replay checking of reconfiguration, abort and reset cases
+  logic               replay_mode = 1'b0;
+  logic               log_flips = 1'b0;
+  logic               source_flush = 1'b0;
+  int unsigned        packets_granted = 0;
+  int unsigned        ring_slot_reset = 0;
+  int                 event_fd = 0;
 
   function automatic int unsigned next_random();
     rng_state = rng_state * 32'd1103515245 + 32'd12345;
@@ -220,6 +259,11 @@ module tb_top;
       $display("top: cycle %0d, %0d of %0d packets sent, %0d records, tvalid %0b tready %0b irq %0b",
                cycle, packets_sent, packets_total, records_seen, s_axis_tvalid, s_axis_tready, irq);
     end
+  end
+
+  // Count ingest stalls
+  always @(negedge clk) begin
+    if (s_axis_tvalid && !s_axis_tready) ingest_stall_cycles++;
   end
 
   // Read stimulus files
@@ -261,12 +305,22 @@ module tb_top;
           "watchdog": watchdog_cycles = value;
           "stream_ready_percent": stream_ready_percent = int'(value);
           "mem_ready_percent": mem_ready_percent = 8'(value);
+          "replay": replay_mode = (value != 0);
+          "log_flips": log_flips = (value != 0);
+          "ctx_writes": ctx_writes_expected = int'(value);
+          "max_solve_interval": max_solve_interval = value;
+          "contiguous_sequence": contiguous_sequence = (value != 0);
           default: $fatal(1, "TEST FAILED top: unknown expect key %s", key);
         endcase
       end
       $fclose(fd);
     end
     u_mem.load({vec_dir, "/mem.hex"});
+    if (replay_mode) begin
+      records_expected = packets_total;
+      event_fd = $fopen({vec_dir, "/events.txt"}, "w");
+    end
+    if (ctx_writes_expected != 0) u_ctx_monitor.load({vec_dir, "/ctx_writes.hex"}, ctx_writes_expected);
     $display("top: %0d beats in %0d packets, %0d records expected", iq_data.size(),
              packets_total, records_expected);
   endtask
@@ -345,6 +399,20 @@ module tb_top;
         repeat (iq_gap[index]) @(posedge clk);
         while ((next_random() % 100) >= stream_ready_percent) @(posedge clk);
       end
+
+      // Skip the rest of a packet that a reset cut
+      if (source_flush) begin
+        source_flush = 1'b0;
+        if (index != 0 && !iq_last[index-1]) begin
+          while (!iq_last[index]) index++;
+          tlast_cycle[packets_sent] = cycle;
+          packets_sent++;
+          index++;
+          if (event_fd != 0) $fdisplay(event_fd, "cut %0d %0d", packets_sent - 1, cycle);
+          continue;
+        end
+      end
+
       s_axis_tvalid <= 1'b1;
       s_axis_tdata  <= iq_data[index];
       s_axis_tuser  <= iq_user[index];
@@ -352,11 +420,17 @@ module tb_top;
       // Sample the handshake at the falling edge, then take the rising edge
       forever begin
         @(negedge clk);
-        if (s_axis_tready) break;
+        if (s_axis_tready || source_flush) break;
       end
+      if (!s_axis_tready) continue;
       @(posedge clk);
+      if (index == 0 || iq_last[index-1]) begin
+        packets_granted++;
+        if (event_fd != 0) $fdisplay(event_fd, "grant %0d %0d", packets_sent, cycle);
+      end
       if (iq_last[index]) begin
         tlast_cycle[packets_sent] = cycle;
+        if (event_fd != 0) $fdisplay(event_fd, "tlast %0d %0d", packets_sent, cycle);
         packets_sent++;
       end
       index++;
@@ -387,7 +461,7 @@ module tb_top;
                    records_expected);
           $fatal(1);
         end
-        want_addr = ring_base + AXI_ADDR_W'(64 * (written % (1 << ring_log2)));
+        want_addr = ring_base + AXI_ADDR_W'(64 * ((written - ring_slot_reset) % (1 << ring_log2)));
         if (addr != want_addr) begin
           $display("TEST FAILED top %s: record %0d at %h, expected %h", vec_dir, written, addr,
                    want_addr);
@@ -405,13 +479,27 @@ module tb_top;
               drops_seen++;
             end
           end
-          if (beat !== exp_record[expected_index*RECORD_BEATS+b]) begin
+          if (!replay_mode && beat !== exp_record[expected_index*RECORD_BEATS+b]) begin
             $display("TEST FAILED top %s: record %0d beat %0d is %h, model %h", vec_dir,
                      expected_index, b, beat, exp_record[expected_index*RECORD_BEATS+b]);
             $fatal(1);
           end
         end
-        if (expected_index < packets_sent) begin
+        // Check the sequence number and time the solve jobs
+        if (contiguous_sequence && exp_record[expected_index*RECORD_BEATS][15:0] != 16'(written)) begin
+          $display("TEST FAILED top %s: record %0d carries sequence %0d", vec_dir, written,
+                   exp_record[expected_index*RECORD_BEATS][15:0]);
+          $fatal(1);
+        end
+        if (!replay_mode && exp_record[expected_index*RECORD_BEATS][23:16] inside {ST_OK, ST_NO_SOURCE}) begin
+          if (solves_seen == 0) first_solve_cycle = done;
+          else if (done - last_solve_cycle > solve_gap_max) solve_gap_max = done - last_solve_cycle;
+          last_solve_cycle = done;
+          solves_seen++;
+        end
+
+        if (event_fd != 0) $fdisplay(event_fd, "record %0d %0d", written, cycle);
+        if (!replay_mode && expected_index < packets_sent) begin
           latency = done - tlast_cycle[expected_index];
           latency_sum += latency;
           if (latency > latency_max) latency_max = latency;
@@ -444,6 +532,104 @@ module tb_top;
     end
   end
 
+  // Log epoch flips
+  initial begin
+    longint unsigned start;
+    wait (tb_ready);
+    forever begin
+      @(posedge clk);
+      if (!log_flips || irq !== 1'b1 || rst_n !== 1'b1) continue;
+      $fdisplay(event_fd, "flip %0d", cycle);
+
+      // Clear COMMIT_DONE, the only enabled source, before the next flip can come
+      apb_write(REG_IRQ_STATUS, 32'h8, 1'b0);
+      start = cycle;
+      while (irq === 1'b1) begin
+        @(posedge clk);
+        if (cycle - start > 8) begin
+          $display("TEST FAILED top %s: irq still high after clearing COMMIT_DONE", vec_dir);
+          $fatal(1);
+        end
+      end
+    end
+  end
+
+  // Check ports while reset is in force
+  logic [1:0] reset_edges = '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_edges <= '0;
+    else if (reset_edges != 2'd2) reset_edges <= reset_edges + 2'd1;
+  end
+
+  always @(negedge clk) begin
+    if (tb_ready && reset_edges != 2'd2) begin
+      if (s_axis_tready !== 1'b0 || pready !== 1'b0 || m_axi_awvalid !== 1'b0 ||
+          m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0 ||
+          m_axi_bready !== 1'b0) begin
+        $display("TEST FAILED top %s: a port handshakes in reset at cycle %0d", vec_dir, cycle);
+        $fatal(1);
+      end
+    end
+  end
+
+  // Reset in traffic, then one read placed against the end of reset
+  task automatic reset_and_read(input int unsigned low_cycles, input int unsigned setup_offset,
+                                input logic [APB_ADDR_W-1:0] addr,
+                                input logic [APB_DATA_W-1:0] expected);
+    longint unsigned released;
+    longint unsigned done;
+    apb_lock.get();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    source_flush = 1'b1;
+    $fdisplay(event_fd, "reset %0d", cycle);
+    $display("top: reset at cycle %0d, %0d packets granted, %0d records", cycle, packets_granted,
+             records_seen);
+
+    // Drop the packets whose records the reset lost
+    repeat (2) @(posedge clk);
+    records_expected -= packets_granted - records_seen;
+    packets_granted = records_seen;
+    ring_slot_reset = records_seen;
+    repeat (low_cycles) @(posedge clk);
+
+    // Release, then start the read with its setup phase at the chosen edge
+    rst_n <= 1'b1;
+    @(negedge clk);
+    released = cycle;
+    repeat (setup_offset) @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= addr;
+    pwdata  <= '0;
+    pstrb   <= 4'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    forever begin
+      @(negedge clk);
+      if (pready) break;
+    end
+    done = cycle;
+    if (prdata !== expected || pslverr !== 1'b0) begin
+      $display("TEST FAILED top %s: read of %h after reset gave %h pslverr %0d, expected %h",
+               vec_dir, addr, prdata, pslverr, expected);
+      $fatal(1);
+    end
+    if (done - released != 4) begin
+      $display("TEST FAILED top %s: read after reset completed %0d cycles after release, expected 4",
+               vec_dir, done - released);
+      $fatal(1);
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+    $display("top: read %h after reset gave %h, %0d cycles after release", addr, expected,
+             done - released);
+  endtask
+
   // Command script
   task automatic run_commands();
     int fd;
@@ -475,6 +661,16 @@ module tb_top;
           if ((data & mask) != (value & mask)) begin
             $display("TEST FAILED top %s: read %h is %h, expected %h under mask %h", vec_dir,
                      addr, data, value, mask);
+            $fatal(1);
+          end
+        end
+        "read_min": begin
+          void'($fscanf(fd, "%h %d", addr, count));
+          apb_read(APB_ADDR_W'(addr), data);
+          $display("top: register %h reads %0d, at least %0d required", addr, data, count);
+          if (longint'(data) < count) begin
+            $display("TEST FAILED top %s: register %h is %0d, below %0d", vec_dir, addr, data,
+                     count);
             $fatal(1);
           end
         end
@@ -520,6 +716,26 @@ module tb_top;
         "read_error_next": begin
           u_mem.read_errors_to_inject++;
         end
+        "reset": begin
+          void'($fscanf(fd, "%d %d %h %h", count, start, addr, value));
+          reset_and_read(int'(count), int'(start), APB_ADDR_W'(addr), value);
+        end
+        "abort": begin
+          apb_write(REG_ABORT, 32'h1, 1'b0);
+          if (event_fd != 0) $fdisplay(event_fd, "abort %0d", cycle);
+        end
+        "read_error_after": begin
+          void'($fscanf(fd, "%d", count));
+          u_mem.read_bursts_to_skip = int'(count);
+          u_mem.read_errors_to_inject++;
+        end
+        "wait_aw": begin
+          do @(posedge clk); while (!(m_axi_awvalid && m_axi_awready));
+        end
+        "note": begin
+          void'($fgets(op, fd));
+          $display("top: cycle %0d,%s", cycle, op.substr(0, op.len() - 2));
+        end
         "end": begin
           break;
         end
@@ -543,6 +759,12 @@ module tb_top;
     ring_base = '0;
     max_latency_limit = 0;
     allow_drops = 1'b0;
+    ctx_writes_expected = 0;
+    max_solve_interval = 0;
+    solves_seen = 0;
+    solve_gap_max = 0;
+    ingest_stall_cycles = 0;
+    contiguous_sequence = 1'b0;
     consumer_on = 1'b0;
     consumer_period = 0;
     packets_released = 0;
@@ -581,6 +803,35 @@ module tb_top;
                latency_sum / records_seen, records_seen);
     end
     if (allow_drops) $display("top: %0d records dropped", drops_seen);
+    if (event_fd != 0) $fclose(event_fd);
+    $display("top: ingest stalled for %0d cycles", ingest_stall_cycles);
+
+    // Check that every context write-back was seen
+    if (ctx_writes_expected != 0) begin
+      if (u_ctx_monitor.seen != ctx_writes_expected || u_ctx_monitor.got_groups != '0) begin
+        $display("TEST FAILED top %s: %0d of %0d context write-backs seen", vec_dir,
+                 u_ctx_monitor.seen, ctx_writes_expected);
+        $fatal(1);
+      end
+      $display("top: %0d context write-backs equal the sequential merge", u_ctx_monitor.seen);
+    end
+
+    // Check the solve interval over the sustained window
+    if (max_solve_interval != 0) begin
+      if (solves_seen < 2) begin
+        $display("TEST FAILED top %s: %0d solves, too few to time", vec_dir, solves_seen);
+        $fatal(1);
+      end
+      $display("top: solve interval %0d cycles mean over %0d solves (cycles %0d to %0d), limit %0d",
+               (last_solve_cycle - first_solve_cycle) / longint'(solves_seen - 1), solves_seen,
+               first_solve_cycle, last_solve_cycle, max_solve_interval);
+      $display("top: longest gap between solve records %0d cycles", solve_gap_max);
+      if (last_solve_cycle - first_solve_cycle > max_solve_interval * longint'(solves_seen - 1)) begin
+        $display("TEST FAILED top %s: solve interval above %0d cycles", vec_dir,
+                 max_solve_interval);
+        $fatal(1);
+      end
+    end
     $display("TEST PASSED top %s", vec_dir);
     $finish;
   end
