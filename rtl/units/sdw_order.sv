@@ -216,6 +216,7 @@ module sdw_order
       .n_eff         (n_eff),
       .k_max         (k_max),
       .count_code    (count_code),
+      .smooth        (smooth_q),
       .mode_threshold(mode_threshold_q),
       .threshold     (threshold_q),
       .done          (count_done),

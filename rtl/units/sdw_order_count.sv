@@ -14,6 +14,7 @@ module sdw_order_count
     input  logic         [ NEFF_W-1:0] n_eff,
     input  logic         [  SRC_W-1:0] k_max,
     input  logic         [COUNT_W-1:0] count_code,
+    input  logic                       smooth,
     input  logic                       mode_threshold,
     input  logic         [ LOG2_W-1:0] threshold,
     output logic                       done,
@@ -36,7 +37,10 @@ module sdw_order_count
   localparam int unsigned A_W = 25;
   localparam int unsigned MDL_W = 44;
   localparam int unsigned PEN_SHIFT = 7;
-  localparam int unsigned LOG_T_OFFSET = 7 << LOG_FRAC;
+  localparam int unsigned SAMPLE_LOG2 = 1;
+  localparam int unsigned SMOOTH_SAMPLE_LOG2 = 3;
+  localparam int unsigned LOG_T_OFFSET = (COUNT_FRAC - SAMPLE_LOG2) << LOG_FRAC;
+  localparam int unsigned SMOOTH_LOG_T_OFFSET = (COUNT_FRAC - SMOOTH_SAMPLE_LOG2) << LOG_FRAC;
   localparam int unsigned Q_SHIFT = 4;
   localparam int unsigned MARGIN_SHIFT = 12;
   localparam int unsigned PHASES = 13;
@@ -274,7 +278,8 @@ module sdw_order_count
         pen_k_q[k] <= PEN_K_W'(2 * k) * PEN_K_W'(n_eff) - PEN_K_W'(k * k);
         mean_log_q[k] <= (LOG_W + 2)'(sum_log_q[k]) - (LOG_W + 2)'(LOG_N[ELEM_W'(n_eff-NEFF_W'(k+1))]);
       end
-      log_t_q <= (LOG_W + 1)'(count_log_q) - (LOG_W + 1)'(LOG_T_OFFSET);
+      log_t_q <= (LOG_W + 1)'(count_log_q) -
+          (LOG_W + 1)'(smooth ? SMOOTH_LOG_T_OFFSET : LOG_T_OFFSET);
     end
   end
 
@@ -310,17 +315,22 @@ module sdw_order_count
     end
   end
 
-  // Multiply by the sample size
+  // Multiply by the count
   always_ff @(posedge clk) begin
     if (|phase_q[PH_T+:KS]) begin
-      prod_t_q <= $signed({1'b0, count_code, 1'b0}) * a_q;
+      prod_t_q <= $signed({1'b0, count_code}) * a_q;
       pen_s4_q <= pen_s3_q;
     end
   end
 
+  // Shift to the sample size and add the penalty
+  // The sample factor of the mode is a shift in front of the adder rather
+  // than a wider multiplier operand. The product stays 17 by 25 bits.
   always_ff @(posedge clk) begin
     if (|phase_q[PH_MDL+:KS]) begin
-      mdl_q[mdl_lane] <= prod_t_q + (mdl_t'(pen_s4_q) <<< PEN_SHIFT);
+      mdl_t prod_shifted;
+      prod_shifted = smooth ? (prod_t_q <<< SMOOTH_SAMPLE_LOG2) : (prod_t_q <<< SAMPLE_LOG2);
+      mdl_q[mdl_lane] <= prod_shifted + (mdl_t'(pen_s4_q) <<< PEN_SHIFT);
     end
   end
 
