@@ -17,7 +17,8 @@ module sdw_order_chk
     input logic          [EIGVAL_W-2:0] lam_q             [N_ELEM],
     input logic                         push_valid_q,
     input logic                         push_ready,
-    input logic          [         1:0] out_count
+    input logic          [         1:0] out_count,
+    input logic                         smooth_q
 );
 
   localparam int unsigned BUDGET = 100;
@@ -100,6 +101,10 @@ module sdw_order_chk
     end
   end
 
+  // Mode holds while the job is counted
+  a_smooth_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !order_jac_ready |=> $stable(smooth_q));
+
   // Output buffer never past two payloads
   a_buffer_depth :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
@@ -125,5 +130,6 @@ bind sdw_order sdw_order_chk u_order_chk (
     .lam_q             (lam_q),
     .push_valid_q      (push_valid_q),
     .push_ready        (push_ready),
-    .out_count         (out_count)
+    .out_count         (out_count),
+    .smooth_q          (smooth_q)
 );
