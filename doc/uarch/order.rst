@@ -352,18 +352,30 @@ stays low in the first cycle after the reset ends.
 Smoothing mode implementation
 -----------------------------
 
-The mode changes two things in the unit, and the cycle count of a job stays
-the same (41 cycles in the unit testbench, in both modes).
+The mode changes three things in the unit, and the cycle count of a job
+stays the same (41 cycles in the unit testbench, in both modes).
 
 - ``n_eff`` is 8 when ``count >> 8`` is 0 or 1, and 9 from two snapshots
-  on. Kmax follows from it as in the normal mode. The sample size and the
-  source count logic are those of the normal mode.
+  on. Kmax follows from it as in the normal mode.
+- The sample size is 8 count. ``sdw_order_count`` takes the job's
+  ``smooth`` bit and selects the log offset of ``LT`` (5 * 2^12 instead of
+  7 * 2^12) in the preparation phase and the shift of ``c * A(k)`` (3
+  instead of 1) in the stage that adds the penalty. The multiplier forms
+  ``c * A(k)`` in both modes, so its operands stay 17 by 25 bits, and the
+  shift costs a two-way multiplexer in front of the 44-bit adder. The
+  shifted product and the sum stay within the 42 bits given for ``MDL(k)``
+  above, so ``MDL_W`` = 44 is unchanged.
 - The payload register takes entries 0 to 4 of each eigenvector into lanes
   0 to 4 and entries 5 to 8 into lanes 8 to 11, and zero into the other
   lanes, through a multiplexer in front of it.
 
+``smooth`` comes from the flop that captures the first beat of the job, and
+it holds until the next job's first beat, which cannot arrive before the
+payload has left for the output buffer.
+
 The bound checker asserts that lanes 5 to 7 and 12 to 15 are 0 in every
-smoothing-mode payload.
+smoothing-mode payload, and that ``smooth_q`` does not change while order
+holds ``order_jac_ready`` low.
 
 Implementation
 --------------
