@@ -390,15 +390,20 @@ without the ones below it.
    * - Module
      - Cells
    * - ``sdw_order`` (capture, sort, gain removal, payload)
-     - 28,584
+     - 29,217
    * - ``sdw_order_count``
-     - 17,334
+     - 17,564
    * - ``sdw_order_log2``
      - 2,538
    * - ``sdw_fifo`` (two payloads for search)
      - 9,245
    * - Whole unit
-     - 57,701
+     - 58,564
+
+The worst setup slack is 811 ps, on the path from ``jac_order_beat`` into
+the sorted list. The multiply stage of the MDL lane (``prod_t_q``) has
+1,160 ps of slack, and ``mdl_q`` with the mode shift in front of its adder
+is not among the 2,000 worst endpoints, which all have 1,347 ps or less.
 
 Test vectors
 ------------
