@@ -36,9 +36,10 @@ Accuracy
   two MUSIC peaks lie within 5 degrees of each other although the paths are 25
   degrees apart, so part of the miss count is against a truth that itself
   misses a path.
-- The top-level run of use case 4 in smoothing mode has not been made, so
-  the source counts and ranked peaks of the design in that mode are not yet
-  compared with the bit-true model.
+- The 500 packets of use case 4 have not been run through the RTL. The
+  source counts and ranked peaks of the design in smoothing mode are compared
+  with the bit-true model only on the packets of the top cases
+  ``smooth_paths``, ``smooth_commits`` and ``epoch_commits_smooth``.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.3% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
@@ -79,14 +80,6 @@ Accuracy
 Verification
 ------------
 
-- The six smoothing-mode search cases (``smooth_one_source``,
-  ``smooth_two_sources``, ``smooth_three_sources``, ``smooth_az_wrap``,
-  ``smooth_zenith`` and ``smooth_mixed``) fail, because sdw_steer does not yet
-  send the nine-element subarray vector. The search checker stops each of them
-  at the first steering vector of a smoothing-mode job
-  (``a_smooth_steer_lanes``). Their ``_stand_in`` copies pass. In those the
-  testbench, not steer, sets the centre and unused lanes, so they check
-  search in smoothing mode and not the steering vector itself.
 - ``make coverage`` (90% of lines and branches with the test plan's cover
   points) is not built yet.
 - The control-plane proofs (``formal/ctrl``) are bounded: the check passes at
@@ -147,12 +140,6 @@ Verification
   so 13 sets see no traffic. At the CI size of 96 packets only one lookup
   evicts a stale way, and the stale path is exercised mainly by the
   2,000-packet run.
-- ``top smooth_paths``, ``top smooth_commits`` and ``top
-  epoch_commits_smooth`` fail on this branch. The smoothing model is merged
-  but the smoothing RTL is not, so every record of a smoothing epoch differs
-  from the model in its peaks and quality words. The plain epochs before and
-  after a smoothing epoch match. On a copy with the smoothing RTL merged, all
-  three cases pass on their nominal seed.
 - The replayed cases place commits and aborts by delays from the last TLAST,
   chosen from the measured single-packet latency. Which stage a job was in
   (lookup, EVD, search or record burst) is not observed inside the design.
@@ -227,6 +214,9 @@ Implementation
   quarter-wave lookup.
 - The control-plane testbench takes about 12 minutes to compile in Verilator,
   which sets most of the test stage's time.
+- The unit testbenches repeat their vector-file readers and their
+  instantiations of shared units (steer appears in both the steer and search
+  testbenches). They should move into one shared testbench package.
 
 - ``make pnr`` has not completed. Only wr has been laid out, and only as far
   as the detailed route. drift, cov, rvt, ctx, order, steer, search and the

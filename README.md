@@ -28,9 +28,13 @@ ASAP7 as the reference flow.
   calibration.
 - Covariance by sixteen complex MACs with block-floating normalization, and
   the multiplier-free unitary transform with forward-backward averaging.
+- Spatial smoothing over the four 3x3 subarrays, selected per bank, for
+  coherent paths of one tag's tone: the nine-element real transform, source
+  count and steering vectors.
 - Per-tag context store: 256 contexts in 64 sets of 4 ways, forgetting-factor
-  merge, same-tag forwarding, LRU eviction, ageing, epoch restart and a merged
-  wavelength scale across channel hops.
+  merge, same-tag forwarding, LRU eviction whose choice depends only on the
+  order of lookups, ageing, epoch restart and a merged wavelength scale
+  across channel hops.
 - Brent-Luk Jacobi array of sign-broadcasting CORDIC PEs (8 diagonal, 28
   off-diagonal, 64 vector PEs), 4 to 8 sweeps, fixed shift schedule.
 - MDL or threshold source count, up to three sources, and a coarse 3-degree
