@@ -205,6 +205,10 @@ Implementation
   and its own tree was not compared with the budget. Its routed hold slack at
   the fast corner is 4 ps. The top-level tree must balance every block to the budget, or the
   budget must be changed and the blocks timed again.
+- OpenSTA finds a combinational path from ``s_axis_tvalid`` to
+  ``s_axis_tready`` and from ``penable`` to ``pready``. AXI4-Stream and APB
+  allow it, but the integrating SoC must time these paths through the
+  block, and a registered ready would remove them.
 - The area script of ABC maps every unit. Timing after placement may need
   the speed script on the paths with the least slack (drift at 754 ps,
   order at 829 ps).
