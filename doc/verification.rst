@@ -280,9 +280,9 @@ after the release, as the port specification's reset section describes.
        cycles after the release
    * - ``smooth_paths``, ``smooth_commits``, ``epoch_commits_smooth``
      - 12, 10, 148
-     - Fail with 12, 4 and 41 records of smoothing epochs differing from the
-       model, because the smoothing RTL is not merged here (see
-       :doc:`known_issues`). The records of plain epochs match
+     - Every record equals the model, in the smoothing epochs as in the
+       plain ones, with the source counts and ranked peaks of the two-path
+       and three-path packets
 
 The delays of ``abort_drain`` are placed from the measured single-packet
 latency, not from the design's internal timing, so the replay reports how many
