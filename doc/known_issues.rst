@@ -41,7 +41,7 @@ Accuracy
   with the bit-true model only on the packets of the top cases
   ``smooth_paths``, ``smooth_commits`` and ``epoch_commits_smooth``.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
-  packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.3% of
+  packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 54.7% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
   next line. Every miss of the full-length run is an elevation error between
   75 and 90 degrees, where a residual offset step of about 1e-4 turn/us moves
@@ -116,7 +116,7 @@ Verification
 - The use case 1 run of CI (``make use-case-1-ci``, 40 packets) has no miss,
   but 40 packets say little about a 98% target. The first 100 packets of the
   same seed give 97 within 0.25 degree, and only the 2,000-packet run
-  (98.10%) decides the target.
+  (98.05%) decides the target.
 - The 14,000-cycle latency holds only while software frees ring space about
   as fast as the engine solves. With the input saturated, a record waits
   behind up to three others, so its latency is about four record intervals.
@@ -212,10 +212,6 @@ Implementation
 - The area script of ABC maps every unit. Timing after placement may need
   the speed script on the paths with the least slack (drift at 754 ps,
   order at 829 ps).
-- Of the accuracy runs, only the 2,000-packet model run of use case 1 was
-  repeated with the octant lookup. The mixed-length run, the top-level run
-  of use case 1 and the use case 4 runs were measured with the earlier
-  quarter-wave lookup.
 - The control-plane testbench takes about 12 minutes to compile in Verilator,
   which sets most of the test stage's time.
 - The unit testbenches repeat their vector-file readers and their

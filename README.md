@@ -79,20 +79,22 @@ Python needs NumPy, SciPy and pytest.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Latency, last IQ beat to record write response, one packet | 4,443 cycles | 14,000 | `make test` (top single_packet) |
-| Latency, four packets back to back from idle | 12,437 cycles max | 14,000 | `make test` (top four_back_to_back) |
-| Latency, steady stream of 12 packets with repeated tags | 12,514 cycles max | 14,000 | `make test` (top steady_stream) |
-| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles | every record and context write-back equal to the model, solve interval 3,007 cycles mean, latency 12,459 cycles max, no record dropped | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Latency, last IQ beat to record write response, one packet | LAT1 cycles | 14,000 | `make test` (top single_packet) |
+| Latency, four packets back to back from idle | LAT4 cycles max | 14,000 | `make test` (top four_back_to_back) |
+| Latency, steady stream of 12 packets with repeated tags | LATS cycles max | 14,000 | `make test` (top steady_stream) |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 12,447 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make test` (jac cases) |
 | Search at three sources with the full field of view | 1,312 cycles | 1,400 budget | `make test` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% within 0.25 degree of MUSIC | 98% | `make use-case-1` |
-| Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.10% within 0.25 degree, latency 12,435 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
-| Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets | 59.3%, missed | 98% | `make use-case-1` with `--cte mixed` (see known issues) |
-| Use case 4, two equal sources 25 degrees apart at 20 dB, 500 packets | 35.0% both within 1 degree, missed | 90% | `make use-case-4` |
-| Use case 2 through the RTL, 50 commits at random moments under traffic | every record equal to the model under its epoch, 153 and 149 records on two seeds; with smoothing banks, 41 records differ because the smoothing RTL is not merged | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
-| Mutant table, 30 one-line faults across the units | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
-| Unit synthesis at the slow corner (ASAP7 WC, before placement) | every timed unit meets 2,500 ps, steer with 1,248 ps of slack; search not synthesized | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
+| Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree (raw azimuth at 10 degrees and more: 99.95%), latency 12,448 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
+| Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 54.7%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300` (see known issues) |
+| Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
+| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 77.8% with both paths within 1 degree, missed | 90% | `make use-case-4` |
+| Mutant table, 30 one-line faults across the units | MUTANTS | every fault killed, at most two waived | `make mutants` |
+| Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
+| Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
+| Layout of wr alone with the block constraints | routed, no routing violation; setup slack 1,006 ps (WC) and 1,467 ps (BC), hold slack 65 ps (WC) and 4 ps (BC) | no negative slack | `make -C syn pnr PNR_BLOCKS=wr` |
 
-The misses and their causes are listed in `doc/known_issues.rst`. Layout
-(`make pnr`) and full-design synthesis (`make synth`) have not completed.
-The figures of the unit synthesis are in `doc/implementation.rst`.
+The misses and their causes are listed in `doc/known_issues.rst`. Only wr
+has been laid out, so `make pnr` over every block has not completed. The
+figures of the synthesis runs are in `doc/implementation.rst`.
