@@ -447,10 +447,12 @@ Results
      - 98%
    * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
        COUNT=2000``)
-     - 1,962 within 0.25 degree (98.10%). All 2,000 records equal the
-       model's. The 38 misses are in elevation at MUSIC elevations above 60
+     - 1,961 within 0.25 degree (98.05%). All 2,000 records equal the
+       model's. The 39 misses are in elevation at MUSIC elevations above 60
        degrees (26 above 85 degrees), and the azimuth error along the sphere
-       is at most 0.133 degree.
+       is at most 0.133 degree. At 10 degrees of elevation and more, 1,969
+       of 1,970 raw azimuth errors are within 0.25 degree. Latency 12,448
+       cycles at most.
      - 98%, bit-exact
    * - Use case 1, top level, 40 packets (``make use-case-1-ci``)
      - 40 within 0.25 degree. All 40 records equal the model's. The run took
