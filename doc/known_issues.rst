@@ -41,7 +41,7 @@ Accuracy
   with the bit-true model only on the packets of the top cases
   ``smooth_paths``, ``smooth_commits`` and ``epoch_commits_smooth``.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
-  packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 54.7% of
+  packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
   next line. Every miss of the full-length run is an elevation error between
   75 and 90 degrees, where a residual offset step of about 1e-4 turn/us moves

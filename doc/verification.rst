@@ -441,9 +441,9 @@ Results
      - 98%
    * - Use case 1, model, 300 packets of mixed CTE length (seed
        ``mixed_length_walk``)
-     - 178 within 0.25 degree (59.3%). Misses by snapshot count: 117 of 150
-       with one snapshot (15 of them with no source found), 4 of 75 with two,
-       1 of 47 with three and none of 28 with four.
+     - 177 within 0.25 degree (59.0%). Misses by snapshot count: 118 of 150
+       with one snapshot, 4 of 75 with two, 1 of 47 with three and none of
+       28 with four.
      - 98%
    * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
        COUNT=2000``)

@@ -87,7 +87,7 @@ Python needs NumPy, SciPy and pytest.
 | Search at three sources with the full field of view | 1,312 cycles | 1,400 budget | `make test` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% within 0.25 degree of MUSIC | 98% | `make use-case-1` |
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree (raw azimuth at 10 degrees and more: 99.95%), latency 12,448 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
-| Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 54.7%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300` (see known issues) |
+| Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300 --seed-name mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 77.8% with both paths within 1 degree, missed | 90% | `make use-case-4` |
 | Mutant table, 30 one-line faults across the units | MUTANTS | every fault killed, at most two waived | `make mutants` |
