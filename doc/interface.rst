@@ -12,9 +12,9 @@ Signals
 -------
 
 All inputs are sampled and all outputs change on the rising edge of ``clk``.
-Outputs are driven from flops, except ``pready`` (a flop gated by ``psel``
-and ``penable``) and ``s_axis_tready`` (which rises with the job-table grant
-in the cycle of a packet's first beat).
+No output depends combinationally on an input. ``s_axis_tready`` and
+``pready`` are flop outputs, and every other output is a flop or a decode of
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -199,14 +199,41 @@ snapshots, 1 to 4. The trailing partial snapshot is checked like a full one
 packet with N_sw below 16 (length below 6 with 1 us slots, below 10 with 2 us
 slots) is rejected.
 
-``s_axis_tready`` is low until a job-table entry is granted for the packet at
-its first beat, and it is held low at the first beat while the engine is
-disabled, draining, stopped by an abort, waiting for a commit or without an
-active bank, or while all four job entries are in use. Within a packet,
+Flow control and the grant
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The IQ port has a registered stage that holds up to two beats, and
+``s_axis_tready`` is a flop output. It is high in every cycle in which the
+stage will have room for the beat at the next edge, whatever the beat is. A
+sender therefore sees ``s_axis_tready`` high before a packet's first beat,
+also while the engine accepts no packet, and a beat offered while
+``s_axis_tready`` is low waits until it is high. Beats leave the stage in
+order. A steady stream of packets, each following the last beat of the one
+before without a gap, is accepted at one beat a cycle with ``s_axis_tready``
+high in every cycle, as long as the datapath takes the beats and a job entry
+is free.
+
+A packet is granted a job-table entry when its first beat leaves the stage.
+That happens in the first cycle, after the cycle in which the port accepted
+the beat, in which the beat is at the head of the stage, the datapath does
+not hold the stage back and the engine accepts a packet. The engine accepts a
+packet while ``ENABLE`` is 1, ``DRAIN`` is 0, the commit hold is down, a bank
+is active and one of the four job entries is free. With an empty stage and
+an engine that accepts, a packet is granted in the cycle after the port
+accepted its first beat. This cycle is called the grant of the packet in the
+rest of this document. A packet's first beat can leave the stage in the cycle
+after the TLAST of the packet before it, so packets need no gap between them.
+
+While a first beat waits in the stage, the port takes at most one more beat.
+``s_axis_tready`` is then low from the cycle after that beat up to the grant,
+and high again in the cycle after the grant. Within a packet,
 ``s_axis_tready`` falls only through backpressure from the datapath.
 
-Every packet receives a 16-bit sequence number at its first beat. The counter
-is zero after reset and counts every accepted packet, rejected ones included.
+Packet checks
+~~~~~~~~~~~~~
+
+Every packet receives a 16-bit sequence number at its grant. The counter
+is zero after reset and counts every granted packet, rejected ones included.
 A malformed packet is consumed up to its TLAST, produces an error record and
 leaves the context store untouched. Beats are checked in order, and the first
 fault sets the status. Within one beat the checks apply in the order of the
@@ -462,13 +489,15 @@ specification describes. ``FORCE_ACC`` makes every job accumulate-only, and
      - Meaning
    * - 0
      - ``ACCEPTING``
-     - A packet's first beat would be granted now
+     - No packet is open and the engine accepts a packet, so a first beat at
+       the head of the port stage would be granted in this cycle
    * - 1
      - ``DRAINED``
      - ``DRAIN`` is set, no packet is open and the job table is empty
    * - 2
      - ``PKT_OPEN``
-     - A packet has been granted and its TLAST not yet accepted
+     - A packet is open: from the cycle after its grant to the cycle after
+       its TLAST left the port stage
    * - 5:3
      - ``JOBS``
      - Entries in use, 0 to 4
@@ -524,7 +553,8 @@ Accesses
 ~~~~~~~~
 
 A transfer completes with one wait state: ``pready`` is low in the first
-access cycle and high in the second. The block performs a write, and samples
+access cycle and high in the second. ``pready`` comes from a flop and is high
+only in the second access cycle. The block performs a write, and samples
 the read data, at the rising edge that ends the first access cycle. A write
 therefore takes effect before any later transfer's setup phase and is seen by
 every later read. A transfer refused with ``pslverr`` changes nothing except
@@ -546,9 +576,14 @@ Parameters
 ~~~~~~~~~~
 
 ``FORGET_SHIFT`` to ``COHERENCE_MIN``, ``FORCE_ACC`` and ``THRESH_MODE`` are
-captured into the job table when a packet's first beat is granted, so every
-job uses one value of each for its whole life. A write and a grant at the
-same edge give the granted job the old value and every later job the new one.
+captured into the job table at the edge that ends a packet's grant, so every
+job uses one value of each for its whole life. A write performed at that
+same edge gives the granted job the old value and every later job the new
+one. In terms of the APB transfer, a packet sees a write whose first access
+cycle is earlier than its grant, and does not see a write whose first access
+cycle is its grant or later. With an empty stage and an engine that accepts,
+a write whose first access cycle is the cycle in which the port accepts the
+first beat is seen, and a write one cycle later is not.
 
 Bank image
 ----------
@@ -660,12 +695,19 @@ and load the other bank.
 To make a bank active, write ``COMMIT`` with its index. A commit is refused
 with ``pslverr`` and ``COMMIT_ERR`` when another commit is pending, or when
 the bank is FREE, ACTIVE or DRAINING. A commit of a READY bank raises the
-commit hold at once. A commit of a LOADING bank is accepted and waits for the
-load. If that load fails, the commit is dropped and ``COMMIT_ERR`` is set
-together with ``LOAD_ERR``, without ``pslverr``.
+commit hold in the second cycle after the edge that performs the write, so a
+packet granted in the write's first access cycle or in the cycle after it
+keeps the old bank. A commit of a LOADING bank is accepted and waits for the
+load without holding packets back: they are granted with the old bank while
+the load runs. The hold rises in the second cycle after the edge at which
+the bank becomes READY (the edge that sets ``LOAD_DONE``). If that load
+fails, the commit is dropped and ``COMMIT_ERR`` is set together with
+``LOAD_ERR``, without ``pslverr``, and no hold rises.
 
 While the hold is up, no new packet is granted. The flip happens in the first
-cycle in which the hold is up and no packet is open. At the flip the
+cycle in which the hold is up and no packet is open (``PKT_OPEN`` is 0). With
+an empty port stage and a datapath that takes every beat, that is the third
+cycle after the port accepted the TLAST beat at the earliest. At the flip the
 committed bank becomes ACTIVE, the old active bank becomes DRAINING (or FREE
 if no job in the table uses it), EPOCH is incremented by one and
 ``COMMIT_DONE`` is set. A DRAINING bank becomes FREE within two cycles after
@@ -673,9 +715,25 @@ its last job retires. The first packet granted after the flip carries the new
 bank and epoch.
 
 EPOCH is 0 after reset, when no bank is active, so the first commit makes
-epoch 1 active. EPOCH wraps from 0xFFFF to 0. A context stored under another
-epoch is never merged: the packet restarts it, and at a wrap every stored
-context is invalidated.
+epoch 1 active. A context stored under another epoch is never merged: the
+packet restarts it.
+
+EPOCH wraps from 0xFFFF to 0, and the wrap invalidates every stored context.
+The invalidation has its place in the stream of context lookups, after the
+lookups of every job granted before the flip and before the lookup of the
+first job granted after it. Lookups are made in packet order, so a job in
+flight at the wrap gets one outcome whatever the timing, and a lookup that
+waits on a pinned victim is no exception. Note that at the flip to epoch 0
+only jobs of epoch 0xFFFF can be in flight, because a DRAINING bank must be
+FREE before it can be loaded and committed again. A job of epoch 0xFFFF that
+looks up after the flip therefore sees the store as it was before the wrap,
+merges or restarts by the normal rules and leaves a valid context. The first
+lookup of a job granted after the flip finds every way invalid, so it
+restarts in way 0 of its set, after that way's write-back if one is still
+running. A wrap that no lookup follows stays pending until the next lookup,
+however many commits come in between. A job whose lookup is never made (an
+error record, or a job aborted before its lookup) leaves the invalidation
+pending.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -688,16 +746,29 @@ Requests that meet
    * - ``COMMIT`` of the bank being loaded
      - Accepted and held until the load ends, then flips (or is dropped with
        ``COMMIT_ERR`` if the load fails)
+   * - ``COMMIT`` of the bank being loaded while packets arrive
+     - Packets are granted with the old bank while the load runs. The hold
+       rises when the load completes, and the flip follows at the next packet
+       boundary
    * - ``COMMIT`` of the other bank during a load
      - Handled as if no load were running
    * - Load start of a bank with a pending commit
      - Refused with ``LOAD_ERR``, cause 1
    * - ``COMMIT`` while a packet arrives
-     - The flip waits for its TLAST, and the packet keeps the old bank
+     - The flip waits for its TLAST, and the packet keeps the old bank. A
+       packet whose first beat waits in the port stage when the hold rises is
+       granted after the flip, with the new bank
+   * - Epoch wrap with jobs in flight
+     - Jobs granted before the flip look up in the store as it was, and the
+       first job granted after the flip finds it invalidated
    * - ``DRAIN`` or ``ABORT`` with a commit pending
      - The commit proceeds at the next packet boundary
    * - Parameter write at the grant of a packet
-     - The packet gets the old value
+     - The packet gets the old value (see Parameters)
+   * - ``ABORT`` and a first beat at the port
+     - A packet granted in the write's first access cycle or earlier is
+       aborted. A later first beat waits in the port stage and is granted
+       after the next ``ENABLE``
    * - ``RING_TAIL`` write within two cycles of a HEAD advance
      - The order is free: the write may be checked against HEAD before the
        advance. Because HEAD only grows, a write that is accepted stays
@@ -741,7 +812,8 @@ store's microarchitecture document.
 An abort finishes a context write-back that has started. Every context
 whose lookup was made and whose write-back had not started is invalidated,
 so the tag's next packet restarts. Then no way waits on a write-back any
-more. Reset and an epoch wrap invalidate every context. A context that is
+more. Reset invalidates every context at once, and an epoch wrap invalidates every
+context at its place in the lookup stream (see Banks, loads and commits). A context that is
 not looked up for two periods of 2^30 microseconds is invalidated by the
 wrap sweep, so its age can never alias.
 
@@ -752,25 +824,55 @@ Job control
 packet boundary, and the jobs already in the table finish normally.
 
 ``DRAIN`` also stops granting at the next packet boundary. ``STATUS.DRAINED``
-is set once no packet is open and every job has retired, and its rising edge
-sets the ``DRAINED`` interrupt. Clear ``DRAIN`` to resume.
+is 1 in every cycle in which ``DRAIN`` is 1, no packet is open and the job
+table is empty. ``IRQ_STATUS.DRAINED`` is set at the edge that ends the first
+cycle of such a run, so a read whose first access cycle is that cycle returns
+``STATUS.DRAINED`` as 1 and ``IRQ_STATUS.DRAINED`` still as 0, and ``irq``
+rises one edge later if the source is enabled. A run that starts again after
+``DRAIN`` was cleared and set sets the interrupt again. Clear ``DRAIN`` to resume.
 
-Writing 1 to ``ABORT`` stops the engine. In the cycle after the write:
+Writing 1 to ``ABORT`` stops the engine. The edge that performs the write
+clears ``CTRL.ENABLE``, so no packet is granted after the write's first access
+cycle until the cycle after the edge that performs the next write of
+``ENABLE`` as 1. The datapath takes the abort in the second cycle after the
+write edge, called the abort cycle below. In the abort cycle:
 
-- ``CTRL.ENABLE`` is cleared;
 - the datapath drops every job and clears its buffers;
-- a record whose write address has been issued completes and retires with
-  its normal status;
+- a record whose ``m_axi_awvalid`` has risen in the abort cycle or earlier
+  completes and retires with its normal status;
 - every other job in the table retires with an ``ST_ABORTED`` record, in
   order, with ``CTX_WRITTEN`` telling whether its context write-back had
   completed and ``CTX_LOOKUP`` whether its context lookup had been made;
-- the packet being received is consumed to its TLAST and gets an
-  ``ST_ABORTED`` record like the others.
+- the packet being received (granted, its TLAST not yet out of the port
+  stage) is consumed to its TLAST and gets an ``ST_ABORTED`` record like the
+  others.
 
-ABORTED records are released 64 cycles after the abort, so that a context
-write-back that had started has completed and is reported. ``ABORT_BUSY``
-stays set until the last of them has retired. The engine grants nothing more
-until ``ENABLE`` is written with 1.
+A first beat that waits in the port stage at the abort does not belong to a
+job yet. It stays in the stage and is granted, with the bank and epoch then
+active, after the next ``ENABLE``.
+
+``CTX_LOOKUP`` is 1 when the job's context lookup was made in a cycle before
+the abort cycle. No lookup is made in the abort cycle: a lookup that would be
+made in it or later, including one that waits on a pinned victim, is
+dropped and its flag stays 0. The lookup reports to the job table one cycle
+after it is made, so a lookup made in the cycle before the abort cycle is
+reported in the abort cycle and still counts. The flag is kept in the job's
+entry, and the writer copies it into the record. A lookup that was made leaves
+a context that the abort then invalidates unless its write-back had started,
+as the context store section describes.
+
+ABORTED records are released 64 cycles after the abort cycle, so that a
+context write-back that had started has completed and is reported.
+``ABORT_BUSY`` stays set until the last of them has retired.
+
+An ABORTED record carries ``SEQ``, ``STATUS``, ``BANK``, ``EPOCH``,
+``CTX_WRITTEN`` and ``CTX_LOOKUP`` as described above, and the header fields
+``DEV_ADDR``, ``CHANNEL``, ``CTE_LEN``, ``SLOT_2US`` and ``TIMESTAMP`` as
+received in the packet's header beats, also when those beats arrived after
+the abort. A header field whose beat never arrived is zero, as in an error
+record. Every computed field is zero: ``N_SRC``, ``N_SNAP``,
+``CTX_RESTART``, ``OFFSET_STEP``, ``COUNT``, the three peaks and the four
+quality fields of beat 6.
 
 Records and the ring
 --------------------
@@ -879,7 +981,7 @@ packet rejected before the context store) are zero.
      - Merged into the context without a solve
    * - 0x03
      - ``ST_ABORTED``
-     - Dropped by an abort
+     - Dropped by an abort (fields as in Job control)
    * - 0x10 to 0x13
      - ``ST_ERR_HEADER``, ``ST_ERR_LENGTH``, ``ST_ERR_TRUNC``, ``ST_ERR_ANTENNA``
      - Rejected by ingest
@@ -967,13 +1069,38 @@ contents are not cleared, and they cannot be used until a bank is loaded.
 
 While reset is asserted, and until it has been released through the
 synchronizer, no port accepts a transfer: ``s_axis_tready`` and ``pready`` are
-low, and the AXI4 manager drives every valid and ready low. An APB transfer
-that is in its access phase when reset ends is treated as if its setup phase
-were the first cycle after reset, and it completes two cycles later with the
-reset values seen. An APB transfer whose setup phase is the first cycle after
-reset completes normally. A reset in the middle of a
-burst abandons it, so a memory model must forget outstanding transfers when
-it sees the block's reset.
+low, and the AXI4 manager drives every valid and ready low. A reset in the
+middle of traffic abandons the packet being received, the beats in the port
+stage, every job and any burst on the AXI4 manager. The first cycle after
+reset is the cycle that follows the edge at which the block leaves reset. In
+that cycle each port behaves as follows.
 
-After reset no bank is active, so ``s_axis_tready`` stays low until software
-has loaded a bank, committed it and set ``ENABLE``.
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - First cycle after reset
+   * - IQ stream
+     - ``s_axis_tready`` is low, and a beat offered in this cycle waits.
+       ``s_axis_tready`` is high from the next cycle, and the stage takes up to
+       two beats, which then wait for a bank to be committed and ``ENABLE``
+       to be set
+   * - APB read or write
+     - A transfer whose setup phase is this cycle completes normally, with
+       ``pready`` high in its second access cycle. A read returns the reset
+       value, and a write is performed. A transfer that is in its access
+       phase when reset ends is treated as if its setup phase were this
+       cycle, so it completes two cycles later
+   * - AXI4 write channels
+     - ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low.
+       ``m_axi_bready`` is high only while the writer waits for the response
+       of its own burst, after its address and last data beat were accepted
+   * - AXI4 read channels
+     - ``m_axi_arvalid`` and ``m_axi_rready`` are low, and ``m_axi_rready``
+       stays low until a load is started
+
+A response to a burst abandoned by the reset is therefore never accepted
+while nothing is outstanding. It waits on the bus, and the block would take
+it as the response to its next burst of the same kind. The subordinate must
+be reset with the block, or drop every outstanding transfer when it sees
+``rst_n`` asserted, and a memory model in a testbench must do the same.
