@@ -150,8 +150,9 @@ What the models leave out
 -------------------------
 
 - Epoch values. The epoch compare and the age test are folded into a free
-  "old" flag per way, so the late-job rule after an epoch wrap is not
-  checked. The wrap itself is checked as a clear of every valid bit.
+  "old" flag per way. The models take an epoch wrap as a clear of every valid
+  bit at once, while the RTL makes the clear at the lookup of the first job
+  granted after the flip, so the ordered wrap is not model-checked.
 - The merge arithmetic, counts, exponents and the scale sum. Data is only
   the ghost tag and freshness.
 - More than one set, and LRU with four ways. With two ways the LRU order is
@@ -190,7 +191,7 @@ Reductions
   eight tags compete for the four ways of one set. The other sets are never
   addressed.
 - Timestamps are 0, so a way is stale only by its epoch. The epoch has two
-  free bits per job table slot, bit 15 (late jobs after a wrap) and bit 0.
+  free bits per job table slot, bit 15 (the jobs of epoch 0xFFFF at a wrap) and bit 0.
 - The minimum count is 0, so ``force_acc`` alone decides whether a job
   solves. The channel scales are 0.
 - Reset is applied in the first cycle only.

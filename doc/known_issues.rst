@@ -94,6 +94,21 @@ Verification
   the ctx unit testbench only (case ``abort_lookup_edge``). The path through
   sched and wr is checked by reading the RTL, and no top-level or
   control-plane case places an abort on those cycles yet.
+- The unit cases ``ingest abort_mid_packet`` and ``ctx epoch_wrap`` fail and
+  are listed in ``dv/known_failures.list``, because the bit-true model still
+  follows the earlier rules. For the first, the model must keep the header
+  beats that arrive after an abort, as the interface specification says for
+  ABORTED records. For the second, the model's store must keep a wrap
+  pending instead of clearing at once, clear every valid bit just before the
+  lookup of the first job that is not of epoch 0xFFFF while epoch 0 is
+  active (or at a second wrap with the first still pending), and leave the
+  context of an epoch 0xFFFF job valid. Both cases pass against a copy of
+  the model changed in this way, which was run by hand and not committed.
+- The ordered epoch wrap has no unit case of its own beyond ``ctx
+  epoch_wrap``. A job granted after the flip whose lookup waits on a pinned
+  victim at the wrap, a wrap that no lookup follows and a wrap with error
+  records in between are not tested, and the Murphi models still take the
+  wrap as an immediate clear.
 - The context store's ``deep`` proof task (depth 112) has not been run since
   the victim rule changed. The ``prove`` and ``bmc`` tasks have.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
@@ -145,15 +160,14 @@ Verification
   (lookup, EVD, search or record burst) is not observed inside the design.
   Only the context flags of the ABORTED records and the records that
   retired after an abort show where an abort landed.
-- An ABORTED record is checked for its sequence number, status, bank, epoch,
-  context flags and an all-zero result, and the restart rule is not applied
-  to it. Its header fields, ``N_SNAP``,
-  ``COUNT`` and ``OFFSET_STEP`` are not compared, because the interface
-  specification does not say which of them an aborted job keeps.
-- The interface specification does not say whether a commit of a LOADING
-  bank holds new packets back while the load runs. The cases release the
-  next packets only after the flip in that case, so they do not depend on
-  it, and they do not test it either.
+- An ABORTED record is checked at the top level for its sequence number,
+  status, bank, epoch, context flags and an all-zero result, and the restart
+  rule is not applied to it. Its header fields, ``N_SNAP``, ``COUNT`` and
+  ``OFFSET_STEP`` are not compared yet, although the interface specification
+  now gives them (header as received, computed fields zero).
+- A commit of a LOADING bank does not hold new packets back until the load
+  completes. The replayed cases release the next packets only after the flip
+  in that case, so they do not test it.
 - The replay counts a flip from the cycle ``irq`` is seen, less eight
   cycles. That is exact only when no packet shorter than 27 beats is granted
   just before a flip, so the replayed cases carry no malformed packets.
@@ -161,19 +175,17 @@ Verification
   ``abort_drain``, so a victim choice that meets a pending write-back is left
   to ``top evict_in_flight``.
 - Not tested at the top level: the epoch wrap from 0xFFFF to 0 (65,536
-  commits), a parameter write at a grant, and the ``DRAINED`` interrupt (only
-  ``STATUS.DRAINED`` is polled). The replay does not check that no packet is
-  granted between an abort and the next ``ENABLE``.
+  commits), a parameter write at a grant, the ``DRAINED`` interrupt (only
+  ``STATUS.DRAINED`` is polled), the IQ port stage (``s_axis_tready`` high
+  before a first beat, two beats taken while the engine accepts no packet, a
+  packet stream with no gap) and an access on every port in the first cycle
+  after reset. The replay does not check that no packet is granted between an
+  abort and the next ``ENABLE``. The bound checkers assert the last rule, the
+  commit hold and the port stage in every simulation.
 
 Implementation
 --------------
 
-- Whether a job in flight at an epoch wrap is looked up before or after the
-  clear of the valid bits depends on timing, as it did before the victim
-  rule changed. A lookup that waits on a pinned victim can now commit after
-  a wrap that it would otherwise have preceded, and it then restarts in the
-  lowest-numbered way as a late or new-epoch job. This was found by
-  reasoning and is not tested.
 - sdw_steer synthesizes alone with 1,184 ps of setup slack at the slow corner
   before placement, but at 390,625 cells (44,235 um^2) it is well over the
   size at which units are laid out whole. The 20 lookups take about half of
@@ -205,10 +217,10 @@ Implementation
   and its own tree was not compared with the budget. Its routed hold slack at
   the fast corner is 4 ps. The top-level tree must balance every block to the budget, or the
   budget must be changed and the blocks timed again.
-- OpenSTA finds a combinational path from ``s_axis_tvalid`` to
-  ``s_axis_tready`` and from ``penable`` to ``pready``. AXI4-Stream and APB
-  allow it, but the integrating SoC must time these paths through the
-  block, and a registered ready would remove them.
+- ``s_axis_tready`` and ``pready`` are now flop outputs, which removes the
+  paths from ``s_axis_tvalid`` and ``penable`` by construction. OpenSTA has
+  not been run again on ingest and cfg to confirm it, and the unit synthesis
+  figures predate the port stage (two 41-bit beat registers in ingest).
 - The area script of ABC maps every unit. Timing after placement may need
   the speed script on the paths with the least slack (drift at 754 ps,
   order at 829 ps).

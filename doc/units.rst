@@ -194,6 +194,10 @@ Configuration
      - cfg to ctx
      - bit
      - The epoch counter wrapped at this commit.
+   * - ``cfg_ctx_epoch_zero``
+     - cfg to ctx
+     - bit
+     - A bank is active with epoch 0, reached by a wrap.
    * - ``cfg_wr_ring``, ``wr_cfg_stat``, ``cfg_wr_clear_err``
      - cfg and wr
      - ``sdw_ring_cfg_t``, ``sdw_ring_stat_t``, bit

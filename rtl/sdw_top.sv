@@ -96,6 +96,7 @@ module sdw_top
   sdw_cal_req_t                      drift_cfg_cal_req;
   sdw_cal_coef_t                     cfg_drift_cal_coef;
   logic                              cfg_ctx_epoch_wrap;
+  logic                              cfg_ctx_epoch_zero;
   sdw_ring_cfg_t                     cfg_wr_ring;
   sdw_ring_stat_t                    wr_cfg_stat;
   logic                              cfg_wr_clear_err;
@@ -228,6 +229,7 @@ module sdw_top
       .sched_all_desc     (sched_all_desc),
       .cfg_all_tab        (cfg_all_tab),
       .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
       .ctx_jac_valid      (ctx_jac_valid),
       .jac_ctx_ready      (jac_ctx_ready),
       .ctx_jac_beat       (ctx_jac_beat),
@@ -369,6 +371,7 @@ module sdw_top
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef),
       .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
       .cfg_wr_ring        (cfg_wr_ring),
       .wr_cfg_stat        (wr_cfg_stat),
       .cfg_wr_clear_err   (cfg_wr_clear_err),

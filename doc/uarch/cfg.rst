@@ -13,8 +13,10 @@ The front end has three phases. In the first cycle with ``psel`` high while
 it is idle, it captures ``paddr``, ``pwrite``, ``pwdata``, ``pstrb`` and the
 difference ``pwdata - TAIL``. In the next cycle it decodes the captured
 request and performs it at that cycle's closing edge, registering ``prdata``
-and ``pslverr``. In the third cycle ``pready`` is high while ``psel`` and
-``penable`` are high, and the front end returns to idle. A transfer with
+and ``pslverr``, and it sets the ``pready`` flop. In the third cycle
+``pready`` is high, and the front end returns to idle when ``penable`` is high
+or ``psel`` has fallen. ``pready`` is a flop, so no path runs from ``psel`` or
+``penable`` to it. A transfer with
 ``penable`` already high when the front end is idle (after reset) is captured
 the same way.
 
@@ -27,12 +29,15 @@ Control to the job table
 Every field of ``cfg_sched_ctrl`` is a flop. ``abort`` is high for exactly the
 one cycle after the edge at which an ``ABORT`` write is performed, and the same
 edge clears ``ENABLE``. ``hold`` is registered from "a commit is pending and
-its bank is READY" and is cleared at the flip edge. The flip takes place at
+its bank is READY" and is cleared at the flip edge. A commit of a LOADING bank
+therefore holds nothing back until the load completes, and a failed load drops
+the commit before any hold. The flip takes place at
 the edge of a cycle in which ``hold`` is 1 and ``sched_cfg_stat.pkt_open`` is
 0. At that edge ``bank``, ``bank_valid`` and ``epoch`` change together and
 ``hold`` falls, so the first grant after a flip carries the new bank and
 epoch. ``cfg_ctx_epoch_wrap`` is high in the cycle after a flip whose new
-epoch is 0.
+epoch is 0, and ``cfg_ctx_epoch_zero`` is high while a bank is active with
+epoch 0, which can only be reached by a wrap.
 
 A DRAINING bank becomes FREE at the edge of a cycle in which its bit of
 ``sched_cfg_stat.bank_busy`` is 0.

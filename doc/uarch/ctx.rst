@@ -97,6 +97,10 @@ Ports
      - in
      - bit
      - the epoch counter wrapped
+   * - ``cfg_ctx_epoch_zero``
+     - in
+     - bit
+     - epoch 0 is active after a wrap
    * - ``ctx_jac_valid``, ``jac_ctx_ready``, ``ctx_jac_beat``
      - out, in, out
      - ``sdw_jac_in_t``
@@ -207,7 +211,8 @@ At the commit edge:
 - the chosen way's tag word becomes {address, job epoch, count', job
   timestamp}, written into its tag RAM together with the other way read at
   lookup;
-- its valid bit is set, except for a late job (below);
+- its valid bit is set, and with a wrap due at this lookup (below) every
+  other valid bit is cleared;
 - its used bit is set;
 - its LRU rank becomes 0, and every way of the set with a lower rank than it
   had moves up by one;
@@ -341,16 +346,24 @@ together with the victims they evicted.
 Epoch wrap
 ----------
 
-``cfg_ctx_epoch_wrap`` is registered, and in the next cycle every valid bit
-is cleared. Jobs in flight continue: a job that committed before the clear
-merges as decided and writes back into a context that is now invalid.
+``cfg_ctx_epoch_wrap`` is registered into ``wrap_q``, which sets
+``wrap_pending``. The clear of the valid bits is not made then but at the
+lookup of the first job granted after the flip, so its place in the lookup
+order does not depend on timing. At the flip to epoch 0 only jobs of epoch
+0xFFFF are in flight, and while ``cfg_ctx_epoch_zero`` is high a job of epoch
+0xFFFF was granted before the flip. Such a job looks up in the store as it was
+and leaves ``wrap_pending`` set. Every other job is granted after the flip. When
+its lookup reaches the commit stage with ``wrap_pending`` set, the set's
+valid bits are taken as all clear for the hit and victim choice, so the job
+restarts in way 0, or waits while way 0 is pinned by a write-back. At its
+commit edge every valid bit is cleared except that of the chosen way, and
+``wrap_pending`` is cleared.
 
-Jobs of the old epochs can reach lookup after the wrap. Their epochs have
-bit 15 set. A wrap sets ``wrap_pending``. A job that commits while
-``wrap_pending`` is set and whose epoch has bit 15 set is a late job: its
-context is written as usual but its valid bit stays clear, so no old epoch
-value survives to alias a later one. The first job to commit with bit 15 of
-its epoch clear clears ``wrap_pending``.
+A second wrap that finds ``wrap_pending`` still set clears every valid bit at
+once. By then every job of the first wrap's old epoch has retired, because a
+bank must be FREE to be loaded and committed again, and no job granted after
+the first wrap has looked up. A lookup does not commit in the ``wrap_q``
+cycle.
 
 Wrap sweep
 ----------

@@ -5,9 +5,10 @@ Ingest takes one Bluetooth LE CTE packet at a time from the IQ port, opens a
 job for it in the job table, parses the three header beats, checks every beat
 against the switching map of the job's bank and forwards the reference samples
 and the switched samples of complete snapshots to drift. It always ends a
-packet with one end-of-packet marker that carries the packet's status. It
-accepts one beat per cycle with no bubble, including the first beat of a
-packet when the table grants at once.
+packet with one end-of-packet marker that carries the packet's status. A
+two-beat registered stage sits at the IQ port, so ``s_axis_tready`` is a flop.
+Ingest takes one beat per cycle from the stage with no bubble, including the
+first beat of a packet when the table grants at once.
 
 Ports
 -----
@@ -112,11 +113,11 @@ snapshot.
 Job allocation
 --------------
 
-When the first beat of a packet is valid at the port, ingest raises
-``ingest_sched_alloc_req`` and holds TREADY low until
-``sched_ingest_alloc_gnt``. The beat is accepted in the grant cycle, and TREADY
-in that cycle equals the grant. Ingest raises the request only while its
-output can take a beat, so a grant never finds it unable to accept. Every
+When the first beat of a packet is at the head of the port stage, ingest
+raises ``ingest_sched_alloc_req`` and leaves the beat in the stage until
+``sched_ingest_alloc_gnt``. The beat leaves the stage in the grant cycle. Ingest
+raises the request only while its output can take a beat, so a grant never
+finds it unable to accept. Every
 packet gets exactly one job, malformed ones included. The job's slot, the low
 ``SEQ_TAG_W`` bits of its sequence number and its bank are latched at the
 grant. The tag ``{slot, seq[3:0]}`` is carried on every beat of the job, and
@@ -129,7 +130,8 @@ The header event is posted once per packet, in the cycle after beat 2 is
 accepted, or in the cycle after TLAST if the packet ends before beat 2. It
 carries the job's slot and the fields of beats 0 to 2 as received, with the
 fields of any beat that never arrived set to zero. Header fields are taken by
-position whatever the flags say.
+position whatever the flags say, also from beats that arrive after an abort.
+In this section, accepted means taken from the port stage.
 
 The close event is posted in the cycle after the TLAST beat is accepted, for
 every packet, including an aborted or malformed one.
@@ -233,28 +235,39 @@ beats and one marker, in that order.
 Flow control
 ------------
 
-The output is a two-entry skid buffer, so TREADY depends only on flops and the
-grant. Outside the first beat, TREADY is high whenever the skid buffer has
-room, and one beat is accepted every cycle while drift keeps up. TREADY and
-``ingest_sched_alloc_req`` are low while ``rst_n`` is low and in the first
-cycle after it rises.
+The port stage is a main and a spare register. ``s_axis_tready`` is the flop
+``port_ready_q``, loaded at every edge with the inverse of the spare register's
+next valid bit, so it is high exactly when the spare register is empty and no
+input reaches it through logic. A beat is taken into the main register when
+that is empty or is being emptied, and into the spare register otherwise. The
+head of the stage leaves when the packet logic accepts it. The stage therefore
+takes and gives one beat a cycle, and TREADY falls only when the head is held
+(a first beat waiting for its grant, or backpressure from drift) and a second
+beat has arrived behind it.
+
+The output is a two-entry skid buffer. Outside the first beat, the head of
+the stage is accepted whenever the skid buffer has room, and one beat is
+accepted every cycle while drift keeps up. The open packet ends when its TLAST
+leaves the stage, so the next packet's first beat can be granted in the
+following cycle. TREADY is low while ``rst_n`` is low and in the first cycle
+after it rises, because ``port_ready_q`` resets to 0.
 
 Abort
 -----
 
-The abort pulse clears the output buffer. If a packet is open (its first beat
-accepted and TLAST not yet), ingest consumes the rest of it up to TLAST with
-TREADY high, forwards nothing more and sends no marker, and still posts the
-close event, and the header event if beat 2 had not yet arrived. Header fields
-are captured only from beats accepted before the pulse or in its cycle, so the
-fields of header beats that arrive after the pulse read as zero. A first beat
-that has not been granted is unaffected.
+The abort pulse clears the output buffer but not the port stage. If a packet
+is open (its first beat accepted and TLAST not yet), ingest consumes the rest
+of it up to TLAST at one beat a cycle, forwards nothing more and sends no
+marker, and still posts the close event, and the header event if beat 2 had
+not yet arrived. Header fields are captured from every header beat, before or
+after the pulse, so the ABORTED record carries the header as received. A
+first beat that has not been granted is unaffected and stays in the stage.
 
 Reset
 -----
 
-A reset of ingest alone forgets the open packet and empties the output
-buffer. The beats that remain of a packet cut by the reset are parsed as a new
+A reset of ingest alone forgets the open packet and empties the port stage
+and the output buffer. The beats that remain of a packet cut by the reset are parsed as a new
 packet, which gets a job of its own and is normally rejected as malformed
 (``ST_ERR_HEADER`` when its first beat lacks the header flag).
 
@@ -289,7 +302,9 @@ The testbench ``tb_ingest`` reads these files from ``+vec_dir``:
 
 The testbench plays the job table and grants the next line of ``alloc.hex``
 after a random delay of 0 to 5 cycles while ``ingest_sched_alloc_req`` is
-high. Before an abort it stops the input at the listed line, waits until every
+high. Every other packet runs at full rate: it is granted in the cycle of its
+request, drift never holds it back, and every beat after its first must be
+taken by the port without a stall. Before an abort it stops the input at the listed line, waits until every
 expected output of the earlier lines has been seen, waits a random number of
 cycles (0 to 40), gives the pulse and then sends the rest of the packet. At
 every other listed line, chosen by the seed, it resets ingest alone for 1 to 3

@@ -25,8 +25,13 @@ following holds in the current cycle:
 
 - ``cfg_sched_ctrl.enable`` is 1 and ``drain``, ``abort_pulse`` and ``hold`` are 0;
 - ``cfg_sched_ctrl.bank_valid`` is 1;
-- no packet is open;
 - the entry at the allocation pointer is free.
+
+The open packet is not part of the term. Ingest asks for a grant only at a
+first beat, which can come in the cycle after the TLAST of the packet before
+it, while ``pkt_open`` still waits for the close event. Leaving it out lets
+packets follow each other without a gap. A grant in the cycle of a close event
+keeps ``pkt_open`` set for the new packet.
 
 At the grant edge the entry is written with ``seq`` equal to the sequence
 counter, ``bank`` and ``epoch`` from ``cfg_sched_ctrl``, ``param`` from
@@ -91,6 +96,12 @@ never starts an issue in the pulse cycle. At the same edge a settle counter
 is loaded with 64, and it counts down to zero. An aborted entry is reported with
 state ``JOB_FINAL`` and status ``ST_ABORTED`` once the counter is zero and
 the entry is ``closed``. Before that it is reported with state ``JOB_RUN``.
+The head status of an aborted entry keeps ``ctx_written`` and ``ctx_lookup``
+and reports ``n_snap``, ``ctx_restart``, ``count`` and ``offset_step`` as zero,
+so the ABORTED record has no computed field whatever stage the job had
+reached. A lookup event that arrives in the pulse cycle is still taken,
+because ``aborted`` is set at the end of that cycle. It sets ``ctx_lookup``
+for a lookup that ctx made in the cycle before ``sched_all_abort``.
 The 64 cycles cover a context write-back that had started at the abort, so
 ``ctx_written`` is final before the record is built.
 
@@ -103,7 +114,7 @@ Status to cfg
    * - Field
      - Value
    * - ``accepting``
-     - The grant term above
+     - The grant term above, with no packet open
    * - ``drained``
      - ``drain`` is 1, no packet is open and no entry is valid
    * - ``stopped``

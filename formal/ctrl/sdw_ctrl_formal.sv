@@ -60,6 +60,7 @@ module sdw_ctrl_formal
   sdw_bank_tab_t   [   N_BANKS-1:0] cfg_all_tab;
   sdw_cal_coef_t                    cfg_drift_cal_coef;
   logic                             cfg_ctx_epoch_wrap;
+  logic                             cfg_ctx_epoch_zero;
   sdw_ring_cfg_t                    cfg_wr_ring;
   sdw_ring_stat_t                   wr_cfg_stat;
   logic                             cfg_wr_clear_err;
@@ -172,6 +173,7 @@ module sdw_ctrl_formal
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef),
       .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
       .cfg_wr_ring        (cfg_wr_ring),
       .wr_cfg_stat        (wr_cfg_stat),
       .cfg_wr_clear_err   (cfg_wr_clear_err),

@@ -17,6 +17,7 @@ module sdw_ctx_formal
     input logic          [N_JOBS-1:0]               job_epoch_odd,
     input logic          [N_JOBS-1:0]               job_force_acc,
     input logic                                     cfg_ctx_epoch_wrap,
+    input logic                                     cfg_ctx_epoch_zero,
     input logic                                     jac_ctx_ready
 );
 
@@ -67,6 +68,7 @@ module sdw_ctx_formal
       .sched_all_desc     (sched_all_desc),
       .cfg_all_tab        (cfg_all_tab),
       .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
       .ctx_jac_valid      (ctx_jac_valid),
       .jac_ctx_ready      (jac_ctx_ready),
       .ctx_jac_beat       (ctx_jac_beat),

@@ -26,7 +26,8 @@ module sdw_cfg_chk
     input logic                             hold_q,
     input logic                             abort_q,
     input logic                             commit_pending_q,
-    input logic                             commit_bank_q
+    input logic                             commit_bank_q,
+    input logic                             ctrl_enable
 );
 
   localparam int unsigned PAGE_BYTES = 4096;
@@ -83,6 +84,23 @@ module sdw_cfg_chk
   a_hold_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> !sched_cfg_stat.granted)
   else $error("grant during a commit hold");
+
+  // Hold packets back only for a loaded bank
+  a_hold_ready_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hold_q |-> commit_pending_q && bank_state_q[commit_bank_q] == BANK_READY)
+  else $error("commit hold without a pending commit of a READY bank");
+
+  a_hold_rises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_pending_q && bank_state_q[commit_bank_q] == BANK_READY &&
+      !(hold_q && !sched_cfg_stat.pkt_open) |=> hold_q)
+  else $error("commit hold did not rise for a READY bank");
+
+  // Stop granting from an abort to the next ENABLE
+  a_abort_disables :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_q |-> !ctrl_enable)
+  else $error("ENABLE still set in the cycle after an abort");
 
   a_flip_boundary :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(
@@ -184,5 +202,6 @@ bind sdw_cfg sdw_cfg_chk u_sdw_cfg_chk (
     .hold_q             (hold_q),
     .abort_q            (abort_q),
     .commit_pending_q   (commit_pending_q),
-    .commit_bank_q      (commit_bank_q)
+    .commit_bank_q      (commit_bank_q),
+    .ctrl_enable        (ctrl_q[0])
 );

@@ -34,7 +34,12 @@ module sdw_ctx_chk
     input logic                            front_valid_bit,
     input logic                            back_valid_bit,
     input logic                            wrap_clear,
-    input logic                            any_valid
+    input logic                            any_valid,
+    input logic                            wrap_pulse,
+    input logic                            epoch_zero,
+    input logic          [    EPOCH_W-1:0] lookup_epoch,
+    input logic                            one_valid,
+    input logic                            wrap_pending
 );
 
   localparam int unsigned FINISH_MAX = MAT_BEATS;
@@ -200,10 +205,35 @@ module sdw_ctx_chk
       sched_all_abort && !back_started |=> !back_busy)
   else $error("job whose write-back had not started still pinned after abort");
 
-  // Clear every valid bit at an epoch wrap
+  // Clear every valid bit at a second wrap while the first is pending
   a_wrap_clears :
   assert property (@(posedge clk) disable iff (!rst_n) wrap_clear |=> !any_valid)
   else $error("valid context left after epoch wrap");
+
+  // Order the wrap between the jobs granted before and after the flip
+  logic wrap_seen_q;
+  logic post_wrap_job;
+
+  assign post_wrap_job = !(lookup_epoch == '1 && epoch_zero);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrap_seen_q <= 1'b0;
+    end else if (wrap_pulse) begin
+      wrap_seen_q <= 1'b1;
+    end else if (lookup_commit && post_wrap_job) begin
+      wrap_seen_q <= 1'b0;
+    end
+  end
+
+  a_wrap_before_new_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_commit && wrap_seen_q && post_wrap_job |=> one_valid)
+  else $error("job granted after an epoch wrap looked up a context of the old epoch");
+
+  a_wrap_kept_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) wrap_seen_q |-> wrap_pending)
+  else $error("epoch wrap dropped before a job granted after it looked up");
 
 endmodule
 
@@ -238,6 +268,11 @@ bind sdw_ctx sdw_ctx_chk u_sdw_ctx_chk (
     .back_index         (back_index),
     .front_valid_bit    (u_lookup.valid_q[front_index_q]),
     .back_valid_bit     (u_lookup.valid_q[back_index]),
-    .wrap_clear         (u_lookup.wrap_q),
-    .any_valid          (|u_lookup.valid_q)
+    .wrap_clear         (u_lookup.wrap_q && u_lookup.wrap_pending_q),
+    .any_valid          (|u_lookup.valid_q),
+    .wrap_pulse         (u_lookup.wrap_q),
+    .epoch_zero         (cfg_ctx_epoch_zero),
+    .lookup_epoch       (u_lookup.epoch_q),
+    .one_valid          ($onehot(u_lookup.valid_q)),
+    .wrap_pending       (u_lookup.wrap_pending_q)
 );

@@ -23,7 +23,10 @@ module sdw_ingest_chk
     input logic                discard_q,
     input logic                skid_ready,
     input logic                forward_sample,
-    input logic                forward_marker
+    input logic                forward_marker,
+    input logic                beat_valid,
+    input logic                beat_last,
+    input logic                port_spare_valid
 );
 
   logic marked_q;
@@ -50,6 +53,34 @@ module sdw_ingest_chk
       {s_axis_tdata, s_axis_tuser, s_axis_tlast}
   ))
   else $error("IQ port beat changed before TREADY");
+
+  // Take a port beat only with room in the stage
+  a_port_room :
+  assert property (@(posedge clk) disable iff (!rst_n) s_axis_tready |-> !port_spare_valid)
+  else $error("IQ port stage overrun");
+
+  logic running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  a_port_ready_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q |-> s_axis_tready == !port_spare_valid)
+  else $error("TREADY disagrees with the room in the IQ port stage");
+
+  a_port_ready_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !running_q |-> !s_axis_tready)
+  else $error("TREADY high in the first cycle after reset");
+
+  a_accept_needs_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> beat_valid)
+  else $error("ingest accepted an empty port stage");
 
   // Accept a first beat only with a grant
   a_first_needs_grant :
@@ -86,7 +117,7 @@ module sdw_ingest_chk
       if (forward_marker) begin
         marked_q <= 1'b1;
       end
-      if (accept && s_axis_tlast) begin
+      if (accept && beat_last) begin
         open_q <= 1'b0;
       end
       if (accept && first_beat) begin
@@ -99,17 +130,17 @@ module sdw_ingest_chk
 
   a_marker_at_tlast :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && s_axis_tlast && !discard_q |-> forward_marker)
+      accept && beat_last && !discard_q |-> forward_marker)
   else $error("TLAST of a live packet gave no marker");
 
   a_marker_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      forward_marker |-> accept && s_axis_tlast && (first_beat || !marked_q))
+      forward_marker |-> accept && beat_last && (first_beat || !marked_q))
   else $error("second marker for one job");
 
   a_close_once :
   assert property (@(posedge clk) disable iff (!rst_n) ingest_sched_close_valid |-> $past(
-      accept && s_axis_tlast
+      accept && beat_last
   ))
   else $error("close event without TLAST");
 
@@ -152,5 +183,8 @@ bind sdw_ingest sdw_ingest_chk u_sdw_ingest_chk (
     .discard_q               (discard_q),
     .skid_ready              (skid_ready),
     .forward_sample          (forward_sample),
-    .forward_marker          (forward_marker)
+    .forward_marker          (forward_marker),
+    .beat_valid              (beat_valid),
+    .beat_last               (beat_last),
+    .port_spare_valid        (port_spare_valid_q)
 );

@@ -106,8 +106,28 @@ module sdw_sched_chk
   a_grant_allowed :
   assert property (@(posedge clk) disable iff (!rst_n)
       sched_ingest_alloc_gnt |-> cfg_sched_ctrl.enable && !cfg_sched_ctrl.drain &&
-      !cfg_sched_ctrl.hold && cfg_sched_ctrl.bank_valid && !pkt_open_q)
+      !cfg_sched_ctrl.hold && cfg_sched_ctrl.bank_valid &&
+      (!pkt_open_q || ingest_sched_close_valid))
   else $error("grant while acceptance is closed");
+
+  // Grant nothing from an abort to the next ENABLE
+  logic stopped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (cfg_sched_ctrl.abort_pulse) begin
+      stopped_q <= 1'b1;
+    end else if (cfg_sched_ctrl.enable) begin
+      stopped_q <= 1'b0;
+    end
+  end
+
+  a_no_grant_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (stopped_q || cfg_sched_ctrl.abort_pulse) && !cfg_sched_ctrl.enable |->
+      !sched_ingest_alloc_gnt)
+  else $error("grant between an abort and the next ENABLE");
 
   a_table_order :
   assert property (@(posedge clk) disable iff (!rst_n) table_ok)

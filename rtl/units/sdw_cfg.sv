@@ -46,6 +46,7 @@ module sdw_cfg
     output sdw_cal_coef_t cfg_drift_cal_coef,
 
     output logic cfg_ctx_epoch_wrap,
+    output logic cfg_ctx_epoch_zero,
 
     output sdw_ring_cfg_t  cfg_wr_ring,
     input  sdw_ring_stat_t wr_cfg_stat,
@@ -107,6 +108,7 @@ module sdw_cfg
   logic            [       APB_DATA_W/8-1:0] req_strb_q;
   logic            [             RING_W-1:0] tail_delta_q;
   logic            [         APB_DATA_W-1:0] prdata_q;
+  logic                                      pready_q;
   logic                                      pslverr_q;
 
   // Registers
@@ -183,7 +185,9 @@ module sdw_cfg
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_state_q <= FE_IDLE;
+      pready_q   <= 1'b0;
     end else begin
+      pready_q <= (fe_state_q == FE_ACT) || (fe_state_q == FE_RESP && psel && !penable);
       unique case (fe_state_q)
         FE_IDLE: begin
           if (psel) begin
@@ -356,7 +360,7 @@ module sdw_cfg
     end
   end
 
-  assign pready  = fe_state_q == FE_RESP && psel && penable;
+  assign pready  = pready_q;
   assign prdata  = prdata_q;
   assign pslverr = pslverr_q;
 
@@ -526,6 +530,7 @@ module sdw_cfg
 
   assign irq = irq_q;
   assign cfg_ctx_epoch_wrap = epoch_wrap_q;
+  assign cfg_ctx_epoch_zero = active_valid_q && epoch_q == '0;
   assign cfg_wr_clear_err = clear_err_q;
 
   // Drive the job table and the writer

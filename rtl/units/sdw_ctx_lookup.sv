@@ -10,6 +10,7 @@ module sdw_ctx_lookup
     input  logic                   rst_n,
     input  logic                   sched_all_abort,
     input  logic                   cfg_ctx_epoch_wrap,
+    input  logic                   cfg_ctx_epoch_zero,
     input  logic                   lookup_start,
     input  logic [ DEV_ADDR_W-1:0] lookup_addr,
     input  logic [    EPOCH_W-1:0] lookup_epoch,
@@ -87,6 +88,8 @@ module sdw_ctx_lookup
   logic [CTX_SETS-1:0][CTX_WAYS-1:0][RANK_W-1:0] rank_q;
   logic wrap_q;
   logic wrap_pending_q;
+  logic wrap_now;
+  logic pre_wrap_job;
 
   // Wrap sweep timer
   logic [TICK_W-1:0] tick_count_q;
@@ -111,7 +114,6 @@ module sdw_ctx_lookup
   logic [CTX_WAY_W-1:0] chosen;
   logic merge;
   logic [COUNT_W-1:0] new_count;
-  logic late;
   logic commit;
   logic [CTX_INDEX_W-1:0] chosen_index;
   tag_word_t new_word;
@@ -207,12 +209,18 @@ module sdw_ctx_lookup
     end
   end
 
+  // Place a pending wrap before the first job granted after it
+  // Only jobs of epoch 0xFFFF can be in flight at the flip to epoch 0, and while epoch 0 is active
+  // those are exactly the jobs granted before the flip. Every other job looks up after the wrap.
+  assign pre_wrap_job = (epoch_q == '1) && cfg_ctx_epoch_zero;
+  assign wrap_now = wrap_pending_q && !pre_wrap_job;
+
   // Choose the hit way or a victim
   // Pins are left out of the choice, so the victim depends only on the order of lookups. A victim
   // pinned by the job in write-back holds the commit until that write-back ends.
   always_comb begin
     for (int way = 0; way < CTX_WAYS; way++) begin
-      set_valid[way]  = valid_q[{set_q, CTX_WAY_W'(way)}];
+      set_valid[way]  = valid_q[{set_q, CTX_WAY_W'(way)}] && !wrap_now;
       set_pinned[way] = pin_back_valid && (pin_back_index == {set_q, CTX_WAY_W'(way)});
     end
     hit_vec = set_valid & match_q;
@@ -242,7 +250,6 @@ module sdw_ctx_lookup
 
   assign merge = hit && !stale_q[chosen];
   assign new_count = merge ? merged_count_q[chosen] : COUNT_W'(n_snap_q) << COUNT_FRAC;
-  assign late = wrap_pending_q && epoch_q[EPOCH_W-1];
   assign commit = (state_q == L_COMMIT) && !waiting && !lookup_hold && !wrap_q && !sweep &&
       !sched_all_abort;
   assign chosen_index = {set_q, chosen};
@@ -298,15 +305,21 @@ module sdw_ctx_lookup
       valid_q <= '0;
       used_q  <= '0;
     end else begin
+      if (commit && wrap_now) begin
+        valid_q <= '0;
+      end
       if (commit) begin
-        valid_q[chosen_index] <= !late;
+        valid_q[chosen_index] <= 1'b1;
         used_q[chosen_index]  <= 1'b1;
       end
       if (sweep) begin
         valid_q <= valid_q & (used_q | pinned_vec);
         used_q  <= '0;
       end
-      if (wrap_q) begin
+
+      // A second wrap with the first still pending comes after every job of the first wrap's old
+      // epoch has retired, so the first wrap's invalidation can be made at once.
+      if (wrap_q && wrap_pending_q) begin
         valid_q <= '0;
       end
       if (drop_front_valid) valid_q[drop_front_index] <= 1'b0;
@@ -323,7 +336,7 @@ module sdw_ctx_lookup
       wrap_q <= cfg_ctx_epoch_wrap;
       if (wrap_q) begin
         wrap_pending_q <= 1'b1;
-      end else if (commit && !epoch_q[EPOCH_W-1]) begin
+      end else if (commit && wrap_now) begin
         wrap_pending_q <= 1'b0;
       end
     end

@@ -39,8 +39,28 @@ module sdw_ingest
   localparam logic [2:0] FLAGS_SW = 3'b010;
   localparam logic [2:0] FLAGS_REF = 3'b001;
 
+  typedef struct packed {
+    logic               last;
+    logic [TUSER_W-1:0] user;
+    logic [TDATA_W-1:0] data;
+  } sdw_port_beat_t;
+
+  // Port stage
+  logic                            port_ready_q;
+  logic                            port_main_valid_q;
+  logic                            port_spare_valid_q;
+  sdw_port_beat_t                  port_main_q;
+  sdw_port_beat_t                  port_spare_q;
+  logic                            port_take;
+  logic                            port_give;
+  logic                            port_main_valid_next;
+  logic                            port_spare_valid_next;
+  logic                            beat_valid;
+  logic           [   TDATA_W-1:0] beat_data;
+  logic           [   TUSER_W-1:0] beat_user;
+  logic                            beat_last;
+
   // Packet state
-  logic                            running_q;
   logic                            open_q;
   logic                            discard_q;
   logic           [BEAT_POS_W-1:0] pos_q;
@@ -90,18 +110,57 @@ module sdw_ingest
   sdw_ing_smp_t                    out_smp;
   logic                            bank_sel;
 
-  // Handshake with the job table and the port
+  // Register the port
+  // TREADY is a flop that looks one edge ahead at the spare register, so no input reaches it
+  // through logic and the stage still takes one beat a cycle.
+  assign port_take = s_axis_tvalid && port_ready_q;
+  assign port_give = port_main_valid_q && accept;
+  assign port_main_valid_next = (port_give || !port_main_valid_q) ?
+      (port_take || port_spare_valid_q) : 1'b1;
+  assign port_spare_valid_next = (port_take && port_main_valid_q && !port_give) ? 1'b1 :
+      (port_give ? 1'b0 : port_spare_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_ready_q       <= 1'b0;
+      port_main_valid_q  <= 1'b0;
+      port_spare_valid_q <= 1'b0;
+    end else begin
+      port_ready_q       <= !port_spare_valid_next;
+      port_main_valid_q  <= port_main_valid_next;
+      port_spare_valid_q <= port_spare_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_give || !port_main_valid_q) begin
+      port_main_q <= port_spare_valid_q ? port_spare_q : '{
+          last: s_axis_tlast,
+          user: s_axis_tuser,
+          data: s_axis_tdata
+      };
+    end
+    if (port_take && port_main_valid_q && !port_give) begin
+      port_spare_q <= '{last: s_axis_tlast, user: s_axis_tuser, data: s_axis_tdata};
+    end
+  end
+
+  assign s_axis_tready = port_ready_q;
+  assign beat_valid = port_main_valid_q;
+  assign beat_data = port_main_q.data;
+  assign beat_user = port_main_q.user;
+  assign beat_last = port_main_q.last;
+
+  // Handshake with the job table
   assign first_beat = !open_q;
-  assign ingest_sched_alloc_req = running_q && first_beat && s_axis_tvalid && skid_ready;
-  assign s_axis_tready          = running_q && skid_ready &&
-                                  (first_beat ? (ingest_sched_alloc_req && sched_ingest_alloc_gnt)
-                                              : 1'b1);
-  assign accept = s_axis_tvalid && s_axis_tready;
+  assign ingest_sched_alloc_req = first_beat && beat_valid && skid_ready;
+  assign accept = beat_valid && skid_ready &&
+      (first_beat ? (ingest_sched_alloc_req && sched_ingest_alloc_gnt) : 1'b1);
 
   // Decode the beat against its position
   assign pos = first_beat ? '0 : pos_q;
-  assign flags = s_axis_tuser[TUSER_HDR_BIT:TUSER_REF_BIT];
-  assign antenna = s_axis_tuser[TUSER_ANT_LSB+:ANT_W];
+  assign flags = beat_user[TUSER_HDR_BIT:TUSER_REF_BIT];
+  assign antenna = beat_user[TUSER_ANT_LSB+:ANT_W];
   assign bank_sel = first_beat ? sched_ingest_alloc_bank : bank_q;
   assign map_cur = cfg_all_tab[bank_sel].map;
   assign ref_ant_cur = cfg_all_tab[bank_sel].ref_ant;
@@ -115,20 +174,20 @@ module sdw_ingest
   assign flags_expected = is_hdr ? FLAGS_HDR : (is_ref ? FLAGS_REF : FLAGS_SW);
 
   // Length fields of header beat 1
-  assign len_field = s_axis_tdata[HDR1_LEN_LSB+:CTE_LEN_W];
-  assign slot_field = s_axis_tdata[HDR1_SLOT_BIT];
+  assign len_field = beat_data[HDR1_LEN_LSB+:CTE_LEN_W];
+  assign slot_field = beat_data[HDR1_SLOT_BIT];
   assign n_sw_field = slot_field ? SW_IDX_W'(2 * len_field - 3) : SW_IDX_W'(4 * len_field - 6);
 
   // Checks in priority order
-  assign err_header = (flags != flags_expected) || (s_axis_tlast && pos < STAMP_POS);
+  assign err_header = (flags != flags_expected) || (beat_last && pos < STAMP_POS);
   assign err_len_field = (pos == LEN_POS) &&
                          ((len_field < CTE_LEN_W'(CTE_LEN_MIN)) ||
                           (len_field > CTE_LEN_W'(CTE_LEN_MAX)) ||
                           (n_sw_field < SW_IDX_W'(SNAP_LEN)));
-  assign err_extra = (pos == last_pos_q) && is_sw && !s_axis_tlast;
+  assign err_extra = (pos == last_pos_q) && is_sw && !beat_last;
   assign err_ref_ant = is_ref && ((antenna != ref_ant_cur) || !ref_entry.valid);
   assign err_sw_ant = is_sw && (!map_entry.valid || (!snap_start && seen_q[map_entry.elem]));
-  assign err_trunc = s_axis_tlast && (pos >= STAMP_POS) && (pos < last_pos_q);
+  assign err_trunc = beat_last && (pos >= STAMP_POS) && (pos < last_pos_q);
 
   always_comb begin
     if (err_header) begin
@@ -148,7 +207,7 @@ module sdw_ingest
   assign clean = (status_q == ST_OK || first_beat) && (beat_status == ST_OK);
   assign forward_sample = accept && !discard_q && clean &&
                           (is_ref || (is_sw && (sw_index < {n_snap_q, SNAP_LOG2'(0)})));
-  assign forward_marker = accept && !discard_q && s_axis_tlast;
+  assign forward_marker = accept && !discard_q && beat_last;
 
   always_comb begin
     out_smp = '0;
@@ -165,8 +224,8 @@ module sdw_ingest
       out_smp.ref_smp = is_ref;
       out_smp.index   = is_ref ? SW_IDX_W'(pos - BEAT_POS_W'(REF_FIRST)) : sw_index;
       out_smp.elem    = is_ref ? ref_entry.elem : map_entry.elem;
-      out_smp.i       = s_axis_tdata[IQ_W-1:0];
-      out_smp.q       = s_axis_tdata[TDATA_W-1:IQ_W];
+      out_smp.i       = beat_data[IQ_W-1:0];
+      out_smp.q       = beat_data[TDATA_W-1:IQ_W];
     end
   end
 
@@ -188,28 +247,26 @@ module sdw_ingest
   // Track the open packet, its position and its status
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_q  <= 1'b0;
       open_q     <= 1'b0;
       discard_q  <= 1'b0;
       pos_q      <= '0;
       status_q   <= ST_OK;
       hdr_sent_q <= 1'b0;
     end else begin
-      running_q <= 1'b1;
       if (accept) begin
-        open_q <= !s_axis_tlast;
+        open_q <= !beat_last;
         pos_q  <= (pos == POS_MAX) ? pos : pos + 1'b1;
         if (first_beat || status_q == ST_OK) begin
           status_q <= beat_status;
         end
-        if (pos == STAMP_POS || s_axis_tlast) begin
+        if (pos == STAMP_POS || beat_last) begin
           hdr_sent_q <= 1'b1;
         end
         if (first_beat) begin
-          hdr_sent_q <= s_axis_tlast;
+          hdr_sent_q <= beat_last;
         end
       end
-      if (accept && s_axis_tlast) begin
+      if (accept && beat_last) begin
         discard_q <= 1'b0;
       end else if (sched_all_abort && (open_q || accept)) begin
         discard_q <= 1'b1;
@@ -229,17 +286,17 @@ module sdw_ingest
   always_ff @(posedge clk) begin
     if (accept) begin
       if (first_beat) begin
-        addr_low_q <= s_axis_tdata;
+        addr_low_q <= beat_data;
         beat1_q    <= '0;
         stamp_q    <= '0;
       end
-      if (pos == LEN_POS && !discard_q) begin
-        beat1_q    <= s_axis_tdata;
+      if (pos == LEN_POS) begin
+        beat1_q    <= beat_data;
         n_snap_q   <= SNAP_W'(n_sw_field >> SNAP_LOG2);
         last_pos_q <= BEAT_POS_W'(SW_FIRST - 1) + BEAT_POS_W'(n_sw_field);
       end
-      if (pos == STAMP_POS && !discard_q) begin
-        stamp_q <= s_axis_tdata;
+      if (pos == STAMP_POS) begin
+        stamp_q <= beat_data;
       end
     end
   end
@@ -258,13 +315,13 @@ module sdw_ingest
       ingest_sched_close_valid <= 1'b0;
     end else begin
       ingest_sched_hdr_valid   <= accept && (first_beat ? 1'b1 : !hdr_sent_q) &&
-                                  (pos == STAMP_POS || s_axis_tlast);
-      ingest_sched_close_valid <= accept && s_axis_tlast;
+                                  (pos == STAMP_POS || beat_last);
+      ingest_sched_close_valid <= accept && beat_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept && s_axis_tlast) begin
+    if (accept && beat_last) begin
       ingest_sched_close_slot <= first_beat ? sched_ingest_alloc_slot : tag_q.slot;
     end
   end

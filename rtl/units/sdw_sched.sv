@@ -66,8 +66,10 @@ module sdw_sched
   sdw_job_stat_t                head_stat;
 
   // Decide whether a first beat may be granted
+  // The open flag is left out of the grant, because ingest asks only between packets and the
+  // flag clears a cycle after the TLAST. This lets a packet follow the one before without a gap.
   assign accepting = cfg_sched_ctrl.enable && !cfg_sched_ctrl.drain && !cfg_sched_ctrl.abort_pulse &&
-      !cfg_sched_ctrl.hold && cfg_sched_ctrl.bank_valid && !pkt_open_q && !valid_q[alloc_ptr_q];
+      !cfg_sched_ctrl.hold && cfg_sched_ctrl.bank_valid && !valid_q[alloc_ptr_q];
   assign grant = ingest_sched_alloc_req && accepting;
   assign retire = wr_sched_retire && valid_q[head_ptr_q];
 
@@ -236,9 +238,15 @@ module sdw_sched
       sched_all_desc[j] = desc_q[j];
     end
     head_stat = stat_q[head_ptr_q];
+
+    // Keep only the context flags of an aborted job
     if (aborted_q[head_ptr_q]) begin
-      head_stat.status = ST_ABORTED;
-      head_stat.state  = (settle_q == '0 && closed_q[head_ptr_q]) ? JOB_FINAL : JOB_RUN;
+      head_stat.status      = ST_ABORTED;
+      head_stat.state       = (settle_q == '0 && closed_q[head_ptr_q]) ? JOB_FINAL : JOB_RUN;
+      head_stat.n_snap      = '0;
+      head_stat.ctx_restart = 1'b0;
+      head_stat.offset_step = '0;
+      head_stat.count       = '0;
     end
   end
 
@@ -262,7 +270,7 @@ module sdw_sched
   // Report to the register file
   always_comb begin
     sched_cfg_stat = '0;
-    sched_cfg_stat.accepting = accepting;
+    sched_cfg_stat.accepting = accepting && !pkt_open_q;
     sched_cfg_stat.drained = cfg_sched_ctrl.drain && !pkt_open_q && (valid_q == '0);
     sched_cfg_stat.stopped = (aborted_q != '0) || (settle_q != '0);
     sched_cfg_stat.pkt_open = pkt_open_q;

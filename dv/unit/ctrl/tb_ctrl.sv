@@ -76,6 +76,7 @@ module tb_ctrl;
   sdw_cal_req_t                     drift_cfg_cal_req;
   sdw_cal_coef_t                    cfg_drift_cal_coef;
   logic                             cfg_ctx_epoch_wrap;
+  logic                             cfg_ctx_epoch_zero;
   sdw_ring_cfg_t                    cfg_wr_ring;
   sdw_ring_stat_t                   wr_cfg_stat;
   logic                             cfg_wr_clear_err;
@@ -208,6 +209,7 @@ module tb_ctrl;
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef),
       .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
       .cfg_wr_ring        (cfg_wr_ring),
       .wr_cfg_stat        (wr_cfg_stat),
       .cfg_wr_clear_err   (cfg_wr_clear_err),
@@ -522,8 +524,6 @@ module tb_ctrl;
     r[0][15:0] = 16'(seq);
     r[0][23:16] = status;
     r[0][25:24] = n_src;
-    r[0][28:26] = j.n_snap;
-    r[0][29] = j.restart;
     r[0][30] = j.written;
     r[0][60] = j.lookup;
     r[0][31] = j.bank;
@@ -531,9 +531,15 @@ module tb_ctrl;
     r[0][58:54] = j.hdr.cte_len;
     r[0][59] = j.hdr.slot_2us;
     r[1][47:0] = j.hdr.dev_addr;
-    r[1][63:48] = j.offset;
     r[2][31:0] = j.hdr.timestamp;
-    r[2][47:32] = j.count;
+
+    // Keep computed fields only for a job that was not aborted
+    if (!j.aborted) begin
+      r[0][28:26] = j.n_snap;
+      r[0][29] = j.restart;
+      r[1][63:48] = j.offset;
+      r[2][47:32] = j.count;
+    end
     if (!j.aborted && j.is_solve) begin
       for (int s = 0; s < MAX_SRC; s++) begin
         if (s < n_src) begin

@@ -32,6 +32,7 @@ module tb_ctx;
   sdw_job_desc_t [N_JOBS-1:0] sched_all_desc;
   sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab;
   logic cfg_ctx_epoch_wrap;
+  logic cfg_ctx_epoch_zero;
   logic ctx_jac_valid;
   logic jac_ctx_ready;
   sdw_jac_in_t ctx_jac_beat;
@@ -85,6 +86,7 @@ module tb_ctx;
       .sched_all_desc     (sched_all_desc),
       .cfg_all_tab        (cfg_all_tab),
       .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
       .ctx_jac_valid      (ctx_jac_valid),
       .jac_ctx_ready      (jac_ctx_ready),
       .ctx_jac_beat       (ctx_jac_beat),
@@ -346,6 +348,7 @@ module tb_ctx;
     rst_n              = 1'b0;
     sched_all_abort    = 1'b0;
     cfg_ctx_epoch_wrap = 1'b0;
+    cfg_ctx_epoch_zero = 1'b0;
     jac_held           = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -389,10 +392,11 @@ module tb_ctx;
           end
         end
         "reset": begin
-          rst_n        = 1'b0;
-          drive_queue  = {};
-          drop_drive   = 1'b1;
-          await_lookup = {};
+          rst_n              = 1'b0;
+          cfg_ctx_epoch_zero = 1'b0;
+          drive_queue        = {};
+          drop_drive         = 1'b1;
+          await_lookup       = {};
           repeat (3) @(negedge clk);
           rst_n = 1'b1;
           await_lookup = {};
@@ -429,7 +433,9 @@ module tb_ctx;
         "jac_hold":     jac_held = 1'b1;
         "jac_free":     jac_held = 1'b0;
         "wrap": begin
+          // Epoch 0 stays active for the rest of the script, as after a flip to 0
           cfg_ctx_epoch_wrap = 1'b1;
+          cfg_ctx_epoch_zero = 1'b1;
           @(negedge clk);
           cfg_ctx_epoch_wrap = 1'b0;
           $display("tb_ctx: epoch wrap at cycle %0d", cycle);

@@ -344,17 +344,32 @@ module tb_ingest;
   end
 
   // Play the job table
+  // A full-rate packet is granted in the cycle of its request, as the job table does, and any
+  // other packet after a random delay.
+  logic               gnt_q;
+  logic [GRANT_W-1:0] gnt_value_q;
+  logic               gnt_now;
+  logic [GRANT_W-1:0] gnt_next_value;
+
+  assign gnt_now = full_rate && ingest_sched_alloc_req && !gnt_q && grant_wait_q < 0 &&
+      grant_idx_q < grant_lines.size();
+  assign gnt_next_value = (grant_idx_q < grant_lines.size()) ?
+      grant_lines[grant_idx_q][GRANT_W-1:0] : '0;
+  assign sched_ingest_alloc_gnt = gnt_q || gnt_now;
+  assign {sched_ingest_alloc_slot, sched_ingest_alloc_seq, sched_ingest_alloc_bank} =
+      gnt_q ? gnt_value_q : gnt_next_value;
+
   always @(posedge clk) begin
     if (!tb_rst_n) begin
-      grant_idx_q             <= 0;
-      grant_wait_q            <= -1;
-      sched_ingest_alloc_gnt  <= 1'b0;
-      sched_ingest_alloc_slot <= '0;
-      sched_ingest_alloc_seq  <= '0;
-      sched_ingest_alloc_bank <= 1'b0;
+      grant_idx_q  <= 0;
+      grant_wait_q <= -1;
+      gnt_q        <= 1'b0;
+      gnt_value_q  <= '0;
     end else begin
-      sched_ingest_alloc_gnt <= 1'b0;
-      if (ingest_sched_alloc_req && !sched_ingest_alloc_gnt) begin
+      gnt_q <= 1'b0;
+      if (gnt_now) begin
+        grant_idx_q <= grant_idx_q + 1;
+      end else if (ingest_sched_alloc_req && !gnt_q) begin
         if (grant_wait_q < 0 && !full_rate) begin
           grant_wait_q <= int'($urandom % 6);
         end else if (grant_wait_q <= 0) begin
@@ -363,8 +378,8 @@ module tb_ingest;
             fail("more packets than grants");
           end
           grant = grant_lines[grant_idx_q][GRANT_W-1:0];
-          {sched_ingest_alloc_slot, sched_ingest_alloc_seq, sched_ingest_alloc_bank} <= grant;
-          sched_ingest_alloc_gnt <= 1'b1;
+          gnt_value_q <= grant;
+          gnt_q <= 1'b1;
           grant_idx_q <= grant_idx_q + 1;
           grant_wait_q <= -1;
         end else begin
@@ -434,14 +449,36 @@ module tb_ingest;
     end
   end
 
-  // Run every other packet at full rate and count its stalls after the first beat
+  // Run every other packet at full rate and count its stalls after its grant
+  // Until the grant the port stage and the output buffer can still hold beats of the packet
+  // before, which drift may have held back, so the count starts once the first beat has left the
+  // stage.
+  logic port_first_q;
+  logic full_granted_q;
+
   assign full_rate = packet_q[0];
+
+  always @(posedge clk) begin
+    if (!tb_rst_n || !rst_n) begin
+      port_first_q   <= 1'b1;
+      full_granted_q <= 1'b0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        port_first_q <= s_axis_tlast;
+      end
+      if (s_axis_tvalid && s_axis_tready && s_axis_tlast) begin
+        full_granted_q <= 1'b0;
+      end else if (full_rate && !port_first_q && dut.accept && dut.first_beat) begin
+        full_granted_q <= 1'b1;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!tb_rst_n) begin
       full_beats_q  <= 0;
       full_stalls_q <= 0;
-    end else if (full_rate && s_axis_tvalid && !dut.first_beat && drive_q == DRV_RUN) begin
+    end else if (full_rate && full_granted_q && s_axis_tvalid && drive_q == DRV_RUN) begin
       if (s_axis_tready) begin
         full_beats_q <= full_beats_q + 1;
       end else begin
