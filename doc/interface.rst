@@ -218,11 +218,14 @@ That happens in the first cycle, after the cycle in which the port accepted
 the beat, in which the beat is at the head of the stage, the datapath does
 not hold the stage back and the engine accepts a packet. The engine accepts a
 packet while ``ENABLE`` is 1, ``DRAIN`` is 0, the commit hold is down, a bank
-is active and one of the four job entries is free. With an empty stage and
-an engine that accepts, a packet is granted in the cycle after the port
-accepted its first beat. This cycle is called the grant of the packet in the
-rest of this document. A packet's first beat can leave the stage in the cycle
-after the TLAST of the packet before it, so packets need no gap between them.
+is active and one of the four job entries is free. A job's entry is free from
+the second cycle after the write response of its record, which is the cycle
+after HEAD advances, or, for a dropped record, from the cycle after
+``RING_DROPS`` counts it. With an empty stage and an engine that accepts, a
+packet is granted in the cycle after the port accepted its first beat. This
+cycle is called the grant of the packet in the rest of this document. A
+packet's first beat can leave the stage in the cycle after the TLAST of the
+packet before it, so packets need no gap between them.
 
 While a first beat waits in the stage, the port takes at most one more beat.
 ``s_axis_tready`` is then low from the cycle after that beat up to the grant,
