@@ -812,13 +812,13 @@ becomes min(a * count + 256 * snapshots, 65535) in units of 1/256. A restart
 takes P and 256 * snapshots. The exact arithmetic is given in the context
 store's microarchitecture document.
 
-An abort finishes a context write-back that has started. Every context
-whose lookup was made and whose write-back had not started is invalidated,
-so the tag's next packet restarts. Then no way waits on a write-back any
-more. Reset invalidates every context at once, and an epoch wrap invalidates every
-context at its place in the lookup stream (see Banks, loads and commits). A context that is
-not looked up for two periods of 2^30 microseconds is invalidated by the
-wrap sweep, so its age can never alias.
+An abort finishes a context write-back that has started. Every context whose
+lookup was made and whose write-back had not started is invalidated, so the
+tag's next packet restarts. Then no way waits on a write-back any more. Reset
+invalidates every context at once, and an epoch wrap invalidates every context
+at its place in the lookup stream (see Banks, loads and commits). A context
+that is not looked up for two periods of 2^30 microseconds is invalidated by
+the wrap sweep, so its age can never alias.
 
 Job control
 -----------
@@ -832,7 +832,8 @@ table is empty. ``IRQ_STATUS.DRAINED`` is set at the edge that ends the first
 cycle of such a run, so a read whose first access cycle is that cycle returns
 ``STATUS.DRAINED`` as 1 and ``IRQ_STATUS.DRAINED`` still as 0, and ``irq``
 rises one edge later if the source is enabled. A run that starts again after
-``DRAIN`` was cleared and set sets the interrupt again. Clear ``DRAIN`` to resume.
+``DRAIN`` was cleared and set sets the interrupt again. Clear ``DRAIN`` to
+resume.
 
 Writing 1 to ``ABORT`` stops the engine. The edge that performs the write
 clears ``CTRL.ENABLE``, so no packet is granted after the write's first access
