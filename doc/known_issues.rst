@@ -100,9 +100,9 @@ Verification
   beats that arrive after an abort, as the interface specification says for
   ABORTED records. For the second, the model's store must keep a wrap
   pending instead of clearing at once, clear every valid bit just before the
-  lookup of the first job that is not of epoch 0xFFFF while epoch 0 is
-  active (or at a second wrap with the first still pending), and leave the
-  context of an epoch 0xFFFF job valid. Both cases pass against a copy of
+  first lookup of a job granted after the flip (any job except one of epoch
+  0xFFFF while epoch 0 is still active), or at a second wrap with the first
+  still pending, and leave the context of an epoch 0xFFFF job valid. Both cases pass against a copy of
   the model changed in this way, which was run by hand and not committed.
 - The top cases ``abort_storm`` (both seeds) fail and are listed in
   ``dv/known_failures.list``. The replay logs a packet's grant at the port
