@@ -111,8 +111,8 @@ Verification
   must take the grant as the first cycle after that handshake in which the
   engine accepts a packet, with a job entry freed in the cycle after its
   record retires. With the grants logged from the job table instead, in a
-  copy of the testbench that was not committed, ``abort_storm`` nominal
-  passes with every record equal to the model.
+  copy of the testbench that was not committed, both seeds of
+  ``abort_storm`` pass with every record equal to the model.
 - The ordered epoch wrap has no unit case of its own beyond ``ctx
   epoch_wrap``. A job granted after the flip whose lookup waits on a pinned
   victim at the wrap, a wrap that no lookup follows and a wrap with error
