@@ -94,16 +94,13 @@ Verification
   the ctx unit testbench only (case ``abort_lookup_edge``). The path through
   sched and wr is checked by reading the RTL, and no top-level or
   control-plane case places an abort on those cycles yet.
-- The unit cases ``ingest abort_mid_packet`` and ``ctx epoch_wrap`` fail and
-  are listed in ``dv/known_failures.list``, because the bit-true model still
-  follows the earlier rules. For the first, the model must keep the header
-  beats that arrive after an abort, as the interface specification says for
-  ABORTED records. For the second, the model's store must keep a wrap
-  pending instead of clearing at once, clear every valid bit just before the
-  first lookup of a job granted after the flip (any job except one of epoch
-  0xFFFF while epoch 0 is still active), or at a second wrap with the first
-  still pending, and leave the context of an epoch 0xFFFF job valid. Both cases pass against a copy of
-  the model changed in this way, which was run by hand and not committed.
+- The unit case ``ctx epoch_wrap`` fails and is listed in
+  ``dv/known_failures.list``, because the bit-true model still follows the
+  earlier rule. The model's store must keep a wrap pending instead of
+  clearing at once, clear every valid bit just before the first lookup of a
+  job granted after the flip (any job except one of epoch 0xFFFF while epoch
+  0 is still active), or at a second wrap with the first still pending, and
+  leave the context of an epoch 0xFFFF job valid.
 - The top cases ``abort_storm`` (both seeds) fail and are listed in
   ``dv/known_failures.list``. The replay logs a packet's grant at the port
   handshake of its first beat, but the beat can wait in the port stage while

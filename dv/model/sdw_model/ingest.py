@@ -136,3 +136,15 @@ def parse(beats, tab, slot, seq):
     hdr_event = {"slot": slot, "hdr": header_fields(header_words)}
     return out, hdr_event, status
 
+
+def parse_aborted(beats, position, tab, slot, seq):
+    """Return (samples, hdr_event) of a packet whose abort comes before beat ``position``.
+
+    Samples stop at the abort and no marker follows.  The header event keeps
+    every header beat of the packet, also those that arrive after the abort.
+    """
+    forwarded, _, _ = parse(beats[:position] + [(0, 0, 1)], tab, slot, seq)
+    samples = [sample for sample in forwarded if not sample["eop"]]
+    end = next((n for n, beat in enumerate(beats) if beat[2]), len(beats) - 1)
+    hdr_event = {"slot": slot, "hdr": header_fields([beat[0] for beat in beats[:min(3, end + 1)]])}
+    return samples, hdr_event

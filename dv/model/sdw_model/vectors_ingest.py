@@ -9,7 +9,8 @@ Files of a case directory:
 - ``tab.hex``: ``sdw_bank_tab_t`` of bank 0, then bank 1;
 - ``abort.hex``: axis line numbers (hex, ascending) before which an abort is
   pulsed; a listed line lies inside a packet after its first beat, and the
-  rest of that packet is consumed with no samples and no marker;
+  rest of that packet is consumed with no samples and no marker, its header
+  beats still captured;
 - ``out_smp.hex``: expected ``sdw_ing_smp_t`` beats;
 - ``out_hdr.hex``: expected ``sdw_hdr_evt_t`` events;
 - ``out_close.hex``: expected close-event slots, one hex digit a line.
@@ -257,14 +258,9 @@ def write(case, out_dir, seed):
         if index in aborts:
             position = aborts[index]
             abort_lines.append(len(axis) + position)
-            forwarded, _, _ = ingest.parse(beats[:position] + [(0, 0, 1)], tab, grant_value["slot"],
-                                           grant_value["seq"])
-            samples.extend(s for s in forwarded if not s["eop"])
-            if position < 3:
-                headers.append({"slot": grant_value["slot"],
-                                "hdr": ingest.header_fields([b[0] for b in beats[:position]])})
-            else:
-                headers.append({"slot": grant_value["slot"], "hdr": ingest.header_fields([b[0] for b in beats[:3]])})
+            forwarded, hdr_event = ingest.parse_aborted(beats, position, tab, grant_value["slot"], grant_value["seq"])
+            samples.extend(forwarded)
+            headers.append(hdr_event)
         else:
             out, hdr_event, _ = ingest.parse(beats, tab, grant_value["slot"], grant_value["seq"])
             samples.extend(out)

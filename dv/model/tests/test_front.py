@@ -189,6 +189,19 @@ def test_ingest_good_packet_counts():
         assert hdr["hdr"]["dev_addr"] == cte.dev_addr and hdr["hdr"]["timestamp"] == cte.timestamp
 
 
+def test_ingest_abort_keeps_header_beats():
+    cte, tab, _, _ = control.scenario_job("test_ingest_abort", 0, 0, cte_len=20, slot_us=1)
+    full, whole, _ = ingest.parse(cte.beats, tab, 1, 5)
+    for position in (1, 2, 3, 11, 40):
+        samples, hdr = ingest.parse_aborted(cte.beats, position, tab, 1, 5)
+        assert hdr == whole
+        assert samples == full[:max(0, position - 3)]
+    short = cte.beats[:2]
+    short[-1] = (short[-1][0], short[-1][1], 1)
+    _, hdr = ingest.parse_aborted(short, 1, tab, 1, 5)
+    assert hdr["hdr"]["timestamp"] == 0 and hdr["hdr"]["dev_addr"] == cte.dev_addr
+
+
 # Context store
 
 def test_ctx_restart_is_normalized_packet():
