@@ -94,13 +94,6 @@ Verification
   the ctx unit testbench only (case ``abort_lookup_edge``). The path through
   sched and wr is checked by reading the RTL, and no top-level or
   control-plane case places an abort on those cycles yet.
-- The unit case ``ctx epoch_wrap`` fails and is listed in
-  ``dv/known_failures.list``, because the bit-true model still follows the
-  earlier rule. The model's store must keep a wrap pending instead of
-  clearing at once, clear every valid bit just before the first lookup of a
-  job granted after the flip (any job except one of epoch 0xFFFF while epoch
-  0 is still active), or at a second wrap with the first still pending, and
-  leave the context of an epoch 0xFFFF job valid.
 - The top cases ``abort_storm`` (both seeds) fail and are listed in
   ``dv/known_failures.list``. The replay logs a packet's grant at the port
   handshake of its first beat, but the beat can wait in the port stage while
@@ -110,11 +103,21 @@ Verification
   record retires. With the grants logged from the job table instead, in a
   copy of the testbench that was not committed, both seeds of
   ``abort_storm`` pass with every record equal to the model.
-- The ordered epoch wrap has no unit case of its own beyond ``ctx
-  epoch_wrap``. A job granted after the flip whose lookup waits on a pinned
-  victim at the wrap, a wrap that no lookup follows and a wrap with error
-  records in between are not tested, and the Murphi models still take the
-  wrap as an immediate clear.
+- The ordered epoch wrap is tested in the ctx unit testbench only (cases
+  ``epoch_wrap`` and ``wrap_*``). That testbench keeps epoch 0 active from
+  the wrap to the end of the case, so a later commit is stood in for by the
+  epochs of the jobs that follow. It cannot drive a job rejected before the
+  context store, because such a job never reaches ctx. A wrap with error
+  records in between is therefore tested only as a wrap that no lookup
+  follows.
+- By reasoning, the invalidation at a wrap changes which ways the jobs
+  granted after the flip take, but not whether they merge, because every
+  context stored before the wrap has another epoch and restarts them anyway.
+  The unit cases therefore see a clear that comes too early through the jobs
+  of epoch 0xFFFF that look up after the wrap, but a clear that is lost only
+  where it would change a victim wait. A clear lost after an aborted job
+  (case ``wrap_abort_before_lookup``) is not seen at all.
+- The Murphi models still take the wrap as an immediate clear.
 - The context store's ``deep`` proof task (depth 112) has not been run since
   the victim rule changed. The ``prove`` and ``bmc`` tasks have.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to

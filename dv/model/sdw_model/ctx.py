@@ -65,7 +65,19 @@ class Store:
         self.used = [False] * (SETS * WAYS)
         self.rank = [list(range(WAYS)) for _ in range(SETS)]
         self.matrix = {}
-        self.wrap_pending = False
+        self.wraps = 0
+        self.wraps_cleared = 0
+
+    @property
+    def wrap_pending(self):
+        return self.wraps > self.wraps_cleared
+
+    def _clear_due(self, wraps_before_grant):
+        """True when a wrap's invalidation comes before this lookup."""
+        before = self.wraps if wraps_before_grant is None else wraps_before_grant
+        if before > self.wraps:
+            raise ValueError("job granted after a wrap the store has not seen")
+        return before > self.wraps_cleared
 
     # Lookup
 
@@ -74,9 +86,16 @@ class Store:
         age = (job["timestamp"] - word["timestamp"]) % (1 << 32)
         return word["epoch"] != job["epoch"] or age > job["age_limit"]
 
-    def choose(self, job):
-        """Return (way, matched). Pinning plays no part, so the order of lookups decides."""
+    def choose(self, job, wraps_before_grant=None):
+        """Return (way, matched). Pinning plays no part, so the order of lookups decides.
+
+        ``wraps_before_grant`` counts the wraps whose flip came before the
+        job's grant, by default every wrap seen so far.  With a clear due,
+        every way counts as invalid.
+        """
         index = set_index(job["dev_addr"])
+        if self._clear_due(wraps_before_grant):
+            return 0, False
         for way in range(WAYS):
             ctx = 4 * index + way
             if self.valid[ctx] and self.tag[index][way]["dev_addr"] == job["dev_addr"]:
@@ -89,10 +108,20 @@ class Store:
                 return way, False
         return max(range(WAYS), key=lambda w: self.rank[index][w]), False
 
-    def lookup(self, job):
-        """Commit a lookup. ``job`` holds dev_addr, timestamp, epoch, n_snap and the param fields."""
+    def lookup(self, job, wraps_before_grant=None):
+        """Commit a lookup. ``job`` holds dev_addr, timestamp, epoch, n_snap and the param fields.
+
+        ``wraps_before_grant`` is as for ``choose``.  A job granted before a
+        flip whose clear an earlier lookup has already made sees the store as
+        it is.
+        """
         index = set_index(job["dev_addr"])
-        way, matched = self.choose(job)
+
+        # Invalidate every context for the first job granted after a flip to epoch 0
+        if self._clear_due(wraps_before_grant):
+            self.valid = [False] * (SETS * WAYS)
+            self.wraps_cleared = self.wraps if wraps_before_grant is None else wraps_before_grant
+        way, matched = self.choose(job, wraps_before_grant)
         ctx = 4 * index + way
         word = self.tag[index][way]
         age = (job["timestamp"] - word["timestamp"]) % (1 << 32) if matched else 0
@@ -106,10 +135,7 @@ class Store:
 
         self.tag[index][way] = {"dev_addr": job["dev_addr"], "epoch": job["epoch"], "count": count,
                                 "timestamp": job["timestamp"]}
-        late = self.wrap_pending and (job["epoch"] >> 15) & 1
-        if not (job["epoch"] >> 15) & 1:
-            self.wrap_pending = False
-        self.valid[ctx] = not late
+        self.valid[ctx] = True
         self.used[ctx] = True
         old_rank = self.rank[index][way]
         for other in range(WAYS):
@@ -141,11 +167,12 @@ class Store:
         self.valid = [False] * (SETS * WAYS)
         self.used = [False] * (SETS * WAYS)
         self.rank = [list(range(WAYS)) for _ in range(SETS)]
-        self.wrap_pending = False
+        self.wraps = 0
+        self.wraps_cleared = 0
 
     def epoch_wrap(self):
-        self.valid = [False] * (SETS * WAYS)
-        self.wrap_pending = True
+        """A flip to epoch 0. The invalidation waits for the first lookup of a job granted after it."""
+        self.wraps += 1
 
     def sweep(self, pinned=()):
         for ctx in range(SETS * WAYS):

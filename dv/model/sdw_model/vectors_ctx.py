@@ -8,13 +8,17 @@ works out from them which stage every job reaches.  Victim choice does not
 depend on timing, so the expected files hold for any input gaps and jac
 backpressure.  A lookup whose victim is pinned by a job held by
 ``jac_hold`` waits until ``jac_free``, and the writer refuses a script that
-waits for such a lookup before then.
+waits for such a lookup before then.  A job of epoch 0xFFFF after a
+``wrap`` is taken as granted before that flip, because the testbench keeps
+epoch 0 active from the wrap on.  Such a job looks up in the store as it was
+wherever the wrap falls, so a ``wrap`` may also come while its lookup waits.
 """
 import os
 
 from . import control, cov, ctx, drift, ingest, pack, rng, rvt
 
 N = pack.param("N_ELEM")
+LAST_EPOCH = 0xFFFF
 KIND = {"lookup": 0, "written": 1}
 
 CASES = {
@@ -45,6 +49,10 @@ CASES = {
     "abort_then_miss": "abort between a job's lookup and its write-back, then a miss in that set solves",
     "abort_waiting_lookup": "abort while a lookup waits on a held job's way, then a miss in that set solves",
     "abort_lookup_edge": "abort in the cycle of a lookup commit (not made) and of a lookup event (made)",
+    "wrap_late_jobs": "jobs of epoch 0xFFFF that look up after the wrap merge and evict by the normal rules",
+    "wrap_pinned_victim": "lookups waiting on a held job's way across the wrap, before and after the flip",
+    "wrap_then_commits": "a wrap that no lookup follows, later epochs, and a second wrap with the first pending",
+    "wrap_abort_before_lookup": "jobs aborted before their lookup leave the wrap pending",
 }
 
 
@@ -261,6 +269,8 @@ def build(case, seed):
         c.job(a, 3, n_snap=4)
         c.job(b, 4)
     elif case == "epoch_wrap":
+        # Job 5 has epoch 0xFFFF but follows a job of epoch 0, which grant order does not allow.
+        # No clear is due for it, so it looks up in the store as job 4 left it.
         a, b, d = (int(generator.integers(1 << 48)) for _ in range(3))
         c.job(a, 0, epoch=0xFFFE)
         c.job(b, 1, epoch=0xFFFF)
@@ -422,6 +432,108 @@ def build(case, seed):
         c.job(tags[1], 14)
         c.job(tags[4], 15)
         c.job(tags[2], 16)
+    elif case == "wrap_late_jobs":
+        tags = same_set_addresses(generator, 6)
+        other = int(generator.integers(1 << 48))
+        for n in range(4):
+            c.job(tags[n], n, epoch=LAST_EPOCH)
+        c.job(other, 4, epoch=LAST_EPOCH)
+        c.op("idle")
+
+        # Wrap while a job of the old epoch is in input
+        j = c.job(tags[0], 10, epoch=LAST_EPOCH, n_snap=4)
+        c.op("wait_beats", j, 9)
+        c.op("wrap")
+        c.job(tags[1], 11, epoch=LAST_EPOCH)
+        c.job(tags[0], 12, epoch=LAST_EPOCH)
+        c.job(tags[4], 13, epoch=LAST_EPOCH)
+        c.job(tags[2], 14, epoch=LAST_EPOCH)
+        c.job(other, 15, epoch=LAST_EPOCH)
+
+        # First jobs granted after the flip
+        c.job(tags[5], 20, epoch=0)
+        c.job(tags[0], 21, epoch=0)
+        c.job(other, 22, epoch=0)
+        c.job(tags[5], 23, epoch=0)
+        c.job(tags[4], 24, epoch=0)
+    elif case == "wrap_pinned_victim":
+        tags = same_set_addresses(generator, 6)
+        for n in range(4):
+            c.job(tags[n], n, epoch=LAST_EPOCH, n_snap=2, age_limit=100000)
+        c.op("idle")
+
+        # An old-epoch lookup waits on way 0 while the wrap comes
+        c.op("jac_hold")
+        c.job(tags[0], 10, epoch=LAST_EPOCH, n_snap=4, min_count=0, age_limit=100000)
+        j = c.job(tags[4], 11, epoch=LAST_EPOCH, n_snap=4, min_count=0, age_limit=0)
+        c.op("wait_beats", j, 17)
+        c.op("cycles", 60)
+        c.op("wrap")
+        c.op("cycles", 20)
+        c.op("jac_free")
+        c.job(tags[1], 12, epoch=LAST_EPOCH, age_limit=100000)
+        c.op("idle")
+
+        # The first job after the flip waits on way 0, held by an old-epoch job
+        c.op("jac_hold")
+        c.job(tags[4], 13, epoch=LAST_EPOCH, n_snap=4, min_count=0, age_limit=100000)
+        j = c.job(tags[3], 20, epoch=0)
+        c.op("wait_beats", j, 17)
+        c.op("cycles", 60)
+        c.op("jac_free")
+        c.job(tags[5], 21, epoch=0)
+        c.job(tags[3], 22, epoch=0)
+        c.job(tags[4], 23, epoch=0)
+    elif case == "wrap_then_commits":
+        tags = same_set_addresses(generator, 5)
+        for n in range(4):
+            c.job(tags[n], n, epoch=LAST_EPOCH)
+        c.op("idle")
+        c.op("wrap")
+        c.op("cycles", 300)
+
+        # Epochs 1 to 3 committed with no packet in between
+        c.job(tags[2], 40, epoch=3)
+        c.job(tags[4], 41, epoch=3)
+        c.job(tags[2], 42, epoch=3)
+        c.job(tags[0], 43, epoch=3)
+        c.op("idle")
+
+        # Two more wraps with no lookup between them
+        c.op("wrap")
+        c.op("cycles", 100)
+        c.op("idle")
+        c.op("wrap")
+        c.job(tags[1], 60, epoch=LAST_EPOCH)
+        c.job(tags[1], 61, epoch=LAST_EPOCH)
+        c.job(tags[3], 62, epoch=0)
+        c.job(tags[1], 63, epoch=0)
+        c.job(tags[3], 64, epoch=0)
+    elif case == "wrap_abort_before_lookup":
+        tags = same_set_addresses(generator, 6)
+        for n in range(4):
+            c.job(tags[n], n, epoch=LAST_EPOCH)
+        c.op("idle")
+        c.op("wrap")
+        j = c.job(tags[0], 10, epoch=LAST_EPOCH)
+        c.op("wait_written", j)
+
+        # Abort an old-epoch job, then the first job after the flip, before their lookups
+        j = c.job(tags[1], 11, epoch=LAST_EPOCH)
+        c.op("wait_beats", j, 5)
+        c.op("abort")
+        j = c.job(tags[4], 20, epoch=0)
+        c.op("wait_beats", j, 12)
+        c.op("abort")
+
+        # Abort the next one after its lookup, which has invalidated every context
+        j = c.job(tags[2], 21, epoch=0)
+        c.op("wait_lookup", j)
+        c.op("abort")
+        c.job(tags[1], 22, epoch=0)
+        c.job(tags[2], 23, epoch=0)
+        c.job(tags[1], 24, epoch=0)
+        c.job(tags[5], 25, epoch=0)
     else:
         raise KeyError(case)
     return c
@@ -495,8 +607,9 @@ def emit(c, out_dir):
     blocked = set()
     pending_abort_pins = []
 
-    for op in c.ops:
+    for index, op in enumerate(c.ops):
         kind = op[0]
+        previous = c.ops[index - 1] if index else ("idle",)
         if kind == "job":
             number = op[1]
             job = c.jobs[number]
@@ -505,8 +618,11 @@ def emit(c, out_dir):
                        "epoch": desc["epoch"], "n_snap": job["n_snap"], **desc["param"]}
             script.append(op)
 
+            # A job of epoch 0xFFFF after a wrap was granted before that flip
+            before = store.wraps - 1 if store.wraps and desc["epoch"] == LAST_EPOCH else None
+
             # A miss whose victim is pinned by a held job waits for jac_free
-            way, matched = store.choose(request)
+            way, matched = store.choose(request, before)
             waits = (held_pins is not None and not matched and
                      4 * ctx.set_index(request["dev_addr"]) + way in held_pins)
             if waits:
@@ -517,7 +633,7 @@ def emit(c, out_dir):
                 continue
             if number in c.full_input:
                 raise RuntimeError("job %d is cut after its last beat but was looked up" % number)
-            decision = store.lookup(request)
+            decision = store.lookup(request, before)
             tag = control.job_tag(number)
             lookups.append(ctx.lookup_event(tag["slot"], decision, KIND["lookup"]))
             if held and (held_pins is not None or decision["solve"]):
@@ -539,6 +655,8 @@ def emit(c, out_dir):
 
         if kind in ("wait_lookup", "wait_jac", "wait_written") and op[1] in blocked:
             raise ValueError("%s %d waits on a lookup held until jac_free" % (kind, op[1]))
+        if kind == "wrap" and store.wrap_pending and previous[0] != "idle":
+            raise ValueError("a second wrap with the first pending must follow idle")
         script.append(op)
         if kind == "jac_hold":
             held = True

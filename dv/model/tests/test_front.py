@@ -251,6 +251,38 @@ def test_ctx_lru_and_victims():
     assert store.choose(dict(job, dev_addr=addresses[1])) == (2, False)
 
 
+def test_ctx_epoch_wrap_is_ordered_in_lookups():
+    store = ctx.Store()
+    generator = rng("test", "ctx_wrap")
+    addresses = [base | (5 ^ ctx.set_index(base)) for base in
+                 [(int(generator.integers(1 << 42)) << 6) for _ in range(3)]]
+    job = dict(control.make_param(), epoch=0xFFFF, n_snap=1, timestamp=0)
+    for address in addresses[:2]:
+        store.lookup(dict(job, dev_addr=address))
+
+    # Jobs granted before the flip see the store as it was
+    store.epoch_wrap()
+    assert store.wrap_pending
+    late = store.lookup(dict(job, dev_addr=addresses[1], timestamp=1), wraps_before_grant=0)
+    assert late["h"] and late["ctx"] == 21 and store.wrap_pending
+    assert store.lookup(dict(job, dev_addr=addresses[1], timestamp=2), wraps_before_grant=0)["h"]
+
+    # The first job granted after it finds every way invalid
+    assert store.choose(dict(job, dev_addr=addresses[1], epoch=0)) == (0, False)
+    first = store.lookup(dict(job, dev_addr=addresses[2], epoch=0))
+    assert first["ctx"] == 20 and not first["h"] and not store.wrap_pending
+    assert [store.valid[20 + way] for way in range(4)] == [True, False, False, False]
+
+    # A wrap stays pending over further wraps until a lookup, and a reset drops it
+    store.epoch_wrap()
+    store.epoch_wrap()
+    assert store.lookup(dict(job, dev_addr=addresses[2], timestamp=3), wraps_before_grant=2)["ctx"] == 20
+    assert store.lookup(dict(job, dev_addr=addresses[2], timestamp=4), wraps_before_grant=2)["h"]
+    assert store.wrap_pending
+    store.reset()
+    assert not store.wrap_pending
+
+
 # Ring arithmetic
 
 def test_ring_full_and_tail():
