@@ -150,9 +150,20 @@ What the models leave out
 -------------------------
 
 - Epoch values. The epoch compare and the age test are folded into a free
-  "old" flag per way. The models take an epoch wrap as a clear of every valid
+  "old" flag per way.
+- The ordered epoch wrap. Both models take a wrap as a clear of every valid
   bit at once, while the RTL makes the clear at the lookup of the first job
-  granted after the flip, so the ordered wrap is not model-checked.
+  granted after the flip, so ``make model`` does not check the ordered wrap.
+  A copy of ``ctx_pipe.m`` was given the ordered rule: the wrap sets a
+  pending clear, every job at the input at the wrap and any later one until
+  the first that is not is marked as granted before the flip, a job granted
+  after it takes every way as invalid and clears the others at its commit,
+  and a second wrap with the first pending clears at once. That copy found no
+  violation and hit every cover, including two new ones (a job granted
+  before the flip hits after the wrap, and the first job after the flip
+  waits on way 0). It explored 21.6 million states in 701 s with two threads
+  on the shared host, which is far over the 300 s limit of ``make model``,
+  so it was not committed. ``ctx_jobs.m`` was not changed.
 - The merge arithmetic, counts, exponents and the scale sum. Data is only
   the ghost tag and freshness.
 - More than one set, and LRU with four ways. With two ways the LRU order is

@@ -117,7 +117,9 @@ Verification
   of epoch 0xFFFF that look up after the wrap, but a clear that is lost only
   where it would change a victim wait. A clear lost after an aborted job
   (case ``wrap_abort_before_lookup``) is not seen at all.
-- The Murphi models still take the wrap as an immediate clear.
+- The Murphi models still take the wrap as an immediate clear. The pipeline
+  model with the ordered wrap takes 701 s, over the 300 s limit of ``make
+  model`` (Context store ordering models, What the models leave out).
 - The context store's ``deep`` proof task (depth 112) has not been run since
   the victim rule changed. The ``prove`` and ``bmc`` tasks have.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
