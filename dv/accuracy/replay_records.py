@@ -2,6 +2,8 @@
 """Replay of top-level records under their epochs"""
 
 import argparse
+import bisect
+import functools
 import json
 import os
 import sys
@@ -9,7 +11,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
-from sdw_model import cov, drift, ingest, pack, rvt, top  # noqa: E402
+from sdw_model import control, cov, drift, ingest, pack, rvt, top  # noqa: E402
 from sdw_model.vectors_top import PARAM_FIELD  # noqa: E402
 
 ST = pack.STATUS
@@ -17,10 +19,17 @@ P = pack.param
 RECORD_BEATS = 8
 IMAGE_WORDS = 544
 ABORT_RELEASE = 64
+ABORT_CYCLE = 2
+EPOCHS = 1 << 16
 
-# Count a flip from eight cycles before irq was seen, because irq lags the flip
-# by one or two cycles. No packet of at least 27 beats is granted that close
-# before a flip, since the flip waits for the TLAST of the last one granted.
+# Parse each bank image once, since the epoch-wrap case commits the same two
+# images tens of thousands of times
+control.image_tables = functools.lru_cache(maxsize=16)(control.image_tables)
+
+# A flip is logged one to three cycles after it happens, when irq is seen.
+# A packet is granted after the cycle in which the port took its first beat
+# and before the cycle in which it took beat 2, so its epoch lies between the
+# flips surely before the first and those not surely after the second.
 FLIP_SLACK = 8
 
 
@@ -49,6 +58,14 @@ def read_memory(path):
     return memory
 
 
+@functools.lru_cache(maxsize=16)
+def cached_image(memory_id, address):
+    return image_at(MEMORIES[memory_id], address)
+
+
+MEMORIES = {}
+
+
 def image_at(memory, address):
     words = [memory.get(address + 8 * index, 0) for index in range(IMAGE_WORDS)]
     return b"".join(word.to_bytes(8, "little") for word in words)
@@ -70,7 +87,7 @@ def read_events(path):
             if not fields:
                 continue
             kind = fields[0]
-            if kind in ("grant", "cut", "record", "tlast") and len(fields) == 3:
+            if kind in ("grant", "beat2", "cut", "record", "tlast") and len(fields) == 3:
                 events.append((kind, int(fields[2]), int(fields[1])))
             elif kind in ("flip", "reset", "abort") and len(fields) == 2:
                 events.append((kind, int(fields[1]), None))
@@ -90,7 +107,7 @@ def fields(words):
 def split_segments(events):
     """Cut the event log at each reset; every event keeps its cycle."""
     def fresh():
-        return {"grants": [], "flips": [], "records": [], "aborts": [], "cuts": [], "tlasts": {}}
+        return {"grants": [], "flips": [], "records": [], "aborts": [], "cuts": [], "tlasts": {}, "beat2": {}}
 
     segments = [fresh()]
     for kind, cycle, value in events:
@@ -102,6 +119,8 @@ def split_segments(events):
             segment["grants"].append((value, cycle))
         elif kind == "tlast":
             segment["tlasts"][value] = cycle
+        elif kind == "beat2":
+            segment["beat2"][value] = cycle
         elif kind == "flip":
             segment["flips"].append(cycle)
         elif kind == "record":
@@ -114,16 +133,24 @@ def split_segments(events):
 
 
 def abort_job(engine, beats, lookup, written):
-    """Replay an aborted job up to what its record says happened in the context store."""
+    """Replay an aborted job up to what its record says happened in the context store.
+
+    Returns the job descriptor and the ABORTED record the interface
+    specification gives: sequence, status, bank, epoch, the two context flags
+    and the header fields as received, every computed field zero.
+    """
     bank = engine.banks.active
     tab, cal = engine.banks.tabs[bank], engine.banks.cals[bank]
     desc = {"seq": engine.seq, "bank": bank, "epoch": engine.banks.epoch, "param": dict(engine.param)}
     slot = engine.seq % P("N_JOBS")
     engine.seq = (engine.seq + 1) & 0xFFFF
-    if not lookup:
-        return desc
     samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"])
     desc["hdr"] = hdr_event["hdr"]
+    stat = {"status": ST["ST_ABORTED"], "n_snap": 0, "ctx_restart": 0, "ctx_written": written,
+            "ctx_lookup": lookup, "count": 0, "offset_step": 0}
+    want = control.record_words(desc, stat)
+    if not lookup:
+        return desc, want
     cal_samples, _, _, _ = drift.process(samples, desc, lambda a: cal[a])
     unit = cov.Cov()
     cov_beats = []
@@ -144,7 +171,7 @@ def abort_job(engine, beats, lookup, written):
         engine.store.merge_job(decision, entries, exponent, scale, desc["param"]["forget_shift"])
     else:
         engine.store.abort_pinned([decision["ctx"]])
-    return desc
+    return desc, want
 
 
 def smoothing_modelled(packets, image_plain, image_smooth):
@@ -176,14 +203,17 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
         if flips[index] <= flips[index - 1]:
             raise Failure("segment %d: flip log out of order" % number)
 
-    # Check that every flip waited for the TLAST of each packet granted before it
-    for flip in flips:
-        for packet_index, granted in grants:
-            if granted < flip - FLIP_SLACK:
-                tlast = segment["tlasts"].get(packet_index)
-                if tlast is None or tlast >= flip:
-                    raise Failure("segment %d: flip seen at cycle %d while packet %d, granted at cycle %d, "
-                                  "was open" % (number, flip, packet_index, granted))
+    # Check that every flip waited for the TLAST of each packet surely granted before it
+    for packet_index, _ in grants:
+        second = segment["beat2"].get(packet_index)
+        if second is None:
+            continue
+        tlast = segment["tlasts"].get(packet_index)
+        for flip in flips[bisect.bisect_right(flips, second + FLIP_SLACK):]:
+            if tlast is None or tlast >= flip:
+                raise Failure("segment %d: flip seen at cycle %d while packet %d, whose beat 2 was taken at "
+                              "cycle %d, was open" % (number, flip, packet_index, second))
+            break
 
     engine = top.Engine(defer=True)
     for register, value in plan["param"].items():
@@ -194,17 +224,25 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
     counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes),
               "done_after_abort": 0}
 
-    # Only the record whose write address was out may finish after an abort
+    # Only the record whose write address was out may finish after an abort.
+    # The abort is logged at the first access cycle of its write. A packet
+    # whose beat 2 came at most one cycle later was granted by then and is
+    # aborted, one whose first beat came in that cycle or later was not, and
+    # one in between may go either way.
     for abort in segment["aborts"]:
         normal = aborted = 0
-        for (record_number, done), (_, granted) in zip(writes, grants):
+        for (record_number, done), (packet_index, granted) in zip(writes, grants):
+            second = segment["beat2"].get(packet_index, granted + 2)
             if done <= abort or granted >= abort:
                 continue
+            surely_before = second <= abort + 1
             if fields(records[record_number])["status"] == ST["ST_ABORTED"]:
-                if done < abort + ABORT_RELEASE - 2:
-                    raise Failure("segment %d: record %d ABORTED %d cycles after the abort, before the "
+                if done < abort + ABORT_CYCLE + ABORT_RELEASE - 2:
+                    raise Failure("segment %d: record %d ABORTED %d cycles after the abort write, before the "
                                   "release" % (number, record_number, done - abort))
                 aborted += 1
+            elif not surely_before:
+                continue
             elif aborted:
                 raise Failure("segment %d: record %d retired normally after an ABORTED one of the same "
                               "abort" % (number, record_number))
@@ -223,26 +261,29 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
         where = "segment %d record %d (packet %d, granted at cycle %d)" % (number, position, packet_index,
                                                                            granted)
 
-        # Find the epoch active at the grant from the flip log
-        active = sum(1 for cycle in flips if cycle - FLIP_SLACK <= granted)
-        if got["epoch"] != active:
-            raise Failure("%s: epoch %d, but epoch %d was active at its first header beat"
-                          % (where, got["epoch"], active))
+        # Find the flips before the grant from the flip log
+        second = segment["beat2"].get(packet_index, granted + 2)
+        lowest = bisect.bisect_right(flips, granted + 1)
+        highest = bisect.bisect_left(flips, second + FLIP_SLACK - 1)
+        matching = [count for count in range(max(lowest, committed), highest + 1)
+                    if count % EPOCHS == got["epoch"]]
+        if not matching:
+            raise Failure("%s: epoch %d, but %d to %d flips came before its grant"
+                          % (where, got["epoch"], lowest, highest))
         if got["seq"] != position & 0xFFFF:
             raise Failure("%s: sequence number %d, expected %d" % (where, got["seq"], position))
 
         # Bring the model to the record's epoch
-        if got["epoch"] < engine.banks.epoch:
-            raise Failure("%s: epoch %d after epoch %d" % (where, got["epoch"], engine.banks.epoch))
-        while engine.banks.epoch < got["epoch"]:
+        while committed < matching[0]:
             commit = commits[committed]
             committed += 1
-            if not engine.load(commit["bank"], image_at(memory, commit["address"])):
+            if not engine.load(commit["bank"], cached_image(id(memory), commit["address"])):
                 raise Failure("%s: the model refuses the image of epoch %d" % (where, commit["epoch"]))
             if not engine.commit(commit["bank"]):
                 raise Failure("%s: the model refuses the commit of epoch %d" % (where, commit["epoch"]))
-            log("segment %d: epoch %d on bank %d (%s)" % (number, commit["epoch"], commit["bank"],
-                                                          commit["describe"]))
+            if len(commits) < 1000 or committed > len(commits) - 8:
+                log("segment %d: epoch %d on bank %d (%s)" % (number, commit["epoch"], commit["bank"],
+                                                              commit["describe"]))
         if got["bank"] != engine.banks.active:
             raise Failure("%s: bank %d, but epoch %d is on bank %d" % (where, got["bank"], got["epoch"],
                                                                      engine.banks.active))
@@ -250,9 +291,13 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
         if got["status"] == ST["ST_ABORTED"]:
             if got["written"] and not got["lookup"]:
                 raise Failure("%s: CTX_WRITTEN without CTX_LOOKUP" % where)
-            if got["n_src"] or any(words[3:8]):
-                raise Failure("%s: ABORTED record carries a result" % where)
-            desc = abort_job(engine, packets[packet_index], got["lookup"], got["written"])
+            desc, want = abort_job(engine, packets[packet_index], got["lookup"], got["written"])
+            if words != want:
+                for beat in range(RECORD_BEATS):
+                    if words[beat] != want[beat]:
+                        log("MISMATCH %s beat %d: got %016x, ABORTED record %016x"
+                            % (where, beat, words[beat], want[beat]))
+                raise Failure("%s: ABORTED record differs from the interface specification's fields" % where)
 
             # Track the epoch a finished write-back left in the context, and forget an invalidated one
             if got["written"]:
@@ -312,6 +357,7 @@ def main():
                 raise Failure("missing %s" % name)
         packets = read_packets(os.path.join(args.vec_dir, "iq.hex"))
         memory = read_memory(os.path.join(args.vec_dir, "mem.hex"))
+        MEMORIES[id(memory)] = memory
         with open(os.path.join(args.vec_dir, "replay.json")) as handle:
             plan = json.load(handle)
         events = read_events(os.path.join(args.vec_dir, "events.txt"))

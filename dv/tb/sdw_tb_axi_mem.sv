@@ -72,6 +72,15 @@ module sdw_tb_axi_mem
   longint unsigned       cycle = 0;
   logic [AXI_ADDR_W-1:0] pending_addr;
 
+  // A stray B and R offered in the first cycles after the block's reset, as
+  // from a subordinate that drops its transfers a few cycles late
+  localparam int unsigned STRAY_CYCLES = 3;
+  logic                  stray_armed = 1'b0;
+  int unsigned           stray_b_start = 0;
+  int unsigned           stray_b_left = 0;
+  int unsigned           stray_r_start = 0;
+  int unsigned           stray_r_left = 0;
+
   function automatic int unsigned next_random();
     rng_state = rng_state * 32'd1664525 + 32'd1013904223;
     return rng_state >> 8;
@@ -125,6 +134,27 @@ module sdw_tb_axi_mem
       b_pending = 1'b0;
       aw_queue.delete();
       rng_state = seed | 32'h1;
+      stray_b_start = stray_armed ? 2 : 0;
+      stray_b_left = 0;
+    end else if (stray_b_start != 0 || stray_b_left != 0) begin
+      if (stray_b_start != 0) begin
+        stray_b_start--;
+        if (stray_b_start == 0) begin
+          bvalid <= 1'b1;
+          bid    <= 4'd1;
+          bresp  <= RESP_OKAY;
+          stray_b_left = STRAY_CYCLES;
+        end
+      end else begin
+        if (bready) $fatal(1, "TEST FAILED top: a stray write response was accepted after reset");
+        stray_b_left--;
+        if (stray_b_left == 0) begin
+          bvalid <= 1'b0;
+          stray_armed = 1'b0;
+        end
+      end
+      awready <= 1'b0;
+      wready  <= 1'b0;
     end else begin
       if (awvalid && awready) begin
         if (awburst != BURST_INCR) $fatal(1, "TEST FAILED top: write burst type %0d", awburst);
@@ -206,6 +236,28 @@ module sdw_tb_axi_mem
       rresp   <= RESP_OKAY;
       r_active = 1'b0;
       ar_queue.delete();
+      stray_r_start = stray_armed ? 2 : 0;
+      stray_r_left = 0;
+    end else if (stray_r_start != 0 || stray_r_left != 0) begin
+      if (stray_r_start != 0) begin
+        stray_r_start--;
+        if (stray_r_start == 0) begin
+          rvalid <= 1'b1;
+          rid    <= '0;
+          rdata  <= 64'hDEAD_BEEF_DEAD_BEEF;
+          rresp  <= RESP_OKAY;
+          rlast  <= 1'b1;
+          stray_r_left = STRAY_CYCLES;
+        end
+      end else begin
+        if (rready) $fatal(1, "TEST FAILED top: a stray read response was accepted after reset");
+        stray_r_left--;
+        if (stray_r_left == 0) begin
+          rvalid <= 1'b0;
+          rlast  <= 1'b0;
+        end
+      end
+      arready <= 1'b0;
     end else begin
       if (arvalid && arready) begin
         if (arburst != BURST_INCR) $fatal(1, "TEST FAILED top: read burst type %0d", arburst);

@@ -378,12 +378,39 @@ module tb_top;
   endtask
 
   // IQ source: sends released packets with their gaps and random valid holes
+  logic               src_tvalid;
+  logic [TDATA_W-1:0] src_tdata;
+  logic [TUSER_W-1:0] src_tuser;
+  logic               src_tlast;
+  logic               late_tvalid = 1'b0;
+  logic [TDATA_W-1:0] late_tdata = '0;
+  logic [TUSER_W-1:0] late_tuser = '0;
+  logic               late_tlast = 1'b0;
+  logic               mid_cycle_drive = 1'b0;
+  logic               hold_first_beat = 1'b0;
+  logic               source_parked = 1'b0;
+
+  // Copy the source to the port a quarter cycle after the edge when asked, so
+  // that a path from tvalid to tready changes tready between edges
+  always @(posedge clk) begin
+    #(CLK_HALF / 2);
+    late_tvalid = src_tvalid;
+    late_tdata  = src_tdata;
+    late_tuser  = src_tuser;
+    late_tlast  = src_tlast;
+  end
+
+  assign s_axis_tvalid = mid_cycle_drive ? late_tvalid : src_tvalid;
+  assign s_axis_tdata  = mid_cycle_drive ? late_tdata : src_tdata;
+  assign s_axis_tuser  = mid_cycle_drive ? late_tuser : src_tuser;
+  assign s_axis_tlast  = mid_cycle_drive ? late_tlast : src_tlast;
+
   initial begin
     int unsigned index;
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata  = '0;
-    s_axis_tuser  = '0;
-    s_axis_tlast  = 1'b0;
+    src_tvalid = 1'b0;
+    src_tdata  = '0;
+    src_tuser  = '0;
+    src_tlast  = 1'b0;
     index = 0;
     wait (tb_ready);
     @(posedge clk);
@@ -391,11 +418,11 @@ module tb_top;
       // Drop valid only when the next beat cannot follow at once, so that one
       // time step never carries two assignments to it
       if (index >= iq_data.size() || packets_sent >= packets_released) begin
-        s_axis_tvalid <= 1'b0;
+        src_tvalid <= 1'b0;
         while (index >= iq_data.size() || packets_sent >= packets_released) @(posedge clk);
       end
       if (iq_gap[index] != 0 || (next_random() % 100) >= stream_ready_percent) begin
-        s_axis_tvalid <= 1'b0;
+        src_tvalid <= 1'b0;
         repeat (iq_gap[index]) @(posedge clk);
         while ((next_random() % 100) >= stream_ready_percent) @(posedge clk);
       end
@@ -413,10 +440,18 @@ module tb_top;
         end
       end
 
-      s_axis_tvalid <= 1'b1;
-      s_axis_tdata  <= iq_data[index];
-      s_axis_tuser  <= iq_user[index];
-      s_axis_tlast  <= iq_last[index];
+      // Park at a first beat while a placed access is set up
+      if (hold_first_beat && (index == 0 || iq_last[index-1])) begin
+        src_tvalid <= 1'b0;
+        source_parked = 1'b1;
+        do @(posedge clk); while (hold_first_beat);
+        source_parked = 1'b0;
+      end
+
+      src_tvalid <= 1'b1;
+      src_tdata  <= iq_data[index];
+      src_tuser  <= iq_user[index];
+      src_tlast  <= iq_last[index];
       // Sample the handshake at the falling edge, then take the rising edge
       forever begin
         @(negedge clk);
@@ -427,6 +462,9 @@ module tb_top;
       if (index == 0 || iq_last[index-1]) begin
         packets_granted++;
         if (event_fd != 0) $fdisplay(event_fd, "grant %0d %0d", packets_sent, cycle);
+      end
+      if (index >= 2 && !iq_last[index-1] && !iq_last[index-2] && (index == 2 || iq_last[index-3])) begin
+        if (event_fd != 0) $fdisplay(event_fd, "beat2 %0d %0d", packets_sent, cycle);
       end
       if (iq_last[index]) begin
         tlast_cycle[packets_sent] = cycle;
@@ -554,6 +592,83 @@ module tb_top;
     end
   end
 
+  // Port monitors, sampled at the falling edge for the rising edge that
+  // follows, which they name by the current cycle count
+  int unsigned     port_beat = 0;
+  longint unsigned first_accept = 0;
+  int unsigned     first_beats_seen = 0;
+  logic            guard_on = 1'b1;
+  longint unsigned guard_start = 0;
+  longint unsigned guard_end = 0;
+  longint unsigned guard_offered = 0;
+  longint unsigned packet_stalls = 0;
+  longint unsigned boundary_stalls = 0;
+  longint unsigned stream_beats = 0;
+  longint unsigned load_grants = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      port_beat    = 0;
+      first_accept = 0;
+      guard_on     = 1'b1;
+      guard_start  = 0;
+      guard_end    = 0;
+    end else if (tb_ready) begin
+      // Count stalls inside packets and at first beats
+      if (s_axis_tvalid && !s_axis_tready) begin
+        if (port_beat != 0) packet_stalls++;
+        else boundary_stalls++;
+      end
+
+      // A first beat taken after an abort or a reset waits in the port stage
+      // with at most one more beat until ENABLE is written
+      if (guard_on && guard_end == 0 && s_axis_tvalid && !s_axis_tready &&
+          (port_beat == 0 || (port_beat >= 2 && first_accept >= guard_start)))
+        guard_offered++;
+      if (s_axis_tvalid && s_axis_tready) begin
+        stream_beats++;
+        if (port_beat == 0) begin
+          first_accept = cycle;
+          first_beats_seen++;
+          if (m_axi_rready) load_grants++;
+        end
+        if (guard_on && port_beat >= 2 && first_accept >= guard_start &&
+            (guard_end == 0 || cycle <= guard_end)) begin
+          $display("TEST FAILED top %s: beat %0d of a packet taken at cycle %0d, before the grant that follows an ENABLE write",
+                   vec_dir, port_beat, cycle);
+          $fatal(1);
+        end
+        port_beat = s_axis_tlast ? 0 : port_beat + 1;
+      end
+      if (guard_on && guard_end != 0 && cycle > guard_end) guard_on = 1'b0;
+
+      // Note register writes at the edge that performs them
+      if (psel && penable && pwrite && !pready) begin
+        if (paddr == REG_ABORT && pwdata[0]) begin
+          guard_on    = 1'b1;
+          guard_start = cycle;
+          guard_end   = 0;
+        end
+        if (paddr == REG_CTRL && pwdata[0] && guard_on && guard_end == 0) guard_end = cycle + 1;
+      end
+    end
+  end
+
+  // Check that tready changes only at a rising edge
+  realtime last_rise = 0;
+  longint unsigned tready_between_edges = 0;
+
+  always @(posedge clk) last_rise = $realtime;
+
+  always @(s_axis_tready) begin
+    if (tb_ready && rst_n === 1'b1 && $realtime != last_rise) begin
+      tready_between_edges++;
+      if (tready_between_edges == 1)
+        $display("top: s_axis_tready changed %0.3f ns after the edge at cycle %0d, with tvalid %0b",
+                 $realtime - last_rise, cycle, s_axis_tvalid);
+    end
+  end
+
   // Check ports while reset is in force
   logic [1:0] reset_edges = '0;
 
@@ -630,6 +745,197 @@ module tb_top;
              done - released);
   endtask
 
+  // Reset in traffic with an access on every port in the first cycle after
+  // it: an APB read or write, an IQ first beat and a stray B and R
+  task automatic reset_ports(input int unsigned low_cycles, input logic write,
+                             input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value);
+    longint unsigned released;
+    longint unsigned done;
+    logic [APB_DATA_W-1:0] data;
+    apb_lock.get();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    source_flush = 1'b1;
+    $fdisplay(event_fd, "reset %0d", cycle);
+    $display("top: reset at cycle %0d, %0d packets granted, %0d records", cycle, packets_granted,
+             records_seen);
+    repeat (2) @(posedge clk);
+    records_expected -= packets_granted - records_seen;
+    packets_granted = records_seen;
+    ring_slot_reset = records_seen;
+    u_mem.stray_armed = 1'b1;
+    repeat (low_cycles) @(posedge clk);
+
+    // Release and start the transfer with its setup phase in the first cycle after reset
+    rst_n <= 1'b1;
+    @(negedge clk);
+    released = cycle;
+    repeat (2) @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= write ? value : '0;
+    pstrb   <= write ? 4'hF : 4'h0;
+    pprot   <= 3'b000;
+    @(negedge clk);
+    if (!s_axis_tvalid || s_axis_tready !== 1'b0 || !m_axi_bvalid || !m_axi_rvalid) begin
+      $display("TEST FAILED top %s: first cycle after reset has tvalid %b tready %b bvalid %b rvalid %b, wanted 1 0 1 1",
+               vec_dir, s_axis_tvalid, s_axis_tready, m_axi_bvalid, m_axi_rvalid);
+      $fatal(1);
+    end
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    if (s_axis_tready !== 1'b1) begin
+      $display("TEST FAILED top %s: s_axis_tready low in the second cycle after reset", vec_dir);
+      $fatal(1);
+    end
+    while (!pready) @(negedge clk);
+    done = cycle;
+    if (pslverr !== 1'b0 || (!write && prdata !== value)) begin
+      $display("TEST FAILED top %s: %s of %h after reset gave %h pslverr %0d, expected %h", vec_dir,
+               write ? "write" : "read", addr, prdata, pslverr, value);
+      $fatal(1);
+    end
+    if (done - released != 4) begin
+      $display("TEST FAILED top %s: transfer after reset completed %0d cycles after release, expected 4",
+               vec_dir, done - released);
+      $fatal(1);
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+    repeat (2) @(posedge clk);
+    if (u_mem.stray_armed) begin
+      $display("TEST FAILED top %s: the memory offered no stray response after reset", vec_dir);
+      $fatal(1);
+    end
+
+    // Read a written register back
+    if (write) begin
+      apb_read(addr, data);
+      if (data !== value) begin
+        $display("TEST FAILED top %s: %h written in the first cycle after reset reads %h", vec_dir,
+                 addr, data);
+        $fatal(1);
+      end
+    end
+    $display("top: %s %h after reset completed %0d cycles after release, stray B and R left waiting",
+             write ? "write" : "read", addr, done - released);
+  endtask
+
+  // Place a register write against the first beat of the next packet: the
+  // write's first access cycle comes OFFSET cycles after the cycle in which
+  // the port takes the beat (-1 to 2)
+  task automatic write_at_grant(input logic [APB_ADDR_W-1:0] addr,
+                                input logic [APB_DATA_W-1:0] data, input int offset,
+                                input int unsigned release_count);
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned       start;
+    longint unsigned       write_at;
+    int unsigned           grants_before;
+    logic                  error;
+
+    // Park the source at the first beat and wait until a grant is possible
+    hold_first_beat = 1'b1;
+    packets_released = release_count;
+    start = cycle;
+    while (!source_parked) begin
+      @(posedge clk);
+      if (cycle - start > 400000) begin
+        $display("TEST FAILED top %s: the source never reached the placed packet", vec_dir);
+        $fatal(1);
+      end
+    end
+    do begin
+      apb_read(REG_STATUS, status);
+      if (cycle - start > 400000) begin
+        $display("TEST FAILED top %s: STATUS.ACCEPTING never set before a placed write", vec_dir);
+        $fatal(1);
+      end
+    end while (!status[0]);
+
+    // Release the beat in the setup or an access cycle of the write
+    apb_lock.get();
+    grants_before = first_beats_seen;
+    @(negedge clk);
+    if (offset == 2) hold_first_beat = 1'b0;
+    @(negedge clk);
+    if (offset == 1) hold_first_beat = 1'b0;
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= addr;
+    pwdata  <= data;
+    pstrb   <= 4'hF;
+    pprot   <= 3'b000;
+    @(negedge clk);
+    if (offset == 0) hold_first_beat = 1'b0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    if (offset == -1) hold_first_beat = 1'b0;
+    write_at = cycle;
+    while (!pready) @(negedge clk);
+    error = pslverr;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+    if (error) begin
+      $display("TEST FAILED top %s: placed write %h <= %h gave pslverr", vec_dir, addr, data);
+      $fatal(1);
+    end
+
+    // Compare the write's first access cycle with the cycle that took the first beat
+    while (first_beats_seen == grants_before) begin
+      @(posedge clk);
+      if (cycle - write_at > 100) begin
+        $display("TEST FAILED top %s: no grant within 100 cycles of a placed write", vec_dir);
+        $fatal(1);
+      end
+    end
+    if (longint'(write_at) - longint'(first_accept) != longint'(offset)) begin
+      $display("TEST FAILED top %s: placement missed, first access cycle %0d and first beat taken in cycle %0d, wanted %0d apart",
+               vec_dir, write_at, first_accept, offset);
+      $fatal(1);
+    end
+    $display("top: write %h <= %h in cycle %0d, first beat taken in cycle %0d", addr, data, write_at,
+             first_accept);
+  endtask
+
+  // Commit the other bank again and again, each loaded from its own image
+  task automatic commit_loop(input longint unsigned count);
+    logic [APB_DATA_W-1:0] bank_status;
+    logic                  bank;
+    longint unsigned       start;
+    apb_read(REG_BANK_STATUS, bank_status);
+    if (!bank_status[8]) begin
+      $display("TEST FAILED top %s: commit loop without an active bank", vec_dir);
+      $fatal(1);
+    end
+    bank = bank_status[9];
+    for (longint unsigned number = 0; number < count; number++) begin
+      bank = !bank;
+      apb_write(REG_LOAD_CTRL, {30'd0, 1'b1, bank}, 1'b0);
+      apb_write(REG_COMMIT, {31'd0, bank}, 1'b0);
+      start = cycle;
+      do begin
+        apb_read(REG_BANK_STATUS, bank_status);
+        if (cycle - start > 20000) begin
+          $display("TEST FAILED top %s: commit %0d of the loop did not flip", vec_dir, number);
+          $fatal(1);
+        end
+      end while (!(bank_status[8] && bank_status[9] == bank && bank_status[4*(!bank)+:3] == 3'd0));
+      if (event_fd != 0) $fdisplay(event_fd, "flip %0d", cycle);
+      if ((number + 1) % 4096 == 0)
+        $display("top: %0d of %0d commits of the loop at cycle %0d", number + 1, count, cycle);
+    end
+  endtask
+
   // Command script
   task automatic run_commands();
     int fd;
@@ -640,6 +946,7 @@ module tb_top;
     logic [APB_DATA_W-1:0] data;
     longint unsigned count;
     longint unsigned start;
+    int offset;
     int line_no;
     fd = $fopen({vec_dir, "/cmd.txt"}, "r");
     if (fd == 0) $fatal(1, "TEST FAILED top: missing cmd.txt");
@@ -722,7 +1029,7 @@ module tb_top;
         end
         "abort": begin
           apb_write(REG_ABORT, 32'h1, 1'b0);
-          if (event_fd != 0) $fdisplay(event_fd, "abort %0d", cycle);
+          if (event_fd != 0) $fdisplay(event_fd, "abort %0d", guard_start);
         end
         "read_error_after": begin
           void'($fscanf(fd, "%d", count));
@@ -735,6 +1042,84 @@ module tb_top;
         "note": begin
           void'($fgets(op, fd));
           $display("top: cycle %0d,%s", cycle, op.substr(0, op.len() - 2));
+        end
+        "irq": begin
+          void'($fscanf(fd, "%d", count));
+          @(negedge clk);
+          if (irq !== 1'(count)) begin
+            $display("TEST FAILED top %s: irq is %b at cycle %0d, expected %0d", vec_dir, irq, cycle,
+                     count);
+            $fatal(1);
+          end
+        end
+        "records_now": begin
+          void'($fscanf(fd, "%d", count));
+          if (records_seen != count) begin
+            $display("TEST FAILED top %s: %0d records at cycle %0d, expected %0d", vec_dir,
+                     records_seen, cycle, count);
+            $fatal(1);
+          end
+        end
+        "write_at_grant": begin
+          void'($fscanf(fd, "%h %h %d %d", addr, value, offset, count));
+          write_at_grant(APB_ADDR_W'(addr), value, offset, int'(count));
+        end
+        "stream_ready": begin
+          void'($fscanf(fd, "%d", count));
+          stream_ready_percent = int'(count);
+        end
+        "mid_cycle": begin
+          void'($fscanf(fd, "%d", count));
+          mid_cycle_drive = (count != 0);
+        end
+        "stalls_clear": begin
+          packet_stalls = 0;
+          boundary_stalls = 0;
+          stream_beats = 0;
+        end
+        "stalls_check": begin
+          void'($fscanf(fd, "%d", count));
+          $display("top: %0d beats, %0d stalled cycles inside packets, %0d at first beats",
+                   stream_beats, packet_stalls, boundary_stalls);
+          if (stream_beats < count || packet_stalls != 0) begin
+            $display("TEST FAILED top %s: %0d beats (at least %0d wanted) with %0d stalled cycles inside packets",
+                     vec_dir, stream_beats, count, packet_stalls);
+            $fatal(1);
+          end
+        end
+        "guard_check": begin
+          void'($fscanf(fd, "%d", count));
+          $display("top: a first beat was offered for %0d cycles with grants refused", guard_offered);
+          if (guard_offered < count) begin
+            $display("TEST FAILED top %s: a first beat offered for %0d cycles between abort and ENABLE, at least %0d wanted",
+                     vec_dir, guard_offered, count);
+            $fatal(1);
+          end
+          guard_offered = 0;
+        end
+        "load_grants_clear": begin
+          load_grants = 0;
+        end
+        "load_grants_check": begin
+          void'($fscanf(fd, "%d", count));
+          $display("top: %0d first beats taken while a load ran", load_grants);
+          if (load_grants < count) begin
+            $display("TEST FAILED top %s: %0d first beats taken while the load of a committed bank ran, at least %0d wanted",
+                     vec_dir, load_grants, count);
+            $fatal(1);
+          end
+        end
+        "log_flips": begin
+          void'($fscanf(fd, "%d", count));
+          log_flips = (count != 0);
+        end
+        "reset_ports": begin
+          void'($fscanf(fd, "%d %d %h %h", count, offset, addr, value));
+          reset_ports(int'(count), offset != 0, APB_ADDR_W'(addr), value);
+        end
+        "commit_loop": begin
+          void'($fscanf(fd, "%d", count));
+          commit_loop(count);
         end
         "end": begin
           break;
@@ -831,6 +1216,11 @@ module tb_top;
                  max_solve_interval);
         $fatal(1);
       end
+    end
+    if (tready_between_edges != 0) begin
+      $display("TEST FAILED top %s: s_axis_tready changed between clock edges %0d times", vec_dir,
+               tready_between_edges);
+      $fatal(1);
     end
     $display("TEST PASSED top %s", vec_dir);
     $finish;

@@ -193,7 +193,7 @@ class Plan:
 
     # Files
 
-    def files(self, out_dir, mem_ready=80, stream_ready=100):
+    def files(self, out_dir, mem_ready=80, stream_ready=100, watchdog=None):
         self.cmds.append("end")
         with open(os.path.join(out_dir, "iq.hex"), "w") as handle:
             for tdata, tuser, tlast, gap in self.beats:
@@ -207,7 +207,7 @@ class Plan:
         with open(os.path.join(out_dir, "expect.txt"), "w") as handle:
             handle.write("max_latency 0\nring_base %d\nring_log2 %d\nallow_drops 0\nwatchdog %d\n"
                          "stream_ready_percent %d\nmem_ready_percent %d\nreplay 1\nlog_flips 1\n"
-                         % (RING_BASE, RING_LOG2, WATCHDOG, stream_ready, mem_ready))
+                         % (RING_BASE, RING_LOG2, watchdog or WATCHDOG, stream_ready, mem_ready))
         with open(os.path.join(out_dir, "cmd.txt"), "w") as handle:
             handle.write("\n".join(self.cmds) + "\n")
         with open(os.path.join(out_dir, "replay.json"), "w") as handle:
