@@ -13,7 +13,7 @@ LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
 .PHONY: all lint test test-model test-sim elab model formal mutants synth pnr clean ci \
-	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4
+	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 epoch-wrap
 
 all: lint test elab
 
@@ -86,6 +86,18 @@ use-case-3:
 	$(BUILD)/use_case_3/obj/Vtb_top +vec_dir=$(BUILD)/use_case_3/vec +seed=3 \
 	  +verilator+rand+reset+2 +verilator+seed+3 | tee $(BUILD)/use_case_3/sim.log
 	grep -q "TEST PASSED" $(BUILD)/use_case_3/sim.log
+
+# Epoch wrap from 0xFFFF to 0 through the RTL: 65,536 commits, then the replay (outside CI)
+epoch-wrap:
+	@mkdir -p $(BUILD)/epoch_wrap/vec
+	$(PYTHON) dv/model/gen_vectors.py --unit top --case epoch_wrap --seed nominal --out $(BUILD)/epoch_wrap/vec
+	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/epoch_wrap/obj
+	$(BUILD)/epoch_wrap/obj/Vtb_top +vec_dir=$(BUILD)/epoch_wrap/vec +seed=1 \
+	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/epoch_wrap/sim.log
+	grep -q "TEST PASSED" $(BUILD)/epoch_wrap/sim.log
+	$(PYTHON) dv/accuracy/replay_records.py $(BUILD)/epoch_wrap/vec | tee $(BUILD)/epoch_wrap/replay.log
+	grep -q "REPLAY PASSED" $(BUILD)/epoch_wrap/replay.log
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

@@ -59,6 +59,16 @@ jobs (records with status ``ST_OK`` or ``ST_NO_SOURCE``). The interval is the
 time from the first to the last solve record, divided by the solves in
 between, so the start from idle is left out. The test fails above the limit.
 
+Port monitors sample every port at the falling edge. They check in every
+case that ``s_axis_tready`` changes only at a rising edge (a case must drive
+the port between edges, with ``mid_cycle 1``, for this to show a path from
+``s_axis_tvalid``) and that no packet is granted between an abort or a reset
+and the next write of ``ENABLE`` as 1. A grant is not seen at the port, so
+the second check reads it from the port stage: a packet whose first beat the
+port took after the abort write's first access cycle, or whose beat 2 still
+waits 16 cycles after that cycle, has not been granted, and the port must not
+take its beat 2 before the second cycle after the ``ENABLE`` write.
+
 The testbench reads these files from the case's vector folder:
 
 .. list-table::
@@ -113,6 +123,24 @@ The testbench reads these files from the case's vector folder:
      - Every PERIOD cycles, read HEAD and write it to TAIL (0 stops).
    * - ``write_error_next``, ``read_error_next``
      - Answer the next write or read burst with SLVERR.
+   * - ``irq LEVEL``
+     - The ``irq`` pin must be at LEVEL at the next falling edge.
+   * - ``records_now N``
+     - Exactly N records must have been checked.
+   * - ``write_at_grant ADDR DATA OFFSET N``
+     - Release packets up to the Nth, park the source at the Nth's first
+       beat until ``STATUS.ACCEPTING`` reads 1, then write DATA to ADDR so
+       that the write's first access cycle comes OFFSET cycles (-1 to 2)
+       after the cycle in which the port takes the beat. The test fails if
+       the port shows another distance.
+   * - ``stream_ready PERCENT``, ``mid_cycle 0|1``
+     - Change the share of cycles in which the source offers a beat, and
+       drive the IQ port a quarter cycle after the rising edge instead of at
+       it.
+   * - ``stalls_clear``, ``stalls_check BEATS``
+     - Clear the port counters, then require at least BEATS beats taken and
+       no cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low, inside
+       a packet or at a first beat.
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
 
@@ -135,6 +163,8 @@ that prints ``REPLAY PASSED``. You can run it by hand on any such folder.
      - Logged when
    * - ``grant P CYCLE``
      - The first header beat of packet P of ``iq.hex`` is accepted
+   * - ``beat2 P CYCLE``
+     - Beat 2 of packet P is accepted
    * - ``cut P CYCLE``
      - A reset cuts packet P, and the source skips its remaining beats
    * - ``tlast P CYCLE``
@@ -145,7 +175,7 @@ that prints ``REPLAY PASSED``. You can run it by hand on any such folder.
      - ``irq`` is seen high with only ``COMMIT_DONE`` enabled, after which
        the testbench clears the bit
    * - ``abort CYCLE``
-     - The write to ``ABORT`` completes
+     - The first access cycle of the write to ``ABORT``
    * - ``reset CYCLE``
      - The ``reset`` command asserts ``rst_n``
 
@@ -154,27 +184,32 @@ engine. Within a part, records are matched with granted packets in order.
 Grants without a record are allowed only before a reset. For every record, the
 checker confirms the following:
 
-- The epoch equals the number of flips logged up to eight cycles after the
-  grant of the packet. The flip is seen one or two cycles late. Every packet
-  of these cases is at least 27 beats long, and the flip waits for the TLAST
-  of the last packet granted, so no packet is granted in the 26 cycles before
-  a flip.
-- Every packet granted before a flip had its TLAST accepted before the
-  cycle in which the flip was seen.
+- The epoch equals, modulo 2^16, a number of flips between those logged by
+  the cycle after the packet's first beat was accepted and those logged
+  before the seventh cycle after its beat 2 was accepted. The packet is
+  granted between these two beats, and the flip is seen one to three cycles
+  late. The first count that matches is taken, so the replay follows the
+  epoch across a wrap.
+- Every packet whose beat 2 was accepted more than eight cycles before a
+  flip was seen had its TLAST accepted before that cycle.
 - The sequence number counts from zero after every reset.
 - The bank is the one committed for that epoch.
 - A tag last seen under another epoch restarts its context. This rule is
   checked from the records alone, apart from the model.
 - The record equals the bit-true model's, with the model's banks loaded and
   committed up to the record's epoch from the images in memory. An ABORTED
-  record must carry no result. If its ``CTX_LOOKUP`` is set, the model makes
-  the lookup, and if ``CTX_WRITTEN`` is also set, the merge is kept.
-  Otherwise the context is invalidated. The other fields of an ABORTED
-  record are not compared.
+  record must equal the interface specification's: sequence number, status,
+  bank, epoch, the two context flags and the header fields of the packet,
+  with every computed field zero. If its ``CTX_LOOKUP`` is set, the model
+  makes the lookup, and if ``CTX_WRITTEN`` is also set, the merge is kept.
+  Otherwise the context is invalidated.
 - Of the jobs granted before an abort, at most one record retires normally
-  after the abort is logged, and it comes before every ABORTED one. No
-  ABORTED record completes earlier than 62 cycles after the logged abort,
-  which allows two cycles of logging offset on the 64-cycle release.
+  after the abort, and it comes before every ABORTED one. A packet counts as
+  granted before the abort when its beat 2 was accepted by the cycle after
+  the write's first access cycle. A packet whose first beat was accepted in
+  that cycle or later was not, and one in between may be either. No ABORTED
+  record completes earlier than 64 cycles after the abort cycle, which is
+  the second cycle after the write's first access cycle, less two cycles.
 
 If a case holds a smoothing bank, the replay first confirms that the model's
 record of some packet changes with ``SMOOTH``. If it does not, the model has no
@@ -195,6 +230,27 @@ smoothing mode and the case fails.
      - Assert ``rst_n`` for LOW cycles, then start a read of ADDR with its
        setup phase SETUP rising edges after the release. The read must return
        VALUE and complete four cycles after the release
+   * - ``reset_ports LOW WRITE ADDR VALUE``
+     - Assert ``rst_n`` for LOW cycles and start a transfer with its setup
+       phase in the first cycle after reset: a read of ADDR that must return
+       VALUE, or with WRITE 1 a write of VALUE that a read then checks. In
+       that cycle the source must offer a first beat that ``s_axis_tready``
+       does not take, and the memory offers a stray B and R, which it holds
+       for three cycles and then drops. The test fails if the block takes
+       either, if ``s_axis_tready`` is low in the second cycle after reset or
+       if the transfer does not complete four cycles after the release
+   * - ``load_grants_clear``, ``load_grants_check N``
+     - Count the first beats accepted while ``m_axi_rready`` is high, and
+       require at least N
+   * - ``guard_check N``
+     - Require at least N cycles since the last check with a beat offered
+       and refused while no grant is allowed after an abort
+   * - ``log_flips 0|1``
+     - Stop or resume the flip log of ``irq``
+   * - ``commit_loop N``
+     - N times: start a load of the other bank from the last load address,
+       commit it and poll ``BANK_STATUS`` until it is active and the old bank
+       FREE, then log the flip
    * - ``note TEXT``
      - Print the cycle and the text
 
@@ -249,6 +305,37 @@ after the release, as the port specification's reset section describes.
    * - ``smooth_commits``
      - A smoothing bank committed inside a packet while plain jobs run, then
        a plain bank committed under traffic
+   * - ``abort_no_grant``
+     - Four aborts in streams of seven packets, 0 to 3,000 cycles after the
+       first or second TLAST, with ``ENABLE`` written 500 to 2,000 cycles
+       later while the source keeps offering packets. On two rounds
+       ``ENABLE`` is written while ABORTED records still retire. At least 400
+       refused cycles are required in each window
+   * - ``abort_lookup_edge``
+     - One tag and accumulate-only jobs (``MIN_COUNT`` 0xFFFF). Each round
+       aborts a packet of the tag a fixed delay after its TLAST and then
+       sends the tag again, whose ``CTX_RESTART`` and ``COUNT`` show whether
+       the context was kept, invalidated or merged. The delays step one cycle
+       at a time over 40 cycles around the lookup, then by 8 cycles up to
+       392. The replay requires two aborts a cycle apart with ``CTX_LOOKUP``
+       0 and then 1
+   * - ``commit_loading``
+     - Three commits written right after their load starts, with the memory
+       ready 25% of the time and six packets offered at once (in the second
+       round the commit comes inside a packet). ``BANK_STATUS`` must show the
+       bank LOADING with its commit pending, and at least one first beat must
+       be taken while ``m_axi_rready`` is high
+   * - ``reset_ports``
+     - Three resets in traffic (jobs in flight and a packet open, a bank load
+       running, a record burst), each with an APB write or read, an IQ first
+       beat and a stray B and R in the first cycle after reset, then set-up
+       and packets under a new bank
+   * - ``epoch_wrap``
+     - Outside CI (``make epoch-wrap``). Epoch 1, then 65,533 commits with no
+       traffic, then epoch 0xFFFF with contexts of tags T and U. The flip to
+       epoch 0 is committed inside the packet of U that follows one of T, so
+       both look up after the flip and must merge. T, U and a third tag
+       follow in epoch 0 and must restart
 
 .. list-table:: Results of the CI seeds
    :header-rows: 1
@@ -334,6 +421,39 @@ of the requirements.
        second set A comes as a same-tag pair first. A then returns and
        restarts.
      - Latency
+
+The cases of ``vectors_top_ports.py`` below check the interface rules at
+the ports, with expected records from the model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks beyond records and write-backs
+   * - ``drained_irq``
+     - ``IRQ_ENABLE`` holds ``DRAINED`` only. ``DRAIN`` is set with three
+       jobs in flight, then from idle, then with the source masked.
+     - ``irq`` low until the last record, then high with
+       ``IRQ_STATUS.DRAINED`` and ``STATUS.DRAINED``. After the W1C clear
+       ``irq`` is low and stays low for 500 cycles while ``STATUS.DRAINED``
+       stays 1. With the source masked the bit is set and ``irq`` is low
+       until ``IRQ_ENABLE`` is written
+   * - ``param_at_grant``
+     - Six writes placed with ``write_at_grant``: ``MIN_COUNT`` at offsets
+       0, 1, -1 and 2, ``CTRL.FORCE_ACC`` at 1 and ``POWER_MIN`` at 0. Each
+       placed packet is followed by one more packet.
+     - The placed packet has the new value at offsets 0 and -1 (its grant is
+       the cycle after the port takes its first beat, and the write's first
+       access cycle is earlier) and the old value at 1 and 2. The next
+       packet has the new value
+   * - ``iq_throughput``
+     - Four packets of CTE length 20 back to back from idle with
+       ``s_axis_tvalid`` always high, then four of lengths 12, 16, 20 and 14,
+       then four with valid holes driven a quarter cycle after the edge, then
+       two more.
+     - No refused beat in the first two groups, inside a packet or at a
+       first beat, and no change of ``s_axis_tready`` between edges
 
 The tags of use case 3 are placed five or six to a set on 51 of the 64
 sets, because 256 tags cannot overfill every set. A new tag is dealt from a

@@ -222,7 +222,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
     expected = []
     last_epoch_of_tag = {}
     counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes),
-              "done_after_abort": 0}
+              "done_after_abort": 0, "lookup_flags": []}
 
     # Only the record whose write address was out may finish after an abort.
     # The abort is logged at the first access cycle of its write. A packet
@@ -304,6 +304,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
                 last_epoch_of_tag[desc["hdr"]["dev_addr"]] = got["epoch"]
             elif got["lookup"]:
                 last_epoch_of_tag.pop(desc["hdr"]["dev_addr"], None)
+            counts["lookup_flags"].append(got["lookup"])
             key = "lookup %d written %d" % (got["lookup"], got["written"])
             counts["aborted"][key] = counts["aborted"].get(key, 0) + 1
             expected.append(None)
@@ -380,9 +381,11 @@ def main():
 
         # Replay each segment
         totals = {"records": 0, "aborted": {}, "lost": 0, "restart_after_flip": 0, "done_after_abort": 0}
+        all_counts = []
         for number, (segment, segment_plan) in enumerate(zip(segments, plan["segments"])):
             counts = check_segment(number, segment, segment_plan, packets, memory, records,
                                    number == len(segments) - 1, log)
+            all_counts.append(counts)
             totals["records"] += counts["ok"] + sum(counts["aborted"].values())
             totals["lost"] += counts["lost"]
             totals["restart_after_flip"] += counts["restart_after_flip"]
@@ -396,6 +399,14 @@ def main():
         log("aborted records by context flags: %s" % (totals["aborted"] or "none"))
         log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset"
             % (totals["restart_after_flip"], cut))
+
+        # Require the lookup-edge sweep to see the flag change between two aborts a cycle apart
+        if "one_cycle_rounds" in plan:
+            flags = [flag for segment_counts in all_counts for flag in segment_counts["lookup_flags"]]
+            steps = plan["one_cycle_rounds"]
+            log("CTX_LOOKUP of the ABORTED records in sweep order: %s" % "".join(str(flag) for flag in flags))
+            if not any(flags[index - 1] == 0 and flags[index] == 1 for index in range(1, min(steps, len(flags)))):
+                raise Failure("no two aborts a cycle apart fell on either side of the context lookup")
 
         # Require the abort case to reach its two target states
         if plan["case"].startswith("abort_drain") and not totals["aborted"].get("lookup 1 written 0"):

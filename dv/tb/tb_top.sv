@@ -605,10 +605,14 @@ module tb_top;
   longint unsigned boundary_stalls = 0;
   longint unsigned stream_beats = 0;
   longint unsigned load_grants = 0;
+  logic            port_held = 1'b0;
+  int unsigned     first_stall_beat = 0;
+  longint unsigned first_stall_cycle = 0;
 
   always @(negedge clk) begin
     if (!rst_n) begin
       port_beat    = 0;
+      port_held    = 1'b0;
       first_accept = 0;
       guard_on     = 1'b1;
       guard_start  = 0;
@@ -616,24 +620,35 @@ module tb_top;
     end else if (tb_ready) begin
       // Count stalls inside packets and at first beats
       if (s_axis_tvalid && !s_axis_tready) begin
-        if (port_beat != 0) packet_stalls++;
-        else boundary_stalls++;
+        if (port_beat != 0) begin
+          if (packet_stalls == 0) begin
+            first_stall_beat  = port_beat;
+            first_stall_cycle = cycle;
+          end
+          packet_stalls++;
+        end else begin
+          boundary_stalls++;
+        end
       end
 
       // A first beat taken after an abort or a reset waits in the port stage
-      // with at most one more beat until ENABLE is written
-      if (guard_on && guard_end == 0 && s_axis_tvalid && !s_axis_tready &&
-          (port_beat == 0 || (port_beat >= 2 && first_accept >= guard_start)))
+      // with at most one more beat until ENABLE is written. So does one whose
+      // beat 2 still waits well after the abort cycle, when the datapath has
+      // dropped its jobs and takes the rest of an aborted packet.
+      if (guard_on && guard_end == 0 && s_axis_tvalid && !s_axis_tready && port_beat != 1)
         guard_offered++;
+      if (guard_on && guard_end == 0 && port_beat == 2 && s_axis_tvalid && !s_axis_tready &&
+          cycle == guard_start + 16)
+        port_held = 1'b1;
       if (s_axis_tvalid && s_axis_tready) begin
         stream_beats++;
         if (port_beat == 0) begin
           first_accept = cycle;
           first_beats_seen++;
+          port_held = guard_on && guard_end == 0;
           if (m_axi_rready) load_grants++;
         end
-        if (guard_on && port_beat >= 2 && first_accept >= guard_start &&
-            (guard_end == 0 || cycle <= guard_end)) begin
+        if (guard_on && port_beat >= 2 && port_held && (guard_end == 0 || cycle <= guard_end)) begin
           $display("TEST FAILED top %s: beat %0d of a packet taken at cycle %0d, before the grant that follows an ENABLE write",
                    vec_dir, port_beat, cycle);
           $fatal(1);
@@ -1081,9 +1096,12 @@ module tb_top;
           void'($fscanf(fd, "%d", count));
           $display("top: %0d beats, %0d stalled cycles inside packets, %0d at first beats",
                    stream_beats, packet_stalls, boundary_stalls);
-          if (stream_beats < count || packet_stalls != 0) begin
-            $display("TEST FAILED top %s: %0d beats (at least %0d wanted) with %0d stalled cycles inside packets",
-                     vec_dir, stream_beats, count, packet_stalls);
+          if (packet_stalls != 0)
+            $display("top: the first stall inside a packet was at beat %0d in cycle %0d",
+                     first_stall_beat, first_stall_cycle);
+          if (stream_beats < count || packet_stalls != 0 || boundary_stalls != 0) begin
+            $display("TEST FAILED top %s: %0d beats (at least %0d wanted) with %0d stalled cycles inside packets and %0d at first beats",
+                     vec_dir, stream_beats, count, packet_stalls, boundary_stalls);
             $fatal(1);
           end
         end

@@ -89,6 +89,7 @@ class Plan:
         self.epoch = 0
         self.timestamp = 1000
         self.draws = 0
+        self.extra = {}
 
     # Register traffic
 
@@ -211,7 +212,7 @@ class Plan:
         with open(os.path.join(out_dir, "cmd.txt"), "w") as handle:
             handle.write("\n".join(self.cmds) + "\n")
         with open(os.path.join(out_dir, "replay.json"), "w") as handle:
-            json.dump({"case": self.name, "segments": self.segments}, handle, indent=1)
+            json.dump({"case": self.name, "segments": self.segments, **self.extra}, handle, indent=1)
 
 
 # Use case 2

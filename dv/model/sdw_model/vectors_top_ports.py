@@ -8,7 +8,9 @@ CASES = {
     "drained_irq": "the DRAINED interrupt after a drain with jobs in flight and from idle, with its W1C clear",
     "param_at_grant": "parameter writes placed one edge before, at and one edge after a packet's grant",
     "abort_no_grant": "aborts under a sender that keeps offering packets, no grant until ENABLE is written",
-    "iq_throughput": "packets back to back with tvalid always high, then valid holes driven between edges",
+    "iq_throughput": "four packets back to back from idle with tvalid always high, no refused beat",
+    "iq_spaced_stream": "accumulate-only packets 400 cycles apart with tvalid always high inside each, no refused beat",
+    "iq_tready_edges": "valid holes driven between clock edges, s_axis_tready changing only at an edge",
     "abort_lookup_edge": "aborts swept one cycle at a time across the context lookup of an accumulate-only job",
     "commit_loading": "commits of a bank still loading under traffic, packets granted with the old bank during the load",
     "reset_ports": "three resets in traffic, each with an APB access, an IQ first beat and a stray B and R in the first cycle after",
@@ -16,7 +18,8 @@ CASES = {
 }
 
 # Abort delays after a TLAST, swept across the context lookup and then past the write-back
-LOOKUP_EDGE_DELAYS = list(range(196, 236)) + list(range(240, 300, 6))
+LOOKUP_EDGE_STEPS = list(range(230, 290))
+LOOKUP_EDGE_DELAYS = LOOKUP_EDGE_STEPS + list(range(296, 400, 8))
 WRAP_LOOP_COMMITS = 65533
 LOAD_BUSY = 1 << 12
 
@@ -49,7 +52,8 @@ class PortScript(Script):
         self.load_commit(0, self.bank)
         self.enable()
 
-    def tag_packet(self, tag=None, **options):
+    def tag_packet(self, tag=None, gap=0, **options):
+        first = len(self.beats)
         if tag is None:
             tag = self.tags[self.next_tag]
             self.next_tag += 1
@@ -57,6 +61,8 @@ class PortScript(Script):
         options.setdefault("cte_len", 20)
         self.timestamp += 2000
         self.scenario_packet(self.bank, len(self.entries), dev_addr=tag, timestamp=self.timestamp, **options)
+        tdata, tuser, tlast, _ = self.beats[first]
+        self.beats[first] = (tdata, tuser, tlast, gap)
 
     def send(self):
         self.cmds.append("send %d" % len(self.entries))
@@ -209,14 +215,33 @@ def iq_throughput(script):
         script.cmds.append("stalls_check %d" % (len(script.beats) - before))
         script.wait_records()
 
-    # Valid holes driven a quarter cycle after the edge
-    script.cmds.append("note  valid holes between edges")
-    script.cmds.append("mid_cycle 1")
-    script.cmds.append("stream_ready 60")
-    for _ in range(4):
-        script.tag_packet()
+
+def iq_spaced_stream(script):
+    """Accumulate-only jobs retire within a few hundred cycles, so a job entry
+    is free and the datapath is idle at every first beat."""
+    script.start()
+    script.write("MIN_COUNT", MIN_COUNT_HOLD)
+    script.engine.set_param(min_count=MIN_COUNT_HOLD)
+    script.cmds.append("stalls_clear")
+    before = len(script.beats)
+    for length in (20, 12, 16, 20, 14, 18, 20, 20):
+        script.tag_packet(cte_len=length, gap=400)
     script.send()
+    script.wait_sent()
+    script.cmds.append("stalls_check %d" % (len(script.beats) - before))
     script.wait_records()
+
+
+def iq_tready_edges(script):
+    script.start()
+    script.cmds.append("mid_cycle 1")
+    for ready in (60, 30, 90):
+        script.cmds.append("note  valid holes between edges, %d%% of cycles offered" % ready)
+        script.cmds.append("stream_ready %d" % ready)
+        for _ in range(2):
+            script.tag_packet()
+        script.send()
+        script.wait_records()
     script.cmds.append("stream_ready 100")
     for _ in range(2):
         script.tag_packet()
@@ -259,26 +284,28 @@ def abort_no_grant(plan):
 def abort_lookup_edge(plan):
     """Each abort lands a cycle later than the one before, after the TLAST of
     an accumulate-only packet of one tag, and the tag's next packet shows
-    whether its context was kept, invalidated or merged."""
+    whether its context was kept, invalidated or merged. Every packet is the
+    same, because the time from TLAST to the lookup depends on the samples."""
     generator = plan.generator
     tag = tag_pool(generator, 1)[0]
     plan.setup({"MIN_COUNT": MIN_COUNT_HOLD})
     bank = BankConfig(plan.name, 1)
     plan.first_bank(bank)
     plan.enable()
-    plan.scenario_packet(bank, tag, cte_len=20)
+    beats = list(plan.scenario_packet(bank, tag, cte_len=20).beats)
     plan.send()
     plan.wait_records(plan.packets)
+    plan.extra["one_cycle_rounds"] = len(LOOKUP_EDGE_STEPS)
     for delay in LOOKUP_EDGE_DELAYS:
         plan.note(" abort %d cycles after the TLAST" % delay)
-        plan.scenario_packet(bank, tag, cte_len=20)
+        plan.packet(beats)
         plan.send()
         plan.wait_sent(plan.packets)
         plan.wait(delay)
         plan.cmds.append("abort")
         plan.poll("STATUS", 0, STATUS_ABORT_BUSY)
         plan.enable()
-        plan.scenario_packet(bank, tag, cte_len=20)
+        plan.packet(beats)
         plan.send()
         plan.wait_records(plan.packets)
 
@@ -450,6 +477,10 @@ def write(case, out_dir, seed):
         param_at_grant(script)
     elif case == "iq_throughput":
         iq_throughput(script)
+    elif case == "iq_spaced_stream":
+        iq_spaced_stream(script)
+    elif case == "iq_tready_edges":
+        iq_tready_edges(script)
     else:
         raise KeyError(case)
-    script.files(out_dir, mem_ready=90 if case == "iq_throughput" else 80)
+    script.files(out_dir, mem_ready=90 if case.startswith("iq_") else 80)
