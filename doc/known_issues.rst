@@ -89,11 +89,10 @@ Verification
 - The context store's read-modify-write ordering property is proved only to
   depth 112 by hand (``formal/ctx``, task ``deep``). CI runs it to depth 48,
   which does not reach the first merge of a second job of one tag.
-- The ``CTX_LOOKUP`` flag of an ABORTED record at the abort edge (a lookup
-  event in the abort cycle, a lookup commit held by the abort) is tested in
-  the ctx unit testbench only (case ``abort_lookup_edge``). The path through
-  sched and wr is checked by reading the RTL, and no top-level or
-  control-plane case places an abort on those cycles yet.
+- The top case ``abort_lookup_edge`` places aborts one cycle apart on both
+  sides of a context lookup, through sched and wr, but only for a lookup that
+  does not wait. An abort that holds a lookup waiting on a pinned victim is
+  tested in the ctx unit testbench only.
 - The unit cases ``ingest abort_mid_packet`` and ``ctx epoch_wrap`` fail and
   are listed in ``dv/known_failures.list``, because the bit-true model still
   follows the earlier rules. For the first, the model must keep the header
@@ -160,28 +159,35 @@ Verification
   (lookup, EVD, search or record burst) is not observed inside the design.
   Only the context flags of the ABORTED records and the records that
   retired after an abort show where an abort landed.
-- An ABORTED record is checked at the top level for its sequence number,
-  status, bank, epoch, context flags and an all-zero result, and the restart
-  rule is not applied to it. Its header fields, ``N_SNAP``, ``COUNT`` and
-  ``OFFSET_STEP`` are not compared yet, although the interface specification
-  now gives them (header as received, computed fields zero).
-- A commit of a LOADING bank does not hold new packets back until the load
-  completes. The replayed cases release the next packets only after the flip
-  in that case, so they do not test it.
-- The replay counts a flip from the cycle ``irq`` is seen, less eight
-  cycles. That is exact only when no packet shorter than 27 beats is granted
-  just before a flip, so the replayed cases carry no malformed packets.
+- The replay cannot see a grant, only the cycles in which the port took a
+  packet's first beat and its beat 2. When a flip is seen between the first
+  of these and seven cycles after the second, either epoch is allowed, and
+  the record's own epoch is then checked only through its bank and the
+  model's record under that epoch. Which packets an abort took is bounded in
+  the same way.
 - The replayed cases keep their tags in distinct sets, apart from the set of
   ``abort_drain``, so a victim choice that meets a pending write-back is left
   to ``top evict_in_flight``.
-- Not tested at the top level: the epoch wrap from 0xFFFF to 0 (65,536
-  commits), a parameter write at a grant, the ``DRAINED`` interrupt (only
-  ``STATUS.DRAINED`` is polled), the IQ port stage (``s_axis_tready`` high
-  before a first beat, two beats taken while the engine accepts no packet, a
-  packet stream with no gap) and an access on every port in the first cycle
-  after reset. The replay does not check that no packet is granted between an
-  abort and the next ``ENABLE``. The bound checkers assert the last rule, the
-  commit hold and the port stage in every simulation.
+- The epoch wrap is tested at the top level only by ``make epoch-wrap``,
+  outside CI. ``EPOCH`` is read-only, is zero after reset and advances only
+  by a commit, and every commit needs a load of 544 words, so CI has no
+  honest way to reach the wrap. The run takes about 60 million cycles.
+- The top case ``iq_throughput`` fails and is listed in
+  ``dv/known_failures.list``. Four packets of CTE length 20 sent back to back
+  from idle, with ``s_axis_tvalid`` always high and every job entry free,
+  are refused for 501 cycles inside packets 2 to 4, the first at beat 7 of
+  packet 2, a reference beat. The interface specification allows this only
+  while the datapath does not take the beats, and it does not say how soon
+  the datapath takes a packet that follows another. Packets 400 cycles apart
+  (``iq_spaced_stream``) are taken at one beat a cycle.
+- ``param_at_grant`` places each write against a first beat taken with an
+  empty port stage and an engine that accepts a packet. A grant of a first
+  beat that waited in the stage is not placed against a write.
+- The testbench infers that a packet taken before an abort was not granted
+  when its beat 2 still waits 16 cycles after the abort write's first
+  access cycle. A packet that is backpressured that long by the datapath
+  would be misjudged, and a packet that is granted before ``ENABLE`` after
+  waiting less than that is not caught.
 
 Implementation
 --------------

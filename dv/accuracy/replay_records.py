@@ -11,7 +11,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
-from sdw_model import control, cov, drift, ingest, pack, rvt, top  # noqa: E402
+from sdw_model import control, pack, top  # noqa: E402
 from sdw_model.vectors_top import PARAM_FIELD  # noqa: E402
 
 ST = pack.STATUS
@@ -132,48 +132,6 @@ def split_segments(events):
     return segments
 
 
-def abort_job(engine, beats, lookup, written):
-    """Replay an aborted job up to what its record says happened in the context store.
-
-    Returns the job descriptor and the ABORTED record the interface
-    specification gives: sequence, status, bank, epoch, the two context flags
-    and the header fields as received, every computed field zero.
-    """
-    bank = engine.banks.active
-    tab, cal = engine.banks.tabs[bank], engine.banks.cals[bank]
-    desc = {"seq": engine.seq, "bank": bank, "epoch": engine.banks.epoch, "param": dict(engine.param)}
-    slot = engine.seq % P("N_JOBS")
-    engine.seq = (engine.seq + 1) & 0xFFFF
-    samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"])
-    desc["hdr"] = hdr_event["hdr"]
-    stat = {"status": ST["ST_ABORTED"], "n_snap": 0, "ctx_restart": 0, "ctx_written": written,
-            "ctx_lookup": lookup, "count": 0, "offset_step": 0}
-    want = control.record_words(desc, stat)
-    if not lookup:
-        return desc, want
-    cal_samples, _, _, _ = drift.process(samples, desc, lambda a: cal[a])
-    unit = cov.Cov()
-    cov_beats = []
-    end = None
-    for sample in cal_samples:
-        out, end = unit.push(sample)
-        cov_beats.extend(out)
-    if end is None or end["status"] != ST["ST_OK"]:
-        raise Failure("sequence %d: ABORTED record shows a lookup, but the model rejects the packet "
-                      "before the context store" % desc["seq"])
-    values, exponent = rvt.from_beats(rvt.run(cov_beats, tab["smooth"]))
-    entries = [values[key] for key in cov.UPPER]
-    request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
-               "epoch": desc["epoch"], "n_snap": end["n_snap"], **desc["param"]}
-    decision = engine.store.lookup(request)
-    if written:
-        scale = tab["scale"][desc["hdr"]["channel"]]
-        engine.store.merge_job(decision, entries, exponent, scale, desc["param"]["forget_shift"])
-    else:
-        engine.store.abort_pinned([decision["ctx"]])
-    return desc, want
-
-
 def smoothing_modelled(packets, image_plain, image_smooth):
     """True when the model's record of some packet changes with the bank's SMOOTH bit."""
     for packet in packets:
@@ -291,7 +249,10 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
         if got["status"] == ST["ST_ABORTED"]:
             if got["written"] and not got["lookup"]:
                 raise Failure("%s: CTX_WRITTEN without CTX_LOOKUP" % where)
-            desc, want = abort_job(engine, packets[packet_index], got["lookup"], got["written"])
+            want, header = engine.aborted(packets[packet_index], got["lookup"], got["written"])
+            if want is None:
+                raise Failure("%s: ABORTED record shows a lookup, but the model rejects the packet before "
+                              "the context store" % where)
             if words != want:
                 for beat in range(RECORD_BEATS):
                     if words[beat] != want[beat]:
@@ -301,9 +262,9 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
 
             # Track the epoch a finished write-back left in the context, and forget an invalidated one
             if got["written"]:
-                last_epoch_of_tag[desc["hdr"]["dev_addr"]] = got["epoch"]
+                last_epoch_of_tag[header["dev_addr"]] = got["epoch"]
             elif got["lookup"]:
-                last_epoch_of_tag.pop(desc["hdr"]["dev_addr"], None)
+                last_epoch_of_tag.pop(header["dev_addr"], None)
             counts["lookup_flags"].append(got["lookup"])
             key = "lookup %d written %d" % (got["lookup"], got["written"])
             counts["aborted"][key] = counts["aborted"].get(key, 0) + 1

@@ -9,7 +9,10 @@ out as the port specification's record table.
 The model is sequential.  A test that commits or writes parameters must do so
 at a packet boundary that the model can see (for example after the records of
 the earlier packets).  Context decisions follow from the order of lookups
-alone, so back-to-back packets need no such boundary.
+alone, so back-to-back packets need no such boundary.  A commit that wraps
+the epoch to 0 clears the store at its place in the packet order, after the
+lookups of the jobs before it, which is where the port specification places
+the invalidation whatever the timing.
 """
 
 from . import control, cov, ctx, drift, ingest, jac, order, pack, rvt, search
@@ -104,6 +107,51 @@ class Engine:
             self.pending.append(job)
             return None
         return self._finish(job, jac.solve(merged, tab["sweeps"]))
+
+    def aborted(self, beats, lookup, written):
+        """The ABORTED record of the next packet, with its effect on the store.
+
+        The record carries the sequence number, bank, epoch, the context flags
+        and the header fields as received, and every computed field is zero.
+        With ``lookup`` set the lookup is made. With ``written`` also set the
+        merge is kept, and otherwise the abort invalidates the context.
+        Returns (record, header fields), or None for the record when the
+        packet could not have reached the context store.
+        """
+        bank = self.banks.active
+        tab, cal = self.banks.tabs[bank], self.banks.cals[bank]
+        slot = self.seq % P("N_JOBS")
+        desc = {"seq": self.seq, "bank": bank, "epoch": self.banks.epoch, "param": dict(self.param)}
+        self.seq = (self.seq + 1) & 0xFFFF
+        samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"])
+        desc["hdr"] = hdr_event["hdr"]
+        stat = {"status": ST["ST_ABORTED"], "n_snap": 0, "ctx_restart": 0, "ctx_written": int(written),
+                "ctx_lookup": int(lookup), "count": 0, "offset_step": 0}
+        record = control.record_words(desc, stat)
+        if not lookup:
+            return record, desc["hdr"]
+
+        # Make the lookup the record reports
+        cal_samples, _, _, _ = drift.process(samples, desc, lambda a: cal[a])
+        unit = cov.Cov()
+        cov_beats = []
+        end = None
+        for smp in cal_samples:
+            out, end = unit.push(smp)
+            cov_beats.extend(out)
+        if end is None or end["status"] != ST["ST_OK"]:
+            return None, desc["hdr"]
+        values, exponent = rvt.from_beats(rvt.run(cov_beats, tab["smooth"]))
+        entries = [values[key] for key in cov.UPPER]
+        request = {"dev_addr": desc["hdr"]["dev_addr"], "timestamp": desc["hdr"]["timestamp"],
+                   "epoch": desc["epoch"], "n_snap": end["n_snap"], **desc["param"]}
+        decision = self.store.lookup(request)
+        if written:
+            scale = tab["scale"][desc["hdr"]["channel"]]
+            self.store.merge_job(decision, entries, exponent, scale, desc["param"]["forget_shift"])
+        else:
+            self.store.abort_pinned([decision["ctx"]])
+        return record, desc["hdr"]
 
     def _finish(self, job, solved):
         desc, stat, tab = job["desc"], job["stat"], job["tab"]

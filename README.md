@@ -69,7 +69,9 @@ net), `make formal` (SymbiYosys), `make mutants` (the mutant table of
 RTL, scored against MUSIC). It took 34 minutes on an 8-core machine. Other
 targets: `make use-case-1`,
 `make use-case-1-rtl` and `make use-case-4` (accuracy), `make use-case-3`
-(2,000 packets of 256 tags through the RTL), `make model` (Murphi models,
+(2,000 packets of 256 tags through the RTL), `make epoch-wrap` (65,536
+commits through the RTL and a wrap of the epoch with jobs in flight, outside
+CI because it runs about 60 million cycles), `make model` (Murphi models,
 outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
