@@ -370,6 +370,27 @@ after the release, as the port specification's reset section describes.
      - Every record equals the model, in the smoothing epochs as in the
        plain ones, with the source counts and ranked peaks of the two-path
        and three-path packets
+   * - ``abort_no_grant`` nominal, second_walk
+     - 31 each
+     - 15 and 13 ABORTED, every field as the interface specification gives
+       it. No packet was granted before ``ENABLE``, with 1,144 to 1,678
+       refused cycles in each of the eight windows
+   * - ``abort_lookup_edge`` nominal
+     - 147
+     - 67 ABORTED. ``CTX_LOOKUP`` is 0 for the first 40 one-cycle delays and
+       1 from the 41st on (25 with a lookup only, 2 with a write-back), and
+       each following packet of the tag restarts or merges as the model does
+       under those flags
+   * - ``commit_loading`` nominal
+     - 21
+     - 4, 3 and 4 first beats taken while the committed bank loaded, each
+       packet under the old epoch, then the flips
+   * - ``reset_ports`` nominal, second_walk
+     - 14 each
+     - 13 packets lost to the three resets. The write, the read and the
+       write in the first cycle after reset completed four cycles after the
+       release, the first beat waited in that cycle, and the stray B and R
+       were not taken
 
 The delays of ``abort_drain`` are placed from the measured single-packet
 latency, not from the design's internal timing, so the replay reports how many
