@@ -203,6 +203,8 @@ checker confirms the following:
   with every computed field zero. If its ``CTX_LOOKUP`` is set, the model
   makes the lookup, and if ``CTX_WRITTEN`` is also set, the merge is kept.
   Otherwise the context is invalidated.
+- An ABORTED record needs an abort logged after the cycle in which its
+  packet's first beat was taken.
 - Of the jobs granted before an abort, at most one record retires normally
   after the abort, and it comes before every ABORTED one. A packet counts as
   granted before the abort when its beat 2 was accepted by the cycle after
@@ -311,6 +313,12 @@ after the release, as the port specification's reset section describes.
        later while the source keeps offering packets. On two rounds
        ``ENABLE`` is written while ABORTED records still retire. At least 400
        refused cycles are required in each window
+   * - ``abort_at_grant``
+     - Six aborts written with ``write_at_grant`` against the first beat of a
+       packet on an idle engine, at offsets 0, 1, -1, 2, 1 and 0, each
+       followed by ``ENABLE`` and one more packet. The packet must be aborted
+       at offsets 1 and 2 (the write's first access cycle is its grant or
+       later) and must wait in the port stage and solve at 0 and -1
    * - ``abort_lookup_edge``
      - One tag and accumulate-only jobs (``MIN_COUNT`` 0xFFFF). Each round
        aborts a packet of the tag a fixed delay after its TLAST and then

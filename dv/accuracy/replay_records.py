@@ -247,6 +247,8 @@ def check_segment(number, segment, plan, packets, memory, records, final, log):
                                                                      engine.banks.active))
 
         if got["status"] == ST["ST_ABORTED"]:
+            if not any(abort > granted for abort in segment["aborts"]):
+                raise Failure("%s: ABORTED, but no abort was written after its first beat was taken" % where)
             if got["written"] and not got["lookup"]:
                 raise Failure("%s: CTX_WRITTEN without CTX_LOOKUP" % where)
             want, header = engine.aborted(packets[packet_index], got["lookup"], got["written"])
@@ -368,6 +370,20 @@ def main():
             log("CTX_LOOKUP of the ABORTED records in sweep order: %s" % "".join(str(flag) for flag in flags))
             if not any(flags[index - 1] == 0 and flags[index] == 1 for index in range(1, min(steps, len(flags)))):
                 raise Failure("no two aborts a cycle apart fell on either side of the context lookup")
+
+        # Require the placed aborts to take exactly the packets granted by their first access cycle
+        if "placed_aborts" in plan:
+            status_of = {}
+            for segment in segments:
+                for (record_number, _), (packet_index, _) in zip(segment["records"], segment["grants"]):
+                    status_of[packet_index] = fields(records[record_number])["status"]
+            for packet_index, want_aborted in plan["placed_aborts"]:
+                aborted = status_of.get(packet_index) == ST["ST_ABORTED"]
+                log("placed abort: packet %d %s" % (packet_index, "ABORTED" if aborted else "kept"))
+                if aborted != bool(want_aborted):
+                    raise Failure("packet %d was %s by an abort placed against its grant, the interface "
+                                  "specification says %s" % (packet_index, "aborted" if aborted else "kept",
+                                                             "aborted" if want_aborted else "kept"))
 
         # Require the abort case to reach its two target states
         if plan["case"].startswith("abort_drain") and not totals["aborted"].get("lookup 1 written 0"):

@@ -920,6 +920,7 @@ module tb_top;
     end
     $display("top: write %h <= %h in cycle %0d, first beat taken in cycle %0d", addr, data, write_at,
              first_accept);
+    if (addr == REG_ABORT && event_fd != 0) $fdisplay(event_fd, "abort %0d", write_at);
   endtask
 
   // Commit the other bank again and again, each loaded from its own image

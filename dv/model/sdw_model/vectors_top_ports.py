@@ -12,6 +12,7 @@ CASES = {
     "iq_spaced_stream": "accumulate-only packets 400 cycles apart with tvalid always high inside each, no refused beat",
     "iq_tready_edges": "valid holes driven between clock edges, s_axis_tready changing only at an edge",
     "abort_lookup_edge": "aborts swept one cycle at a time across the context lookup of an accumulate-only job",
+    "abort_at_grant": "aborts written a cycle before, in, a cycle after and two cycles after the cycle that takes a first beat",
     "commit_loading": "commits of a bank still loading under traffic, packets granted with the old bank during the load",
     "reset_ports": "three resets in traffic, each with an APB access, an IQ first beat and a stray B and R in the first cycle after",
     "epoch_wrap": "65,536 commits, with jobs of epoch 0xFFFF in flight at the wrap to epoch 0 (make epoch-wrap, outside CI)",
@@ -310,6 +311,30 @@ def abort_lookup_edge(plan):
         plan.wait_records(plan.packets)
 
 
+def abort_at_grant(plan):
+    """The packet is aborted when the abort write's first access cycle is its
+    grant (the cycle after the port takes its first beat) or later, and
+    otherwise waits in the port stage for ENABLE and solves."""
+    generator = plan.generator
+    tags = tag_pool(generator, 4)
+    plan.setup()
+    bank = BankConfig(plan.name, 1)
+    plan.first_bank(bank)
+    plan.enable()
+    placed = []
+    for number, offset in enumerate((0, 1, -1, 2, 1, 0)):
+        plan.note(" abort written %d cycles after the cycle that takes the first beat" % offset)
+        plan.scenario_packet(bank, tags[number % len(tags)])
+        placed.append([plan.packets - 1, int(offset >= 1)])
+        plan.cmds.append("write_at_grant %03x 1 %d %d" % (REG["ABORT"], offset, plan.packets))
+        plan.poll("STATUS", 0, STATUS_ABORT_BUSY)
+        plan.enable()
+        plan.scenario_packet(bank, tags[(number + 1) % len(tags)])
+        plan.send()
+        plan.wait_records(plan.packets)
+    plan.extra["placed_aborts"] = placed
+
+
 def commit_loading(plan):
     """A commit written right after the load start, with packets offered
     throughout; some must be granted while m_axi_rready shows the load."""
@@ -460,9 +485,9 @@ def epoch_wrap(plan):
 
 def write(case, out_dir, seed):
     name = case + "_" + str(seed)
-    plans = {"abort_no_grant": (abort_no_grant, 70), "abort_lookup_edge": (abort_lookup_edge, 80),
-             "commit_loading": (commit_loading, 25), "reset_ports": (reset_ports, 80),
-             "epoch_wrap": (epoch_wrap, 100)}
+    plans = {"abort_no_grant": (abort_no_grant, 70), "abort_at_grant": (abort_at_grant, 80),
+             "abort_lookup_edge": (abort_lookup_edge, 80), "commit_loading": (commit_loading, 25),
+             "reset_ports": (reset_ports, 80), "epoch_wrap": (epoch_wrap, 100)}
     if case in plans:
         writer, mem_ready = plans[case]
         plan = Plan(name)
