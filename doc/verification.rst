@@ -67,7 +67,11 @@ and the next write of ``ENABLE`` as 1. A grant is not seen at the port, so
 the second check reads it from the port stage: a packet whose first beat the
 port took after the abort write's first access cycle, or whose beat 2 still
 waits 16 cycles after that cycle, has not been granted, and the port must not
-take its beat 2 before the second cycle after the ``ENABLE`` write.
+take its beat 2 before the second cycle after the ``ENABLE`` write. Both
+checks were run against the design as it was before ``s_axis_tready`` was
+registered: ``iq_tready_edges`` failed there with four changes of
+``s_axis_tready`` 0.625 ns after an edge, and ``param_at_grant`` failed at its
+first placed write, which took the old value.
 
 The testbench reads these files from the case's vector folder:
 
@@ -393,6 +397,11 @@ after the release, as the port specification's reset section describes.
      - 21
      - 4, 3 and 4 first beats taken while the committed bank loaded, each
        packet under the old epoch, then the flips
+   * - ``abort_at_grant`` nominal
+     - 12
+     - Each abort's first access cycle came at the planned distance from the
+       first beat. The packets at offsets 1, 2 and 1 were ABORTED, those at
+       0, -1 and 0 waited in the port stage and solved after ``ENABLE``
    * - ``reset_ports`` nominal, second_walk
      - 14 each
      - 13 packets lost to the three resets. The write, the read and the
