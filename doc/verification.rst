@@ -67,9 +67,9 @@ and the next write of ``ENABLE`` as 1. A grant is not seen at the port, so
 the second check reads it from the port stage: a packet whose first beat the
 port took after the abort write's first access cycle, or whose beat 2 still
 waits 16 cycles after that cycle, has not been granted, and the port must not
-take its beat 2 before the second cycle after the ``ENABLE`` write. Both
-checks were run against the design as it was before ``s_axis_tready`` was
-registered: ``iq_tready_edges`` failed there with four changes of
+take its beat 2 before the second cycle after the ``ENABLE`` write. The
+first check and the placed writes of ``param_at_grant`` (below) were also run
+against the design as it was before ``s_axis_tready`` was registered: ``iq_tready_edges`` failed there with four changes of
 ``s_axis_tready`` 0.625 ns after an edge, and ``param_at_grant`` failed at its
 first placed write, which took the old value.
 
