@@ -183,6 +183,11 @@ Verification
 - ``param_at_grant`` places each write against a first beat taken with an
   empty port stage and an engine that accepts a packet. A grant of a first
   beat that waited in the stage is not placed against a write.
+- ``commit_loading`` checks that first beats are taken while the committed
+  bank loads and that every packet carries an epoch its grant allows. The
+  cycle in which the hold rises after the load, and the cycle in which
+  ``IRQ_STATUS.DRAINED`` is set relative to ``STATUS.DRAINED`` in
+  ``drained_irq``, are not checked against their edges.
 - The testbench infers that a packet taken before an abort was not granted
   when its beat 2 still waits 16 cycles after the abort write's first
   access cycle. A packet that is backpressured that long by the datapath
