@@ -6,7 +6,7 @@ from .vectors_top_epochs import CTRL_DRAIN, CTRL_ENABLE, STATUS_ABORT_BUSY, Bank
 
 CASES = {
     "drained_irq": "the DRAINED interrupt after a drain with jobs in flight and from idle, with its W1C clear",
-    "param_at_grant": "parameter writes placed one edge before, at and one edge after a packet's grant",
+    "param_at_grant": "parameter writes placed at four distances from a first beat, on both sides of the packet's grant",
     "abort_no_grant": "aborts under a sender that keeps offering packets, no grant until ENABLE is written",
     "iq_throughput": "four packets back to back from idle with tvalid always high, no refused beat",
     "iq_spaced_stream": "accumulate-only packets 400 cycles apart with tvalid always high inside each, no refused beat",
@@ -26,14 +26,9 @@ LOAD_BUSY = 1 << 12
 
 CTRL_FORCE_ACC = 4
 IRQ_DRAINED = 1 << 5
-STATUS_ACCEPTING = 1
 STATUS_DRAINED = 1 << 1
 MIN_COUNT_SOLVE = 0x0100
 MIN_COUNT_HOLD = 0xFFFF
-
-
-def distinct_tags(generator, count):
-    return tag_pool(generator, count)
 
 
 class PortScript(Script):
@@ -44,7 +39,7 @@ class PortScript(Script):
         self.ctx_monitor = True
         self.generator = rng("top_ports", name)
         self.bank = Bank(name, 0)
-        self.tags = distinct_tags(self.generator, 24)
+        self.tags = tag_pool(self.generator, 24)
         self.next_tag = 0
         self.timestamp = 1000
 
