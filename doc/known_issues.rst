@@ -104,10 +104,12 @@ Verification
   context of an epoch 0xFFFF job valid. Both cases pass against a copy of
   the model changed in this way, which was run by hand and not committed.
 - The ordered epoch wrap has no unit case of its own beyond ``ctx
-  epoch_wrap``. A job granted after the flip whose lookup waits on a pinned
-  victim at the wrap, a wrap that no lookup follows and a wrap with error
-  records in between are not tested, and the Murphi models still take the
-  wrap as an immediate clear.
+  epoch_wrap``. At the top level, ``make epoch-wrap`` covers two jobs of
+  epoch 0xFFFF that look up after the flip and the jobs granted after it. A
+  job granted after the flip whose lookup waits on a pinned victim at the
+  wrap, a wrap that no lookup follows and a wrap with error records in
+  between are not tested, and the Murphi models still take the wrap as an
+  immediate clear.
 - The context store's ``deep`` proof task (depth 112) has not been run since
   the victim rule changed. The ``prove`` and ``bmc`` tasks have.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
@@ -171,7 +173,8 @@ Verification
 - The epoch wrap is tested at the top level only by ``make epoch-wrap``,
   outside CI. ``EPOCH`` is read-only, is zero after reset and advances only
   by a commit, and every commit needs a load of 544 words, so CI has no
-  honest way to reach the wrap. The run takes about 60 million cycles.
+  honest way to reach the wrap. The run takes 62 million cycles and about 40
+  minutes of simulation on the shared host.
 - The top case ``iq_throughput`` fails and is listed in
   ``dv/known_failures.list``. Four packets of CTE length 20 sent back to back
   from idle, with ``s_axis_tvalid`` always high and every job entry free,

@@ -397,6 +397,12 @@ after the release, as the port specification's reset section describes.
      - 21
      - 4, 3 and 4 first beats taken while the committed bank loaded, each
        packet under the old epoch, then the flips
+   * - ``epoch_wrap`` nominal (``make epoch-wrap``)
+     - 10
+     - 65,536 flips in 62 million cycles. The packets of T and U granted
+       before the flip to epoch 0 looked up after it and merged under epoch
+       0xFFFF. T, U and the third tag then restarted under epoch 0, and T
+       merged again. Every record equals the model
    * - ``abort_at_grant`` nominal
      - 12
      - Each abort's first access cycle came at the planned distance from the
