@@ -93,7 +93,7 @@ Python needs NumPy, SciPy and pytest.
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300 --seed-name mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 77.8% with both paths within 1 degree, missed | 90% | `make use-case-4` |
-| Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the port specification's wrap order | `make epoch-wrap` (62 million cycles, outside CI) |
+| Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` (62 million cycles, outside CI) |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 501 cycles refused inside packets 2 to 4, missed | no refused beat inside a packet while a job entry is free | `make test` (top iq_throughput, a known failure) |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
