@@ -62,8 +62,10 @@ between, so the start from idle is left out. The test fails above the limit.
 Port monitors sample every port at the falling edge. They check in every
 case that ``s_axis_tready`` changes only at a rising edge (a case must drive
 the port between edges, with ``mid_cycle 1``, for this to show a path from
-``s_axis_tvalid``) and that no packet is granted between an abort or a reset
-and the next write of ``ENABLE`` as 1. A grant is not seen at the port, so
+``s_axis_tvalid``), that ``pready`` is high exactly in the second access
+cycle of every transfer (an access phase that runs into the first cycle
+after reset counts from there as a setup phase), and that no packet is
+granted between an abort or a reset and the next write of ``ENABLE`` as 1. A grant is not seen at the port, so
 the second check reads it from the port stage: a packet whose first beat the
 port took after the abort write's first access cycle, or whose beat 2 still
 waits 16 cycles after that cycle, has not been granted, and the port must not

@@ -703,6 +703,25 @@ module tb_top;
     end
   end
 
+  // Check that pready is high exactly in the second access cycle. An access
+  // phase that runs into the first cycle after reset counts from there as a
+  // setup phase.
+  int apb_access_cycles = -1;
+
+  always @(negedge clk) begin
+    if (!tb_ready || reset_edges != 2'd2) begin
+      apb_access_cycles = -1;
+    end else begin
+      if (psel && penable) apb_access_cycles++;
+      else apb_access_cycles = 0;
+      if (pready !== (psel && penable && apb_access_cycles == 2)) begin
+        $display("TEST FAILED top %s: pready is %b at cycle %0d, in access cycle %0d", vec_dir, pready,
+                 cycle, apb_access_cycles);
+        $fatal(1);
+      end
+    end
+  end
+
   // Reset in traffic, then one read placed against the end of reset
   task automatic reset_and_read(input int unsigned low_cycles, input int unsigned setup_offset,
                                 input logic [APB_ADDR_W-1:0] addr,
