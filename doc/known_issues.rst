@@ -173,7 +173,7 @@ Verification
 - The epoch wrap is tested at the top level only by ``make epoch-wrap``,
   outside CI. ``EPOCH`` is read-only, is zero after reset and advances only
   by a commit, and every commit needs a load of 544 words, so CI has no
-  honest way to reach the wrap. The run takes 62 million cycles and about 40
+  honest way to reach the wrap. The run takes 62 million cycles and 28 to 41
   minutes of simulation on the shared host.
 - The top case ``iq_throughput`` fails and is listed in
   ``dv/known_failures.list``. Four packets of CTE length 20 sent back to back
