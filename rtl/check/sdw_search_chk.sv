@@ -21,11 +21,12 @@ module sdw_search_chk
     input logic                             nms_done,
     input logic                             nms_in_valid,
     input logic                             nms_in_zenith,
-    input logic           [STEER_LANES-1:0] cost_valid
+    input logic                             cost_valid,
+    input logic                             sub_smooth_q,
+    input sdw_steer_vec_t                   cost_vec
 );
 
   localparam int unsigned STEER_LAT = 13;
-  localparam int unsigned BUDGET = 1400;
   localparam int unsigned AZ_LIMIT = 3600;
   localparam int unsigned EL_LIMIT = 900;
   localparam logic [N_ELEM-1:0] SMOOTH_LANES = 16'b0000_1111_0001_1111;
@@ -151,15 +152,14 @@ module sdw_search_chk
       steer_search_valid[0] |->
       steer_search_vec[0].point == sent_point_q[STEER_LAT-1]);
 
-  // Lane 1 runs only beside lane 0
-  a_lane_pair :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      search_steer_valid[1] |-> search_steer_valid[0]);
-
-  // Row costs arrive on both lanes together
+  // Row costs reach the suppression in pairs of columns, one cycle apart
   a_row_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nms_in_valid && !nms_in_zenith |-> cost_valid == '1);
+      nms_in_valid && !nms_in_zenith |-> cost_valid && $past(
+      cost_valid
+  ) && !$past(
+      nms_in_valid
+  ));
 
   // No load while points are in flight
   a_load_idle :
@@ -207,9 +207,17 @@ module sdw_search_chk
         steer_search_valid[lane] && busy_q && job_smooth_q |-> steer_lanes_ok[lane]);
   end
 
-  // Cycle budget
+  // Unused steering lanes are cleared before the cost in smoothing mode
+  for (genvar k = SUB_HALF; k < N_HALF; k++) begin : g_cleared
+    a_smooth_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sub_smooth_q |-> cost_vec.sin_psi[k] == '0 &&
+        (k == SUB_CENTRE || cost_vec.cos_psi[k] == '0));
+  end
+
+  // Cycle bound
   a_budget :
-  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q <= BUDGET);
+  assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q <= SEARCH_CYCLES_MAX);
 
 endmodule
 
@@ -232,5 +240,7 @@ bind sdw_search sdw_search_chk u_search_chk (
     .nms_done          (nms_done),
     .nms_in_valid      (nms_in_valid),
     .nms_in_zenith     (nms_in_zenith),
-    .cost_valid        (cost_valid)
+    .cost_valid        (cost_valid),
+    .sub_smooth_q      (sub_smooth_q),
+    .cost_vec          (cost_vec)
 );

@@ -381,8 +381,9 @@ package sdw_pkg;
   // Steering vectors between search and steer
   localparam int unsigned STEER_W = 19;
   localparam int unsigned STEER_FRAC = 17;
-  localparam int unsigned STEER_LANES = 2;
+  localparam int unsigned STEER_LANES = 1;
   localparam int unsigned STEER_INFO_W = 10;
+  localparam int unsigned SEARCH_CYCLES_MAX = 2300;
 
   // Search to steer: job load
   typedef struct packed {

@@ -25,11 +25,10 @@ module sdw_search
 
   localparam int unsigned ROW_W = 5;
   localparam int unsigned COL_W = 7;
-  localparam int unsigned STEP_W = 5;
+  localparam int unsigned STEP_W = 6;
   localparam int unsigned ROWS_MAX = 30;
-  localparam int unsigned STEPS = 30;
+  localparam int unsigned STEPS = 60;
   localparam int unsigned GRID_DEG = 30;
-  localparam int unsigned PAIR_AZ = 60;
   localparam int unsigned ZOOM_SIDE = 7;
   localparam int unsigned ZOOM_HALF = 3;
   localparam int unsigned ZOOM_W = 3;
@@ -56,7 +55,8 @@ module sdw_search
     kind_e            kind;
     logic [SRC_W-1:0] src;
     logic             last;
-    logic [4:0]       spare;
+    logic             second;
+    logic [3:0]       spare;
   } info_t;
 
   typedef enum logic [2:0] {
@@ -75,6 +75,7 @@ module sdw_search
   sdw_job_tag_t                                               sub_tag_q;
   logic           [      SRC_W-1:0]                           sub_n_src_q;
   sdw_quality_t                                               sub_quality_q;
+  logic                                                       sub_smooth_q;
   logic           [    MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_q;
   logic           [    MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_lanes;
   logic           [      ROW_W-1:0]                           rows_q;
@@ -91,15 +92,18 @@ module sdw_search
   logic                                                       scan_last;
 
   // Requests
-  logic           [STEER_LANES-1:0]                           req_valid_q;
-  sdw_steer_req_t [STEER_LANES-1:0]                           req_q;
+  logic                                                       req_valid_q;
+  sdw_steer_req_t                                             req_q;
 
   // Costs
-  logic           [STEER_LANES-1:0]                           cost_valid;
-  sdw_steer_req_t                                             cost_point        [STEER_LANES];
-  cost_t                                                      cost_plus         [STEER_LANES];
-  cost_t                                                      cost_minus        [STEER_LANES];
+  sdw_steer_vec_t                                             cost_vec;
+  logic                                                       cost_valid;
+  sdw_steer_req_t                                             cost_point;
+  cost_t                                                      cost_plus;
+  cost_t                                                      cost_minus;
   info_t                                                      cost_info;
+  cost_t                                                      pair_plus_q;
+  cost_t                                                      pair_minus_q;
 
   // Minima
   logic                                                       nms_start;
@@ -204,6 +208,15 @@ module sdw_search
     end
   end
 
+  // Hold the job's mode for the lane clearing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_smooth_q <= 1'b0;
+    end else if (accept) begin
+      sub_smooth_q <= order_search_sub.smooth;
+    end
+  end
+
   // Sequence the job
   assign scan_last = (scan_row_q == rows_q) && (scan_step_q == STEP_W'(STEPS - 1));
 
@@ -280,7 +293,7 @@ module sdw_search
         scan_az_q   <= '0;
       end else begin
         scan_step_q <= scan_step_q + 1'b1;
-        scan_az_q   <= scan_az_q + AZ_W'(PAIR_AZ);
+        scan_az_q   <= scan_az_q + AZ_W'(GRID_DEG);
       end
     end
   end
@@ -396,71 +409,98 @@ module sdw_search
     end else if (sched_all_abort) begin
       req_valid_q <= '0;
     end else if (accept) begin
-      req_valid_q <= {1'b0, order_search_sub.n_src != '0};
+      req_valid_q <= order_search_sub.n_src != '0;
     end else if (state_q == S_SCAN) begin
-      req_valid_q <= '1;
+      req_valid_q <= 1'b1;
     end else begin
-      req_valid_q <= {1'b0, zoom_issuing_q};
+      req_valid_q <= zoom_issuing_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      req_q[0].el   <= '0;
-      req_q[0].az   <= '0;
-      req_q[0].info <= STEER_INFO_W'(info_t'{kind: KIND_ZENITH, src: '0, last: 1'b1, spare: '0});
+      req_q.el <= '0;
+      req_q.az <= '0;
+      req_q.info <= STEER_INFO_W'(info_t'{
+          kind: KIND_ZENITH,
+          src: '0,
+          last: 1'b1,
+          second: 1'b0,
+          spare: '0
+      });
     end else if (state_q == S_SCAN) begin
-      for (int lane = 0; lane < STEER_LANES; lane++) begin
-        req_q[lane].el <= scan_el_q;
-        req_q[lane].az <= scan_az_q + AZ_W'(GRID_DEG * lane);
-        req_q[lane].info <= STEER_INFO_W'(info_t
-'{kind: KIND_ROW, src: '0, last: scan_step_q == STEP_W'(STEPS - 1), spare: '0}
-        );
-      end
+      req_q.el <= scan_el_q;
+      req_q.az <= scan_az_q;
+      req_q.info <= STEER_INFO_W'(info_t'{
+          kind: KIND_ROW,
+          src: '0,
+          last: scan_step_q == STEP_W'(STEPS - 1),
+          second: scan_step_q[0],
+          spare: '0
+      });
     end else if (zoom_issuing_q) begin
-      req_q[0].el <= EL_W'(norm_el);
-      req_q[0].az <= AZ_W'(norm_az);
-      req_q[0].info <= STEER_INFO_W'(info_t
-'{
+      req_q.el <= EL_W'(norm_el);
+      req_q.az <= AZ_W'(norm_az);
+      req_q.info <= STEER_INFO_W'(info_t'{
           kind: zoom_second_q ? KIND_ZOOM2 : KIND_ZOOM1,
           src: zoom_src_q,
           last: zoom_point_last,
+          second: 1'b0,
           spare: '0
-      }
-      );
+      });
     end
   end
 
-  assign search_steer_valid = req_valid_q;
+  assign search_steer_valid = STEER_LANES'(req_valid_q);
   assign search_steer_req   = req_q;
 
-  // Cost both lanes
-  for (genvar lane = 0; lane < STEER_LANES; lane++) begin : g_cost
-    sdw_search_cost u_cost (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .clr           (sched_all_abort),
-        .sub_vec       (sub_vec_q),
-        .in_valid      (steer_search_valid[lane]),
-        .in_vec        (steer_search_vec[lane]),
-        .out_valid     (cost_valid[lane]),
-        .out_point     (cost_point[lane]),
-        .out_cost_plus (cost_plus[lane]),
-        .out_cost_minus(cost_minus[lane])
-    );
+  // Clear the unused steering lanes in smoothing mode. Steer already sends zeros there, but the
+  // norm sums every lane, so one stray value would move every cost of the job.
+  always_comb begin
+    cost_vec = steer_search_vec[0];
+    for (int k = SUB_HALF; k < N_HALF; k++) begin
+      if (sub_smooth_q) begin
+        cost_vec.sin_psi[k] = '0;
+        if (k != SUB_CENTRE) begin
+          cost_vec.cos_psi[k] = '0;
+        end
+      end
+    end
   end
 
-  assign cost_info = info_t'(cost_point[0].info);
+  // Cost the steering vector of both points of the pair
+  sdw_search_cost u_cost (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clr           (sched_all_abort),
+      .sub_vec       (sub_vec_q),
+      .in_valid      (steer_search_valid[0]),
+      .in_vec        (cost_vec),
+      .out_valid     (cost_valid),
+      .out_point     (cost_point),
+      .out_cost_plus (cost_plus),
+      .out_cost_minus(cost_minus)
+  );
+
+  assign cost_info = info_t'(cost_point.info);
+
+  // Hold the costs of the even column until its odd neighbour arrives
+  always_ff @(posedge clk) begin
+    if (cost_valid && cost_info.kind == KIND_ROW && !cost_info.second) begin
+      pair_plus_q  <= cost_plus;
+      pair_minus_q <= cost_minus;
+    end
+  end
 
   // Suppress non-minima on the coarse grid
   assign nms_start = accept && (order_search_sub.n_src != '0);
-  assign nms_in_valid = cost_valid[0] && (cost_info.kind == KIND_ZENITH ||
-                                          cost_info.kind == KIND_ROW);
+  assign nms_in_valid = cost_valid && (cost_info.kind == KIND_ZENITH ||
+                                       (cost_info.kind == KIND_ROW && cost_info.second));
   assign nms_in_zenith = cost_info.kind == KIND_ZENITH;
-  assign nms_in_cost[0] = cost_plus[0];
-  assign nms_in_cost[1] = cost_plus[1];
-  assign nms_in_cost[2] = cost_minus[0];
-  assign nms_in_cost[3] = cost_minus[1];
+  assign nms_in_cost[0] = nms_in_zenith ? cost_plus : pair_plus_q;
+  assign nms_in_cost[1] = cost_plus;
+  assign nms_in_cost[2] = pair_minus_q;
+  assign nms_in_cost[3] = cost_minus;
 
   sdw_search_nms u_nms (
       .clk          (clk),
@@ -496,7 +536,7 @@ module sdw_search
       if (zoom_can_start) begin
         best_valid_q[zoom_src_q] <= 1'b0;
       end
-      if (cost_valid[0] && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
+      if (cost_valid && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
         best_valid_q[cost_info.src] <= 1'b1;
         if (cost_info.last && cost_info.kind == KIND_ZOOM1) begin
           zoom1_done_q[cost_info.src] <= 1'b1;
@@ -509,11 +549,11 @@ module sdw_search
   end
 
   always_ff @(posedge clk) begin
-    if (cost_valid[0] && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
-      if (!best_valid_q[cost_info.src] || cost_plus[0] < best_cost_q[cost_info.src]) begin
-        best_cost_q[cost_info.src] <= cost_plus[0];
-        best_el_q[cost_info.src]   <= cost_point[0].el;
-        best_az_q[cost_info.src]   <= cost_point[0].az;
+    if (cost_valid && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
+      if (!best_valid_q[cost_info.src] || cost_plus < best_cost_q[cost_info.src]) begin
+        best_cost_q[cost_info.src] <= cost_plus;
+        best_el_q[cost_info.src]   <= cost_point.el;
+        best_az_q[cost_info.src]   <= cost_point.az;
       end
     end
   end

@@ -5,7 +5,7 @@ module tb_search;
 
   localparam int unsigned MAX_JOBS = 64;
   localparam int unsigned MAP_MAX = 1 + 120 * 30;
-  localparam int unsigned BUDGET = 1400;
+  localparam int unsigned BUDGET = SEARCH_CYCLES_MAX;
   localparam int unsigned WATCHDOG = 400000;
   localparam int DISTURB_EVERY = 4;
   localparam int DISTURB_WINDOW = 1500;
