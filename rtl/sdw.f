@@ -33,6 +33,7 @@ rtl/units/sdw_sine_rom.sv
 rtl/units/sdw_steer_sine.sv
 rtl/units/sdw_steer.sv
 rtl/units/sdw_search_mul.sv
+rtl/units/sdw_search_fold.sv
 rtl/units/sdw_search_dot.sv
 rtl/units/sdw_search_norm.sv
 rtl/units/sdw_search_square.sv

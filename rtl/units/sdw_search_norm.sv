@@ -25,15 +25,13 @@ module sdw_search_norm
 
   // Square every steering value
   for (genvar k = 0; k < LANES; k++) begin : g_lane
-    sdw_search_mul #(
-        .A_W(STEER_W),
-        .B_W(STEER_W)
+    sdw_search_fold #(
+        .IN_W(STEER_W)
     ) u_square (
-        .clk      (clk),
-        .en       (stage_en[0]),
-        .a        (value[k]),
-        .b        (value[k]),
-        .product_q(square[k])
+        .clk     (clk),
+        .en      (stage_en[0]),
+        .value   (value[k]),
+        .square_q(square[k])
     );
   end
 

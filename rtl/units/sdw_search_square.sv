@@ -15,7 +15,7 @@ module sdw_search_square #(
 
   logic signed [    HIGH_W-1:0] high;
   logic        [     LOW_W-1:0] low;
-  logic signed [  2*HIGH_W-1:0] high_high_q;
+  logic        [  2*HIGH_W-1:0] high_high_q;
   logic signed [HIGH_W+LOW_W:0] high_low_q;
   logic        [   2*LOW_W-1:0] low_low_q;
 
@@ -23,11 +23,28 @@ module sdw_search_square #(
   assign low  = value[LOW_W-1:0];
 
   // Form the partial products of the two halves
+  sdw_search_fold #(
+      .IN_W(HIGH_W)
+  ) u_high (
+      .clk     (clk),
+      .en      (stage_en[0]),
+      .value   (high),
+      .square_q(high_high_q)
+  );
+
+  sdw_search_fold #(
+      .IN_W  (LOW_W),
+      .SIGNED(1'b0)
+  ) u_low (
+      .clk     (clk),
+      .en      (stage_en[0]),
+      .value   (low),
+      .square_q(low_low_q)
+  );
+
   always_ff @(posedge clk) begin
     if (stage_en[0]) begin
-      high_high_q <= high * high;
-      high_low_q  <= high * $signed({1'b0, low});
-      low_low_q   <= low * low;
+      high_low_q <= high * $signed({1'b0, low});
     end
   end
 

@@ -5,6 +5,7 @@ rtl/units/sdw_steer.sv
 rtl/units/sdw_search_rank.sv
 rtl/units/sdw_search_nms.sv
 rtl/units/sdw_search_mul.sv
+rtl/units/sdw_search_fold.sv
 rtl/units/sdw_search_dot.sv
 rtl/units/sdw_search_norm.sv
 rtl/units/sdw_search_square.sv
