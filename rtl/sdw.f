@@ -40,6 +40,8 @@ rtl/units/sdw_search_square.sv
 rtl/units/sdw_search_cost.sv
 rtl/units/sdw_search_nms.sv
 rtl/units/sdw_search_rank.sv
+rtl/units/sdw_search_zoom.sv
+rtl/units/sdw_search_pick.sv
 rtl/units/sdw_search.sv
 rtl/units/sdw_sched.sv
 rtl/units/sdw_cfg_load.sv

@@ -3,27 +3,30 @@
 module sdw_search_chk
   import sdw_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             sched_all_abort,
-    input logic                             order_search_valid,
-    input logic                             search_order_ready,
-    input sdw_subspace_t                    order_search_sub,
-    input logic                             search_steer_load,
-    input logic                             search_steer_clear,
-    input logic           [STEER_LANES-1:0] search_steer_valid,
-    input sdw_steer_req_t [STEER_LANES-1:0] search_steer_req,
-    input logic           [STEER_LANES-1:0] steer_search_valid,
-    input sdw_steer_vec_t [STEER_LANES-1:0] steer_search_vec,
-    input logic                             search_wr_valid,
-    input logic                             wr_search_ready,
-    input sdw_result_t                      search_wr_result,
-    input logic                             nms_done,
-    input logic                             nms_in_valid,
-    input logic                             nms_in_zenith,
-    input logic                             cost_valid,
-    input logic                             sub_smooth_q,
-    input sdw_steer_vec_t                   cost_vec
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               sched_all_abort,
+    input logic                               order_search_valid,
+    input logic                               search_order_ready,
+    input sdw_subspace_t                      order_search_sub,
+    input logic                               search_steer_load,
+    input logic                               search_steer_clear,
+    input logic           [  STEER_LANES-1:0] search_steer_valid,
+    input sdw_steer_req_t [  STEER_LANES-1:0] search_steer_req,
+    input logic           [  STEER_LANES-1:0] steer_search_valid,
+    input sdw_steer_vec_t [  STEER_LANES-1:0] steer_search_vec,
+    input logic                               search_wr_valid,
+    input logic                               wr_search_ready,
+    input sdw_result_t                        search_wr_result,
+    input logic                               nms_done,
+    input logic                               nms_in_valid,
+    input logic                               nms_in_zenith,
+    input logic                               cost_valid,
+    input logic                               sub_smooth_q,
+    input sdw_steer_vec_t                     cost_vec,
+    input logic           [SEARCH_WALK_W-1:0] walk_count        [MAX_SRC],
+    input logic                               zoom_second       [MAX_SRC],
+    input logic signed    [             13:0] limit_q           [      2]
 );
 
   localparam int unsigned STEER_LAT = 13;
@@ -42,6 +45,19 @@ module sdw_search_chk
   logic                             job_smooth_q;
   logic                             sub_lanes_ok;
   logic           [STEER_LANES-1:0] steer_lanes_ok;
+
+  // Two peaks within the separation of the result rule
+  function automatic logic close(input sdw_peak_t first, input sdw_peak_t second);
+    int el_gap;
+    int az_gap;
+    el_gap = int'(first.el) - int'(second.el);
+    el_gap = (el_gap < 0) ? -el_gap : el_gap;
+    az_gap = int'(first.az) - int'(second.az);
+    az_gap = (az_gap < 0) ? -az_gap : az_gap;
+    return (el_gap <= int'(SEARCH_SEP)) &&
+        (az_gap <= int'(SEARCH_SEP) || az_gap >= int'(AZ_LIMIT - SEARCH_SEP) ||
+         (first.el <= EL_W'(SEARCH_SEP) && second.el <= EL_W'(SEARCH_SEP)));
+  endfunction
 
   // Track the job between subspace and result
   always_ff @(posedge clk or negedge rst_n) begin
@@ -215,6 +231,34 @@ module sdw_search_chk
         (k == SUB_CENTRE || cost_vec.cos_psi[k] == '0));
   end
 
+  // Re-centring stays within its bound in each zoom
+  for (genvar c = 0; c < MAX_SRC; c++) begin : g_walk
+    a_walk_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        walk_count[c] <= (zoom_second[c] ? SEARCH_WALK_W'(SEARCH_WALK_2) :
+                                           SEARCH_WALK_W'(SEARCH_WALK_1)));
+  end
+
+  // No zoom point lies past the elevation limit of the job's grid
+  a_zoom_el_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      search_steer_valid[0] && search_steer_req[0].info[STEER_INFO_W-1] |->
+      $signed(
+      {1'b0, search_steer_req[0].el}
+  ) <= limit_q[1] + 14'sd3);
+
+  // Kept peaks are pairwise apart
+  for (genvar m = 1; m < MAX_SRC; m++) begin : g_apart
+    for (genvar n = 0; n < m; n++) begin : g_pair
+      a_peaks_apart :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          search_wr_valid && SRC_W'(m) < search_wr_result.n_src |->
+          !close(
+          search_wr_result.peak[m], search_wr_result.peak[n]
+      ));
+    end
+  end
+
   // Cycle bound
   a_budget :
   assert property (@(posedge clk) disable iff (!rst_n) busy_cycles_q <= SEARCH_CYCLES_MAX);
@@ -242,5 +286,8 @@ bind sdw_search sdw_search_chk u_search_chk (
     .nms_in_zenith     (nms_in_zenith),
     .cost_valid        (cost_valid),
     .sub_smooth_q      (sub_smooth_q),
-    .cost_vec          (cost_vec)
+    .cost_vec          (cost_vec),
+    .walk_count        (walk_count),
+    .zoom_second       (zoom_second),
+    .limit_q           (limit_q)
 );

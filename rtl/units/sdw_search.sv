@@ -29,35 +29,14 @@ module sdw_search
   localparam int unsigned ROWS_MAX = 30;
   localparam int unsigned STEPS = 60;
   localparam int unsigned GRID_DEG = 30;
-  localparam int unsigned ZOOM_SIDE = 7;
   localparam int unsigned ZOOM_HALF = 3;
-  localparam int unsigned ZOOM_W = 3;
   localparam int unsigned ZOOM1_STEP = 5;
   localparam int unsigned ZOOM2_STEP = 1;
   localparam int unsigned ZENITH_ZOOM_EL = 15;
   localparam int unsigned ANG_W = 14;
-  localparam int signed EL_MAX = 900;
-  localparam int signed ZOOM1_EL_LIMIT = EL_MAX - ZOOM_HALF * ZOOM1_STEP;
-  localparam int signed ZOOM2_EL_LIMIT = EL_MAX - ZOOM_HALF * ZOOM2_STEP;
-  localparam int signed AZ_HALF_TURN = 1800;
-  localparam int signed AZ_TURN = 3600;
+  localparam int unsigned EL_MAX = 900;
+  localparam int unsigned EL_MARGIN = 15;
   localparam logic [N_ELEM-1:0] SMOOTH_LANES = 16'b0000_1111_0001_1111;
-
-  // Request kinds in the steer info field
-  typedef enum logic [1:0] {
-    KIND_ZENITH = 2'd0,
-    KIND_ROW    = 2'd1,
-    KIND_ZOOM1  = 2'd2,
-    KIND_ZOOM2  = 2'd3
-  } kind_e;
-
-  typedef struct packed {
-    kind_e            kind;
-    logic [SRC_W-1:0] src;
-    logic             last;
-    logic             second;
-    logic [3:0]       spare;
-  } info_t;
 
   typedef enum logic [2:0] {
     S_IDLE   = 3'd0,
@@ -65,92 +44,100 @@ module sdw_search
     S_NMS    = 3'd2,
     S_ZOOM   = 3'd3,
     S_SORT   = 3'd4,
-    S_RESULT = 3'd5
+    S_PICK   = 3'd5,
+    S_RESULT = 3'd6
   } state_e;
+
+  // Search's own field of a steer request
+  typedef struct packed {
+    sdw_search_kind_e          kind;
+    logic [SRC_W-1:0]          src;
+    logic                      last;
+    logic                      second;
+    logic [SEARCH_PLACE_W-1:0] pos_i;
+    logic [SEARCH_PLACE_W-1:0] pos_j;
+  } info_t;
 
   typedef logic signed [COST_W-1:0] cost_t;
   typedef logic signed [ANG_W-1:0] angle_t;
 
-  state_e                                                     state_q;
-  sdw_job_tag_t                                               sub_tag_q;
-  logic           [      SRC_W-1:0]                           sub_n_src_q;
-  sdw_quality_t                                               sub_quality_q;
-  logic                                                       sub_smooth_q;
-  logic           [    MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_q;
-  logic           [    MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_lanes;
-  logic           [      ROW_W-1:0]                           rows_q;
-  logic           [      ROW_W-1:0]                           job_rows;
-  logic           [  EL_STEP_W-1:0]                           job_el_steps;
-  logic                                                       accept;
-  logic                                                       awake_q;
+  state_e                                                          state_q;
+  sdw_job_tag_t                                                    sub_tag_q;
+  logic             [         SRC_W-1:0]                           sub_n_src_q;
+  sdw_quality_t                                                    sub_quality_q;
+  logic                                                            sub_smooth_q;
+  logic             [       MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_q;
+  logic             [       MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] sub_vec_lanes;
+  logic             [         ROW_W-1:0]                           rows_q;
+  logic             [         ROW_W-1:0]                           job_rows;
+  logic             [     EL_STEP_W-1:0]                           job_el_steps;
+  angle_t                                                          job_limit;
+  angle_t                                                          limit_q          [      2];
+  logic                                                            accept;
+  logic                                                            awake_q;
 
   // Coarse scan
-  logic           [      ROW_W-1:0]                           scan_row_q;
-  logic           [     STEP_W-1:0]                           scan_step_q;
-  logic           [       EL_W-1:0]                           scan_el_q;
-  logic           [       AZ_W-1:0]                           scan_az_q;
-  logic                                                       scan_last;
+  logic             [         ROW_W-1:0]                           scan_row_q;
+  logic             [        STEP_W-1:0]                           scan_step_q;
+  logic             [          EL_W-1:0]                           scan_el_q;
+  logic             [          AZ_W-1:0]                           scan_az_q;
+  logic                                                            scan_last;
 
   // Requests
-  logic                                                       req_valid_q;
-  sdw_steer_req_t                                             req_q;
+  logic                                                            req_valid_q;
+  sdw_steer_req_t                                                  req_q;
 
   // Costs
-  sdw_steer_vec_t                                             cost_vec;
-  logic                                                       cost_valid;
-  sdw_steer_req_t                                             cost_point;
-  cost_t                                                      cost_plus;
-  cost_t                                                      cost_minus;
-  info_t                                                      cost_info;
-  cost_t                                                      pair_plus_q;
-  cost_t                                                      pair_minus_q;
+  sdw_steer_vec_t                                                  cost_vec;
+  logic                                                            cost_valid;
+  sdw_steer_req_t                                                  cost_point;
+  cost_t                                                           cost_plus;
+  cost_t                                                           cost_minus;
+  info_t                                                           cost_info;
+  cost_t                                                           pair_plus_q;
+  cost_t                                                           pair_minus_q;
 
   // Minima
-  logic                                                       nms_start;
-  logic                                                       nms_in_valid;
-  logic                                                       nms_in_zenith;
-  cost_t                                                      nms_in_cost       [          4];
-  logic                                                       nms_done;
-  logic                                                       min_valid         [    MAX_SRC];
-  logic           [      ROW_W-1:0]                           min_row           [    MAX_SRC];
-  logic           [      COL_W-1:0]                           min_col           [    MAX_SRC];
-  logic           [      COL_W-1:0]                           row1_best_col;
-  logic           [      SRC_W-1:0]                           n_out_q;
-  logic           [      SRC_W-1:0]                           minima_found;
+  logic                                                            nms_start;
+  logic                                                            nms_in_valid;
+  logic                                                            nms_in_zenith;
+  cost_t                                                           nms_in_cost      [      4];
+  logic                                                            nms_done;
+  logic                                                            min_valid        [MAX_SRC];
+  logic             [         ROW_W-1:0]                           min_row          [MAX_SRC];
+  logic             [         COL_W-1:0]                           min_col          [MAX_SRC];
+  logic             [         COL_W-1:0]                           row1_best_col;
+  logic             [         SRC_W-1:0]                           minima_found;
+  logic             [         SRC_W-1:0]                           cand_n_q;
 
   // Zooms
-  logic                                                       zoom_issuing_q;
-  logic                                                       zoom_second_q;
-  logic           [      SRC_W-1:0]                           zoom_src_q;
-  logic           [     ZOOM_W-1:0]                           zoom_i_q;
-  logic           [     ZOOM_W-1:0]                           zoom_j_q;
-  angle_t                                                     zoom_el_q;
-  angle_t                                                     zoom_az_q;
-  angle_t                                                     zoom_az_start_q;
-  angle_t                                                     zoom_step_q;
-  logic                                                       zoom_can_start;
-  logic                                                       zoom_all_issued_q;
-  angle_t                                                     centre_el;
-  angle_t                                                     centre_az;
-  angle_t                                                     start_step;
-  angle_t                                                     start_span;
-  angle_t                                                     zoom1_el_q        [    MAX_SRC];
-  angle_t                                                     zoom1_az_q        [    MAX_SRC];
-  angle_t                                                     norm_el;
-  angle_t                                                     norm_az;
-  logic                                                       zoom_point_last;
-  logic           [    MAX_SRC-1:0]                           zoom1_done_q;
-  logic           [    MAX_SRC-1:0]                           zoom2_done_q;
-  logic           [    MAX_SRC-1:0]                           zoom2_need;
-  logic                                                       best_valid_q      [    MAX_SRC];
-  cost_t                                                      best_cost_q       [    MAX_SRC];
-  logic           [       EL_W-1:0]                           best_el_q         [    MAX_SRC];
-  logic           [       AZ_W-1:0]                           best_az_q         [    MAX_SRC];
+  logic                                                            zoom_start;
+  angle_t                                                          zoom_start_el    [MAX_SRC];
+  angle_t                                                          zoom_start_az    [MAX_SRC];
+  logic                                                            zoom_issue_valid;
+  logic             [          EL_W-1:0]                           zoom_issue_el;
+  logic             [          AZ_W-1:0]                           zoom_issue_az;
+  sdw_search_kind_e                                                zoom_issue_kind;
+  logic             [         SRC_W-1:0]                           zoom_issue_src;
+  logic                                                            zoom_issue_last;
+  logic             [SEARCH_PLACE_W-1:0]                           zoom_issue_pos_i;
+  logic             [SEARCH_PLACE_W-1:0]                           zoom_issue_pos_j;
+  logic                                                            zoom_done;
+  cost_t                                                           best_cost        [MAX_SRC];
+  logic             [          EL_W-1:0]                           best_el          [MAX_SRC];
+  logic             [          AZ_W-1:0]                           best_az          [MAX_SRC];
+  logic             [ SEARCH_WALK_W-1:0]                           walk_count       [MAX_SRC];
+  logic                                                            zoom_second      [MAX_SRC];
 
   // Result
-  logic                                                       result_valid_q;
-  sdw_result_t                                                result_q;
-  sdw_peak_t      [    MAX_SRC-1:0]                           sorted_peak;
+  logic                                                            result_valid_q;
+  sdw_result_t                                                     result_q;
+  sdw_peak_t        [       MAX_SRC-1:0]                           sorted_peak;
+  sdw_peak_t        [       MAX_SRC-1:0]                           sorted_q;
+  logic             [       MAX_SRC-1:0]                           sorted_valid;
+  logic             [       MAX_SRC-1:0]                           sorted_valid_q;
+  logic             [         SRC_W-1:0]                           pick_n_src;
+  sdw_peak_t        [       MAX_SRC-1:0]                           pick_peak;
 
   // Times thirty by shift and subtract
   function automatic angle_t times_grid(input logic [COL_W-1:0] index);
@@ -181,6 +168,14 @@ module sdw_search
     end
   end
 
+  // Limit the zooms to the horizon or half a coarse step past the last row
+  always_comb begin
+    job_limit = times_grid(COL_W'(job_rows)) + angle_t'(EL_MARGIN);
+    if (job_limit > angle_t'(EL_MAX)) begin
+      job_limit = angle_t'(EL_MAX);
+    end
+  end
+
   assign search_steer_load = accept && (order_search_sub.n_src != '0);
   assign search_steer_job.slot = order_search_sub.tag.slot;
   assign search_steer_job.scale = order_search_sub.scale;
@@ -205,6 +200,8 @@ module sdw_search
       sub_quality_q <= order_search_sub.quality;
       sub_vec_q     <= sub_vec_lanes;
       rows_q        <= job_rows;
+      limit_q[0]    <= job_limit - angle_t'(ZOOM_HALF * ZOOM1_STEP);
+      limit_q[1]    <= job_limit - angle_t'(ZOOM_HALF * ZOOM2_STEP);
     end
   end
 
@@ -227,19 +224,13 @@ module sdw_search
     end
   end
 
-  always_comb begin
-    for (int d = 0; d < MAX_SRC; d++) begin
-      zoom2_need[d] = (SRC_W'(d) < n_out_q);
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= S_IDLE;
-      n_out_q <= '0;
+      state_q  <= S_IDLE;
+      cand_n_q <= '0;
     end else if (sched_all_abort) begin
-      state_q <= S_IDLE;
-      n_out_q <= '0;
+      state_q  <= S_IDLE;
+      cand_n_q <= '0;
     end else begin
       unique case (state_q)
         S_IDLE: begin
@@ -254,16 +245,19 @@ module sdw_search
         end
         S_NMS: begin
           if (nms_done) begin
-            state_q <= S_ZOOM;
-            n_out_q <= (minima_found < sub_n_src_q) ? minima_found : sub_n_src_q;
+            state_q  <= S_ZOOM;
+            cand_n_q <= minima_found;
           end
         end
         S_ZOOM: begin
-          if ((zoom2_done_q & zoom2_need) == zoom2_need) begin
+          if (zoom_done) begin
             state_q <= S_SORT;
           end
         end
         S_SORT: begin
+          state_q <= S_PICK;
+        end
+        S_PICK: begin
           state_q <= S_RESULT;
         end
         S_RESULT: begin
@@ -298,109 +292,54 @@ module sdw_search
     end
   end
 
-  // Pick the next zoom and its centre
-  assign zoom_can_start = (state_q == S_ZOOM) && !zoom_issuing_q && !zoom_all_issued_q &&
-      (!zoom_second_q || zoom1_done_q[zoom_src_q]);
-
-  always_ff @(posedge clk) begin
-    if (state_q == S_NMS && nms_done) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        angle_t el;
-        if (min_row[d] == '0) begin
-          el = angle_t'(ZENITH_ZOOM_EL);
-          zoom1_az_q[d] <= times_grid(row1_best_col);
-        end else begin
-          el = times_grid(COL_W'(min_row[d]));
-          zoom1_az_q[d] <= times_grid(min_col[d]);
-        end
-        zoom1_el_q[d] <= (el > angle_t'(ZOOM1_EL_LIMIT)) ? angle_t'(ZOOM1_EL_LIMIT) : el;
-      end
-    end
-  end
+  // Start the zooms from the minima, the zenith from the best point of row 1
+  assign zoom_start = (state_q == S_NMS) && nms_done;
 
   always_comb begin
-    if (zoom_second_q) begin
-      centre_el = (best_el_q[zoom_src_q] > EL_W'(ZOOM2_EL_LIMIT)) ? angle_t'(ZOOM2_EL_LIMIT) :
-          angle_t'(best_el_q[zoom_src_q]);
-      centre_az = angle_t'(best_az_q[zoom_src_q]);
-      start_step = angle_t'(ZOOM2_STEP);
-      start_span = angle_t'(ZOOM_HALF * ZOOM2_STEP);
-    end else begin
-      centre_el  = zoom1_el_q[zoom_src_q];
-      centre_az  = zoom1_az_q[zoom_src_q];
-      start_step = angle_t'(ZOOM1_STEP);
-      start_span = angle_t'(ZOOM_HALF * ZOOM1_STEP);
-    end
-  end
-
-  // Reflect and wrap the zoom point
-  always_comb begin
-    angle_t az_turned;
-    if (zoom_el_q < 0) begin
-      norm_el   = -zoom_el_q;
-      az_turned = zoom_az_q + angle_t'(AZ_HALF_TURN);
-    end else begin
-      norm_el   = zoom_el_q;
-      az_turned = zoom_az_q;
-    end
-    if (az_turned < 0) begin
-      norm_az = az_turned + angle_t'(AZ_TURN);
-    end else if (az_turned >= angle_t'(AZ_TURN)) begin
-      norm_az = az_turned - angle_t'(AZ_TURN);
-    end else begin
-      norm_az = az_turned;
-    end
-  end
-
-  assign zoom_point_last = (zoom_i_q == ZOOM_W'(ZOOM_SIDE - 1)) &&
-      (zoom_j_q == ZOOM_W'(ZOOM_SIDE - 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zoom_issuing_q    <= 1'b0;
-      zoom_second_q     <= 1'b0;
-      zoom_src_q        <= '0;
-      zoom_all_issued_q <= 1'b0;
-    end else if (sched_all_abort || accept) begin
-      zoom_issuing_q    <= 1'b0;
-      zoom_second_q     <= 1'b0;
-      zoom_src_q        <= '0;
-      zoom_all_issued_q <= 1'b0;
-    end else if (zoom_can_start) begin
-      zoom_issuing_q <= 1'b1;
-    end else if (zoom_issuing_q && zoom_point_last) begin
-      zoom_issuing_q <= 1'b0;
-      if (zoom_src_q + 1'b1 < n_out_q) begin
-        zoom_src_q <= zoom_src_q + 1'b1;
-      end else if (!zoom_second_q) begin
-        zoom_src_q    <= '0;
-        zoom_second_q <= 1'b1;
+    for (int d = 0; d < MAX_SRC; d++) begin
+      if (min_row[d] == '0) begin
+        zoom_start_el[d] = angle_t'(ZENITH_ZOOM_EL);
+        zoom_start_az[d] = times_grid(row1_best_col);
       end else begin
-        zoom_all_issued_q <= 1'b1;
+        zoom_start_el[d] = times_grid(COL_W'(min_row[d]));
+        zoom_start_az[d] = times_grid(min_col[d]);
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (zoom_can_start) begin
-      zoom_i_q        <= '0;
-      zoom_j_q        <= '0;
-      zoom_step_q     <= start_step;
-      zoom_el_q       <= centre_el - start_span;
-      zoom_az_q       <= centre_az - start_span;
-      zoom_az_start_q <= centre_az - start_span;
-    end else if (zoom_issuing_q) begin
-      if (zoom_j_q == ZOOM_W'(ZOOM_SIDE - 1)) begin
-        zoom_j_q  <= '0;
-        zoom_i_q  <= zoom_i_q + 1'b1;
-        zoom_el_q <= zoom_el_q + zoom_step_q;
-        zoom_az_q <= zoom_az_start_q;
-      end else begin
-        zoom_j_q  <= zoom_j_q + 1'b1;
-        zoom_az_q <= zoom_az_q + zoom_step_q;
-      end
-    end
-  end
+  sdw_search_zoom u_zoom (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clr        (sched_all_abort || accept),
+      .start      (zoom_start),
+      .count      (minima_found),
+      .start_el   (zoom_start_el),
+      .start_az   (zoom_start_az),
+      .limit_el   (limit_q),
+      .cost_valid (cost_valid),
+      .cost_kind  (cost_info.kind),
+      .cost_src   (cost_info.src),
+      .cost_last  (cost_info.last),
+      .cost_pos_i (cost_info.pos_i),
+      .cost_pos_j (cost_info.pos_j),
+      .cost       (cost_plus),
+      .cost_el    (cost_point.el),
+      .cost_az    (cost_point.az),
+      .issue_valid(zoom_issue_valid),
+      .issue_el   (zoom_issue_el),
+      .issue_az   (zoom_issue_az),
+      .issue_kind (zoom_issue_kind),
+      .issue_src  (zoom_issue_src),
+      .issue_last (zoom_issue_last),
+      .issue_pos_i(zoom_issue_pos_i),
+      .issue_pos_j(zoom_issue_pos_j),
+      .done       (zoom_done),
+      .best_cost  (best_cost),
+      .best_el    (best_el),
+      .best_az    (best_az),
+      .walk_count (walk_count),
+      .zoom_second(zoom_second)
+  );
 
   // Drive the steer requests
   always_ff @(posedge clk or negedge rst_n) begin
@@ -413,7 +352,7 @@ module sdw_search
     end else if (state_q == S_SCAN) begin
       req_valid_q <= 1'b1;
     end else begin
-      req_valid_q <= zoom_issuing_q;
+      req_valid_q <= zoom_issue_valid;
     end
   end
 
@@ -421,33 +360,35 @@ module sdw_search
     if (accept) begin
       req_q.el <= '0;
       req_q.az <= '0;
-      req_q.info <= STEER_INFO_W'(info_t'{
-          kind: KIND_ZENITH,
-          src: '0,
-          last: 1'b1,
-          second: 1'b0,
-          spare: '0
-      });
+      req_q.info <= STEER_INFO_W'(info_t
+'{kind: SEARCH_ZENITH, src: '0, last: 1'b1, second: 1'b0, pos_i: '0, pos_j: '0}
+      );
     end else if (state_q == S_SCAN) begin
       req_q.el <= scan_el_q;
       req_q.az <= scan_az_q;
-      req_q.info <= STEER_INFO_W'(info_t'{
-          kind: KIND_ROW,
+      req_q.info <= STEER_INFO_W'(info_t
+'{
+          kind: SEARCH_ROW,
           src: '0,
           last: scan_step_q == STEP_W'(STEPS - 1),
           second: scan_step_q[0],
-          spare: '0
-      });
-    end else if (zoom_issuing_q) begin
-      req_q.el <= EL_W'(norm_el);
-      req_q.az <= AZ_W'(norm_az);
-      req_q.info <= STEER_INFO_W'(info_t'{
-          kind: zoom_second_q ? KIND_ZOOM2 : KIND_ZOOM1,
-          src: zoom_src_q,
-          last: zoom_point_last,
+          pos_i: '0,
+          pos_j: '0
+      }
+      );
+    end else if (zoom_issue_valid) begin
+      req_q.el <= zoom_issue_el;
+      req_q.az <= zoom_issue_az;
+      req_q.info <= STEER_INFO_W'(info_t
+'{
+          kind: zoom_issue_kind,
+          src: zoom_issue_src,
+          last: zoom_issue_last,
           second: 1'b0,
-          spare: '0
-      });
+          pos_i: zoom_issue_pos_i,
+          pos_j: zoom_issue_pos_j
+      }
+      );
     end
   end
 
@@ -486,7 +427,7 @@ module sdw_search
 
   // Hold the costs of the even column until its odd neighbour arrives
   always_ff @(posedge clk) begin
-    if (cost_valid && cost_info.kind == KIND_ROW && !cost_info.second) begin
+    if (cost_valid && cost_info.kind == SEARCH_ROW && !cost_info.second) begin
       pair_plus_q  <= cost_plus;
       pair_minus_q <= cost_minus;
     end
@@ -494,9 +435,9 @@ module sdw_search
 
   // Suppress non-minima on the coarse grid
   assign nms_start = accept && (order_search_sub.n_src != '0);
-  assign nms_in_valid = cost_valid && (cost_info.kind == KIND_ZENITH ||
-                                       (cost_info.kind == KIND_ROW && cost_info.second));
-  assign nms_in_zenith = cost_info.kind == KIND_ZENITH;
+  assign nms_in_valid = cost_valid && (cost_info.kind == SEARCH_ZENITH ||
+                                       (cost_info.kind == SEARCH_ROW && cost_info.second));
+  assign nms_in_zenith = cost_info.kind == SEARCH_ZENITH;
   assign nms_in_cost[0] = nms_in_zenith ? cost_plus : pair_plus_q;
   assign nms_in_cost[1] = cost_plus;
   assign nms_in_cost[2] = pair_minus_q;
@@ -518,69 +459,47 @@ module sdw_search
       .row1_best_col(row1_best_col)
   );
 
-  // Keep the best point of each zoom
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zoom1_done_q <= '0;
-      zoom2_done_q <= '0;
-      for (int d = 0; d < MAX_SRC; d++) begin
-        best_valid_q[d] <= 1'b0;
-      end
-    end else if (sched_all_abort || accept) begin
-      zoom1_done_q <= '0;
-      zoom2_done_q <= '0;
-      for (int d = 0; d < MAX_SRC; d++) begin
-        best_valid_q[d] <= 1'b0;
-      end
-    end else begin
-      if (zoom_can_start) begin
-        best_valid_q[zoom_src_q] <= 1'b0;
-      end
-      if (cost_valid && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
-        best_valid_q[cost_info.src] <= 1'b1;
-        if (cost_info.last && cost_info.kind == KIND_ZOOM1) begin
-          zoom1_done_q[cost_info.src] <= 1'b1;
+  // Order the refined points by cost, the lower candidate rank first on ties
+  always_comb begin
+    logic [SRC_W-1:0] rank[MAX_SRC];
+    for (int d = 0; d < MAX_SRC; d++) begin
+      rank[d] = '0;
+      for (int e = 0; e < MAX_SRC; e++) begin
+        if (e != d && SRC_W'(e) < cand_n_q &&
+            (best_cost[e] < best_cost[d] || (best_cost[e] == best_cost[d] && e < d))) begin
+          rank[d] = rank[d] + 1'b1;
         end
-        if (cost_info.last && cost_info.kind == KIND_ZOOM2) begin
-          zoom2_done_q[cost_info.src] <= 1'b1;
+      end
+    end
+    sorted_peak  = '0;
+    sorted_valid = '0;
+    for (int m = 0; m < MAX_SRC; m++) begin
+      for (int d = 0; d < MAX_SRC; d++) begin
+        if (SRC_W'(d) < cand_n_q && rank[d] == SRC_W'(m)) begin
+          sorted_valid[m]     = 1'b1;
+          sorted_peak[m].cost = best_cost[d];
+          sorted_peak[m].el   = best_el[d];
+          sorted_peak[m].az   = best_az[d];
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cost_valid && (cost_info.kind == KIND_ZOOM1 || cost_info.kind == KIND_ZOOM2)) begin
-      if (!best_valid_q[cost_info.src] || cost_plus < best_cost_q[cost_info.src]) begin
-        best_cost_q[cost_info.src] <= cost_plus;
-        best_el_q[cost_info.src]   <= cost_point.el;
-        best_az_q[cost_info.src]   <= cost_point.az;
-      end
+    if (state_q == S_SORT) begin
+      sorted_q       <= sorted_peak;
+      sorted_valid_q <= sorted_valid;
     end
   end
 
-  // Rank the peaks by final cost
-  always_comb begin
-    logic [SRC_W-1:0] rank[MAX_SRC];
-    for (int d = 0; d < MAX_SRC; d++) begin
-      rank[d] = '0;
-      for (int e = 0; e < MAX_SRC; e++) begin
-        if (e != d && zoom2_need[e] &&
-            (best_cost_q[e] < best_cost_q[d] || (best_cost_q[e] == best_cost_q[d] && e < d))) begin
-          rank[d] = rank[d] + 1'b1;
-        end
-      end
-    end
-    sorted_peak = '0;
-    for (int m = 0; m < MAX_SRC; m++) begin
-      for (int d = 0; d < MAX_SRC; d++) begin
-        if (zoom2_need[d] && rank[d] == SRC_W'(m)) begin
-          sorted_peak[m].cost = best_cost_q[d];
-          sorted_peak[m].el   = best_el_q[d];
-          sorted_peak[m].az   = best_az_q[d];
-        end
-      end
-    end
-  end
+  // Drop a point close to a better one
+  sdw_search_pick u_pick (
+      .valid(sorted_valid_q),
+      .point(sorted_q),
+      .n_max(sub_n_src_q),
+      .n_src(pick_n_src),
+      .peak (pick_peak)
+  );
 
   // Hold the result until taken
   always_ff @(posedge clk or negedge rst_n) begin
@@ -590,7 +509,7 @@ module sdw_search
       result_valid_q <= 1'b0;
     end else if (accept && order_search_sub.n_src == '0) begin
       result_valid_q <= 1'b1;
-    end else if (state_q == S_SORT) begin
+    end else if (state_q == S_PICK) begin
       result_valid_q <= 1'b1;
     end else if (result_valid_q && wr_search_ready) begin
       result_valid_q <= 1'b0;
@@ -603,11 +522,11 @@ module sdw_search
       result_q.n_src   <= '0;
       result_q.quality <= order_search_sub.quality;
       result_q.peak    <= '0;
-    end else if (state_q == S_SORT) begin
+    end else if (state_q == S_PICK) begin
       result_q.tag     <= sub_tag_q;
-      result_q.n_src   <= n_out_q;
+      result_q.n_src   <= pick_n_src;
       result_q.quality <= sub_quality_q;
-      result_q.peak    <= sorted_peak;
+      result_q.peak    <= pick_peak;
     end
   end
 

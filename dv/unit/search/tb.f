@@ -3,6 +3,8 @@ rtl/units/sdw_sine_rom.sv
 rtl/units/sdw_steer_sine.sv
 rtl/units/sdw_steer.sv
 rtl/units/sdw_search_rank.sv
+rtl/units/sdw_search_zoom.sv
+rtl/units/sdw_search_pick.sv
 rtl/units/sdw_search_nms.sv
 rtl/units/sdw_search_mul.sv
 rtl/units/sdw_search_fold.sv

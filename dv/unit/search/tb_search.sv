@@ -8,7 +8,7 @@ module tb_search;
   localparam int unsigned BUDGET = SEARCH_CYCLES_MAX;
   localparam int unsigned WATCHDOG = 400000;
   localparam int DISTURB_EVERY = 4;
-  localparam int DISTURB_WINDOW = 1500;
+  localparam int DISTURB_WINDOW = SEARCH_CYCLES_MAX;
   localparam int DISTURB_NONE = 0;
   localparam int DISTURB_ABORT = 1;
   localparam int DISTURB_RESET = 2;
