@@ -4,9 +4,9 @@ Steering vectors (sdw_steer)
 Steer turns a direction (elevation from zenith, azimuth) into the real
 steering vector ``[cos psi(0..7), sin psi(0..7)]`` of the unitary-transformed
 array, without the factor sqrt 2, which scales every cost equally. It serves
-search on two lanes. Each lane takes one point a cycle and returns its vector
-a fixed number of cycles later, so on the coarse grid two azimuth pairs are
-handled a cycle. All phases are in turns and wrap. A bank in smoothing mode
+search on one lane (``STEER_LANES`` = 1), which takes one point a cycle and
+returns its vector a fixed number of cycles later, so on the coarse grid one
+azimuth pair is handled a cycle. All phases are in turns and wrap. A bank in smoothing mode
 gets the nine-element subarray vector in the same lanes.
 
 For element k (0 to 7) at position (X(k), Y(k)) in half-wavelengths,
@@ -49,14 +49,14 @@ Ports
    * - ``search_steer_valid``, ``search_steer_req``
      - in
      - ``[STEER_LANES]`` bits, ``sdw_steer_req_t [STEER_LANES]``
-     - one point a lane; el 0 to 900, az 0 to 3599, in 0.1 degree
+     - one point a cycle; el 0 to 900, az 0 to 3599, in 0.1 degree
    * - ``steer_search_valid``, ``steer_search_vec``
      - out
      - ``[STEER_LANES]`` bits, ``sdw_steer_vec_t [STEER_LANES]``
      - the vector, with the request echoed in ``point``
 
 The link has no ready. A point requested in cycle t has its vector valid in
-cycle t + ``STEER_LAT``, with ``STEER_LAT`` = 13, on the same lane. Points may
+cycle t + ``STEER_LAT``, with ``STEER_LAT`` = 13. Points may
 be requested from the cycle after the load, and the load must not change
 while points are in flight. ``search_steer_clear`` clears every valid in the
 pipeline in the next cycle.
@@ -98,8 +98,8 @@ elements 0 to 3 from the subarray centre, signed Q4.12) in place of
      - 0
 
 The mode is taken from the bank at the load together with the positions, so
-it holds for the whole job. ``STEER_LAT`` and the rate of one point per lane
-a cycle are the same in both modes.
+it holds for the whole job. ``STEER_LAT`` and the rate of one point a cycle
+are the same in both modes.
 
 Sine lookup
 -----------
@@ -161,7 +161,7 @@ becomes the phase ``P(a) = ((a * 4772186 + 2^11) >> 12) mod 2^22``, where
 Pipeline
 --------
 
-Each lane is a 13-stage pipeline with no stall: request register, angle
+The lane is a 13-stage pipeline with no stall: request register, angle
 multiply, phase rounding, three lookup stages (table, step and bend
 multiplies, sum), the u and v products, their rounding, the 16 position
 products, the phase sums, and three lookup stages again. No stage chains a
@@ -169,11 +169,11 @@ multiply with an add. The job constants take three cycles after the load
 (bank registers, products, rounding) and are first used nine cycles after a
 point is requested.
 
-A lane makes ten lookups a point: one of P(el), built without its cosine
+The lane makes ten lookups a point: one of P(el), built without its cosine
 half (parameter ``COSINE`` of ``sdw_steer_sine``), one of P(az) and one for
-each of the eight phi(k). Two lanes therefore hold 20 lookups, each with its
-own copy of the three tables. The smoothing-mode lane select sits after the
-output registers and is driven by a flop that changes only at a load.
+each of the eight phi(k). Each lookup has its own copy of the three tables.
+The smoothing-mode lane select sits after the output registers and is driven
+by a flop that changes only at a load.
 
 Lookup error budget
 -------------------
@@ -239,11 +239,10 @@ the columns scaled by (1 + cos(h/2)) / 2), and 64 cells give 1.85 LSB.
 Testing
 -------
 
-The steer testbench (``dv/unit/steer``) loads each job, sends its points on
-both lanes with random gaps and compares every vector with the bit-true model
+The steer testbench (``dv/unit/steer``) loads each job, sends its points with
+random gaps and compares every vector with the bit-true model
 (``steer.vector`` or ``steer.smooth_vector``) bit for bit. It also checks that
-every vector arrives exactly ``STEER_LAT`` cycles after its request on the
-same lane. The bound checker ``sdw_steer_chk`` asserts that a load never meets
+every vector arrives exactly ``STEER_LAT`` cycles after its request. The bound checker ``sdw_steer_chk`` asserts that a load never meets
 a point in flight, that every value lies within one, and the fixed lanes of
 smoothing mode. It runs in the steer and top-level testbenches.
 
