@@ -3,10 +3,13 @@ Spectral search (sdw_search)
 
 Search finds the directions whose steering vectors lie closest to the signal
 subspace. It scans a 3 degree grid over the job's elevation field of view and
-the full azimuth circle, keeps the three lowest local minima, and refines each
-of the first D of them with a 7x7 zoom at 0.5 degree and a 7x7 zoom at 0.1
-degree. It gets its steering vectors from ``sdw_steer`` and returns one
-``sdw_result_t`` for every subspace payload, including those with D = 0.
+the full azimuth circle and keeps the three lowest local minima. It refines
+every one of them with a zoom at 0.5 degree and a zoom at 0.1 degree, each a
+7x7 window that is re-centred a bounded number of times when its best point
+lies on its border. It then ranks the refined points by cost, drops any point
+close to a better one and reports the first D. It gets its steering vectors
+from ``sdw_steer`` and returns one ``sdw_result_t`` for every subspace
+payload, including those with D = 0.
 
 The cost of a direction is ``|a|^2 - sum over d of (e(d) . a)^2`` with the real
 steering vector a of steer. Because the point (el, az + 180) has every
@@ -168,8 +171,8 @@ no neighbour beyond the field of view.
 
 The three first local minima in the order above are ranked 0, 1 and 2. There
 is always at least one, because the first point of the whole grid is a local
-minimum. With M the number of minima (at most 3 kept), the result has
-``n_src = min(D, M)`` peaks.
+minimum. Every kept minimum is a candidate, whatever D is, so a job has K =
+min(M, 3) candidates, M being the number of local minima.
 
 During the scan search also keeps the first point of row 1 in the same order,
 ``b`` (its azimuth ``az_b = 30 a``), for the zenith rule below.
@@ -177,42 +180,109 @@ During the scan search also keeps the first point of row 1 in the same order,
 Zooms
 -----
 
-A zoom of step h around a centre (el_c, az_c) in 0.1 degree units visits 49
-points in this order: for i = 0 to 6, and within that for j = 0 to 6, the point
-``norm(el_c + h (i - 3), az_c + h (j - 3))``. The centre elevation is first
-limited to ``900 - 3h``, so the window ends at the horizon instead of folding
-back over it, where every point beyond 90 degrees would repeat one inside.
-``norm(el, az)`` reflects and wraps the point onto the grid of directions:
+Every candidate is refined by two zooms, the first of step h = 5 (0.5 degree)
+and the second of step h = 1 (0.1 degree). A zoom is a series of 7x7 windows.
+The first window is placed around the zoom's start point, and when the best
+point of a window lies on its border, the next window is placed around that
+point, up to a bound. The zooms of one candidate depend on no other
+candidate.
+
+Windows
+~~~~~~~
+
+A window of step h around a centre (el_c, az_c), in 0.1 degree units, holds
+the 49 points ``norm(el_c + h (i - 3), az_c + h (j - 3))`` at the positions (i,
+j), i and j from 0 to 6. It visits them in this order: for i = 0 to 6, and
+within that for j = 0 to 6. The centre azimuth is always in 0 to 3599. The
+centre elevation is a signed value, and it is negative when a window has
+walked across the zenith. ``norm(el, az)`` reflects and wraps the point onto
+the grid of directions:
 
 1. if el < 0, then el = -el and az = az + 1800, which continues the window
    across the zenith;
 2. az = az + 3600 if az < 0, and az = az - 3600 if az >= 3600.
 
-Every zoom point is requested on lane 0 and costed with ``cost_plus``. The
-best point of a zoom is the first one with the lowest cost in visiting order
-(a later point replaces the best only with a strictly lower cost), and it is
-kept as the normalized (el, az) and its cost.
+With the bounds below no window point has an elevation below -45 or an
+azimuth outside -15 to 3614 before ``norm``, so one reflection and one wrap
+are enough.
 
-For each rank d < n_src:
+Every centre elevation is limited to ``L - 3h``, where ``L = min(900, 30 E +
+15)`` is the elevation limit of the job's grid: the horizon, or half a coarse
+step past the last row of a smaller field of view. A window therefore ends at
+L instead of folding back over the horizon or reaching far past the field of
+view. At E = 30 the limits are 885 for step 5 and 897 for step 1.
 
-- zoom 1 uses step 5 around minimum d, or around (15, az_b) when minimum d is
-  the zenith, with the centre elevation limited to 885;
-- zoom 2 uses step 1 around the best point of zoom 1 of rank d, with the
-  centre elevation limited to 897.
+Every zoom point is requested on lane 0 and costed with ``cost_plus``. A zoom
+keeps one best point: its normalized (el, az), its cost and its position (i,
+j) in the current window. The first point of the first window becomes the
+best, and after that a visited point replaces the best only when its cost is
+strictly lower.
 
-The zooms are issued in this order: zoom 1 of ranks 0, 1, ..., n_src - 1, then
-zoom 2 of the same ranks. Zoom 2 of rank d starts once the last cost of zoom 1
-of rank d has arrived, so the issue can pause for a few cycles when n_src is
-small.
+Start points
+~~~~~~~~~~~~
+
+- Zoom 1 of a candidate starts around its coarse point (30r, 30a), or around
+  (15, az_b) when the candidate is the zenith.
+- Zoom 2 of a candidate starts around the final best point of its zoom 1, as
+  the normalized (el, az).
+
+The limit of the centre elevation applies to the start point as well.
+
+Re-centring
+~~~~~~~~~~~
+
+When a window has been visited, its best point is on the border if its
+position has i or j equal to 0 or 6. A zoom ends with that window when the
+best point is not on the border, or when the zoom has already been re-centred
+``WALK_1`` = 2 times (step 5) or ``WALK_2`` = 1 time (step 1). Otherwise it
+computes the next centre from the best position (i_b, j_b):
+
+- ``el_n = min(el_c + h (i_b - 3), L - 3h)``;
+- ``az_n = az_c + h (j_b - 3)``, plus 3600 if negative, less 3600 if 3600
+  or more.
+
+The shift of the window is ``s_i = (el_n - el_c) / h`` and ``s_j = j_b - 3``
+(whole numbers from -3 to 3, as every centre elevation of a zoom is a
+multiple of h). When both are zero, which happens only at the elevation
+limit, the zoom ends. Otherwise the next window is placed at (el_n, az_n),
+the best point stays and its position becomes (i_b - s_i, j_b - s_j), and
+the re-centring count of the zoom goes up by one.
+
+The next window visits only its positions (i, j) for which (i + s_i, j +
+s_j) lies outside 0 to 6 in either coordinate, in the usual order. The other
+positions are points of the window just visited, with the same costs, and
+they cannot be lower than the best. Only the window just visited is skipped
+in this way, never one before it. A shift of 3 in one coordinate and 0 to 3
+in the other leaves 21 to 33 new points, and a window clamped at L can have as
+few as 7.
+
+The result of a zoom is its best point when it ends. The window walks in the
+(el, az) plane without normalizing its centre, so a walk across the zenith
+continues with a negative centre elevation and reflected points, and a walk
+across azimuth 0 continues from 3599 on.
 
 Result
 ------
 
-The best point of zoom 2 of rank d gives peak d: ``az`` (0 to 3599), ``el`` (0
-to 900) and ``cost``. The peaks are then ranked by cost, the lower cost first
-and the lower rank d first on equal costs. Peaks at n_src and above are all
-zero. ``search_wr_result`` holds the job's ``tag``, ``n_src`` and the quality
-metrics of the subspace payload unchanged.
+The result of zoom 2 of every candidate is a refined point with its ``el`` (0
+to 900), ``az`` (0 to 3599) and ``cost``. Search orders the K refined points
+by cost, the lower cost first and the lower candidate rank first on equal
+costs, and goes through them in that order. A point is kept unless it is
+close to a point kept before it. A dropped point is discarded and plays no
+further part, and the next point in the order takes its place.
+
+Two points x and y are close when ``|el_x - el_y| <= SEP`` and either the
+azimuth difference ``min(|az_x - az_y|, 3600 - |az_x - az_y|) <= SEP`` or
+``max(el_x, el_y) <= SEP``, with ``SEP`` = 50 (5 degrees). The last term
+takes in points on opposite sides of the zenith, whose azimuths can differ by
+up to 180 degrees. On the 500 packets of use case 4 the rule drops 59
+points, at a median distance of 0.7 degree from the nearest reported peak,
+and the paths there are 25 degrees apart.
+
+With P kept points (P is at least 1), ``n_src = min(D, P)``, and the first
+n_src kept points are peaks 0 to n_src - 1 in the order above. Peaks at
+n_src and above are all zero. ``search_wr_result`` holds the job's ``tag``,
+``n_src`` and the quality metrics of the subspace payload unchanged.
 
 When D is 0 nothing is scanned, and the result carries ``n_src = 0``, the
 quality metrics and zero peaks.
@@ -225,17 +295,177 @@ search is idle. When it accepts a payload it loads steer in the same cycle and
 starts the scan in the next cycle. The result is held on ``search_wr_valid``
 until it is accepted, and search is idle again in the next cycle.
 
-For D = 3 and E = 30, the result is valid at most 1,400 cycles after the
-payload is accepted (the coarse scan of 901 cycles, two steer and cost
-pipeline latencies, 60 cycles to finish the non-maximum suppression of the
-last two rows and 294 zoom cycles). The unit testbench measures 1,312 cycles
-for such a job, 1,212 at D = 2 and 1,135 at D = 1. For D = 0 the result is
-valid in the cycle after acceptance.
+The zooms of the candidates are issued in turn, in rank order. At each turn
+search issues the next window of a candidate once the last cost of that
+candidate's previous window has arrived, and it passes over a candidate that
+is done. When no candidate can issue, the issue waits. The order of issue
+does not change the result, because the zooms of one candidate depend on no
+other candidate, and the ranking waits for every zoom to end.
+
+The worst case is a job with D = 3, E = 30 and three candidates, in which
+every zoom is re-centred to its bound and every re-centred window holds 33
+new points. With steer handling one azimuth pair a cycle on the coarse grid,
+it takes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+   * - coarse scan, 1 + 60E points of issue
+     - 1,801
+   * - two steer and cost pipeline latencies
+     - 44
+   * - non-maximum suppression of the last two rows after the scan
+     - 120
+   * - first windows, 6 of 49 points
+     - 294
+   * - re-centred windows, 3 x (2 + 1) of at most 33 points
+     - 297
+   * - ranking and drop
+     - 8
+   * - total
+     - 2,564
+
+The result must be valid at most 2,600 cycles after the payload is accepted,
+and the unit testbench checks this limit on every job. When every window
+holds 21 points or more, a candidate's next window in turn order starts two
+windows after its previous one, which is longer than the 22 cycles of the
+steer and cost latency, so three walking candidates leave no gap. A window
+clamped at the elevation limit can be as short as 7 points, and a job with
+fewer candidates waits up to that latency between windows, but in both cases
+the waits are shorter than the points they replace. With two azimuth pairs a cycle the scan takes 1 + 30E
+cycles, and the bound is 900 cycles lower. For D = 0 the result is valid in
+the cycle after acceptance.
+
+Against the rule before, which the unit testbench measured at 1,312 cycles
+with two pairs a cycle, the one-pair scan adds 900 cycles and the
+re-centred windows at most 297. Zooming every kept minimum adds nothing in
+the worst case, because a job with D = 3 and three minima zoomed all three
+before.
 
 ``sched_all_abort`` drops the job, pulses ``search_steer_clear`` and
 withdraws a result that has not been accepted. Search is idle and ready in the
 cycle after the abort. A reset has the same effect, and
 ``search_order_ready`` stays low in the first cycle after the reset ends.
+
+Choice of the zoom rule
+-----------------------
+
+The zoom rule was chosen on the 500 packets of use case 4 (two coherent paths
+25 degrees apart at 20 dB, smoothing mode). Every packet is run through the
+bit-true model once, and search is run again on the subspace payload it
+received, with one change at a time. Each variant is judged against MUSIC as
+use case 4 judges the model. You reproduce the table with:
+
+.. code-block:: none
+
+   python3 dv/accuracy/search_causes.py --count 500 --jobs 3
+
+Of the 500 packets, 483 are solved and 17 are coherence errors, which no
+search rule changes. Under the rule before (the first D minima, one 7x7
+window a zoom, no re-centring) 389 pass and 94 solved packets miss.
+"Recovered" counts those 94 that pass under the variant, "lost" the packets
+that passed before and miss under it, and "walks" the most re-centrings of
+one candidate in zoom 1 and zoom 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variant
+     - Recovered
+     - Lost
+     - Pass of 500
+     - Walks
+   * - (a) zoom the coarse point nearest each MUSIC peak, in place of the
+       first D minima
+     - 67
+     - 0
+     - 456
+     - 0/0
+   * - (b) re-centre the windows up to 8 times in each zoom
+     - 53
+     - 1
+     - 441
+     - 8/8
+   * - (c) double-precision cost on the same grid and zoom points
+     - 1
+     - 0
+     - 390
+     - 0/0
+   * - (d) zoom all three minima, rank after zoom 2, 5 degree separation
+     - 3
+     - 0
+     - 392
+     - 0/0
+   * - (b) 8 and 8 times with (d)
+     - 56
+     - 1
+     - 444
+     - 8/8
+   * - (b) 4 and 2 times with (d)
+     - 54
+     - 1
+     - 442
+     - 4/2
+   * - (b) 2 and 2 times with (d)
+     - 49
+     - 0
+     - 438
+     - 2/2
+   * - (b) 2 and 1 times with (d), the rule above
+     - 45
+     - 0
+     - 434
+     - 2/1
+   * - (b) 1 and 1 time with (d)
+     - 33
+     - 0
+     - 422
+     - 1/1
+   * - (b) 2 and 1 times without (d)
+     - 43
+     - 0
+     - 432
+     - 2/1
+   * - the rule above with a 2 degree separation
+     - 43
+     - 0
+     - 432
+     - 2/1
+   * - the rule above without separation
+     - 34
+     - 8
+     - 415
+     - 2/1
+   * - (a) with (b) 8 and 8 times
+     - 64
+     - 1
+     - 452
+     - 8/8
+   * - (b) 8 and 8 times, (c) and (d)
+     - 57
+     - 1
+     - 445
+     - 8/8
+
+The reach of the zooms decides most misses. Re-centred windows alone recover
+53 of the 94, so in most misses the fine minimum lies beyond the 1.8 degrees
+that two single windows reach from the coarse point, in the broad minima of
+the 3x3 subarray. The coarse pick decides a smaller share: zooming the coarse
+point nearest each MUSIC peak recovers 67 without any re-centring, against 56
+for walks of up to 8 windows from the kept minima. The fixed-point cost is
+not a cause. A double-precision cost recovers one packet alone and one more
+on top of (b) and (d), so the cost width stays at 32 bits. Zooming all three
+minima helps little alone. With re-centred windows it needs the separation
+rule, because two candidates can walk into the same minimum, and the
+duplicate then takes the place of the second path (8 packets lost without
+it).
+
+The bounds of 2 and 1 re-centrings are the largest that keep the worst case
+within the latency budget of the top level. Walks of up to 8 windows in each
+zoom would recover 11 more packets, at many times the cycles. With this rule
+use case 4 stays below its 90% target (434 of 500, 86.8%, in this analysis).
 
 Smoothing mode
 --------------
@@ -281,8 +511,8 @@ vector folder, one packed value a line in hex:
 
 The testbench compares the coarse costs where they enter the non-maximum
 suppression, and every result. It cuts every fourth job with an abort or a
-reset at a random cycle and sends it again, and it checks the 1,400-cycle
-limit on every job.
+reset at a random cycle and sends it again, and it checks the cycle limit of
+the section Cycle behaviour on every job.
 
 The smoothing-mode cases (``smooth_``) give steer the bank tables unchanged.
 Their ``_stand_in`` copies give steer each smoothing bank with ``smooth``
