@@ -2,7 +2,8 @@
 
 Models sdw_search with sdw_steer as the search specification states it
 (sections Cost arithmetic, Coarse grid, Minima, Zooms, Result).  Angles are
-in 0.1 degree, elevation from zenith.
+in 0.1 degree, elevation from zenith.  A zoom is a series of 7x7 windows that
+walks after a best point on its border.
 """
 
 from . import steer
@@ -13,6 +14,10 @@ COST_W = 32
 ROW = 120
 COARSE = 30
 ZOOM_STEPS = (5, 1)
+WALKS = (2, 1)
+SEPARATION = 50
+WINDOW = 7
+HALF = 3
 
 
 def costs(vec, cos_psi, sin_psi):
@@ -102,20 +107,58 @@ def norm(el, az):
     return el, az
 
 
-def zoom(vec, constants, centre, step, smooth=0):
-    vector = steering(smooth)
+def el_limit(rows):
+    """Elevation limit L of the job's grid."""
+    return min(900, COARSE * rows + 15)
 
-    # Keep the window below the horizon instead of folding it back
-    el_c = min(centre[0], 900 - 3 * step)
+
+def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None):
+    """Best (el, az, cost) of a zoom of `step` from `centre`, re-centred at most `walks` times.
+
+    ``windows`` collects (el_c, az_c, visited points) for every window.
+    """
+    vector = steering(smooth)
+    el_c, az_c = min(centre[0], limit - HALF * step), centre[1]
     best = None
-    for i in range(7):
-        for j in range(7):
-            el, az = norm(el_c + step * (i - 3), centre[1] + step * (j - 3))
-            cos_psi, sin_psi = vector(el, az, constants)
-            cost = costs(vec, cos_psi, sin_psi)[0]
-            if best is None or cost < best[2]:
-                best = (el, az, cost)
-    return best
+    shift = None
+    count = 0
+    while True:
+        visited = 0
+        for i in range(WINDOW):
+            for j in range(WINDOW):
+
+                # Skip the points of the window just visited
+                if shift is not None and 0 <= i + shift[0] < WINDOW and 0 <= j + shift[1] < WINDOW:
+                    continue
+                el, az = norm(el_c + step * (i - HALF), az_c + step * (j - HALF))
+                cos_psi, sin_psi = vector(el, az, constants)
+                cost = costs(vec, cos_psi, sin_psi)[0]
+                visited += 1
+                if best is None or cost < best[2]:
+                    best = [el, az, cost, i, j]
+        if windows is not None:
+            windows.append((el_c, az_c, visited))
+
+        # Re-centre on a border best point while the bound allows
+        border = best[3] in (0, WINDOW - 1) or best[4] in (0, WINDOW - 1)
+        if not border or count == walks:
+            return tuple(best[:3])
+        el_n = min(el_c + step * (best[3] - HALF), limit - HALF * step)
+        shift = ((el_n - el_c) // step, best[4] - HALF)
+        if shift == (0, 0):
+            return tuple(best[:3])
+        el_c, az_c = el_n, (az_c + step * shift[1]) % 3600
+        best[3] -= shift[0]
+        best[4] -= shift[1]
+        count += 1
+
+
+def close(first, second):
+    """Two refined points within SEPARATION in elevation and in azimuth, or both near the zenith."""
+    el_gap = abs(first[0] - second[0])
+    az_gap = abs(first[1] - second[1])
+    az_gap = min(az_gap, 3600 - az_gap)
+    return el_gap <= SEPARATION and (az_gap <= SEPARATION or max(first[0], second[0]) <= SEPARATION)
 
 
 def to_word(cost):
@@ -147,20 +190,30 @@ def run(sub, el_steps, pos_x, pos_y, trace=None, sub_x=None, sub_y=None):
     minima = local_minima(grid, rows)[:MAX_SRC]
     row_one = min(range(1, 1 + ROW), key=lambda index: (grid[index], index))
     az_b = point_of(row_one)[1]
-    n_src = min(d, len(minima))
+    limit = el_limit(rows)
 
-    # Zoom twice around each kept minimum
-    peaks = []
-    for rank in range(n_src):
-        centre = (15, az_b) if minima[rank] == 0 else point_of(minima[rank])
-        first = zoom(vec, constants, centre, ZOOM_STEPS[0], smooth)
-        second = zoom(vec, constants, first[:2], ZOOM_STEPS[1], smooth)
-        peaks.append((second[2], rank, second))
+    # Zoom twice from every kept minimum
+    refined = []
+    for rank, index in enumerate(minima):
+        centre = (15, az_b) if index == 0 else point_of(index)
+        windows = ([], [])
+        first = zoom(vec, constants, centre, ZOOM_STEPS[0], WALKS[0], limit, smooth, windows[0])
+        second = zoom(vec, constants, first[:2], ZOOM_STEPS[1], WALKS[1], limit, smooth, windows[1])
+        refined.append((second[2], rank, second))
         if trace is not None:
-            trace.append({"rank": rank, "minimum": minima[rank], "zoom1": first, "zoom2": second})
+            trace.append({"rank": rank, "minimum": index, "zoom1": first, "zoom2": second,
+                          "windows1": windows[0], "windows2": windows[1]})
 
-    # Rank the peaks by cost
-    peaks.sort(key=lambda item: (item[0], item[1]))
-    out = [{"cost": to_word(p[2][2]), "el": p[2][0], "az": p[2][1]} for p in peaks]
+    # Rank by cost and drop a point close to a better one
+    refined.sort(key=lambda item: (item[0], item[1]))
+    kept = []
+    for _, rank, point in refined:
+        if any(close(point, other) for other in kept):
+            if trace is not None:
+                trace.append({"dropped": rank, "point": point})
+            continue
+        kept.append(point)
+    n_src = min(d, len(kept))
+    out = [{"cost": to_word(point[2]), "el": point[0], "az": point[1]} for point in kept[:n_src]]
     out += [dict(empty) for _ in range(MAX_SRC - len(out))]
     return ({"tag": dict(sub["tag"]), "n_src": n_src, "quality": dict(sub["quality"]), "peak": out}, grid)
