@@ -41,7 +41,7 @@ Ports
    * - steer link
      - out and in
      - see the steering vector specification
-     - load, clear, two request lanes, two vector lanes
+     - load, clear, one request lane, one vector lane
    * - ``search_wr_valid``, ``wr_search_ready``, ``search_wr_result``
      - out, in, out
      - ``sdw_result_t``
@@ -87,9 +87,10 @@ horizon, where the cost changes little per 0.1 degree of elevation.
 Cost pipeline
 -------------
 
-Each steer lane has its own cost lane (``sdw_search_cost``), a pipeline of
-nine stages that takes one steering vector a cycle. Stage s is enabled by the
-valid bit of stage s - 1, and an abort clears only the valid bits.
+One cost lane (``sdw_search_cost``) serves the steer lane. It is a pipeline
+of nine stages that takes one steering vector a cycle and gives both costs of
+its azimuth pair. Stage s is enabled by the valid bit of stage s - 1, and an
+abort clears only the valid bits.
 
 .. list-table::
    :header-rows: 1
@@ -126,7 +127,7 @@ valid bit of stage s - 1, and an abort clears only the valid bits.
 No stage has more than one multiply of 19 by 19 bits or one addition of three
 operands in series. The leaf modules must stay separate modules, because
 hierarchical synthesis then maps every leaf instance as a netlist of a few
-thousand gates. Each cost lane holds about 200,000 generic gates, and a cost
+thousand gates. The cost lane holds about 200,000 generic gates, and a cost
 lane mapped as a single module was still in technology mapping after 19
 minutes with 3.7 GB in use.
 
@@ -140,15 +141,16 @@ points at azimuth 3a degrees, a = 0 to 119. In 0.1 degree units the point (r,
 a) is (30r, 30a). The raster index is 0 for the zenith and
 ``1 + 120 (r - 1) + a`` for (r, a).
 
-The scan issues one steer request a cycle and lane:
+The scan issues one steer request a cycle:
 
-1. cycle 0: the zenith (0, 0) on lane 0 only, whose ``cost_plus`` is the
-   zenith cost;
-2. then for r = 1 to E and j = 0 to 29, one cycle each: lane 0 requests (r,
-   2j) and lane 1 requests (r, 2j + 1). Lane l gives the cost of (r, 2j + l)
-   as ``cost_plus`` and of (r, 2j + l + 60) as ``cost_minus``.
+1. cycle 0: the zenith (0, 0), whose ``cost_plus`` is the zenith cost;
+2. then for r = 1 to E and a = 0 to 59, one cycle each: the point (r, a),
+   which gives the cost of (r, a) as ``cost_plus`` and of (r, a + 60) as
+   ``cost_minus``.
 
-The scan takes 1 + 30E cycles, at most 901.
+The scan takes 1 + 60E cycles, at most 1,801. The costs of an even column
+are held for one cycle, and the suppression takes the four costs of columns
+2j, 2j + 1, 2j + 60 and 2j + 61 together when the odd column arrives.
 
 Minima
 ------
@@ -475,7 +477,10 @@ lanes 0 to 4 and 8 to 11. Search clears the other seven lanes of every
 vector when it takes the payload, so the cost depends only on the nine
 entries. Steer sends the nine-element subarray vector in the same lanes, with
 the centre entry (92682, which is 1/sqrt 2 with 17 fraction bits) in
-``cos_psi`` lane 4.
+``cos_psi`` lane 4. Search also clears ``cos_psi`` lanes 5 to 7 and
+``sin_psi`` lanes 4 to 7 of every steering vector of a smoothing job before
+the cost lane. Steer sends zeros there already, but A sums every lane, so
+one stray value would move every cost of the job.
 
 Nothing else changes. p and q are formed from the same lanes, and the centre
 entry sits in a cos lane, which the point (el, az + 180) leaves unchanged, so
@@ -511,8 +516,8 @@ vector folder, one packed value a line in hex:
 
 The testbench compares the coarse costs where they enter the non-maximum
 suppression, and every result. It cuts every fourth job with an abort or a
-reset at a random cycle and sends it again, and it checks the cycle limit of
-the section Cycle behaviour on every job.
+reset at a random cycle within the cycle limit (``SEARCH_CYCLES_MAX``) of its
+start and sends it again, and it checks that limit on every job.
 
 The smoothing-mode cases (``smooth_``) give steer the bank tables unchanged.
 Their ``_stand_in`` copies give steer each smoothing bank with ``smooth``
