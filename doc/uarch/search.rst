@@ -101,7 +101,7 @@ abort clears only the valid bits.
    * - 0
      - 48 products e(d, k) c(k) and e(d, k+8) s(k), 16 squares of the
        steering values
-     - ``sdw_search_mul``
+     - ``sdw_search_mul``, ``sdw_search_fold``
    * - 1, 2
      - pair sums of the products and of the squares
      - ``sdw_search_dot``, ``sdw_search_norm``
@@ -112,8 +112,8 @@ abort clears only the valid bits.
      - p + q and p - q (28 bits), A (40 bits)
      - ``sdw_search_cost``, ``sdw_search_norm``
    * - 5
-     - partial products of the 14-bit halves of p + q and p - q
-     - ``sdw_search_square``
+     - squares and cross product of the 14-bit halves of p + q and p - q
+     - ``sdw_search_square``, ``sdw_search_fold``
    * - 6
      - the six squares (56 bits)
      - ``sdw_search_square``
@@ -125,7 +125,12 @@ abort clears only the valid bits.
      - ``sdw_search_cost``
 
 No stage has more than one multiply of 19 by 19 bits or one addition of three
-operands in series. The leaf modules must stay separate modules, because
+operands in series. Every square (the 16 steering values and the two halves
+of each p + q and p - q) is built by ``sdw_search_fold``, which adds each
+cross product of two bits once at twice its weight. Synthesis does not find
+this symmetry in a multiply of a value by itself, and the folded square of a
+19-bit value maps to about half the cells of the Booth multiply (1,745
+against 3,522 cells alone). The leaf modules must stay separate modules, because
 hierarchical synthesis then maps every leaf instance as a netlist of a few
 thousand gates. The cost lane holds about 200,000 generic gates, and a cost
 lane mapped as a single module was still in technology mapping after 19
@@ -288,6 +293,51 @@ n_src and above are all zero. ``search_wr_result`` holds the job's ``tag``,
 
 When D is 0 nothing is scanned, and the result carries ``n_src = 0``, the
 quality metrics and zero peaks.
+
+Zoom and ranking hardware
+-------------------------
+
+``sdw_search_zoom`` holds the zoom state of the three candidates: the zoom
+(1 or 2), the re-centring count, the centre, the shift of the window from the
+one before and the best point with its position. Every request carries the
+candidate, the zoom, the window position (i, j) and a last-point flag in its
+steer info field, so the costs need no other record of what was asked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate state
+     - Meaning
+   * - ready
+     - its next window can be issued
+   * - issue
+     - its window is being issued
+   * - wait
+     - the last point is issued and its cost has not arrived
+   * - decide
+     - the last cost has arrived, and the best point of the window is final
+   * - done
+     - zoom 2 has ended, or the candidate does not exist
+
+One issue engine serves all candidates. When it is free it takes the first
+ready candidate in turn order, starting after the one it issued last, and
+then issues one new point of that window a cycle. It steps from one new
+position to the next in a single cycle, because the new positions of a row
+are the whole row or one block at its left or right edge, and a row with
+none is passed over, so no cycle is spent on a skipped position. There is
+one idle cycle between two windows.
+
+In the decide state the candidate tests the border, its bound and the
+elevation limit, and moves the window or ends the zoom in one cycle. A
+clamped window moves by the whole steps between its centre and ``L - 3h``,
+which is 0, 1 or 2 steps, so the shift is found by comparison and no divider
+is needed. The last cost of a window reaches the candidate 22 cycles after
+the point is issued, and its next window can start issuing 26 cycles after
+that point.
+
+When every candidate is done, the refined points are ordered by cost in one
+cycle and registered, and ``sdw_search_pick`` applies the separation rule to
+the ordered points and forms the result in the next cycle.
 
 Cycle behaviour
 ---------------
