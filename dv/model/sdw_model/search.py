@@ -161,6 +161,17 @@ def close(first, second):
     return el_gap <= SEPARATION and (az_gap <= SEPARATION or max(first[0], second[0]) <= SEPARATION)
 
 
+def rank_points(refined):
+    """(kept points, [(rank, dropped point)]) from (cost, rank, (el, az, cost)) of every candidate."""
+    kept, dropped = [], []
+    for _, rank, point in sorted(refined, key=lambda item: (item[0], item[1])):
+        if any(close(point, other) for other in kept):
+            dropped.append((rank, point))
+        else:
+            kept.append(point)
+    return kept, dropped
+
+
 def to_word(cost):
     return cost & ((1 << COST_W) - 1)
 
@@ -205,14 +216,9 @@ def run(sub, el_steps, pos_x, pos_y, trace=None, sub_x=None, sub_y=None):
                           "windows1": windows[0], "windows2": windows[1]})
 
     # Rank by cost and drop a point close to a better one
-    refined.sort(key=lambda item: (item[0], item[1]))
-    kept = []
-    for _, rank, point in refined:
-        if any(close(point, other) for other in kept):
-            if trace is not None:
-                trace.append({"dropped": rank, "point": point})
-            continue
-        kept.append(point)
+    kept, dropped = rank_points(refined)
+    if trace is not None:
+        trace += [{"dropped": rank, "point": point} for rank, point in dropped]
     n_src = min(d, len(kept))
     out = [{"cost": to_word(point[2]), "el": point[0], "az": point[1]} for point in kept[:n_src]]
     out += [dict(empty) for _ in range(MAX_SRC - len(out))]

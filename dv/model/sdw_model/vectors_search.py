@@ -24,6 +24,12 @@ Each also runs as a _stand_in case, where steer sees the bank with smoothing
 cleared and the subarray positions in lanes 0 to 3, and the testbench sets
 the centre and unused lanes.  Those cases check search in smoothing mode with
 a steer that builds only the 16-element vector.
+
+The walk_ cases and the others of WALK_CASES draw jobs until the model's
+trace shows the zoom behaviour the case is for (a re-centred window at the
+zenith, across azimuth 0, at the elevation limit, a dropped point, two
+refined points about the minimum separation apart).  The draws are bounded,
+and a case that finds too few jobs fails instead of writing fewer.
 """
 
 import os
@@ -56,6 +62,19 @@ CASES = {
     "smooth_mixed": "bank 0 in smoothing mode and bank 1 not, one and two sources on every slot",
 }
 
+WALK_CASES = {
+    "walk_border": "two coherent paths, smoothing, zoom windows re-centred on a border best point",
+    "walk_zenith": "one source within 0.8 degree of zenith, a re-centred window across the zenith",
+    "walk_az_wrap": "one source within 8 degrees of azimuth 0, a re-centred window across azimuth 0",
+    "walk_el_limit": "sources at the horizon and at a 30 degree field of view, a re-centred window at the limit",
+    "walk_dropped": "two coherent paths, smoothing, a refined point dropped as close to a better one",
+    "walk_separation": "two sources 4 to 7 degrees apart, two refined points about the minimum separation apart",
+    "walk_one_cell": "two sources inside one coarse cell, 1 to 2 degrees apart",
+    "walk_into_other": "a zoom that walked from its own minimum onto another candidate's point",
+    "walk_cycle_bound": "the jobs with the most zoom points of 24 draws of two and three sources",
+}
+CASES.update(WALK_CASES)
+
 SMOOTH_BANKS = {
     "smooth_one_source": (1, 1),
     "smooth_two_sources": (1, 1),
@@ -63,6 +82,13 @@ SMOOTH_BANKS = {
     "smooth_az_wrap": (1, 1),
     "smooth_zenith": (1, 1),
     "smooth_mixed": (1, 0),
+    "walk_border": (1, 1),
+    "walk_zenith": (1, 0),
+    "walk_az_wrap": (1, 0),
+    "walk_el_limit": (1, 1),
+    "walk_dropped": (1, 1),
+    "walk_into_other": (1, 1),
+    "walk_cycle_bound": (1, 1),
 }
 STAND_IN = "_stand_in"
 for _name in list(SMOOTH_BANKS):
@@ -204,7 +230,141 @@ def _jobs(case, generator):
         for index, (el, az) in enumerate([(2.0, 77.0), (50.0, 10.0), (88.0, 300.0)]):
             jobs.append((index % 2 * 2, [(el, az, 1.0)], 25.0, None))
         return 0, 31, jobs
+    if case == "walk_el_limit":
+        return 10, 30, jobs
+    if case in WALK_CASES:
+        return 30, 30, jobs
     raise KeyError(case)
+
+
+# Zoom behaviour of one job
+
+def separation_gap(first, second):
+    """The larger of the elevation and azimuth gaps that the close test of search compares with SEPARATION."""
+    az_gap = abs(first[1] - second[1])
+    az_gap = min(az_gap, 3600 - az_gap)
+    if max(first[0], second[0]) <= search.SEPARATION:
+        az_gap = 0
+    return max(abs(first[0] - second[0]), az_gap)
+
+
+def walk_summary(trace, el_steps):
+    """What the zooms of one job did, from the trace of search.run."""
+    limit = search.el_limit(search.field_rows(el_steps))
+    info = {"points": 0, "recentred": False, "zenith": False, "wrap": False, "limit": False, "dropped": [],
+            "refined": [], "starts": {}, "walks": [0, 0]}
+    for item in trace:
+        if "dropped" in item:
+            info["dropped"].append((item["dropped"], item["point"]))
+            continue
+        info["refined"].append(item["zoom2"])
+        info["starts"][item["rank"]] = search.point_of(item["minimum"])
+        for stage, (key, step) in enumerate((("windows1", search.ZOOM_STEPS[0]),
+                                             ("windows2", search.ZOOM_STEPS[1]))):
+            windows = item[key]
+            info["points"] += sum(window[2] for window in windows)
+            info["walks"][stage] = max(info["walks"][stage], len(windows) - 1)
+            for el_c, az_c, _ in windows[1:]:
+                info["recentred"] = True
+                info["zenith"] |= el_c - search.HALF * step < 0
+                info["wrap"] |= az_c - search.HALF * step < 0 or az_c + search.HALF * step >= 3600
+                info["limit"] |= el_c == limit - search.HALF * step
+    return info
+
+
+def walked_into_other(info):
+    """A dropped point whose zoom started more than the separation away from the point that dropped it."""
+    for rank, point in info["dropped"]:
+        for other in info["refined"]:
+            if other != point and separation_gap(point, other) <= search.SEPARATION and \
+                    separation_gap(info["starts"][rank], other) > search.SEPARATION:
+                return True
+    return False
+
+
+def near_separation(info):
+    gaps = [separation_gap(first, second) for number, first in enumerate(info["refined"])
+            for second in info["refined"][number + 1:]]
+    return any(abs(gap - search.SEPARATION) <= 15 for gap in gaps)
+
+
+def two_paths(generator):
+    el = float(generator.uniform(40.0, 85.0))
+    az = float(generator.uniform(0.0, 360.0))
+    other = (max(0.0, el - 25.0 * float(generator.uniform(0.2, 1.0))), (az + float(generator.uniform(-30, 30))) % 360)
+    return [(el, az, 1.0), (other[0], other[1], 1.0)]
+
+
+def _walk_draw(case, generator, bank):
+    """(sources, snr) of one draw of a walk case."""
+    if case in ("walk_border", "walk_dropped", "walk_into_other"):
+        return two_paths(generator), 20.0
+    if case == "walk_zenith":
+        return [(float(generator.uniform(0.0, 0.8)), float(generator.uniform(0.0, 360.0)), 1.0)], 25.0
+    if case == "walk_az_wrap":
+        return [(float(generator.uniform(20.0, 80.0)), float(generator.uniform(-8.0, 8.0)) % 360.0, 1.0)], 25.0
+    if case == "walk_el_limit":
+        top = min(90.0, 3.0 * bank["el_steps"])
+        return [(float(generator.uniform(top - 6.0, top)), float(generator.uniform(0.0, 360.0)), 1.0)], 25.0
+    if case == "walk_separation":
+        el = float(generator.uniform(20.0, 70.0))
+        az = float(generator.uniform(0.0, 360.0))
+        gap = float(generator.uniform(4.0, 7.0))
+        bearing = float(generator.uniform(0.0, 2.0 * np.pi))
+        other = (el + gap * np.cos(bearing), (az + gap * np.sin(bearing) / np.sin(np.radians(el))) % 360.0)
+        return [(el, az, 1.0), (float(other[0]), float(other[1]), 1.0)], 30.0
+    if case == "walk_one_cell":
+        el = 3.0 * int(generator.integers(3, 28)) + float(generator.uniform(0.3, 1.2))
+        az = 3.0 * int(generator.integers(0, 120)) + float(generator.uniform(0.3, 1.2))
+        return [(el, az, 1.0), (el + float(generator.uniform(0.5, 1.4)), az + float(generator.uniform(0.5, 1.4)),
+                                1.0)], 30.0
+    if case == "walk_cycle_bound":
+        if generator.integers(0, 2):
+            return two_paths(generator), 15.0
+        return [(float(generator.uniform(0.0, 90.0)), float(generator.uniform(0.0, 360.0)), 1.0)
+                for _ in range(3)], 15.0
+    raise KeyError(case)
+
+
+WALK_KEEP = {
+    "walk_border": lambda info: info["recentred"],
+    "walk_zenith": lambda info: info["zenith"],
+    "walk_az_wrap": lambda info: info["wrap"],
+    "walk_el_limit": lambda info: info["limit"],
+    "walk_dropped": lambda info: bool(info["dropped"]),
+    "walk_separation": near_separation,
+    "walk_one_cell": lambda info: True,
+    "walk_into_other": walked_into_other,
+}
+WALK_WANTED = 4
+WALK_DRAWS = 40
+BOUND_DRAWS = 24
+WALK_SLOTS = (0, 2, 1, 3)
+
+
+def walk_subspaces(case, generator, banks, descs):
+    """Subspaces of a walk case, each checked against the model's trace."""
+    found = []
+    for number in range(BOUND_DRAWS if case == "walk_cycle_bound" else WALK_DRAWS):
+        slot = WALK_SLOTS[len(found) % len(WALK_SLOTS)] if case != "walk_cycle_bound" else WALK_SLOTS[number % 4]
+        bank = banks[descs[slot]["bank"]]
+        sources, snr = _walk_draw(case, generator, bank)
+        sub = subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, smooth=bank["smooth"])
+        trace = []
+        search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"], trace=trace, sub_x=bank["sub_x"],
+                   sub_y=bank["sub_y"])
+        info = walk_summary(trace, bank["el_steps"])
+        if case == "walk_cycle_bound":
+            found.append((info["points"], number, sub))
+        elif WALK_KEEP[case](info):
+            found.append(sub)
+            if len(found) == WALK_WANTED:
+                return found
+    if case == "walk_cycle_bound":
+        chosen = sorted(found, key=lambda item: (-item[0], item[1]))[:WALK_WANTED]
+        return [sub for _, _, sub in sorted(chosen, key=lambda item: item[1])]
+    raise RuntimeError("search case %s: %d of %d jobs found in %d draws" % (case, len(found), WALK_WANTED,
+                                                                             WALK_DRAWS))
 
 
 def steer_view(bank):
@@ -229,6 +389,8 @@ def write(case, out_dir, seed="nominal"):
     descs = [default_desc(slot, 0 if slot < 2 else 1) for slot in range(N_JOBS)]
     if case == "chain_from_jac":
         subs = chain_subspaces(generator)
+    elif case in WALK_CASES:
+        subs = walk_subspaces(case, generator, banks, descs)
     else:
         subs = [subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, n_src=n_src,
                          smooth=banks[descs[slot]["bank"]]["smooth"])
