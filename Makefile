@@ -13,7 +13,7 @@ LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
 .PHONY: all lint test test-model test-sim elab model formal mutants synth pnr clean ci \
-	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4
+	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl
 
 all: lint test elab
 
@@ -72,6 +72,19 @@ use-case-1-rtl:
 	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/use_case_1/sim.log
 	grep -q "TEST PASSED" $(BUILD)/use_case_1/sim.log
 	$(PYTHON) dv/accuracy/use_case_1.py --records $(BUILD)/use_case_1/vec/records_out.hex --jobs $(JOBS)
+
+# Use case 4 through the RTL: every record compared with the model, then scored
+# Score the records even when the testbench fails, so a record that differs is shown with its peaks
+use-case-4-rtl:
+	@mkdir -p $(BUILD)/use_case_4
+	$(PYTHON) dv/accuracy/use_case_4.py --write-top $(BUILD)/use_case_4/vec --count $(or $(COUNT),500)
+	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/use_case_4/obj
+	$(BUILD)/use_case_4/obj/Vtb_top +vec_dir=$(BUILD)/use_case_4/vec +seed=4 \
+	  +verilator+rand+reset+2 +verilator+seed+4 | tee $(BUILD)/use_case_4/sim.log
+	$(PYTHON) dv/accuracy/use_case_4.py --records $(BUILD)/use_case_4/vec/records_out.hex; \
+	  score=$$?; grep -q "TEST PASSED" $(BUILD)/use_case_4/sim.log || { echo "FAIL use case 4 testbench"; exit 1; }; \
+	  exit $$score
 
 # Use case 1 through the RTL at the fixed CI size
 use-case-1-ci:
