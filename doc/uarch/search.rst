@@ -390,6 +390,15 @@ the waits are shorter than the points they replace. With two azimuth pairs a cyc
 cycles, and the bound is 900 cycles lower. For D = 0 the result is valid in
 the cycle after acceptance.
 
+In the hardware a candidate's next window starts issuing 26 cycles after
+the last point of its previous window, and one cycle passes between two
+windows. Counted through the issue order for every mix of window sizes, the
+zoom part of a job with three candidates takes at most 606 cycles, 306 more
+than the same job without re-centring, so the worst case above comes to
+about 2,521 cycles. This count was made by reasoning over the issue order
+and was not measured. Over the search cases of the unit testbench the
+longest job took 2,429 cycles (case ``walk_into_other``).
+
 Against the rule before, which the unit testbench measured at 1,312 cycles
 with two pairs a cycle, the one-pair scan adds 900 cycles and the
 re-centred windows at most 297. Zooming every kept minimum adds nothing in
