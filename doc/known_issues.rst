@@ -10,16 +10,19 @@ Accuracy
 
 - Use case 4 misses its target in the bit-true model: on 500 packets of two
   equal-power coherent paths 25 degrees apart at 20 dB in smoothing mode,
-  389 (77.8%) have both paths within 1 degree of MUSIC against the 90%
+  434 (86.8%) have both paths within 1 degree of MUSIC against the 90%
   required (``make use-case-4``). 17 misses are coherence errors (next
-  line). The other 94 are solved with a path more than 1 degree off, mostly
-  in elevation above 60 degrees. For 80 of those 94, a double-precision
-  search of the engine's own eigenvectors finds MUSIC's peaks, so the
-  subspace is right and the engine's search ends elsewhere in the broad,
-  shallow minima of the 3x3 subarray steering vector. Its 3 degree coarse
-  grid, its two 7x7 zooms (which reach at most 1.8 degrees from a coarse
-  point) and its fixed-point cost were not tried apart, so which of them
-  decides is open.
+  line). The other 49 are solved with a path more than 1 degree off, and 37
+  of the 66 misses are packets whose highest MUSIC elevation is above 75
+  degrees. The search variants of the search specification (section Choice
+  of the zoom rule, ``dv/accuracy/search_causes.py``) give the causes. The
+  re-centring of the zoom windows is bounded by the latency budget, and
+  walks of up to 8 windows a zoom would pass 11 more packets. In other
+  packets no kept coarse minimum leads to the second path: zooming the
+  coarse point nearest each MUSIC peak passes 456 packets without any
+  re-centring. The fixed-point cost is not a cause. In 14 of the misses the
+  truth itself has its two peaks within 5 degrees of each other (see the
+  line on the MUSIC truth below).
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6
@@ -32,14 +35,14 @@ Accuracy
   show this.
 - The MUSIC truth takes the best minima at least 1 degree apart, so in the
   broad minima of the smoothing mode it can return two peaks close together
-  for one path and none for the other. In 14 of the 111 use case 4 misses the
+  for one path and none for the other. In 14 of the 66 use case 4 misses the
   two MUSIC peaks lie within 5 degrees of each other although the paths are 25
   degrees apart, so part of the miss count is against a truth that itself
   misses a path.
-- The 500 packets of use case 4 have not been run through the RTL. The
-  source counts and ranked peaks of the design in smoothing mode are compared
-  with the bit-true model only on the packets of the top cases
-  ``smooth_paths``, ``smooth_commits`` and ``epoch_commits_smooth``.
+- The 500 packets of use case 4 have not been run through an RTL that has
+  the re-centred zoom rule (``make use-case-4-rtl``). The search RTL of this
+  design predates the rule, so its records differ from the model's wherever
+  the rule changes a peak.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
@@ -57,14 +60,16 @@ Accuracy
   transmitter's tone, so the sources keep fixed relative phases. Two sources
   whose relative phase changes between snapshots (two transmitters at once)
   bias the refined step. On 100 such packets in smoothing mode (25 degrees
-  apart, 20 dB), 32 have both angles within 1 degree of MUSIC, 10 records
+  apart, 20 dB), 34 have both angles within 1 degree of MUSIC, 10 records
   are no-source records and 2 are coherence errors. With the engine's own
-  step in MUSIC, 55 of the 88 solved packets would be within 1 degree.
+  step in MUSIC, 58 of the 88 solved packets would be within 1 degree.
   ``dv/accuracy/use_case_4.py`` keeps this measurement.
 - Three coherent paths from one packet are resolved only in smoothing mode,
-  and there only in part: on 100 packets (25 degrees apart, 20 dB) 96
-  records report three sources and 62 have every path within 1 degree of
-  MUSIC.
+  and there only in part: on 100 packets (25 degrees apart, 20 dB) 84
+  records report three sources and 71 have every path within 1 degree of
+  MUSIC. Before the search dropped refined points close to a better one, 96
+  records reported three sources (and 62 were within 1 degree), so in 12
+  packets a dropped point now leaves fewer than three kept points.
 - The MDL sample size of the smoothing mode (T = 8 count) was chosen from a
   study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,
   the SNR of use case 4, it counts three fewer of 194 packets right than

@@ -460,15 +460,17 @@ Results
      - 98%, bit-exact
    * - Use case 4, model, 500 packets of two coherent paths in smoothing
        mode (seed ``two_path_walk``)
-     - 389 with both paths within 1 degree of MUSIC (77.8%). Of the 111
-       misses, 17 records are drift coherence errors and 94 are solved with
-       a path more than 1 degree off, 65 of the 111 with a MUSIC elevation
-       above 75 degrees. 454 records report two sources and 29 three.
+     - 434 with both paths within 1 degree of MUSIC (86.8%). Of the 66
+       misses, 17 records are drift coherence errors and 49 are solved with
+       a path more than 1 degree off, 37 of the 66 with a highest MUSIC
+       elevation above 75 degrees. 455 records report two sources and 28
+       three.
      - 90%
-   * - Use case 4, top level
-     - Not run in smoothing mode. An earlier 20-packet run, on two sources
-       of independent phase without smoothing, had every source count and
-       ranked peak equal to the model's.
+   * - Use case 4, top level (``make use-case-4-rtl``)
+     - Not run against a search RTL with the re-centred zoom rule. An
+       earlier 20-packet run, on two sources of independent phase without
+       smoothing, had every source count and ranked peak equal to the
+       model's.
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A
@@ -481,22 +483,25 @@ for the step alone.
 
 The use case 4 misses fall into two groups. Two coherent paths can cancel each
 other at the reference antenna, and the reference samples then fail the drift
-coherence check (17 packets). The other 94 are solved with a path more than 1
-degree from MUSIC, and 65 of all the misses have a MUSIC elevation above 75
-degrees. The offset estimate is not the cause: scored against MUSIC fed with
-the engine's own offset step, 386 of the 483 solved packets are within 1
-degree and none of the misses passes. The signal subspace is right in most of
-them: a double-precision search of the MUSIC cost built from the engine's own
-selected eigenvectors (``use_case_4.py --subspace-check``) finds MUSIC's peaks
-within 1 degree in 80 of the 94 solved misses. In smoothing mode the
-steering vector spans a 3x3 subarray only, so the minima are broad, and toward
-the horizon they are long and flat in elevation. The engine's search then ends
-on another point of the valley, or ranks a second minimum near the stronger
-path ahead of the weaker one. Its coarse grid, its zoom reach and its
-fixed-point cost were not tried apart. In 14 misses the two MUSIC peaks lie
-within 5 degrees of each other although the paths are 25 degrees apart, so
-there the truth itself misses a path. MUSIC has both paths within 1 degree of
-the true directions in 67.8% of the 500 packets.
+coherence check (17 packets). The other 49 are solved with a path more than 1
+degree from MUSIC. The offset estimate is not the cause: scored against MUSIC
+fed with the engine's own offset step, 435 of the 483 solved packets are
+within 1 degree, and only 2 of the misses pass. Before the search re-centred
+its zoom windows there were
+94 such packets, and for 80 of them a double-precision search of the MUSIC
+cost built from the engine's own selected eigenvectors
+(``use_case_4.py --subspace-check``) found MUSIC's peaks within 1 degree, so
+the search and not the subspace lost them. The search variants of
+``dv/accuracy/search_causes.py`` then tried the coarse pick, the zoom reach,
+the fixed-point cost and the number of zoomed minima apart, and the table and
+the rule chosen from it are in the search specification (section Choice of
+the zoom rule). In smoothing mode the steering vector spans a 3x3 subarray
+only, so the minima are broad, and toward the horizon they are long and flat
+in elevation. 37 of the 66 misses have their highest MUSIC elevation above 75
+degrees. In 14 misses the
+two MUSIC peaks lie within 5 degrees of each other although the paths are 25
+degrees apart, so there the truth itself misses a path. MUSIC has both paths
+within 1 degree of the true directions in 67.8% of the 500 packets.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~

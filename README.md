@@ -67,8 +67,8 @@ net), `make formal` (SymbiYosys), `make mutants` (the mutant table of
 `dv/mutants`), `make test` (the model's self-tests and every case of
 `dv/tests.list`) and `make use-case-1-ci` (40 use case 1 packets through the
 RTL, scored against MUSIC). It took 34 minutes on an 8-core machine. Other
-targets: `make use-case-1`,
-`make use-case-1-rtl` and `make use-case-4` (accuracy), `make use-case-3`
+targets: `make use-case-1`, `make use-case-1-rtl`, `make use-case-4` and
+`make use-case-4-rtl` (accuracy), `make use-case-3`
 (2,000 packets of 256 tags through the RTL), `make model` (Murphi models,
 outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
 
@@ -90,7 +90,7 @@ Python needs NumPy, SciPy and pytest.
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree (raw azimuth at 10 degrees and more: 99.95%), latency 12,448 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300 --seed-name mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
-| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 77.8% with both paths within 1 degree, missed | 90% | `make use-case-4` |
+| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 86.8% with both paths within 1 degree, missed | 90% | `make use-case-4` |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 | Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
