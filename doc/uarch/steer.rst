@@ -165,9 +165,10 @@ The lane is a 13-stage pipeline with no stall: request register, angle
 multiply, phase rounding, three lookup stages (table, step and bend
 multiplies, sum), the u and v products, their rounding, the 16 position
 products, the phase sums, and three lookup stages again. No stage chains a
-multiply with an add. The job constants take three cycles after the load
-(bank registers, products, rounding) and are first used nine cycles after a
-point is requested.
+multiply with an add. Four multipliers form the job constants, two elements
+of x and y a cycle, so the constants take six cycles after the load (bank
+registers, four product rounds, rounding). A point requested in the cycle
+after the load first reads them nine cycles after the load.
 
 The lane makes ten lookups a point: one of P(el), built without its cosine
 half (parameter ``COSINE`` of ``sdw_steer_sine``), one of P(az) and one for

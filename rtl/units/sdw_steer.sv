@@ -32,6 +32,9 @@ module sdw_steer
   localparam int unsigned PSI_SHIFT = 14;
   localparam int unsigned PSI_SUM_W = PSI_SHIFT + TURN_W;
   localparam int unsigned STAGES = 13;
+  localparam int unsigned GAIN_LANES = 2;
+  localparam int unsigned GAIN_ROUNDS = N_HALF / GAIN_LANES;
+  localparam int unsigned ROUND_W = $clog2(GAIN_ROUNDS + 1);
   localparam logic signed [STEER_W-1:0] CENTRE_VALUE = STEER_W'(92682);
 
   // Stage numbers of the lane pipeline
@@ -45,28 +48,43 @@ module sdw_steer
   localparam int unsigned ST_PSI = 9;
 
   // Job constants
-  logic                          load_s1_q;
-  logic                          load_s2_q;
-  logic signed [      POS_W-1:0] load_pos_x_s1  [N_HALF];
-  logic signed [      POS_W-1:0] load_pos_y_s1  [N_HALF];
+  logic        [    ROUND_W-1:0] gain_round_q;
+  logic signed [      POS_W-1:0] gain_pos_x     [GAIN_LANES];
+  logic signed [      POS_W-1:0] gain_pos_y     [GAIN_LANES];
+  logic signed [GAIN_PROD_W-1:0] gain_prod_x    [GAIN_LANES];
+  logic signed [GAIN_PROD_W-1:0] gain_prod_y    [GAIN_LANES];
+  logic                          gain_busy;
+  logic                          gain_last;
+  logic                          gain_done_q;
+  logic signed [      POS_W-1:0] load_pos_x_s1  [    N_HALF];
+  logic signed [      POS_W-1:0] load_pos_y_s1  [    N_HALF];
   logic        [    SCALE_W-1:0] load_scale_s1;
-  logic signed [GAIN_PROD_W-1:0] load_prod_x_s2 [N_HALF];
-  logic signed [GAIN_PROD_W-1:0] load_prod_y_s2 [N_HALF];
-  logic signed [     GAIN_W-1:0] gain_x_q       [N_HALF];
-  logic signed [     GAIN_W-1:0] gain_y_q       [N_HALF];
+  logic signed [GAIN_PROD_W-1:0] load_prod_x_s2 [    N_HALF];
+  logic signed [GAIN_PROD_W-1:0] load_prod_y_s2 [    N_HALF];
+  logic signed [     GAIN_W-1:0] gain_x_q       [    N_HALF];
+  logic signed [     GAIN_W-1:0] gain_y_q       [    N_HALF];
   logic                          load_bank;
   logic                          load_smooth_s1;
   logic                          smooth_q;
 
   assign load_bank = sched_all_desc[search_steer_job.slot].bank;
 
+  // Count the product rounds after a load, two elements a round
+  assign gain_busy = gain_round_q != ROUND_W'(GAIN_ROUNDS);
+  assign gain_last = gain_round_q == ROUND_W'(GAIN_ROUNDS - 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      load_s1_q <= 1'b0;
-      load_s2_q <= 1'b0;
+      gain_round_q <= ROUND_W'(GAIN_ROUNDS);
+      gain_done_q  <= 1'b0;
+    end else if (search_steer_load) begin
+      gain_round_q <= '0;
+      gain_done_q  <= 1'b0;
     end else begin
-      load_s1_q <= search_steer_load;
-      load_s2_q <= load_s1_q;
+      if (gain_busy) begin
+        gain_round_q <= gain_round_q + 1'b1;
+      end
+      gain_done_q <= gain_last;
     end
   end
 
@@ -79,7 +97,7 @@ module sdw_steer
       if (search_steer_load) begin
         load_smooth_s1 <= cfg_all_tab[load_bank].smooth;
       end
-      if (load_s2_q) begin
+      if (gain_done_q) begin
         smooth_q <= load_smooth_s1;
       end
     end
@@ -101,19 +119,35 @@ module sdw_steer
     end
   end
 
-  // Multiply positions by the scale
-  always_ff @(posedge clk) begin
-    if (load_s1_q) begin
+  // Multiply positions by the scale, two elements a round. A point requested in the cycle after
+  // the load first reads the constants nine cycles after the load, and they are ready after six.
+  always_comb begin
+    for (int m = 0; m < GAIN_LANES; m++) begin
+      gain_pos_x[m] = '0;
+      gain_pos_y[m] = '0;
       for (int k = 0; k < N_HALF; k++) begin
-        load_prod_x_s2[k] <= load_pos_x_s1[k] * $signed({1'b0, load_scale_s1});
-        load_prod_y_s2[k] <= load_pos_y_s1[k] * $signed({1'b0, load_scale_s1});
+        if (k % GAIN_LANES == m && gain_round_q == ROUND_W'(k / GAIN_LANES)) begin
+          gain_pos_x[m] = load_pos_x_s1[k];
+          gain_pos_y[m] = load_pos_y_s1[k];
+        end
+      end
+      gain_prod_x[m] = gain_pos_x[m] * $signed({1'b0, load_scale_s1});
+      gain_prod_y[m] = gain_pos_y[m] * $signed({1'b0, load_scale_s1});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < N_HALF; k++) begin
+      if (gain_busy && gain_round_q == ROUND_W'(k / GAIN_LANES)) begin
+        load_prod_x_s2[k] <= gain_prod_x[k%GAIN_LANES];
+        load_prod_y_s2[k] <= gain_prod_y[k%GAIN_LANES];
       end
     end
   end
 
   // Round to turns per unit direction cosine
   always_ff @(posedge clk) begin
-    if (load_s2_q) begin
+    if (gain_done_q) begin
       for (int k = 0; k < N_HALF; k++) begin
         gain_x_q[k] <= GAIN_W'((load_prod_x_s2[k] + GAIN_PROD_W'(1 << (GAIN_SHIFT - 1))) >>> GAIN_SHIFT);
         gain_y_q[k] <= GAIN_W'((load_prod_y_s2[k] + GAIN_PROD_W'(1 << (GAIN_SHIFT - 1))) >>> GAIN_SHIFT);
