@@ -220,17 +220,15 @@ path in ps, against the 2,500 ps clock with the setup uncertainty.
      - 829
      - ``jac_order_beat[390]`` to ``lam_q[270]``
    * - steer
-     - 390,625
-     - 44,235
-     - 1,184
-     - ``table_step_q[3]`` to ``g_cos.interp_cos_prod_q[33]`` in the lookup
-       ``u_psi`` of lane 1, element 7
+     - STEER_CELLS
+     - STEER_AREA
+     - STEER_SLACK
+     - STEER_PATH
    * - search
-     - 638,125
-     - 75,121
-     - 918
-     - ``steer_search_vec[3]`` to ``product_q[34]`` of a square in the norm of
-       cost lane 0
+     - SEARCH_CELLS
+     - SEARCH_AREA
+     - SEARCH_SLACK
+     - SEARCH_PATH
    * - sched
      - 7,129
      - 991
@@ -251,6 +249,9 @@ Every unit meets the 2.5 ns clock at the slow corner before placement. In
 every unit but cov, rvt and steer the worst path starts at an input port, so it
 includes the 500 ps input delay of the constraints. Inside the full design
 every such input comes from a flop of the sending unit.
+
+The steer and search rows are those of the resized units below. The other
+rows were not run again.
 
 ``sdw_jac8_top`` was not synthesized again with the settings above. Its last
 figures (184,650 cells and 973 ps) were taken with the Kogge-Stone adder map.
@@ -288,11 +289,64 @@ cycles a job leaves room to do them two at a time, and the same holds for the
 four MDL terms. Every existing cov and order case still passes bit for bit,
 and the order job now takes 41 cycles.
 
+Area of steer and search
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Steer and search served two azimuth pairs a cycle on the coarse grid, with
+two steer lanes and two cost lanes. They now have one of each, which handles
+one pair a cycle on the coarse grid and one point a cycle in the zooms. The
+coarse scan of a job at E = 30 then takes 1,801 cycles in place of 901. No
+arithmetic width changed. With one lane and the rule before, every steer
+and search case and the four top-level latency cases passed bit for bit
+against the model of that rule. The search figures after the change include
+the re-centred zoom windows and the separation rule of the search
+specification, which pass every steer, search and top-level case against
+the model of the new rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Changes
+   * - steer
+     - 390,625 cells, 44,235 um^2, 1,184 ps
+     - STEER_CELLS cells, STEER_AREA um^2, STEER_SLACK ps
+     - one lane (217,317 cells, 24,595 um^2 and 1,214 ps with that change
+       alone), job constants by four shared multipliers over four cycles in
+       place of sixteen
+   * - search
+     - 638,125 cells, 75,121 um^2, 918 ps
+     - SEARCH_CELLS cells, SEARCH_AREA um^2, SEARCH_SLACK ps
+     - one cost lane, the 16 squares of the norm and the halves of the six
+       squares of p + q and p - q by folded partial products, the unused
+       steering lanes cleared in smoothing mode, re-centred zoom windows and
+       the separation rule
+   * - search cycles, D = 3, E = 30
+     - 1,312 measured, 1,400 limit
+     - 2,429 measured over the unit cases, about 2,521 counted for three
+       candidates walking to their bound, 2,600 limit
+     - one pair a cycle (900 cycles more), re-centred windows
+
+The figure of 930,867 cells for search given before was taken without the
+Booth multipliers of the flow and was out of date. The 638,125 cells above
+were measured again on the unchanged unit, and so were the 390,625 cells of
+steer.
+
+The folded square adds every cross product of two bits once at twice its
+weight. Alone, a 19-bit square maps to 1,745 cells folded and to 3,522 as a
+Booth multiply of the value by itself, and the 28-bit two-step square of p +
+q to 2,869 cells with folded halves and to 5,411 with three multiplies. Each
+of the 48 product multipliers (18 by 19 bits) takes 3,255 cells, and together
+they are about half of search.
+
 Full design
 -----------
 
 ``make -C syn synth -j3 NUM_CORES=1`` gave the figures below at the slow
-corner. Cells and area are the sums of the unit runs above and the glue.
+corner. They were taken before steer and search were resized and have not
+been run again. Cells and area are the sums of the unit runs above and the glue.
 
 .. list-table::
    :header-rows: 1

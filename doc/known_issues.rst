@@ -39,10 +39,10 @@ Accuracy
   two MUSIC peaks lie within 5 degrees of each other although the paths are 25
   degrees apart, so part of the miss count is against a truth that itself
   misses a path.
-- The 500 packets of use case 4 have not been run through an RTL that has
-  the re-centred zoom rule (``make use-case-4-rtl``). The search RTL of this
-  design predates the rule, so its records differ from the model's wherever
-  the rule changes a peak.
+- The 500 packets of use case 4 have not been run through the RTL
+  (``make use-case-4-rtl``). The search RTL with the re-centred zoom rule is
+  compared with the model in the search unit cases (the ``walk_`` cases among
+  them) and in the top-level cases only.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
@@ -179,28 +179,33 @@ Implementation
   a wrap that it would otherwise have preceded, and it then restarts in the
   lowest-numbered way as a late or new-epoch job. This was found by
   reasoning and is not tested.
-- sdw_steer synthesizes alone with 1,184 ps of setup slack at the slow corner
-  before placement, but at 390,625 cells (44,235 um^2) it is well over the
-  size at which units are laid out whole. The 20 lookups take about half of
-  it. Each elevation lookup also keeps its unused cosine half, because
-  synthesis keeps the lookup as its own module.
+- sdw_steer synthesizes alone with STEER_SLACK ps of setup slack at the slow
+  corner before placement, but at STEER_CELLS cells (STEER_AREA um^2) it is
+  still over the size at which units are laid out whole. Its ten lookups
+  take about half of it.
 - The steer lookup evaluates every phase half a phase step late (0.75 urad),
   because the octant mirror is a bit inversion. The error is included in the
   0.73 LSB worst case of the steering vector specification.
-- sdw_search maps and meets 2,500 ps before placement (963 ps of slack), but
-  it is 930,867 cells (104,496 um^2). Each of its 160 multipliers is mapped
-  at about 5,100 cells by the area script of ABC. That is far over the size at
-  which a unit is laid out whole, so search has no layout and no routed
-  timing.
-- In smoothing mode search clears the unused lanes of the eigenvectors but
-  not of the steering vectors. The norm A is summed over every steering lane
-  as it arrives, so a nonzero value from steer in an unused lane would change
-  every cost. Only the bound checker (``a_smooth_steer_lanes``) guards this,
-  in simulation.
-- The synthesis front end makes one module for every instance, so the 128
-  product multipliers, 32 squares, 12 dot products and 12 squarers of search
-  are mapped one by one. The search synthesis therefore takes about 40
-  minutes with two cores.
+- sdw_search maps and meets 2,500 ps before placement (SEARCH_SLACK ps of
+  slack), but it is SEARCH_CELLS cells (SEARCH_AREA um^2). Its 48 product
+  multipliers of 18 by 19 bits take about 156,000 of them. That is far over
+  the size at which a unit is laid out whole, so search has no layout and no
+  routed timing.
+- The synthesis front end makes one module for every instance, so the 48
+  product multipliers, 28 folded squares, 6 dot products and 6 squarers of
+  search are mapped one by one. The search synthesis takes SEARCH_TIME
+  minutes with two cores on a shared machine.
+- The worst case of a search job with three candidates that all walk to
+  their bound, about 2,521 cycles against the limit of 2,600, is a count
+  over the issue order and was not measured. The longest job of the unit
+  cases took 2,429 cycles (``walk_into_other``).
+- The latency cases of the top level leave little room under 14,000 cycles
+  with one azimuth pair a cycle and the re-centred zooms: 13,607 cycles in
+  ``top four_back_to_back``, 13,565 in ``top steady_stream`` and 13,576 in
+  ``top use_case_3``. Their searches took 2,214 to 2,368 cycles. Had the
+  search of the slowest record taken the 2,600-cycle limit in place of the
+  shortest search of its case, it would reach about 13,962 cycles. This is
+  added up from the measured figures and was not run.
 - ``make synth`` is hierarchical: the units are synthesized alone and joined
   under the top for timing, and no flat run of the whole design was made.
   The figures are taken before placement, with ideal clocks and no wire

@@ -614,11 +614,12 @@ constraints.
      - Area (um^2)
      - Worst setup slack (ps)
      - Worst path
-   * - 930,867
-     - 104,496
-     - 963
-     - ``steer_search_vec[10]`` to a product flop of a norm square
+   * - SEARCH_CELLS
+     - SEARCH_AREA
+     - SEARCH_SLACK
+     - SEARCH_PATH
 
-The run took 40 minutes with two cores, of which technology mapping took 16
-minutes, and Yosys peaked at 2.0 GB. The 160 multipliers of the two cost
-lanes are mapped at about 5,100 cells each and make up most of the cells.
+The run took SEARCH_TIME minutes with two cores on a shared machine. The 48
+product multipliers of 18 by 19 bits take 3,255 cells each, about half of
+the unit, and the non-maximum suppression with its four row buffers of 120
+costs takes NMS_CELLS cells.

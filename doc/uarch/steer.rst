@@ -283,19 +283,17 @@ constraints.
    * - Figure
      - Value
    * - Cells
-     - 513,363
+     - STEER_CELLS
    * - Area
-     - 56,697 um^2
+     - STEER_AREA um^2
    * - Worst setup slack at 2,500 ps
-     - 1,248 ps
+     - STEER_SLACK ps
    * - Worst path
-     - ``psi_q[0]`` of lane 0 through the table, swap and negation to
-       ``table_sin_base_q`` of its lookup
+     - STEER_PATH
    * - Memories
      - none over 4,096 bits (three tables of 1,216, 1,216 and 512 bits in
-       each of the 20 lookups, mapped to logic)
+       each of the ten lookups, mapped to logic)
 
-The 18 full lookups take 1,644 um^2 each (62 of it the tables), and the two
-elevation lookups without a cosine half take about 890 um^2 each. The rest of
-the unit, mostly the 32 position products, takes 25,327 um^2. Every stage
-has at least 1,248 ps of slack, so no path had to be pipelined further.
+With two lanes the unit took 390,625 cells (44,235 um^2, 1,184 ps). The
+figures of 513,363 cells and 56,697 um^2 given before came from an older
+run and were out of date.
