@@ -47,6 +47,9 @@ module tb_search;
   int unsigned cycle;
   int unsigned start_cycle[MAX_JOBS];
   int unsigned worst_cycles;
+  int unsigned windows_seen;
+  int unsigned moved_seen;
+  logic issuing_seen_q;
   int unsigned rows_of_job[MAX_JOBS];
   int unsigned group_row;
   int unsigned group_step;
@@ -269,6 +272,15 @@ module tb_search;
     end
   end
 
+  // Count the zoom windows and the re-centred ones as they start issuing
+  always @(posedge clk) begin
+    issuing_seen_q <= rst_n && u_search.u_zoom.issuing_q;
+    if (rst_n && u_search.u_zoom.issuing_q && !issuing_seen_q) begin
+      windows_seen++;
+      if (!u_search.u_zoom.win_fresh_q) moved_seen++;
+    end
+  end
+
   // Drive subspaces with random gaps
   initial begin
     if (!$value$plusargs("vec_dir=%s", vec_dir)) vec_dir = ".";
@@ -293,6 +305,8 @@ module tb_search;
     map_checked = 0;
     map_partial = 0;
     worst_cycles = 0;
+    windows_seen = 0;
+    moved_seen = 0;
     errors = 0;
     rst_n = 1'b0;
     sched_all_abort = 1'b0;
@@ -433,6 +447,8 @@ module tb_search;
         end
         $display("PASS search %s: %0d results, %0d map costs, worst %0d cycles", case_name,
                  checked, map_checked, worst_cycles);
+        $display("search %s: %0d zoom windows, %0d of them re-centred", case_name, windows_seen,
+                 moved_seen);
         $display("TEST PASSED search %s", case_name);
         $finish;
       end
