@@ -576,7 +576,9 @@ vector folder, one packed value a line in hex:
 The testbench compares the coarse costs where they enter the non-maximum
 suppression, and every result. It cuts every fourth job with an abort or a
 reset at a random cycle within the cycle limit (``SEARCH_CYCLES_MAX``) of its
-start and sends it again, and it checks that limit on every job.
+start and sends it again, and it checks that limit on every job. At the end
+it prints how many zoom windows were issued and how many of them were
+re-centred.
 
 The ``walk_`` cases draw jobs from the scenario generator until the model's
 trace shows what the case is for, and fail when a bounded number of draws
