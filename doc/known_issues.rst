@@ -39,10 +39,6 @@ Accuracy
   two MUSIC peaks lie within 5 degrees of each other although the paths are 25
   degrees apart, so part of the miss count is against a truth that itself
   misses a path.
-- The 500 packets of use case 4 have not been run through the RTL
-  (``make use-case-4-rtl``). The search RTL with the re-centred zoom rule is
-  compared with the model in the search unit cases (the ``walk_`` cases among
-  them) and in the top-level cases only.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
