@@ -225,10 +225,11 @@ path in ps, against the 2,500 ps clock with the setup uncertainty.
      - STEER_SLACK
      - STEER_PATH
    * - search
-     - SEARCH_CELLS
-     - SEARCH_AREA
-     - SEARCH_SLACK
-     - SEARCH_PATH
+     - 340,351
+     - 41,019
+     - 781
+     - ``steer_search_vec[151]`` to ``square_q[27]`` of the folded square of
+       lane 7 in the norm
    * - sched
      - 7,129
      - 991
@@ -318,7 +319,7 @@ the model of the new rule.
        place of sixteen
    * - search
      - 638,125 cells, 75,121 um^2, 918 ps
-     - SEARCH_CELLS cells, SEARCH_AREA um^2, SEARCH_SLACK ps
+     - 340,351 cells, 41,019 um^2, 781 ps
      - one cost lane, the 16 squares of the norm and the halves of the six
        squares of p + q and p - q by folded partial products, the unused
        steering lanes cleared in smoothing mode, re-centred zoom windows and

@@ -182,14 +182,14 @@ Implementation
 - The steer lookup evaluates every phase half a phase step late (0.75 urad),
   because the octant mirror is a bit inversion. The error is included in the
   0.73 LSB worst case of the steering vector specification.
-- sdw_search maps and meets 2,500 ps before placement (SEARCH_SLACK ps of
-  slack), but it is SEARCH_CELLS cells (SEARCH_AREA um^2). Its 48 product
+- sdw_search maps and meets 2,500 ps before placement (781 ps of
+  slack), but it is 340,351 cells (41,019 um^2). Its 48 product
   multipliers of 18 by 19 bits take about 156,000 of them. That is far over
   the size at which a unit is laid out whole, so search has no layout and no
   routed timing.
 - The synthesis front end makes one module for every instance, so the 48
   product multipliers, 28 folded squares, 6 dot products and 6 squarers of
-  search are mapped one by one. The search synthesis takes SEARCH_TIME
+  search are mapped one by one. The search synthesis takes about 55
   minutes with two cores on a shared machine.
 - The worst case of a search job with three candidates that all walk to
   their bound, about 2,521 cycles against the limit of 2,600, is a count

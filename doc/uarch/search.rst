@@ -616,12 +616,13 @@ constraints.
      - Area (um^2)
      - Worst setup slack (ps)
      - Worst path
-   * - SEARCH_CELLS
-     - SEARCH_AREA
-     - SEARCH_SLACK
-     - SEARCH_PATH
+   * - 340,351
+     - 41,019
+     - 781
+     - ``steer_search_vec[151]`` to ``square_q[27]`` of the folded square of
+       lane 7 in the norm
 
-The run took SEARCH_TIME minutes with two cores on a shared machine. The 48
+The run took about 55 minutes with two cores on a shared machine. The 48
 product multipliers of 18 by 19 bits take 3,255 cells each, about half of
 the unit, and the non-maximum suppression with its four row buffers of 120
-costs takes NMS_CELLS cells.
+costs takes 84,974 cells.
