@@ -177,8 +177,7 @@ Implementation
   reasoning and is not tested.
 - sdw_steer synthesizes alone with STEER_SLACK ps of setup slack at the slow
   corner before placement, but at STEER_CELLS cells (STEER_AREA um^2) it is
-  still over the size at which units are laid out whole. Its ten lookups
-  take about half of it.
+  still over the size at which units are laid out whole.
 - The steer lookup evaluates every phase half a phase step late (0.75 urad),
   because the octant mirror is a bit inversion. The error is included in the
   0.73 LSB worst case of the steering vector specification.
@@ -188,8 +187,8 @@ Implementation
   the size at which a unit is laid out whole, so search has no layout and no
   routed timing.
 - The synthesis front end makes one module for every instance, so the 48
-  product multipliers, 28 folded squares, 6 dot products and 6 squarers of
-  search are mapped one by one. The search synthesis takes about 55
+  product multipliers, 6 dot products and 6 squares of search are mapped one
+  by one. The search synthesis takes about 55
   minutes with two cores on a shared machine.
 - The worst case of a search job with three candidates that all walk to
   their bound, about 2,521 cycles against the limit of 2,600, is a count
