@@ -220,10 +220,11 @@ path in ps, against the 2,500 ps clock with the setup uncertainty.
      - 829
      - ``jac_order_beat[390]`` to ``lam_q[270]``
    * - steer
-     - STEER_CELLS
-     - STEER_AREA
-     - STEER_SLACK
-     - STEER_PATH
+     - 190,505
+     - 21,699
+     - 1,166
+     - ``gain_round_q[1]`` through the operand select and a shared
+       multiplier to a product register of the job constants
    * - search
      - 340,351
      - 41,019
@@ -313,7 +314,7 @@ the model of the new rule.
      - Changes
    * - steer
      - 390,625 cells, 44,235 um^2, 1,184 ps
-     - STEER_CELLS cells, STEER_AREA um^2, STEER_SLACK ps
+     - 190,505 cells, 21,699 um^2, 1,166 ps
      - one lane (217,317 cells, 24,595 um^2 and 1,214 ps with that change
        alone), job constants by four shared multipliers over four cycles in
        place of sixteen
@@ -330,17 +331,24 @@ the model of the new rule.
        candidates walking to their bound, 2,600 limit
      - one pair a cycle (900 cycles more), re-centred windows
 
+Steer and search together now take 530,856 cells (62,718 um^2), against
+1,028,750 cells (119,356 um^2) before.
+
 The figure of 930,867 cells for search given before was taken without the
 Booth multipliers of the flow and was out of date. The 638,125 cells above
 were measured again on the unchanged unit, and so were the 390,625 cells of
 steer.
 
 The folded square adds every cross product of two bits once at twice its
-weight. Alone, a 19-bit square maps to 1,745 cells folded and to 3,522 as a
-Booth multiply of the value by itself, and the 28-bit two-step square of p +
-q to 2,869 cells with folded halves and to 5,411 with three multiplies. Each
-of the 48 product multipliers (18 by 19 bits) takes 3,255 cells, and together
-they are about half of search.
+weight. In a test module synthesized alone, a 19-bit square mapped to 1,745
+cells folded and to 3,522 as a Booth multiply of the value by itself. In the
+unit, the norm with its 16 squares now takes 36,575 cells, where each lane
+took 61,936 before (16 multiplies of 3,522 and the adder tree), and each
+28-bit square of p + q or p - q takes 3,907 cells in place of 5,415. Each of
+the 48 product multipliers (18 by 19 bits) takes 3,255 cells, and together
+they are about half of search. The non-maximum suppression takes 84,974
+cells, most of them in its four row buffers of 120 costs, and the zoom and
+separation logic 6,101.
 
 Full design
 -----------

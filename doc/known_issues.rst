@@ -175,8 +175,8 @@ Implementation
   a wrap that it would otherwise have preceded, and it then restarts in the
   lowest-numbered way as a late or new-epoch job. This was found by
   reasoning and is not tested.
-- sdw_steer synthesizes alone with STEER_SLACK ps of setup slack at the slow
-  corner before placement, but at STEER_CELLS cells (STEER_AREA um^2) it is
+- sdw_steer synthesizes alone with 1,166 ps of setup slack at the slow
+  corner before placement, but at 190,505 cells (21,699 um^2) it is
   still over the size at which units are laid out whole.
 - The steer lookup evaluates every phase half a phase step late (0.75 urad),
   because the octant mirror is a bit inversion. The error is included in the

@@ -283,13 +283,14 @@ constraints.
    * - Figure
      - Value
    * - Cells
-     - STEER_CELLS
+     - 190,505
    * - Area
-     - STEER_AREA um^2
+     - 21,699 um^2
    * - Worst setup slack at 2,500 ps
-     - STEER_SLACK ps
+     - 1,166 ps
    * - Worst path
-     - STEER_PATH
+     - ``gain_round_q[1]`` through the operand select and a shared
+       multiplier to a product register of the job constants
    * - Memories
      - none over 4,096 bits (three tables of 1,216, 1,216 and 512 bits in
        each of the ten lookups, mapped to logic)
