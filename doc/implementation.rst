@@ -325,8 +325,8 @@ the model of the new rule.
        squares of p + q and p - q by folded partial products, the unused
        steering lanes cleared in smoothing mode, re-centred zoom windows and
        the separation rule
-   * - search cycles, D = 3, E = 30
-     - 1,312 measured, 1,400 limit
+   * - search cycles of the longest job
+     - 1,312 measured (D = 3, E = 30), 1,400 limit
      - 2,429 measured over the unit cases, about 2,521 counted for three
        candidates walking to their bound, 2,600 limit
      - one pair a cycle (900 cycles more), re-centred windows
@@ -334,8 +334,9 @@ the model of the new rule.
 Steer and search together now take 530,856 cells (62,718 um^2), against
 1,028,750 cells (119,356 um^2) before.
 
-The figure of 930,867 cells for search given before was taken without the
-Booth multipliers of the flow and was out of date. The 638,125 cells above
+The figure of 930,867 cells for search given before was out of date. Its
+multipliers were mapped at about 5,100 cells each, against 3,255 to 3,522
+with the Booth map of the flow. The 638,125 cells above
 were measured again on the unchanged unit, and so were the 390,625 cells of
 steer.
 
@@ -347,8 +348,8 @@ took 61,936 before (16 multiplies of 3,522 and the adder tree), and each
 28-bit square of p + q or p - q takes 3,907 cells in place of 5,415. Each of
 the 48 product multipliers (18 by 19 bits) takes 3,255 cells, and together
 they are about half of search. The non-maximum suppression takes 84,974
-cells, most of them in its four row buffers of 120 costs, and the zoom and
-separation logic 6,101.
+cells with its four row buffers of 120 costs, and the zoom and separation
+logic 6,101.
 
 Full design
 -----------
