@@ -85,6 +85,19 @@ Accuracy
 Verification
 ------------
 
+- The search RTL does not implement the re-centred zoom rule of the search
+  specification yet, so 20 of the 35 search unit cases fail against the
+  model (their results differ) and are listed in ``dv/known_failures.list``:
+  13 cases that passed before the rule changed and 7 of the 9 new ``walk_``
+  cases. ``walk_az_wrap`` and ``walk_el_limit`` pass, because their walks
+  find no lower point. The unit testbench still checks the 1,400-cycle limit
+  of the rule before, not the 2,600 cycles of the new one. The top-level
+  cases and ``make use-case-1-ci`` were not run against the model with the
+  new rule. They compare every record with the model, so they can fail
+  wherever the rule changes a peak until the RTL has it.
+- No search case reaches the worst-case cycle count of the zooms (591 zoom
+  points). The case ``walk_cycle_bound`` has 481 at most, so the 2,600-cycle
+  limit is checked on jobs up to about 110 cycles short of the worst case.
 - ``make coverage`` (90% of lines and branches with the test plan's cover
   points) is not built yet.
 - The control-plane proofs (``formal/ctrl``) are bounded: the check passes at

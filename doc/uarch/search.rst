@@ -516,17 +516,20 @@ the section Cycle behaviour on every job.
 
 The ``walk_`` cases draw jobs from the scenario generator until the model's
 trace shows what the case is for, and fail when a bounded number of draws
-gives too few: a re-centred window (``walk_border``), a window across the
-zenith (``walk_zenith``), across azimuth 0 (``walk_az_wrap``) and at the
-elevation limit of a full and of a 30 degree field of view
-(``walk_el_limit``), a dropped point (``walk_dropped``), two refined points
-within 1.5 degrees of the separation (``walk_separation``), a zoom that
-started more than the separation away from the point that dropped it
-(``walk_into_other``), and two sources inside one coarse cell
-(``walk_one_cell``). ``walk_cycle_bound`` keeps the four jobs with the most
-zoom points of 24 draws. With the nominal seed the largest has 481 zoom
-points, against 591 in the worst case above, so no case reaches the cycle
-bound itself.
+gives too few. The window cases look only at the zooms of reported peaks: a
+re-centred window that found a lower point (``walk_border``), such a window
+across the zenith (``walk_zenith``), and a re-centred window across azimuth
+0 (``walk_az_wrap``) and at the elevation limit of the horizon
+(``walk_el_limit``). In the last two the walk finds no lower point with the
+nominal seed, so their results equal those of a zoom of one window, and a
+wrong walk there shows only when it reaches a lower point. The other cases look for
+a dropped point (``walk_dropped``), two refined points within 1.5 degrees of
+the separation (``walk_separation``), a zoom that started more than the
+separation away from the point that dropped it (``walk_into_other``), and
+two sources inside one coarse cell (``walk_one_cell``).
+``walk_cycle_bound`` keeps the four jobs with the most zoom points of 24
+draws. With the nominal seed the largest has 481 zoom points, against 591 in
+the worst case above, so no case reaches the cycle bound itself.
 
 The smoothing-mode cases (``smooth_``) give steer the bank tables unchanged.
 Their ``_stand_in`` copies give steer each smoothing bank with ``smooth``

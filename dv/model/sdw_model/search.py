@@ -115,7 +115,7 @@ def el_limit(rows):
 def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None):
     """Best (el, az, cost) of a zoom of `step` from `centre`, re-centred at most `walks` times.
 
-    ``windows`` collects (el_c, az_c, visited points) for every window.
+    ``windows`` collects (el_c, az_c, visited points, best el, best az) for every window.
     """
     vector = steering(smooth)
     el_c, az_c = min(centre[0], limit - HALF * step), centre[1]
@@ -137,7 +137,7 @@ def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None):
                 if best is None or cost < best[2]:
                     best = [el, az, cost, i, j]
         if windows is not None:
-            windows.append((el_c, az_c, visited))
+            windows.append((el_c, az_c, visited, best[0], best[1]))
 
         # Re-centre on a border best point while the bound allows
         border = best[3] in (0, WINDOW - 1) or best[4] in (0, WINDOW - 1)

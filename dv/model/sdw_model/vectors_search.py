@@ -66,7 +66,7 @@ WALK_CASES = {
     "walk_border": "two coherent paths, smoothing, zoom windows re-centred on a border best point",
     "walk_zenith": "one source within 0.8 degree of zenith, a re-centred window across the zenith",
     "walk_az_wrap": "one source within 8 degrees of azimuth 0, a re-centred window across azimuth 0",
-    "walk_el_limit": "sources at the horizon and at a 30 degree field of view, a re-centred window at the limit",
+    "walk_el_limit": "one source within 8 degrees of the horizon, a re-centred window at the elevation limit",
     "walk_dropped": "two coherent paths, smoothing, a refined point dropped as close to a better one",
     "walk_separation": "two sources 4 to 7 degrees apart, two refined points about the minimum separation apart",
     "walk_one_cell": "two sources inside one coarse cell, 1 to 2 degrees apart",
@@ -85,7 +85,7 @@ SMOOTH_BANKS = {
     "walk_border": (1, 1),
     "walk_zenith": (1, 0),
     "walk_az_wrap": (1, 0),
-    "walk_el_limit": (1, 1),
+    "walk_el_limit": (1, 0),
     "walk_dropped": (1, 1),
     "walk_into_other": (1, 1),
     "walk_cycle_bound": (1, 1),
@@ -230,8 +230,6 @@ def _jobs(case, generator):
         for index, (el, az) in enumerate([(2.0, 77.0), (50.0, 10.0), (88.0, 300.0)]):
             jobs.append((index % 2 * 2, [(el, az, 1.0)], 25.0, None))
         return 0, 31, jobs
-    if case == "walk_el_limit":
-        return 10, 30, jobs
     if case in WALK_CASES:
         return 30, 30, jobs
     raise KeyError(case)
@@ -248,25 +246,34 @@ def separation_gap(first, second):
     return max(abs(first[0] - second[0]), az_gap)
 
 
-def walk_summary(trace, el_steps):
-    """What the zooms of one job did, from the trace of search.run."""
+def walk_summary(trace, el_steps, result):
+    """What the zooms of one job did, from the trace of search.run.
+
+    The window flags count only the re-centred windows of candidates whose
+    refined point is a reported peak.  ``lower`` is set for those that found
+    a lower point, so that the result differs from a zoom of one window.
+    """
     limit = search.el_limit(search.field_rows(el_steps))
-    info = {"points": 0, "recentred": False, "zenith": False, "wrap": False, "limit": False, "dropped": [],
-            "refined": [], "starts": {}, "walks": [0, 0]}
+    reported = [(peak["el"], peak["az"]) for peak in result["peak"][:result["n_src"]]]
+    info = {"points": 0, "recentred": False, "lower": False, "zenith": False, "wrap": False, "limit": False,
+            "dropped": [], "refined": [], "starts": {}, "walks": [0, 0]}
     for item in trace:
         if "dropped" in item:
             info["dropped"].append((item["dropped"], item["point"]))
             continue
         info["refined"].append(item["zoom2"])
         info["starts"][item["rank"]] = search.point_of(item["minimum"])
+        shown = item["zoom2"][:2] in reported
         for stage, (key, step) in enumerate((("windows1", search.ZOOM_STEPS[0]),
                                              ("windows2", search.ZOOM_STEPS[1]))):
             windows = item[key]
             info["points"] += sum(window[2] for window in windows)
             info["walks"][stage] = max(info["walks"][stage], len(windows) - 1)
-            for el_c, az_c, _ in windows[1:]:
+            for before, (el_c, az_c, _, best_el, best_az) in zip(windows, windows[1:]) if shown else ():
+                lower = (best_el, best_az) != before[3:5]
                 info["recentred"] = True
-                info["zenith"] |= el_c - search.HALF * step < 0
+                info["lower"] |= lower
+                info["zenith"] |= lower and el_c - search.HALF * step < 0
                 info["wrap"] |= az_c - search.HALF * step < 0 or az_c + search.HALF * step >= 3600
                 info["limit"] |= el_c == limit - search.HALF * step
     return info
@@ -304,8 +311,7 @@ def _walk_draw(case, generator, bank):
     if case == "walk_az_wrap":
         return [(float(generator.uniform(20.0, 80.0)), float(generator.uniform(-8.0, 8.0)) % 360.0, 1.0)], 25.0
     if case == "walk_el_limit":
-        top = min(90.0, 3.0 * bank["el_steps"])
-        return [(float(generator.uniform(top - 6.0, top)), float(generator.uniform(0.0, 360.0)), 1.0)], 25.0
+        return [(float(generator.uniform(82.0, 90.0)), float(generator.uniform(0.0, 360.0)), 1.0)], 25.0
     if case == "walk_separation":
         el = float(generator.uniform(20.0, 70.0))
         az = float(generator.uniform(0.0, 360.0))
@@ -327,7 +333,7 @@ def _walk_draw(case, generator, bank):
 
 
 WALK_KEEP = {
-    "walk_border": lambda info: info["recentred"],
+    "walk_border": lambda info: info["lower"],
     "walk_zenith": lambda info: info["zenith"],
     "walk_az_wrap": lambda info: info["wrap"],
     "walk_el_limit": lambda info: info["limit"],
@@ -337,7 +343,7 @@ WALK_KEEP = {
     "walk_into_other": walked_into_other,
 }
 WALK_WANTED = 4
-WALK_DRAWS = 40
+WALK_DRAWS = {"walk_el_limit": 80}
 BOUND_DRAWS = 24
 WALK_SLOTS = (0, 2, 1, 3)
 
@@ -345,15 +351,16 @@ WALK_SLOTS = (0, 2, 1, 3)
 def walk_subspaces(case, generator, banks, descs):
     """Subspaces of a walk case, each checked against the model's trace."""
     found = []
-    for number in range(BOUND_DRAWS if case == "walk_cycle_bound" else WALK_DRAWS):
+    draws = BOUND_DRAWS if case == "walk_cycle_bound" else WALK_DRAWS.get(case, 40)
+    for number in range(draws):
         slot = WALK_SLOTS[len(found) % len(WALK_SLOTS)] if case != "walk_cycle_bound" else WALK_SLOTS[number % 4]
         bank = banks[descs[slot]["bank"]]
         sources, snr = _walk_draw(case, generator, bank)
         sub = subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, smooth=bank["smooth"])
         trace = []
-        search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"], trace=trace, sub_x=bank["sub_x"],
-                   sub_y=bank["sub_y"])
-        info = walk_summary(trace, bank["el_steps"])
+        result, _ = search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"], trace=trace,
+                               sub_x=bank["sub_x"], sub_y=bank["sub_y"])
+        info = walk_summary(trace, bank["el_steps"], result)
         if case == "walk_cycle_bound":
             found.append((info["points"], number, sub))
         elif WALK_KEEP[case](info):
@@ -363,8 +370,7 @@ def walk_subspaces(case, generator, banks, descs):
     if case == "walk_cycle_bound":
         chosen = sorted(found, key=lambda item: (-item[0], item[1]))[:WALK_WANTED]
         return [sub for _, _, sub in sorted(chosen, key=lambda item: item[1])]
-    raise RuntimeError("search case %s: %d of %d jobs found in %d draws" % (case, len(found), WALK_WANTED,
-                                                                             WALK_DRAWS))
+    raise RuntimeError("search case %s: %d of %d jobs found in %d draws" % (case, len(found), WALK_WANTED, draws))
 
 
 def steer_view(bank):
