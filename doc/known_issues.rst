@@ -86,10 +86,11 @@ Verification
 ------------
 
 - The search RTL does not implement the re-centred zoom rule of the search
-  specification yet, so 20 of the 35 search unit cases fail against the
-  model (their results differ) and are listed in ``dv/known_failures.list``:
-  13 cases that passed before the rule changed and 7 of the 9 new ``walk_``
-  cases. ``walk_az_wrap`` and ``walk_el_limit`` pass, because their walks
+  specification yet, so 22 of the 35 search rows of ``dv/tests.list`` fail
+  against the model (their results differ). Their 20 cases are listed in
+  ``dv/known_failures.list``: 13 cases that passed before the rule changed
+  (two of them also with the seed ``second_walk``) and 7 of the 9 new
+  ``walk_`` cases. ``walk_az_wrap`` and ``walk_el_limit`` pass, because their walks
   find no lower point. The unit testbench still checks the 1,400-cycle limit
   of the rule before, not the 2,600 cycles of the new one. The top-level
   cases and ``make use-case-1-ci`` were not run against the model with the
