@@ -792,7 +792,8 @@ byte 8b of the record, and fields are little-endian. Reserved fields are zero.
      - ``STATUS``, see below
    * - 0
      - 25:24
-     - ``N_SRC``, sources found, 0 to 3
+     - ``N_SRC``, peaks reported, 0 to 3, at most the source count D of the
+       eigenvalues (fewer when search drops a peak close to a better one)
    * - 0
      - 28:26
      - ``N_SNAP``, snapshots used, 0 to 4
@@ -847,7 +848,7 @@ byte 8b of the record, and fields are little-endian. Reserved fields are zero.
      - ``LOG2_LMAX``, log2 of the largest eigenvalue (8 fraction bits)
    * - 6
      - 31:16
-     - ``LOG2_LNEXT``, log2 of eigenvalue N_SRC + 1
+     - ``LOG2_LNEXT``, log2 of eigenvalue D + 1
    * - 6
      - 47:32
      - ``LOG2_NOISE``, log2 of the mean noise eigenvalue
