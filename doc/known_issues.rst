@@ -81,17 +81,6 @@ Accuracy
 Verification
 ------------
 
-- The search RTL does not implement the re-centred zoom rule of the search
-  specification yet, so 22 of the 35 search rows of ``dv/tests.list`` fail
-  against the model (their results differ). Their 20 cases are listed in
-  ``dv/known_failures.list``: 13 cases that passed before the rule changed
-  (two of them also with the seed ``second_walk``) and 7 of the 9 new
-  ``walk_`` cases. ``walk_az_wrap`` and ``walk_el_limit`` pass, because their walks
-  find no lower point. The unit testbench still checks the 1,400-cycle limit
-  of the rule before, not the 2,600 cycles of the new one. The top-level
-  cases and ``make use-case-1-ci`` were not run against the model with the
-  new rule. They compare every record with the model, so they can fail
-  wherever the rule changes a peak until the RTL has it.
 - No search case reaches the worst-case cycle count of the zooms (591 zoom
   points). The case ``walk_cycle_bound`` has 481 at most, so the 2,600-cycle
   limit is checked on jobs up to about 110 cycles short of the worst case.
