@@ -42,7 +42,11 @@ Accuracy
 - The 500 packets of use case 4 have not been run through an RTL that has
   the re-centred zoom rule (``make use-case-4-rtl``). The search RTL of this
   design predates the rule, so its records differ from the model's wherever
-  the rule changes a peak.
+  the rule changes a peak. A 20-packet run of the target on that RTL
+  (``make use-case-4-rtl COUNT=20``) built and ran, and the top-level
+  testbench stopped at record 1, whose peak 0 differs from the model's, as
+  expected. The testbench stops at the first record that differs, so such a
+  run scores only the records before it.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the

@@ -467,10 +467,11 @@ Results
        three.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - Not run against a search RTL with the re-centred zoom rule. An
-       earlier 20-packet run, on two sources of independent phase without
-       smoothing, had every source count and ranked peak equal to the
-       model's.
+     - Not run against a search RTL with the re-centred zoom rule. On the
+       search RTL without it, 20 packets stop at record 1, whose peak 0
+       differs from the model's. An earlier 20-packet run, on two sources of
+       independent phase without smoothing, had every source count and
+       ranked peak equal to the model's of that time.
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A

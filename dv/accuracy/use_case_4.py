@@ -209,7 +209,8 @@ def breakdown(rows, misses, label):
                                  len(checked)))
 
 
-def summarize(rows, label, target=True):
+def summarize(rows, label, target=True, total=None):
+    """Print the figures of the rows; packets of `total` without a row count as misses."""
     misses = [row for row in rows if not row["passed"]]
     if target:
         for row in misses:
@@ -225,9 +226,13 @@ def summarize(rows, label, target=True):
     music_rate = sum(1 for row in rows if row["music_true_passed"]) / max(1, len(rows))
     print("%s: every path within %.1f degree of the true directions in %.2f%%, MUSIC itself in %.2f%% "
           "(for information)" % (label, TOLERANCE, 100 * true_rate, 100 * music_rate))
-    rate = (len(rows) - len(misses)) / max(1, len(rows))
+    total = len(rows) if total is None else total
+    if total > len(rows):
+        print("%s: %d packets have no record and count as misses" % (label, total - len(rows)))
+    passes = len(rows) - len(misses)
+    rate = passes / max(1, total)
     print("%s: %d of %d with every path within %.1f degree of MUSIC (%.2f%%), %d misses%s" % (
-        label, len(rows) - len(misses), len(rows), TOLERANCE, 100 * rate, len(misses),
+        label, passes, total, TOLERANCE, 100 * rate, total - passes,
         ", target %.0f%%" % (100 * TARGET) if target else ", no target"))
     if not target:
         print("MEASURED %s" % label)
@@ -269,7 +274,7 @@ def check_records(path):
                 number, record["seq"], record["dev_addr"], cte.dev_addr))
             ok = False
         rows.append(judge(cte, record, index, True))
-    return summarize(rows, "use case 4 hardware") and ok
+    return summarize(rows, "use case 4 hardware", total=len(manifest)) and ok
 
 
 def main():
