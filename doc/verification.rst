@@ -467,10 +467,10 @@ Results
        three.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - Not run against a search RTL with the re-centred zoom rule. An
-       earlier 20-packet run, on two sources of independent phase without
-       smoothing, had every source count and ranked peak equal to the
-       model's.
+     - 500 packets through the RTL with the re-centred zoom rule: every
+       source count and ranked peak equal to the model's, 434 of 500
+       (86.8%) with every path within 1 degree of MUSIC, missed, latency
+       13,596 cycles at most
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A
