@@ -327,7 +327,7 @@ the model of the new rule.
        the separation rule
    * - search cycles of the longest job
      - 1,312 measured (D = 3, E = 30), 1,400 limit
-     - 2,429 measured over the unit cases, about 2,521 counted for three
+     - 2,447 measured over the unit cases, about 2,521 counted for three
        candidates walking to their bound, 2,600 limit
      - one pair a cycle (900 cycles more), re-centred windows
 

@@ -196,7 +196,7 @@ Implementation
 - The worst case of a search job with three candidates that all walk to
   their bound, about 2,521 cycles against the limit of 2,600, is a count
   over the issue order and was not measured. The longest job of the unit
-  cases took 2,429 cycles (``walk_into_other``).
+  cases took 2,447 cycles (``walk_border``).
 - The latency cases of the top level leave little room under 14,000 cycles
   with one azimuth pair a cycle and the re-centred zooms: 13,607 cycles in
   ``top four_back_to_back``, 13,565 in ``top steady_stream`` and 13,576 in
