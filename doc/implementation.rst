@@ -220,17 +220,17 @@ path in ps, against the 2,500 ps clock with the setup uncertainty.
      - 829
      - ``jac_order_beat[390]`` to ``lam_q[270]``
    * - steer
-     - 390,625
-     - 44,235
-     - 1,184
-     - ``table_step_q[3]`` to ``g_cos.interp_cos_prod_q[33]`` in the lookup
-       ``u_psi`` of lane 1, element 7
+     - 190,505
+     - 21,699
+     - 1,166
+     - ``gain_round_q[1]`` through the operand select and a shared
+       multiplier to a product register of the job constants
    * - search
-     - 638,125
-     - 75,121
-     - 918
-     - ``steer_search_vec[3]`` to ``product_q[34]`` of a square in the norm of
-       cost lane 0
+     - 340,351
+     - 41,019
+     - 781
+     - ``steer_search_vec[151]`` to ``square_q[27]`` of the folded square of
+       lane 7 in the norm
    * - sched
      - 7,129
      - 991
@@ -251,6 +251,9 @@ Every unit meets the 2.5 ns clock at the slow corner before placement. In
 every unit but cov, rvt and steer the worst path starts at an input port, so it
 includes the 500 ps input delay of the constraints. Inside the full design
 every such input comes from a flop of the sending unit.
+
+The steer and search rows are those of the resized units below. The other
+rows were not run again.
 
 ``sdw_jac8_top`` was not synthesized again with the settings above. Its last
 figures (184,650 cells and 973 ps) were taken with the Kogge-Stone adder map.
@@ -288,11 +291,72 @@ cycles a job leaves room to do them two at a time, and the same holds for the
 four MDL terms. Every existing cov and order case still passes bit for bit,
 and the order job now takes 41 cycles.
 
+Area of steer and search
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Steer and search served two azimuth pairs a cycle on the coarse grid, with
+two steer lanes and two cost lanes. They now have one of each, which handles
+one pair a cycle on the coarse grid and one point a cycle in the zooms. The
+coarse scan of a job at E = 30 then takes 1,801 cycles in place of 901. No
+arithmetic width changed. With one lane and the rule before, every steer
+and search case and the four top-level latency cases passed bit for bit
+against the model of that rule. The search figures after the change include
+the re-centred zoom windows and the separation rule of the search
+specification, which pass every steer, search and top-level case against
+the model of the new rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+     - Changes
+   * - steer
+     - 390,625 cells, 44,235 um^2, 1,184 ps
+     - 190,505 cells, 21,699 um^2, 1,166 ps
+     - one lane (217,317 cells, 24,595 um^2 and 1,214 ps with that change
+       alone), job constants by four shared multipliers over four cycles in
+       place of sixteen
+   * - search
+     - 638,125 cells, 75,121 um^2, 918 ps
+     - 340,351 cells, 41,019 um^2, 781 ps
+     - one cost lane, the 16 squares of the norm and the halves of the six
+       squares of p + q and p - q by folded partial products, the unused
+       steering lanes cleared in smoothing mode, re-centred zoom windows and
+       the separation rule
+   * - search cycles of the longest job
+     - 1,312 measured (D = 3, E = 30), 1,400 limit
+     - 2,447 measured over the unit cases, about 2,521 counted for three
+       candidates walking to their bound, 2,600 limit
+     - one pair a cycle (900 cycles more), re-centred windows
+
+Steer and search together now take 530,856 cells (62,718 um^2), against
+1,028,750 cells (119,356 um^2) before.
+
+The figure of 930,867 cells for search given before was out of date. Its
+multipliers were mapped at about 5,100 cells each, against 3,255 to 3,522
+with the Booth map of the flow. The 638,125 cells above
+were measured again on the unchanged unit, and so were the 390,625 cells of
+steer.
+
+The folded square adds every cross product of two bits once at twice its
+weight. In a test module synthesized alone, a 19-bit square mapped to 1,745
+cells folded and to 3,522 as a Booth multiply of the value by itself. In the
+unit, the norm with its 16 squares now takes 36,575 cells, where each lane
+took 61,936 before (16 multiplies of 3,522 and the adder tree), and each
+28-bit square of p + q or p - q takes 3,907 cells in place of 5,415. Each of
+the 48 product multipliers (18 by 19 bits) takes 3,255 cells, and together
+they are about half of search. The non-maximum suppression takes 84,974
+cells with its four row buffers of 120 costs, and the zoom and separation
+logic 6,101.
+
 Full design
 -----------
 
 ``make -C syn synth -j3 NUM_CORES=1`` gave the figures below at the slow
-corner. Cells and area are the sums of the unit runs above and the glue.
+corner. They were taken before steer and search were resized and have not
+been run again. Cells and area are the sums of the unit runs above and the glue.
 
 .. list-table::
    :header-rows: 1

@@ -381,8 +381,24 @@ package sdw_pkg;
   // Steering vectors between search and steer
   localparam int unsigned STEER_W = 19;
   localparam int unsigned STEER_FRAC = 17;
-  localparam int unsigned STEER_LANES = 2;
-  localparam int unsigned STEER_INFO_W = 10;
+  localparam int unsigned STEER_LANES = 1;
+  localparam int unsigned STEER_INFO_W = 12;
+
+  // Search limits
+  localparam int unsigned SEARCH_CYCLES_MAX = 2600;
+  localparam int unsigned SEARCH_WALK_1 = 2;
+  localparam int unsigned SEARCH_WALK_2 = 1;
+  localparam int unsigned SEARCH_WALK_W = 2;
+  localparam int unsigned SEARCH_SEP = 50;
+  localparam int unsigned SEARCH_PLACE_W = 3;
+
+  // Search request kinds
+  typedef enum logic [1:0] {
+    SEARCH_ZENITH = 2'd0,
+    SEARCH_ROW    = 2'd1,
+    SEARCH_ZOOM1  = 2'd2,
+    SEARCH_ZOOM2  = 2'd3
+  } sdw_search_kind_e;
 
   // Search to steer: job load
   typedef struct packed {
