@@ -12,6 +12,8 @@ Files of a case directory:
 - ``abort.hex``: input line numbers (hex, ascending) before which an abort is
   pulsed, after every expected output of the earlier jobs has been seen; a
   listed line starts a job and the line before it is a sample of the cut job;
+  a line with bit 30 set instead resets the unit in the cycle after the
+  handshake of the line before it, with no wait for the earlier outputs;
 - ``out_smp.hex``: expected ``sdw_cal_smp_t`` beats;
 - ``out_evt.hex``: expected ``sdw_drift_evt_t`` events, one per job that is
   not cut by an abort;
@@ -24,6 +26,7 @@ from . import control, drift, ingest, pack, rng
 
 ST = pack.STATUS
 N = pack.param("N_ELEM")
+CUT_AT_ONCE = 1 << 30
 
 CASES = {
     "one_us_slots": "scenario packets with 1 us slots, 1 to 4 snapshots, 10 to 30 dB",
@@ -34,6 +37,7 @@ CASES = {
     "all_zero": "an all-zero packet, then a good packet",
     "low_power": "reference power and switched power below POWER_MIN in turn, then a good packet",
     "power_floor_first": "the first job after reset with its reference power one step below POWER_MIN",
+    "reset_after_ref": "a reset in the cycle after a reference sample, then a job one step below POWER_MIN",
     "offset_limit": "offsets from the tone beyond OFFSET_MAX in both directions, and within it",
     "incoherent": "reference samples of random phase, then a good packet",
     "ingest_error": "markers carrying ingest errors after some forwarded samples, then a good packet",
@@ -74,6 +78,7 @@ def build(case, seed):
     jobs = []
     banks = [None, None]
     aborts = {}
+    at_once = set()
 
     def add(index, bank=0, param=None, **overrides):
         job, cal = scenario(seed, index, len(jobs), bank=bank, param=param, **overrides)
@@ -130,6 +135,18 @@ def build(case, seed):
         p_ref = sum(smp["i"] ** 2 + smp["q"] ** 2 for smp in job.samples[:-1] if smp["ref_smp"])
         job.desc["param"] = dict(job.desc["param"], power_min=p_ref // 8 + 1)
         add(1)
+    elif case == "reset_after_ref":
+        job = add(0, snr_db=30.0)
+        refs = [where for where, smp in enumerate(job.samples[:-1]) if smp["ref_smp"]]
+        aborts[0] = refs[3] + 1
+        at_once.add(0)
+        job = add(1, snr_db=30.0)
+        for where, smp in enumerate(job.samples[:-1]):
+            if not smp["ref_smp"]:
+                set_iq(job, where, smp["i"] * 2, smp["q"] * 2)
+        p_ref = sum(smp["i"] ** 2 + smp["q"] ** 2 for smp in job.samples[:-1] if smp["ref_smp"])
+        job.desc["param"] = dict(job.desc["param"], power_min=p_ref // 8 + 1)
+        add(2)
     elif case == "offset_limit":
         add(0, step=0.45, param={"offset_max": 0x2000}, snr_db=30.0)
         add(1, step=0.05, param={"offset_max": 0x2000}, snr_db=30.0)
@@ -175,11 +192,11 @@ def build(case, seed):
     else:
         raise KeyError(case)
     banks = [bank if bank is not None else control.unity_cal() for bank in banks]
-    return jobs, banks, aborts
+    return jobs, banks, aborts, at_once
 
 
 def write(case, out_dir, seed):
-    jobs, banks, aborts = build(case, seed)
+    jobs, banks, aborts, at_once = build(case, seed)
     stream = []
     abort_lines = []
     out = []
@@ -187,7 +204,7 @@ def write(case, out_dir, seed):
     requests = []
     for index, job in enumerate(jobs):
         if index in aborts:
-            abort_lines.append(len(stream) + aborts[index])
+            abort_lines.append((len(stream) + aborts[index]) | (CUT_AT_ONCE if index in at_once else 0))
             stream.extend(job.samples[:aborts[index]])
             continue
         stream.extend(job.samples)

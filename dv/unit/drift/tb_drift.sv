@@ -73,6 +73,16 @@ module tb_drift;
     return value;
   endfunction
 
+  // A cut line with this bit set resets the unit at once
+  localparam int unsigned CUT_AT_ONCE_BIT = 30;
+
+  function automatic int cut_line(input line_t line);
+    line_t value;
+    value = line;
+    value[CUT_AT_ONCE_BIT] = 1'b0;
+    return int'(value);
+  endfunction
+
   task automatic read_lines(input string name, output line_t lines[$], input bit required);
     int    fd;
     int    code;
@@ -153,7 +163,7 @@ module tb_drift;
       int markers;
       int out_mark;
       markers = 0;
-      for (int k = 0; k < int'(abort_lines[a]); k++) begin
+      for (int k = 0; k < cut_line(abort_lines[a]); k++) begin
         sdw_ing_smp_t smp;
         smp = sdw_ing_smp_t'(in_lines[k][$bits(sdw_ing_smp_t)-1:0]);
         if (smp.eop) begin
@@ -251,7 +261,18 @@ module tb_drift;
       unique case (drive_q)
         DRV_RUN: begin
           if (!(ingest_drift_valid && !drift_ingest_ready)) begin
-            if (abort_idx_q < abort_lines.size() && idx == int'(abort_lines[abort_idx_q])) begin
+            if (abort_idx_q < abort_lines.size() && idx == cut_line(
+                    abort_lines[abort_idx_q]
+                ) && abort_lines[abort_idx_q][CUT_AT_ONCE_BIT]) begin
+              // Reset in the cycle after the handshake, with the last sample still in the product stage
+              abort_idx_q  <= abort_idx_q + 1;
+              new_job_q    <= 1'b1;
+              cut_reset_q  <= 1'b1;
+              reset_left_q <= 1;
+              $display("drift %s: reset at once before input line %0d", case_name, idx);
+            end else if (abort_idx_q < abort_lines.size() && idx == cut_line(
+                    abort_lines[abort_idx_q]
+                )) begin
               drive_q <= DRV_DRAIN;
             end else if (idx >= n_in) begin
               drive_q <= DRV_DONE;
