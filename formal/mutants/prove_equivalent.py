@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+"""Prove that surviving mutants cannot change the outputs of their unit.
+
+Each proof names a property that pins down the only way the mutated line
+could reach an output, and shows with SymbiYosys (abc pdr, unbounded) that it
+holds both in the design and in a copy with the mutant planted. The mutant
+line is taken from the mutant table and planted as the mutant runner plants it.
+Any result other than PASS fails.
+"""
+
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = ROOT / "formal" / "mutants"
+
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+import run_mutants  # noqa: E402
+
+# Mutant: top module, design files, proof files (read after the design)
+PROOFS = {
+    "M09": ("sdw_ctx_merge",
+            ["rtl/common/sdw_pkg.sv", "rtl/units/sdw_ctx_lane.sv", "rtl/units/sdw_ctx_merge.sv"],
+            ["sdw_ram_sp_stub.sv", "sdw_ctx_quotient_prop.sv"]),
+    "M13": ("sdw_cov",
+            ["rtl/common/sdw_pkg.sv", "rtl/common/sdw_fifo.sv", "rtl/units/sdw_cov_array.sv",
+             "rtl/units/sdw_cov.sv"],
+            ["sdw_cov_reset_prop.sv"]),
+    "M26": ("sdw_cfg_gather_formal",
+            ["rtl/common/sdw_pkg.sv", "rtl/units/sdw_cfg_load.sv", "rtl/units/sdw_cfg_tab.sv"],
+            ["sdw_ram_sp_stub.sv", "sdw_cfg_gather_prop.sv", "sdw_cfg_gather_formal.sv"]),
+}
+
+SBY = """[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL {names} --top {top}
+prep -top {top}
+async2sync
+
+[files]
+{paths}
+"""
+
+
+def prepare(ident, variant, build_root, row):
+    top, design, extra = PROOFS[ident]
+    work = build_root / ident / variant
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "src").mkdir(parents=True)
+    for name in design:
+        shutil.copy(ROOT / name, work / "src" / pathlib.Path(name).name)
+    if variant == "mutant":
+        _, _, _, file_name, number, _, old, new = row[:8]
+        problem = run_mutants.replace_line(work / "src", pathlib.Path(file_name).name,
+                                           int(number), old, new)
+        if problem:
+            return None, problem
+    for name in extra:
+        shutil.copy(HERE / name, work / "src" / name)
+    names = [pathlib.Path(name).name for name in design] + extra
+    sby = work / "proof.sby"
+    sby.write_text(SBY.format(names=" ".join(names), top=top,
+                              paths="\n".join(str(work / "src" / name) for name in names)))
+    return sby, ""
+
+
+def prove(sby, timeout):
+    log = sby.with_suffix(".log")
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(["sby", "-f", str(sby.name), "--prefix", "run"], cwd=sby.parent,
+                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", log
+    text = log.read_text()
+    if result.returncode == 0 and "DONE (PASS" in text:
+        return "PASS", log
+    for state in ("FAIL", "UNKNOWN", "TIMEOUT", "ERROR"):
+        if f"DONE ({state}" in text:
+            return state, log
+    return "ERROR", log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", default=str(ROOT / "build" / "formal" / "mutants"))
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("ids", nargs="*", help="mutants to prove (all by default)")
+    args = parser.parse_args()
+
+    rows = {row[0]: row for row in run_mutants.read_rows(ROOT / "dv" / "mutants" / "mutants.tsv")}
+    build_root = pathlib.Path(args.build).resolve()
+    jobs = []
+    status = 0
+    for ident in args.ids or sorted(PROOFS):
+        if ident not in PROOFS or ident not in rows:
+            print(f"equivalence {ident}: no proof or no table row")
+            status = 1
+            continue
+        for variant in ("design", "mutant"):
+            sby, problem = prepare(ident, variant, build_root, rows[ident])
+            if problem:
+                print(f"equivalence {ident} {variant}: {problem}")
+                status = 1
+                continue
+            jobs.append((ident, variant, sby))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [(ident, variant, pool.submit(prove, sby, args.timeout))
+                   for ident, variant, sby in jobs]
+        for ident, variant, future in futures:
+            state, log = future.result()
+            print(f"equivalence {ident} {variant}: {state} (log {log})", flush=True)
+            if state != "PASS":
+                status = 1
+    print("equivalence: " + ("every proof passed" if status == 0 else "FAILED"))
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
