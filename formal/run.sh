@@ -4,35 +4,57 @@ set -uo pipefail
 cd "$(dirname "$0")"
 export TMPDIR=/tmp
 build="$(realpath -m "${FORMAL_BUILD:-../build/formal}")"
+jobs="${FORMAL_JOBS:-3}"
 mkdir -p "$build"
-status=0
-count=0
-while read -r sby_file tasks; do
-  case "$sby_file" in ''|'#'*) continue ;; esac
-  name="${sby_file%.sby}"
+
+# Run one line of proofs.list and leave its verdict in a file
+run_one() {
+  local sby_file="$1" tasks="$2" name dir log start rc passes wanted
+  name="${sby_file%.sby}_${tasks// /_}"
   name="${name//\//_}"
   dir="$(dirname "$sby_file")"
   log="$build/$name.log"
-  echo "formal: $sby_file ($tasks)"
-  rm -rf "$build/$name"*
+  rm -rf "$build/$name" "$build/$name"_* "$build/$name.verdict"
   start=$SECONDS
-  # shellcheck disable=SC2086
+  echo "formal: $sby_file ($tasks) started"
   # A proof that runs past ten minutes is a failure, not a pass
+  # shellcheck disable=SC2086
   (cd "$dir" && timeout 600 sby -f "$(basename "$sby_file")" --prefix "$build/$name" $tasks > "$log" 2>&1)
   rc=$?
   passes=$(grep -c "DONE (PASS" "$log")
   wanted=$(echo $tasks | wc -w)
   if [ "$rc" -eq 0 ] && [ "$passes" -eq "$wanted" ] && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
-    echo "formal: $sby_file PASS ($((SECONDS - start)) s)"
-    count=$((count + 1))
+    echo "formal: $sby_file ($tasks) PASS ($((SECONDS - start)) s)" | tee "$build/$name.verdict"
   else
-    echo "formal: $sby_file FAILED (log $log)"
+    echo "formal: $sby_file ($tasks) FAILED (rc $rc, log $log)" | tee "$build/$name.verdict"
     tail -5 "$log"
-    status=1
   fi
+}
+
+# Start the lines in parallel, at most $jobs at a time
+lines=0
+verdicts=()
+while read -r sby_file tasks; do
+  case "$sby_file" in ''|'#'*) continue ;; esac
+  name="${sby_file%.sby}_${tasks// /_}"
+  verdicts+=("$build/${name//\//_}.verdict")
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$sby_file" "$tasks" < /dev/null &
+  lines=$((lines + 1))
 done < proofs.list
-if [ "$count" -eq 0 ] && [ "$status" -eq 0 ]; then
-  echo "formal: no proof ran"
-  status=1
+wait
+
+# Count the verdicts, so that a line that left none also fails
+passed=0
+for verdict in "${verdicts[@]}"; do
+  if grep -q " PASS (" "$verdict" 2>/dev/null; then
+    passed=$((passed + 1))
+  fi
+done
+echo "formal: $passed of $lines proof lines passed"
+if [ "$lines" -eq 0 ] || [ "$passed" -ne "$lines" ]; then
+  echo "formal: FAILED"
+  exit 1
 fi
-exit $status

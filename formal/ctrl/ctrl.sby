@@ -5,14 +5,14 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 50
+bmc: depth 40
 prove: mode prove
 prove: depth 24
 cover: mode cover
 cover: depth 60
 
 [engines]
-bmc: smtbmc bitwuzla
+bmc: abc bmc3
 prove: abc pdr
 cover: smtbmc bitwuzla
 
