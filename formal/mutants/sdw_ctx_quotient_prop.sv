@@ -18,9 +18,11 @@ module sdw_ctx_quotient_prop #(
   always @(posedge clk) started_q <= 1'b1;
   always @* if (!started_q) assume (!rst_n);
 
-  // Mark each quotient bit shifted in since the division started
+  // Mark each quotient bit shifted in since the division started, outside it none
   always_ff @(posedge clk) begin
-    if (divide) begin
+    if (!divide) begin
+      fresh_q <= '0;
+    end else begin
       if (step_q == '0) begin
         fresh_q <= '0;
       end else if (step_q <= STEP_W'(QUOT_W)) begin
