@@ -1101,6 +1101,35 @@ module tb_ctrl;
     $display("ring full events %0d, stall cycles %0d", fe, sc);
     if (fe == 0 || sc == 0) fail("ring never filled");
     if (records_seen != 24) fail($sformatf("%0d records, expected 24", records_seen));
+
+    // Count each record at most once, and each one waits at least a cycle
+    if (fe > 24) fail($sformatf("%0d ring full events for 24 records", fe));
+    if (sc < fe) fail($sformatf("%0d stall cycles for %0d ring full events", sc, fe));
+
+    // Reset while the writer waits on a full ring
+    send(8);
+    wait_cycles(3000);
+    begin
+      logic [31:0] sc_full;
+      reg_read(REG_RING_STALL_CYCLES, sc_full);
+      if (sc_full <= sc) fail("writer not waiting on the full ring before the reset");
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_state();
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!rst_sync_n) @(negedge clk);
+    $display("tb_ctrl: [%0d] reset while the writer waited", cycle);
+    expect_reg(REG_RING_STALL_CYCLES, 0);
+    expect_reg(REG_RING_FULL_EVENTS, 0);
+    expect_reg(REG_RING_HEAD, 0);
+
+    // Resume after the reset
+    bring_up(2);
+    send(4);
+    run_until_quiet(4000);
   endtask
 
   task automatic case_tail_refused();
@@ -1182,6 +1211,25 @@ module tb_ctrl;
     if (st[9]) fail("abort still busy");
     send(6);
     run_until_quiet(3000);
+
+    // Abort after a record retires, with the next job still open at the head
+    begin
+      logic [31:0] head;
+      int polls;
+      reg_read(REG_RING_HEAD, head);
+      packet_q.push_back(random_packet(K_SOLVE, 30));
+      packet_q.push_back(random_packet(K_SOLVE, 900));
+      polls = 0;
+      do begin
+        reg_read(REG_RING_HEAD, st);
+        polls++;
+      end while (st == head && polls < 2000);
+      if (st != head + 1) fail($sformatf("HEAD %0d before the abort, expected %0d", st, head + 1));
+      reg_write(REG_ABORT, 1);
+      $display("tb_ctrl: [%0d] abort with the open job at the head", cycle);
+      reg_write(REG_CTRL, 32'h1);
+      run_until_quiet(5000);
+    end
   endtask
 
   task automatic case_drain();
