@@ -280,7 +280,9 @@ Tasks and run time
    * - ``deep`` (run by hand)
      - abc bmc3, depth 112
      - all
-     - 12 minutes before the victim rule changed, not run since
+     - 12 minutes before the victim rule changed. After it, no
+       counterexample through step 110 in one hour on a loaded host, then
+       stopped before step 112, so not passed
    * - ``cover`` (run by hand)
      - smtbmc yices, depth 96
      - cover ``c_wait``, a lookup waiting on a pinned victim

@@ -82,37 +82,47 @@ Verification
 
 - ``make coverage`` (90% of lines and branches with the test plan's cover
   points) is not built yet.
-- The control-plane proofs (``formal/ctrl``) are bounded: the check passes at
-  depth 50 and the covers are reached, but the bounded run takes over 15
-  minutes, so CI does not run it. The unbounded attempt (abc pdr) did not
-  finish in 25 minutes and is undecided.
-- The context store's read-modify-write ordering property is proved only to
-  depth 112 by hand (``formal/ctx``, task ``deep``). CI runs it to depth 48,
-  which does not reach the first merge of a second job of one tag.
+- The control-plane proofs (``formal/ctrl``) are bounded at 40 cycles, the
+  depth CI runs. The unbounded attempt (abc pdr) did not finish in 25 minutes
+  and is undecided. Plain k-induction (depth 12) fails at once on the
+  bank-busy assertion, which needs helper assertions tying the job table to
+  the bank states, and none were written. The covers were reached with the
+  earlier 50-cycle setup and have not been run since.
+- The context store's read-modify-write ordering property
+  (``a_merge_reads_latest``) is checked in CI only to depth 48, which does
+  not reach the first merge of a second job of one tag (step 101). The
+  ``deep`` task (depth 112, run by hand) found no counterexample through step
+  110 after the victim rule changed, but it was stopped by a one-hour limit
+  before it reached 112, so it has not passed.
 - The ``CTX_LOOKUP`` flag of an ABORTED record at the abort edge (a lookup
   event in the abort cycle, a lookup commit held by the abort) is tested in
   the ctx unit testbench only (case ``abort_lookup_edge``). The path through
   sched and wr is checked by reading the RTL, and no top-level or
   control-plane case places an abort on those cycles yet.
-- The context store's ``deep`` proof task (depth 112) has not been run since
-  the victim rule changed. The ``prove`` and ``bmc`` tasks have.
+- In the last ``make formal`` on the shared host (load about 30 on 8 cores),
+  the context store's ``prove`` task reached the 600-second limit and failed
+  the stage. The stage has not been timed on an idle host.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
   265 s on the shared host, close to the run script's limit of 300 s, so a
   run on a busier host can fail by time-out.
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- Mutant M06 is waived without an equivalence proof. The drift case
-  power_floor_first runs the first job after reset with its reference power
-  one step below ``POWER_MIN`` and still does not catch it. Mutants M13 (a
-  stage-valid reset value in cov) and M20 (ranking of two minima of equal
-  cost in search) survive and are listed in ``dv/mutants/known_survivors.list``
-  until a test or an equivalence proof covers them.
-- Five control-plane mutants survive the control-plane testbench and are
-  listed there too: M23 (which entry an issued record marks before an abort),
-  M26 (calibration beat gathering), M27 (PRDATA on a refused read), M29
-  (RING_FULL_EVENTS counting) and M30 (RING_STALL_CYCLES after reset). Each
-  is a check the control-plane cases do not make yet.
+- Three surviving mutants are proved equivalent (M09, M13 and M26, in
+  ``formal/mutants``), but at most two may be waived, so M26 stays in
+  ``dv/mutants/known_survivors.list``. The requirement of at most two waived
+  mutants is therefore not met while the table keeps these rows, which no
+  test can kill.
+- Mutant M27 changes ``prdata`` only in the response of a write, which the
+  interface specification and APB4 leave undefined, so no test can expect a
+  value there. It is not proved equivalent and is listed as a survivor.
+- Mutant M20 (ranking of two minima of equal cost in search) survives and is
+  listed as a survivor. Search is being rewritten, and the row was not
+  revisited.
+- The equivalence proofs use SymbiYosys property proofs from reset, not eqy
+  or mcy as the requirements name. eqy proves matched partitions from
+  arbitrary state, and these mutants differ from the design only in state
+  that the rest of the unit never observes.
 - The use case 1 run of CI (``make use-case-1-ci``, 40 packets) has no miss,
   but 40 packets say little about a 98% target. The first 100 packets of the
   same seed give 97 within 0.25 degree, and only the 2,000-packet run

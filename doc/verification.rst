@@ -623,3 +623,215 @@ Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
 
 The 95th percentiles are set by the misses, whose paired peak can be a
 different path.
+
+Proofs
+------
+
+``make formal`` runs the SymbiYosys tasks listed in ``formal/proofs.list``
+through ``formal/run.sh``, up to ``JOBS`` of them at a time. A task passes
+only when SymbiYosys reports PASS for it. A failed or undecided result, an
+error, or a task that runs longer than 600 seconds fails the target. Every
+property is also written as concurrent SVA in the bound checker of its unit
+(``rtl/check``) and runs in every simulation. Verilator and the SymbiYosys
+front end accept different assertion forms, so each checker carries the
+one-expression form for the proofs in its ``FORMAL`` branch.
+
+.. list-table:: Proofs run by CI
+   :header-rows: 1
+
+   * - Property
+     - Task
+     - Engine
+     - Depth
+   * - Jacobi controller completion within its cycle bound, at N = 4
+     - ``formal/jac/jac_ctrl.sby prove``
+     - smtbmc with yices, k-induction
+     - unbounded (induction depth 8)
+   * - Same-tag read-modify-write ordering: pinning, waiting, abort and
+       port assertions
+     - ``formal/ctx/ctx.sby prove``
+     - abc pdr
+     - unbounded
+   * - Same-tag read-modify-write ordering: the merge takes the stamps of the
+       tag's previous lookup (``a_merge_reads_latest``) and every other
+       context store assertion
+     - ``formal/ctx/ctx.sby bmc``
+     - smtbmc with yices
+     - bounded, 48 cycles
+   * - Exactly one record per accepted packet, no job reading two epochs,
+       ring pointers never overrunning
+     - ``formal/ctrl/ctrl.sby bmc``
+     - abc bmc3
+     - bounded, 40 cycles
+
+The reductions of each proof are described beside it: the context store in
+:doc:`ctx_ordering`, the Jacobi controller in the jac unit document, and the
+control plane in ``formal/ctrl/README.rst``. The control-plane check takes
+sched, cfg and wr together with every other input free and a bank image of
+two beats. Its depth of 40 cycles reaches a retired record (step 25), jobs of
+both banks in flight (step 19) and two records in the ring (step 38), as the
+covers of the ``cover`` task show. It was 50 cycles with smtbmc and took over
+15 minutes, too long for CI.
+
+.. list-table:: Tasks run by hand
+   :header-rows: 1
+
+   * - Task
+     - Purpose
+     - Last result
+   * - ``formal/ctx/ctx.sby deep``
+     - ``a_merge_reads_latest`` to 112 cycles (abc bmc3), past the first
+       merge of a tag's second job at step 101
+     - no counterexample through step 110 after the victim rule changed,
+       then stopped by a one-hour limit before step 112, so not passed
+   * - ``formal/ctx/ctx.sby cover``
+     - A lookup waiting on a pinned victim
+     - reached at step 74, as :doc:`ctx_ordering` records, not run again
+       here
+   * - ``formal/ctrl/ctrl.sby cover``
+     - Reachability of the control-plane states above (depth 60)
+     - every cover reached, not run again after the depth change
+   * - ``formal/ctrl/ctrl.sby prove``
+     - Unbounded control-plane proof (abc pdr)
+     - undecided after 20 minutes, so not claimed
+
+Run a task by hand from its folder, for example
+``sby -f ctx.sby --prefix /tmp/ctx deep``.
+
+The last ``make formal JOBS=3`` ran on the shared 8-core host at a load of
+about 30. The control-plane check passed in 258 s, the context store's
+``bmc`` task in 188 s and the Jacobi proof in 5 s, but the context store's
+``prove`` task reached the 600-second limit and failed, so the stage failed.
+The stage has not been timed on an idle host, so it is not shown that it fits
+8 minutes on 8 cores or 25 minutes on two.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults of the
+RTL. They are deliberate test bugs, never part of the design: each is planted
+only in a copy of the RTL under the build folder. A row gives the unit, the
+kind (control or data), the file and line, the operator, the old and new text
+and the test that must catch the fault. ``dv/mutants/draw_mutants.py`` drew
+the lines with ``shuf`` from a named random source and picked each
+operator from the fixed list in ``operators.py``. Rows are only added. A row
+leaves the table only if its mutant does not build or its line is gone, and
+its test may be changed to the case that kills it.
+
+``make mutants`` runs ``dv/mutants/run_mutants.py`` on the rows of the units
+listed in ``enabled.list``. A mutant is killed when its test fails by its own
+check, an assertion or the testbench's cycle watchdog. A copy that does not
+build and a wall-clock time-out are errors, not kills. The run fails on any
+survivor that is neither waived nor listed in ``known_survivors.list``, on an
+error, and on more than two waivers.
+
+Rows whose tests run on the same testbench share one copy, built once. In
+that copy each drawn line is rewritten into one line that acts as the mutant
+line when the simulation is started with ``+mutant=<number>`` and as the
+original otherwise. For example, M29 becomes ``if (sdw_mutant_pkg::active ==
+29) begin full_events_q <= full_events_q - 1'b1; end else begin
+full_events_q <= full_events_q + 1'b1; end``. The copy first runs every test
+of its group with no mutant selected, and all must pass, or every row of the
+group is an error. Each row then runs its own test with its mutant selected.
+A testbench with one row gets a plain copy with the mutant line in place. The
+control-plane testbench takes about 12 minutes to build on an idle host, so
+one copy per mutant would not fit the stage's time.
+
+A survivor that no test can catch is proved equivalent in
+``formal/mutants`` (``prove_equivalent.py``), and at most two such mutants
+are waived in ``waivers.list``. ``make mutants`` runs the proofs of the
+waived rows and keeps a waiver only while both of its proofs pass. A
+survivor that is neither killed nor waived is listed with its reason in
+``known_survivors.list`` and in :doc:`known_issues`.
+
+.. list-table:: Mutant results of ``make mutants``
+   :header-rows: 1
+
+   * - Mutants
+     - Testbench and case
+     - Outcome
+   * - M01, M03 (ingest)
+     - ``ingest back_to_back``
+     - killed
+   * - M02 (ingest)
+     - ``ingest header_short``
+     - killed
+   * - M04, M05 (drift)
+     - ``drift back_to_back``
+     - killed
+   * - M06 (drift, stage valid held through reset)
+     - ``drift reset_after_ref``
+     - killed
+   * - M07, M08 (ctx)
+     - ``ctx random_stream``
+     - killed
+   * - M09 (ctx, quotient not cleared)
+     - ``ctx random_stream``
+     - survives, proved equivalent, waived
+   * - M10, M11, M12 (jac)
+     - ``jac random_psd``
+     - killed
+   * - M13 (cov, product valid reset value)
+     - ``cov back_to_back``
+     - survives, proved equivalent, waived
+   * - M15 (cov)
+     - ``cov back_to_back``
+     - killed
+   * - M31 (cov)
+     - ``cov random_mix``
+     - killed
+   * - M16 (rvt)
+     - ``rvt back_to_back``
+     - killed
+   * - M18, M32 (order)
+     - ``order random_spectra``
+     - killed
+   * - M19 (steer)
+     - ``search one_source``
+     - killed
+   * - M20 (search, ranking of equal costs)
+     - ``search three_sources``
+     - survives, listed
+   * - M21, M22 (search)
+     - ``search three_sources``
+     - killed
+   * - M23, M24 (sched)
+     - ``ctrl abort_burst``
+     - killed
+   * - M25 (sched)
+     - ``top error_packets``
+     - killed
+   * - M26 (cfg, calibration gather)
+     - ``ctrl load_commit_epoch``
+     - survives, proved equivalent, listed
+   * - M27 (cfg, ``prdata`` of a write)
+     - ``ctrl random_mix``
+     - survives, listed
+   * - M28 (cfg)
+     - ``top reconfig``
+     - killed
+   * - M29, M30 (wr)
+     - ``ctrl ring_full_stall``
+     - killed
+
+In all, 25 of the 30 mutants are killed, 2 are waived and 3 are listed
+survivors. MUTANT_RUN
+
+Four cases were added or extended to kill the survivors. ``drift
+reset_after_ref`` resets the unit in the cycle after a reference sample
+handshake and then sends a job whose reference power is one step below
+``POWER_MIN``. A stale product stage (M06) raises that job's power above the
+floor. ``ctrl abort_burst`` ends with an abort after one record has retired
+while the next job is still open at the head of the table, and that job must
+retire ABORTED (M23). ``ctrl ring_full_stall`` checks that
+``RING_FULL_EVENTS`` is at most the number of records and at most
+``RING_STALL_CYCLES`` (M29), then resets the block while the writer waits on
+a full ring and reads both counters and ``RING_HEAD`` as 0 (M30).
+
+M26 and M27 cannot be caught by a test. M26 loads the gather register on odd
+beats too, but the register is read only as the low half of a calibration
+write, in the cycle of an odd beat, and then holds the beat before it in both
+copies (proved in ``formal/mutants``). M27 differs only in ``prdata`` in the
+response of a write, which the interface specification does not define, and
+a refused read returns 0 in both because the decode gives 0 for every
+address outside the map.

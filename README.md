@@ -63,7 +63,8 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
 `make elab` (Yosys elaboration: no latch, loop, undriven or multiply driven
-net), `make formal` (SymbiYosys), `make mutants` (the mutant table of
+net), `make formal` (SymbiYosys proofs, the control plane bounded at 40
+cycles), `make mutants` (the mutant table of
 `dv/mutants`), `make test` (the model's self-tests and every case of
 `dv/tests.list`) and `make use-case-1-ci` (40 use case 1 packets through the
 RTL, scored against MUSIC). It took 34 minutes on an 8-core machine. Other
@@ -91,7 +92,7 @@ Python needs NumPy, SciPy and pytest.
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300 --seed-name mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 77.8% with both paths within 1 degree, missed | 90% | `make use-case-4` |
-| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
+| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 25 killed, 2 waived (proved equivalent), 3 listed survivors (one of them proved equivalent) | every fault killed, at most two waived | `make mutants` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 | Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
 | Layout of wr alone with the block constraints | routed, no routing violation; setup slack 1,006 ps (WC) and 1,467 ps (BC), hold slack 65 ps (WC) and 4 ps (BC) | no negative slack | `make -C syn pnr PNR_BLOCKS=wr` |
