@@ -647,14 +647,14 @@ one-expression form for the proofs in its ``FORMAL`` branch.
      - ``formal/jac/jac_ctrl.sby prove``
      - smtbmc with yices, k-induction
      - unbounded (induction depth 8)
-   * - Same-tag read-modify-write ordering: pinning, waiting, abort and
-       port assertions
+   * - Same-tag read-modify-write ordering, with the pinning, waiting, abort
+       and port assertions
      - ``formal/ctx/ctx.sby prove``
      - abc pdr
      - unbounded
-   * - Same-tag read-modify-write ordering: the merge takes the stamps of the
-       tag's previous lookup (``a_merge_reads_latest``) and every other
-       context store assertion
+   * - Same-tag read-modify-write ordering, with the merge taking the stamps
+       of the tag's previous lookup (``a_merge_reads_latest``) and every
+       other context store assertion
      - ``formal/ctx/ctx.sby bmc``
      - smtbmc with yices
      - bounded, 48 cycles
@@ -670,8 +670,8 @@ control plane in ``formal/ctrl/README.rst``. The control-plane check takes
 sched, cfg and wr together with every other input free and a bank image of
 two beats. Its depth of 40 cycles reaches a retired record (step 25), jobs of
 both banks in flight (step 19) and two records in the ring (step 38), as the
-covers of the ``cover`` task show. It was 50 cycles with smtbmc and took over
-15 minutes, too long for CI.
+covers of the ``cover`` task showed in an earlier run. It was 50 cycles with
+smtbmc and took over 15 minutes, too long for CI.
 
 .. list-table:: Tasks run by hand
    :header-rows: 1
@@ -690,10 +690,10 @@ covers of the ``cover`` task show. It was 50 cycles with smtbmc and took over
        here
    * - ``formal/ctrl/ctrl.sby cover``
      - Reachability of the control-plane states above (depth 60)
-     - every cover reached, not run again after the depth change
+     - every cover reached in an earlier run, not run again here
    * - ``formal/ctrl/ctrl.sby prove``
      - Unbounded control-plane proof (abc pdr)
-     - undecided after 20 minutes, so not claimed
+     - undecided after more than 20 minutes, so not claimed
 
 Run a task by hand from its folder, for example
 ``sby -f ctx.sby --prefix /tmp/ctx deep``.
