@@ -50,7 +50,7 @@ model:
 	bash formal/murphi/run.sh
 
 formal:
-	FORMAL_JOBS=$(JOBS) bash formal/run.sh
+	FORMAL_BUILD=$(BUILD)/formal FORMAL_JOBS=$(JOBS) bash formal/run.sh
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants --jobs $(JOBS)

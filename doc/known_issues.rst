@@ -99,9 +99,10 @@ Verification
   the ctx unit testbench only (case ``abort_lookup_edge``). The path through
   sched and wr is checked by reading the RTL, and no top-level or
   control-plane case places an abort on those cycles yet.
-- In the last ``make formal`` on the shared host (load about 30 on 8 cores),
-  the context store's ``prove`` task reached the 600-second limit and failed
-  the stage. The stage has not been timed on an idle host.
+- The formal stage has been timed only on the shared host at a load of 25 to
+  30. One run passed in 6 minutes 21 seconds, and an earlier one failed
+  because the context store's ``prove`` task reached the 600-second limit,
+  so a busy host can fail the stage by time-out.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
   265 s on the shared host, close to the run script's limit of 300 s, so a
   run on a busier host can fail by time-out.

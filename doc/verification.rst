@@ -698,12 +698,14 @@ smtbmc and took over 15 minutes, too long for CI.
 Run a task by hand from its folder, for example
 ``sby -f ctx.sby --prefix /tmp/ctx deep``.
 
-The last ``make formal JOBS=3`` ran on the shared 8-core host at a load of
-about 30. The control-plane check passed in 258 s, the context store's
-``bmc`` task in 188 s and the Jacobi proof in 5 s, but the context store's
-``prove`` task reached the 600-second limit and failed, so the stage failed.
-The stage has not been timed on an idle host, so it is not shown that it fits
-8 minutes on 8 cores or 25 minutes on two.
+The stage was run twice on the shared 8-core host, which other builds kept
+at a load of 25 to 30. With ``JOBS=2`` every task passed in 6 minutes 21
+seconds of wall time and 155 seconds of processor time: the control-plane
+check in 224 s, the context store's ``prove`` task in 381 s and its ``bmc``
+task in 148 s, and the Jacobi proof in 5 s. An earlier run with ``JOBS=3``
+failed, because the context store's ``prove`` task reached the 600-second
+limit. The stage has not been timed on an idle host, so the budget of 8
+minutes on 8 cores and 25 on two is met only as far as these runs show.
 
 Mutants
 -------
