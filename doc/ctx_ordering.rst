@@ -280,9 +280,8 @@ Tasks and run time
    * - ``deep`` (run by hand)
      - abc bmc3, depth 112
      - all
-     - 12 minutes before the victim rule changed. After it, no
-       counterexample through step 110 in one hour on a loaded host, then
-       stopped before step 112, so not passed
+     - 12 minutes before the victim rule changed. After it, passed in 40
+       minutes on a loaded host (18 minutes of processor time)
    * - ``cover`` (run by hand)
      - smtbmc yices, depth 96
      - cover ``c_wait``, a lookup waiting on a pinned victim

@@ -91,9 +91,9 @@ Verification
 - The context store's read-modify-write ordering property
   (``a_merge_reads_latest``) is checked in CI only to depth 48, which does
   not reach the first merge of a second job of one tag (step 101). The
-  ``deep`` task (depth 112, run by hand) found no counterexample through step
-  110 after the victim rule changed, but it was stopped by a one-hour limit
-  before it reached 112, so it has not passed.
+  ``deep`` task, run by hand after the victim rule changed, passes at depth
+  112, which covers one pair of jobs of a tag but not a third job that
+  reaches merge.
 - The ``CTX_LOOKUP`` flag of an ABORTED record at the abort edge (a lookup
   event in the abort cycle, a lookup commit held by the abort) is tested in
   the ctx unit testbench only (case ``abort_lookup_edge``). The path through
@@ -117,6 +117,10 @@ Verification
 - Mutant M27 changes ``prdata`` only in the response of a write, which the
   interface specification and APB4 leave undefined, so no test can expect a
   value there. It is not proved equivalent and is listed as a survivor.
+- The mutant stage takes as long as the build of its control-plane copy,
+  about 12 minutes on an idle host and 36 minutes on the shared host, so it
+  does not fit its 10 minutes. The copy is already shared by the six
+  control-plane mutants.
 - Mutant M20 (ranking of two minima of equal cost in search) survives and is
   listed as a survivor. Search is being rewritten, and the row was not
   revisited.

@@ -682,8 +682,8 @@ smtbmc and took over 15 minutes, too long for CI.
    * - ``formal/ctx/ctx.sby deep``
      - ``a_merge_reads_latest`` to 112 cycles (abc bmc3), past the first
        merge of a tag's second job at step 101
-     - no counterexample through step 110 after the victim rule changed,
-       then stopped by a one-hour limit before step 112, so not passed
+     - passed at depth 112 after the victim rule changed, in 40 minutes on
+       the shared host (18 minutes of processor time)
    * - ``formal/ctx/ctx.sby cover``
      - A lookup waiting on a pinned victim
      - reached at step 74, as :doc:`ctx_ordering` records, not run again
@@ -817,7 +817,11 @@ survivor that is neither killed nor waived is listed with its reason in
      - killed
 
 In all, 25 of the 30 mutants are killed, 2 are waived and 3 are listed
-survivors. MUTANT_RUN
+survivors. The last full ``make mutants JOBS=3`` gave these figures and
+passed. It took 36 minutes on the shared host at a load of about 25, and the
+control-plane copy took 36 of them to build, because its testbench compiles
+to one very large C++ file. That build takes about 12 minutes on an idle
+host, so the stage does not yet fit its 10 minutes.
 
 Four cases were added or extended to kill the survivors. ``drift
 reset_after_ref`` resets the unit in the cycle after a reference sample

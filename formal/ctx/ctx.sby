@@ -1,5 +1,5 @@
 [tasks]
-# deep checks the merge ordering to depth 112 and is run by hand (about 12 minutes)
+# deep checks the merge ordering to depth 112 and is run by hand (about 18 minutes of processor time)
 # cover reaches a lookup waiting on a pinned victim and is run by hand (the two merge covers need
 # a second job of a tag, past its depth)
 prove : default
