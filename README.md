@@ -49,7 +49,7 @@ ASAP7 as the reference flow.
 | `rtl/` | RTL, one module per file; `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers) |
 | `dv/` | bit-true model (`dv/model`), unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), mutants, accuracy scripts |
 | `doc/` | specification: `interface.rst` (ports and registers), `units.rst`, `microarchitecture.rst`, verification, design review, known issues |
-| `formal/` | SymbiYosys proofs and the context store's Murphi models |
+| `formal/` | SymbiYosys proofs, the equivalence proofs of surviving mutants (`formal/mutants`) and the context store's Murphi models |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/sdw_regs.h` | register header for software |
 
