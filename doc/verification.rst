@@ -820,10 +820,11 @@ In all, 25 of the 30 mutants are killed, 2 are waived and 3 are listed
 survivors. The last full ``make mutants JOBS=3`` gave these figures and
 passed. It took 36 minutes on the shared host at a load of about 25, and the
 control-plane copy took 36 of them to build, because its testbench compiles
-to one very large C++ file. That build takes about 12 minutes on an idle
-host, so the stage does not yet fit its 10 minutes.
+to one very large C++ file. That build is given as about 12 minutes on an
+idle host, which was not measured here, so the stage does not yet fit its 10
+minutes.
 
-Four cases were added or extended to kill the survivors. ``drift
+One case was added and two were extended to kill the survivors. ``drift
 reset_after_ref`` resets the unit in the cycle after a reference sample
 handshake and then sends a job whose reference power is one step below
 ``POWER_MIN``. A stale product stage (M06) raises that job's power above the
