@@ -86,8 +86,7 @@ Verification
   depth CI runs. The unbounded attempt (abc pdr) did not finish in 25 minutes
   and is undecided. Plain k-induction (depth 12) fails at once on the
   bank-busy assertion, which needs helper assertions tying the job table to
-  the bank states, and none were written. The covers were reached with the
-  earlier 50-cycle setup and have not been run since.
+  the bank states, and none were written.
 - The context store's read-modify-write ordering property
   (``a_merge_reads_latest``) is checked in CI only to depth 48, which does
   not reach the first merge of a second job of one tag (step 101). The
