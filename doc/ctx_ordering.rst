@@ -292,7 +292,8 @@ Tasks and run time
    * - ``deep`` (run by hand)
      - abc bmc3, depth 112
      - all
-     - 12 minutes before the victim rule changed, not run since
+     - 12 minutes before the victim rule changed. After it, passed in 40
+       minutes on a loaded host (18 minutes of processor time)
    * - ``cover`` (run by hand)
      - smtbmc yices, depth 96
      - cover ``c_wait``, a lookup waiting on a pinned victim

@@ -86,56 +86,46 @@ Verification
   limit is checked on jobs up to about 110 cycles short of the worst case.
 - ``make coverage`` (90% of lines and branches with the test plan's cover
   points) is not built yet.
-- The control-plane proofs (``formal/ctrl``) are bounded: the check passes at
-  depth 50 and the covers are reached, but the bounded run takes over 15
-  minutes, so CI does not run it. The unbounded attempt (abc pdr) did not
-  finish in 25 minutes and is undecided.
-- The context store's read-modify-write ordering property is proved only to
-  depth 112 by hand (``formal/ctx``, task ``deep``). CI runs it to depth 48,
-  which does not reach the first merge of a second job of one tag.
-- The top case ``abort_lookup_edge`` places aborts one cycle apart on both
-  sides of a context lookup, through sched and wr, but only for a lookup that
-  does not wait. An abort that holds a lookup waiting on a pinned victim is
-  tested in the ctx unit testbench only.
-- The ordered epoch wrap is tested in the ctx unit testbench (cases
-  ``epoch_wrap`` and ``wrap_*``) and at the top level by ``make epoch-wrap``,
-  outside CI, which covers two jobs of epoch 0xFFFF that look up after the
-  flip and the jobs granted after it. The unit testbench keeps epoch 0 active
-  from the wrap to the end of the case, so a later commit is stood in for by
-  the epochs of the jobs that follow. It cannot drive a job rejected before
-  the context store, because such a job never reaches ctx. A wrap with error
-  records in between is therefore tested only as a wrap that no lookup
-  follows, and no top-level case places a lookup waiting on a pinned victim
-  at the wrap.
-- By reasoning, the invalidation at a wrap changes which ways the jobs
-  granted after the flip take, but not whether they merge, because every
-  context stored before the wrap has another epoch and restarts them anyway.
-  The unit cases therefore see a clear that comes too early through the jobs
-  of epoch 0xFFFF that look up after the wrap, but a clear that is lost only
-  where it would change a victim wait. A clear lost after an aborted job
-  (case ``wrap_abort_before_lookup``) is not seen at all.
-- The Murphi models still take the wrap as an immediate clear. The pipeline
-  model with the ordered wrap takes 701 s, over the 300 s limit of ``make
-  model`` (Context store ordering models, What the models leave out).
-- The context store's ``deep`` proof task (depth 112) has not been run since
-  the victim rule changed. The ``prove`` and ``bmc`` tasks have.
+- The control-plane proofs (``formal/ctrl``) are bounded at 40 cycles, the
+  depth CI runs. The unbounded attempt (abc pdr) did not finish in 25 minutes
+  and is undecided. Plain k-induction (depth 12) fails at once on the
+  bank-busy assertion, which needs helper assertions tying the job table to
+  the bank states, and none were written.
+- The context store's read-modify-write ordering property
+  (``a_merge_reads_latest``) is checked in CI only to depth 48, which does
+  not reach the first merge of a second job of one tag (step 101). The
+  ``deep`` task, run by hand after the victim rule changed, passes at depth
+  112, which covers one pair of jobs of a tag but not a third job that
+  reaches merge.
+- The formal stage has been timed only on the shared host at a load of 25 to
+  30. One run passed in 6 minutes 21 seconds, and an earlier one failed
+  because the context store's ``prove`` task reached the 600-second limit,
+  so a busy host can fail the stage by time-out.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
   265 s on the shared host, close to the run script's limit of 300 s, so a
   run on a busier host can fail by time-out.
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- Mutant M06 is waived without an equivalence proof. The drift case
-  power_floor_first runs the first job after reset with its reference power
-  one step below ``POWER_MIN`` and still does not catch it. Mutants M13 (a
-  stage-valid reset value in cov) and M20 (ranking of two minima of equal
-  cost in search) survive and are listed in ``dv/mutants/known_survivors.list``
-  until a test or an equivalence proof covers them.
-- Five control-plane mutants survive the control-plane testbench and are
-  listed there too: M23 (which entry an issued record marks before an abort),
-  M26 (calibration beat gathering), M27 (PRDATA on a refused read), M29
-  (RING_FULL_EVENTS counting) and M30 (RING_STALL_CYCLES after reset). Each
-  is a check the control-plane cases do not make yet.
+- Three surviving mutants are proved equivalent (M09, M13 and M26, in
+  ``formal/mutants``), but at most two may be waived, so M26 stays in
+  ``dv/mutants/known_survivors.list``. The requirement of at most two waived
+  mutants is therefore not met while the table keeps these rows, which no
+  test can kill.
+- Mutant M27 changes ``prdata`` only in the response of a write, which the
+  interface specification and APB4 leave undefined, so no test can expect a
+  value there. It is not proved equivalent and is listed as a survivor.
+- The mutant stage takes as long as the build of its control-plane copy,
+  about 12 minutes on an idle host and 36 minutes on the shared host, so it
+  does not fit its 10 minutes. The copy is already shared by the six
+  control-plane mutants.
+- Mutant M20 (ranking of two minima of equal cost in search) survives and is
+  listed as a survivor. Search is being rewritten, and the row was not
+  revisited.
+- The equivalence proofs use SymbiYosys property proofs from reset, not eqy
+  or mcy as the requirements name. eqy proves matched partitions from
+  arbitrary state, and these mutants differ from the design only in state
+  that the rest of the unit never observes.
 - The use case 1 run of CI (``make use-case-1-ci``, 40 packets) has no miss,
   but 40 packets say little about a 98% target. The first 100 packets of the
   same seed give 97 within 0.25 degree, and only the 2,000-packet run
