@@ -97,14 +97,15 @@ Verification
   ``walk_`` cases. ``walk_az_wrap`` and ``walk_el_limit`` pass, because their walks
   find no lower point. The unit testbench still checks the 1,400-cycle limit
   of the rule before, not the 2,600 cycles of the new one. For the same
-  reason 16 of the 22 top-level rows (12 cases, listed in
+  reason 15 of the 22 top-level rows (12 cases, listed in
   ``dv/known_failures.list``) stop at a record whose search result differs
   from the model's. ``single_packet``, ``four_back_to_back``,
   ``error_packets``, ``reconfig``, ``ring_full_stall``, ``evict_in_flight``
   and ``use_case_3_late`` pass, and so does ``make use-case-1-ci`` (40
-  records equal to the model's). While the search RTL lacks the rule, a
-  mutant run counts the search and top-level cases that already fail as
-  kills, so ``make mutants`` says nothing about search until then.
+  records equal to the model's). The search mutants M20, M21 and M22 run
+  ``search three_sources``, which is now a known failure, so the mutant
+  runner cannot judge them (by reading its code, it reports them as runner
+  errors). ``make mutants`` was not run.
 - No search case reaches the worst-case cycle count of the zooms (591 zoom
   points). The case ``walk_cycle_bound`` has 481 at most, so the 2,600-cycle
   limit is checked on jobs up to about 110 cycles short of the worst case.
