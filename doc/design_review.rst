@@ -226,3 +226,66 @@ had only the requirements and the plan.
      - ctx case victim_timing (one sequence at four arrival patterns); top
        cases evict_in_flight and use_case_3_late; ``make use-case-3
        LATE=0.5``.
+
+Review of the search zoom rule
+------------------------------
+
+The search's zoom rule was changed (re-centred windows, every kept minimum
+zoomed, ranking with a minimum separation). Before its RTL was written, one
+reviewer read the requirements and the changed search description only and
+worked concrete cases through it: a peak at zenith and at 1.2 degrees, peaks
+at azimuth 359.8 and 0.1 degree, peaks at and past the elevation limit of a
+20-row and a 30-row grid, two peaks in one coarse cell and 5 to 6 degrees
+apart, a re-centred zoom that walks towards the other path, equal costs at
+every comparison, and D = 0 to 3 with fewer minima than candidates. These
+held. The faults below were shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The cycle table charged a one-pair coarse scan (1,801 cycles) while
+       the coarse grid section and the steering vector specification still
+       issued two lanes a cycle (901 cycles), so the worst case was 2,564 or
+       1,664 cycles depending on the section read.
+     - ambiguity
+     - Steer and search were reduced to one lane, and both documents now
+       describe the one-pair scan. The RTL finishes the suppression 60
+       cycles after the scan, inside the 120 the table allows.
+     - search ``walk_cycle_bound`` and the checker's 2,600-cycle limit on
+       every job; top latency cases.
+   * - The reason given for the walk bounds (2 and 1) held only for the
+       one-pair scan, and no rule in the table reaches the 90% of use case
+       4 (best buildable variant 445 of 500).
+     - missed target
+     - Kept with the one-pair scan, which the area budget needs. The miss
+       is listed with its figure (434 of 500) and causes.
+     - ``make use-case-4`` and ``make use-case-4-rtl``.
+   * - N_SRC can fall below order's count D (one local minimum with D = 2,
+       or three refined points within the separation), while LOG2_LNEXT was
+       defined as eigenvalue N_SRC + 1.
+     - wrong result (field meaning)
+     - LOG2_LNEXT is defined as eigenvalue D + 1 of order's count, and the
+       record table says N_SRC counts the peaks search reports.
+     - search ``walk_dropped`` and ``walk_separation`` against the model.
+   * - The description did not say when E, and so the elevation limit L, is
+       sampled. A change of the job's table mid-job would make a window
+       shift of -60 steps.
+     - ambiguity
+     - E and L are captured when the payload is accepted. A bank with jobs
+       in the table cannot be loaded in any case.
+     - By reading the RTL (the limit is registered at acceptance). No case
+       changes the table mid-job.
+   * - "At each turn" could mean waiting for the next candidate or passing
+       over one whose costs are still arriving.
+     - ambiguity (cycles only)
+     - The first candidate in turn order that can issue is issued.
+     - search ``walk_cycle_bound`` (cycle count printed).
+   * - A neighbour example gave (-3, az) in degrees among 0.1 degree units.
+     - ambiguity
+     - Written as (-30, az) and (30, az + 1800).
+     - none needed

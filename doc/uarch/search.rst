@@ -172,7 +172,7 @@ A point is a local minimum when it precedes each of its neighbours:
   E;
 - the neighbours of the zenith are the 120 points of row 1.
 
-A neighbour at negative elevation, (-3, az), is the point (3, az + 180), which
+A neighbour at negative elevation, (-30, az), is the point (30, az + 1800), which
 is already a neighbour of the zenith, so it adds nothing on this grid. Row E has
 no neighbour beyond the field of view.
 
@@ -217,7 +217,11 @@ Every centre elevation is limited to ``L - 3h``, where ``L = min(900, 30 E +
 15)`` is the elevation limit of the job's grid: the horizon, or half a coarse
 step past the last row of a smaller field of view. A window therefore ends at
 L instead of folding back over the horizon or reaching far past the field of
-view. At E = 30 the limits are 885 for step 5 and 897 for step 1.
+view. At E = 30 the limits are 885 for step 5 and 897 for step 1. E, and
+so L, is captured when the payload is accepted and held until the result is
+accepted or the job is aborted. A job's bank cannot be loaded while the job
+is in the table, so the capture only guards against a later change of the
+descriptor.
 
 Every zoom point is requested on lane 0 and costed with ``cost_plus``. A zoom
 keeps one best point: its normalized (el, az), its cost and its position (i,
@@ -349,8 +353,9 @@ until it is accepted, and search is idle again in the next cycle.
 
 The zooms of the candidates are issued in turn, in rank order. At each turn
 search issues the next window of a candidate once the last cost of that
-candidate's previous window has arrived, and it passes over a candidate that
-is done. When no candidate can issue, the issue waits. The order of issue
+candidate's previous window has arrived. It passes over a candidate that is
+done and one whose costs are still arriving, and issues the first candidate in
+turn order that can issue. When no candidate can issue, the issue waits. The order of issue
 does not change the result, because the zooms of one candidate depend on no
 other candidate, and the ranking waits for every zoom to end.
 
