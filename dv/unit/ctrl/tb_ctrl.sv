@@ -339,7 +339,7 @@ module tb_ctrl;
   endtask
 
   // Compare a bank's flop tables with an image
-  task automatic check_tables(input int b, input int k);
+  task automatic compare_tables(input int b, input int k);
     sdw_bank_tab_t t;
     logic [63:0] w;
     t = cfg_all_tab[b];
@@ -370,25 +370,71 @@ module tb_ctrl;
     end
   endtask
 
-  // APB master, one transfer at a time from the main thread
+  bit tables_busy;
+  int tables_bank;
+  int tables_image;
+
+  task automatic check_tables(input int b, input int k);
+    tables_bank  = b;
+    tables_image = k;
+    tables_busy  = 1'b1;
+    wait (!tables_busy);
+  endtask
+
+  initial begin
+    tables_busy = 1'b0;
+    forever begin
+      wait (tables_busy);
+      compare_tables(tables_bank, tables_image);
+      tables_busy = 1'b0;
+    end
+  end
+
+  // APB master, one transfer at a time
+  bit          apb_busy;
+  bit          apb_req_write;
+  logic [11:0] apb_req_addr;
+  logic [31:0] apb_req_data;
+  logic [ 3:0] apb_req_strb;
+  logic [31:0] apb_rsp_data;
+  bit          apb_rsp_err;
+
+  // Hand the transfer to the master process and wait for it.
+  // Every helper below is inlined at each call by Verilator, so the bus cycles live in one process.
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      output logic [31:0] rdata, output bit err, input logic [3:0] strb = 4'hF);
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = data;
-    pstrb   = strb;
-    @(negedge clk);
-    penable = 1'b1;
-    do @(negedge clk); while (!pready);
-    rdata = prdata;
-    err   = pslverr;
-    @(posedge clk);
-    #0.1 psel = 1'b0;
-    penable = 1'b0;
+    apb_req_write = write;
+    apb_req_addr  = addr;
+    apb_req_data  = data;
+    apb_req_strb  = strb;
+    apb_busy      = 1'b1;
+    wait (!apb_busy);
+    rdata = apb_rsp_data;
+    err   = apb_rsp_err;
   endtask
+
+  initial begin
+    apb_busy = 1'b0;
+    forever begin
+      wait (apb_busy);
+      @(negedge clk);
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = apb_req_write;
+      paddr   = apb_req_addr;
+      pwdata  = apb_req_data;
+      pstrb   = apb_req_strb;
+      @(negedge clk);
+      penable = 1'b1;
+      do @(negedge clk); while (!pready);
+      apb_rsp_data = prdata;
+      apb_rsp_err  = pslverr;
+      @(posedge clk);
+      #0.1 psel = 1'b0;
+      penable  = 1'b0;
+      apb_busy = 1'b0;
+    end
+  end
 
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data,
                            input bit expect_err = 0);
@@ -857,7 +903,7 @@ module tb_ctrl;
   endtask
 
   // Consume records as software would
-  task automatic consume(input bit drop_mode = 0);
+  task automatic consume_ring(input bit drop_mode);
     logic [31:0] head;
     logic [7:0][63:0] got;
     reg_read(REG_RING_HEAD, head);
@@ -884,6 +930,24 @@ module tb_ctrl;
       reg_write(REG_RING_TAIL, tail);
     end
   endtask
+
+  bit consume_busy;
+  bit consume_drop_mode;
+
+  task automatic consume(input bit drop_mode = 0);
+    consume_drop_mode = drop_mode;
+    consume_busy      = 1'b1;
+    wait (!consume_busy);
+  endtask
+
+  initial begin
+    consume_busy = 1'b0;
+    forever begin
+      wait (consume_busy);
+      consume_ring(consume_drop_mode);
+      consume_busy = 1'b0;
+    end
+  end
 
   // Wait for a condition with a cycle limit
   task automatic wait_cycles(input int n);
