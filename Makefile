@@ -12,12 +12,14 @@ BUILDS := sdw:sdw_top sdw_jac8:sdw_jac8_top
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
-.PHONY: all lint test test-model test-sim elab model formal mutants synth pnr clean ci \
+.PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr clean ci \
 	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4
 
 all: lint test elab
 
-ci: lint elab formal mutants test use-case-1-ci
+# CI runs its targets side by side; the coverage run is its test run
+ci:
+	$(PYTHON) scripts/ci.py --jobs $(JOBS) --build $(BUILD)
 
 lint:
 	@set -e; for b in $(BUILDS); do \
@@ -35,6 +37,16 @@ test-model:
 
 test-sim:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --jobs $(JOBS)
+
+# Every case of dv/tests.list with line, branch and cover-point coverage
+coverage:
+	@rm -rf $(BUILD)/coverage/data $(BUILD)/coverage/report
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/coverage --jobs $(JOBS) \
+	  --coverage $(BUILD)/coverage/data || status=1; \
+	$(PYTHON) dv/coverage_report.py --data $(BUILD)/coverage/data \
+	  --out $(BUILD)/coverage/report || status=1; \
+	exit $$status
 
 elab:
 	@mkdir -p $(BUILD)
@@ -63,13 +75,17 @@ use-case-4:
 	$(PYTHON) dv/accuracy/use_case_4.py --count $(or $(COUNT),500) --jobs $(JOBS)
 
 # Use case 1 through the RTL: every record compared with the model, then scored
+# TB_OBJ names a folder with a top-level testbench already built, to skip the build
 use-case-1-rtl:
 	@mkdir -p $(BUILD)/use_case_1
 	$(PYTHON) dv/accuracy/use_case_1.py --write-top $(BUILD)/use_case_1/vec --count $(or $(COUNT),200)
+ifeq ($(TB_OBJ),)
 	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
 	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/use_case_1/obj
-	$(BUILD)/use_case_1/obj/Vtb_top +vec_dir=$(BUILD)/use_case_1/vec +seed=1 \
-	  +verilator+rand+reset+2 +verilator+seed+1 | tee $(BUILD)/use_case_1/sim.log
+endif
+	set -o pipefail; $(or $(TB_OBJ),$(BUILD)/use_case_1/obj)/Vtb_top +vec_dir=$(BUILD)/use_case_1/vec \
+	  +seed=1 +verilator+rand+reset+2 +verilator+seed+1 \
+	  +verilator+coverage+file+$(BUILD)/use_case_1/coverage.dat | tee $(BUILD)/use_case_1/sim.log
 	grep -q "TEST PASSED" $(BUILD)/use_case_1/sim.log
 	$(PYTHON) dv/accuracy/use_case_1.py --records $(BUILD)/use_case_1/vec/records_out.hex --jobs $(JOBS)
 

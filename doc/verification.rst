@@ -28,7 +28,9 @@ Each unit testbench in ``dv/unit/<unit>`` reads stream files with one payload
 a line (the packed struct of ``sdw_pkg`` in hex, most significant bit first),
 drives the inputs with random valid gaps and the outputs with random ready
 backpressure, and compares every output beat bit for bit. A cycle watchdog
-fails a test that stops making progress.
+fails a test that stops making progress. The files are read through the
+shared package ``dv/common/sdw_tb_pkg.sv``, which fails the test on a missing
+file, an unparsed line or a value wider than its struct.
 
 Top-level testbench
 -------------------

@@ -4,15 +4,19 @@
 Reads dv/tests.list, builds each testbench once with Verilator, writes the
 vectors of every case with the bit-true model and runs the case. Cases named
 in dv/known_failures.list run and are reported, but do not count as failures.
+With --coverage, every testbench is built with line, branch and cover-property
+coverage and each case writes its own data file for dv/coverage_report.py.
 """
 
 import argparse
-import concurrent.futures
 import hashlib
+import itertools
 import os
 import pathlib
+import queue
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
@@ -21,6 +25,15 @@ VERILATOR_FLAGS = [
     "--x-assign", "unique", "--x-initial", "unique",
     "-CFLAGS", "-O1", "--quiet",
 ]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+# Testbenches from the slowest to build and run to the fastest
+BUILD_ORDER = ["top", "jac", "search", "ctx", "ctrl", "drift", "steer", "rvt", "cov",
+               "order", "ingest"]
+
+
+def rank(unit):
+    return BUILD_ORDER.index(unit) if unit in BUILD_ORDER else len(BUILD_ORDER)
 
 
 def seed_value(name):
@@ -40,14 +53,14 @@ def read_list(path):
     return rows
 
 
-def build(unit, build_dir, jobs):
+def build(unit, build_dir, jobs, coverage):
     flist = ROOT / "dv" / "unit" / unit / "tb.f"
     if unit == "top":
         flist = ROOT / "dv" / "tb" / "tb.f"
     mdir = build_dir / "obj" / unit
     mdir.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-f", str(flist),
-           "--top-module", f"tb_{unit}", "--Mdir", str(mdir)]
+    cmd = ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+           "-j", str(jobs), "-f", str(flist), "--top-module", f"tb_{unit}", "--Mdir", str(mdir)]
     log = build_dir / "log" / f"build_{unit}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     start = time.time()
@@ -58,8 +71,18 @@ def build(unit, build_dir, jobs):
     return result.returncode == 0
 
 
-def run_case(unit, case, seed_name, build_dir, timeout):
+def run_case(unit, case, seed_name, build_dir, timeout, coverage):
     seed = seed_value(seed_name)
+    start = time.time()
+    ok, reason = simulate(unit, case, seed, seed_name, build_dir, timeout, coverage)
+
+    # Keep the coverage of passing cases only
+    if coverage and not ok:
+        (coverage / f"{unit}.{case}.{seed_name}.dat").unlink(missing_ok=True)
+    return ok, reason, time.time() - start
+
+
+def simulate(unit, case, seed, seed_name, build_dir, timeout, coverage):
     vec_dir = build_dir / "vec" / unit / f"{case}.{seed_name}"
     vec_dir.mkdir(parents=True, exist_ok=True)
     log = build_dir / "log" / f"{unit}.{case}.{seed_name}.log"
@@ -72,6 +95,10 @@ def run_case(unit, case, seed_name, build_dir, timeout):
         binary = build_dir / "obj" / unit / f"Vtb_{unit}"
         sim = [str(binary), f"+vec_dir={vec_dir}", f"+seed={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+        if coverage:
+            data = coverage / f"{unit}.{case}.{seed_name}.dat"
+            data.unlink(missing_ok=True)
+            sim.append(f"+verilator+coverage+file+{data}")
         try:
             result = subprocess.run(sim, cwd=ROOT, stdout=subprocess.PIPE,
                                     stderr=subprocess.STDOUT, timeout=timeout, text=True)
@@ -115,9 +142,14 @@ def main():
     parser.add_argument("--unit", action="append", help="run only these units")
     parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 1))
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--coverage", help="build with coverage and write the data files here")
     args = parser.parse_args()
 
     build_dir = pathlib.Path(args.build).resolve()
+    coverage = None
+    if args.coverage:
+        coverage = pathlib.Path(args.coverage).resolve()
+        coverage.mkdir(parents=True, exist_ok=True)
     tests = read_list(pathlib.Path(args.list))
     if args.unit:
         tests = [row for row in tests if row[0] in args.unit]
@@ -128,32 +160,64 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Build every testbench and run each unit's cases as soon as it is built
-    units = sorted({row[0] for row in tests})
-    per_build = max(1, args.jobs // max(1, len(units)))
+    # Build every testbench and run each unit's cases as soon as it is built.
+    # Builds and cases share one pool of --jobs workers. Builds go first, then the cases of the
+    # slowest testbenches, so the longest cases do not start last.
+    units = sorted({row[0] for row in tests}, key=rank)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as build_pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
-        builds = {build_pool.submit(build, unit, build_dir, per_build): unit for unit in units}
-        runs = []
-        for future in concurrent.futures.as_completed(builds):
-            unit = builds[future]
-            built = future.result()
-            for row_unit, case, seed_name, *_ in tests:
-                if row_unit != unit:
-                    continue
-                if not built:
-                    results.append((unit, case, seed_name, False, "testbench did not build"))
-                    print(f"{'FAIL':10} {unit} {case} {seed_name} testbench did not build", flush=True)
-                    continue
-                runs.append(((unit, case, seed_name),
-                             run_pool.submit(run_case, unit, case, seed_name, build_dir,
-                                             args.timeout)))
-        for (unit, case, seed_name), future in runs:
-            ok, reason = future.result()
+    lock = threading.Lock()
+    work = queue.PriorityQueue()
+    order = itertools.count()
+    for unit in units:
+        work.put(((0, rank(unit), next(order)), ("build", unit)))
+
+    def report(unit, case, seed_name, ok, reason, seconds=None):
+        state = "PASS" if ok else ("KNOWN FAIL" if (unit, case) in known else "FAIL")
+        took = f"({seconds:.0f} s) " if seconds is not None else ""
+        with lock:
             results.append((unit, case, seed_name, ok, reason))
-            state = "PASS" if ok else ("KNOWN FAIL" if (unit, case) in known else "FAIL")
-            print(f"{state:10} {unit} {case} {seed_name} {reason}", flush=True)
+            print(f"{state:10} {unit} {case} {seed_name} {took}{reason}", flush=True)
+
+    def worker():
+        while True:
+            _, item = work.get()
+            if item is None:
+                return
+            if item[0] == "build":
+                unit = item[1]
+                built = build(unit, build_dir, 1, coverage is not None)
+                for row_unit, case, seed_name, *_ in tests:
+                    if row_unit != unit:
+                        continue
+                    if built:
+                        work.put(((1, rank(unit), next(order)), ("run", unit, case, seed_name)))
+                    else:
+                        report(unit, case, seed_name, False, "testbench did not build")
+                        finish()
+            else:
+                _, unit, case, seed_name = item
+                try:
+                    ok, reason, seconds = run_case(unit, case, seed_name, build_dir, args.timeout,
+                                                   coverage)
+                except OSError as error:
+                    ok, reason, seconds = False, f"runner error: {error}", 0.0
+                report(unit, case, seed_name, ok, reason, seconds)
+            finish()
+
+    # Stop the workers once every build and case has ended
+    def finish():
+        with lock:
+            left[0] -= 1
+            if left[0] == 0:
+                for _ in range(max(1, args.jobs)):
+                    work.put(((2, 0, next(order)), None))
+
+    left = [len(units) + sum(1 for row in tests if row[0] in units)]
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
     passed = sum(1 for row in results if row[3])
     known_failed = [row for row in results if not row[3] and (row[0], row[1]) in known]

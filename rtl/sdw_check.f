@@ -12,3 +12,6 @@ rtl/check/sdw_sched_chk.sv
 rtl/check/sdw_search_chk.sv
 rtl/check/sdw_wr_chk.sv
 rtl/check/sdw_steer_chk.sv
+rtl/check/sdw_top_cover.sv
+rtl/check/sdw_ctx_cover.sv
+rtl/check/sdw_search_cover.sv

@@ -77,22 +77,12 @@ module tb_cov;
   // Read one packed value a line
   task automatic read_hex(input string name, input int unsigned width,
                           output logic [511:0] rows[$]);
-    int fd;
-    string line;
-    logic [511:0] value;
+    sdw_tb_pkg::tb_hex_t words[$];
+    string problem;
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, width, words);
+    if (problem != "") fail(problem);
     rows = {};
-    fd   = $fopen({vec_dir, "/", name}, "r");
-    if (fd == 0) fail({"cannot open ", name});
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      if (line.len() <= 1) continue;
-      if ($sscanf(line, "%h", value) != 1) fail({"unparsed line in ", name, ": ", line});
-      if ((width < 512) && ((value >> width) != '0))
-        fail({"value wider than the struct in ", name});
-      rows.push_back(value);
-    end
-    $fclose(fd);
+    foreach (words[i]) rows.push_back(words[i][511:0]);
   endtask
 
   // Load the case

@@ -1,3 +1,4 @@
+dv/common/sdw_tb_pkg.sv
 rtl/common/sdw_pkg.sv
 rtl/common/sdw_ram_sp.sv
 rtl/units/sdw_ctx_lane.sv
@@ -6,4 +7,5 @@ rtl/units/sdw_ctx_lookup.sv
 rtl/units/sdw_ctx.sv
 rtl/check/sdw_stream_chk.sv
 rtl/check/sdw_ctx_chk.sv
+rtl/check/sdw_ctx_cover.sv
 dv/unit/ctx/tb_ctx.sv

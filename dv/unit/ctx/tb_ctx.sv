@@ -115,21 +115,12 @@ module tb_ctx;
   // Read one packed value a line
   task automatic read_hex(input string name, input int unsigned width,
                           output logic [LINE_W-1:0] rows[$]);
-    int fd;
-    string line;
-    logic [LINE_W-1:0] value;
+    sdw_tb_pkg::tb_hex_t words[$];
+    string problem;
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, width, words);
+    if (problem != "") fail(problem);
     rows = {};
-    fd   = $fopen({vec_dir, "/", name}, "r");
-    if (fd == 0) fail({"cannot open ", name});
-    while ($fgets(
-        line, fd
-    ) > 0) begin
-      if (line.len() <= 1) continue;
-      if ($sscanf(line, "%h", value) != 1) fail({"unparsed line in ", name, ": ", line});
-      if ((value >> width) != '0) fail({"value wider than the struct in ", name});
-      rows.push_back(value);
-    end
-    $fclose(fd);
+    foreach (words[i]) rows.push_back(words[i][LINE_W-1:0]);
   endtask
 
   // Read the command script

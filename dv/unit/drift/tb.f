@@ -1,3 +1,4 @@
+dv/common/sdw_tb_pkg.sv
 rtl/common/sdw_pkg.sv
 rtl/common/sdw_cordic_pkg.sv
 rtl/common/sdw_fifo.sv

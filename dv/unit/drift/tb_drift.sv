@@ -74,29 +74,12 @@ module tb_drift;
   endfunction
 
   task automatic read_lines(input string name, output line_t lines[$], input bit required);
-    int    fd;
-    int    code;
-    line_t word;
+    sdw_tb_pkg::tb_hex_t words[$];
+    string problem;
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, LINE_W, words, required);
+    if (problem != "") fail(problem);
     lines = {};
-    fd = $fopen({vec_dir, "/", name}, "r");
-    if (fd == 0) begin
-      if (required) begin
-        $display("TEST FAILED drift %s: cannot open %s", case_name, name);
-        $fatal(1);
-      end
-      return;
-    end
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h\n", word);
-      if (code == 1) begin
-        lines.push_back(word);
-      end else begin
-        break;
-      end
-    end
-    $fclose(fd);
+    foreach (words[i]) lines.push_back(words[i][LINE_W-1:0]);
   endtask
 
   task automatic fail(input string reason);

@@ -99,25 +99,12 @@ module tb_ingest;
   endtask
 
   task automatic read_lines(input string name, output line_t lines[$]);
-    int    fd;
-    int    code;
-    line_t word;
+    sdw_tb_pkg::tb_hex_t words[$];
+    string problem;
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, LINE_W, words);
+    if (problem != "") fail(problem);
     lines = {};
-    fd = $fopen({vec_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail({"cannot open ", name});
-    end
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h\n", word);
-      if (code == 1) begin
-        lines.push_back(word);
-      end else begin
-        break;
-      end
-    end
-    $fclose(fd);
+    foreach (words[i]) lines.push_back(words[i][LINE_W-1:0]);
   endtask
 
   function automatic logic axis_last(input int line);

@@ -66,46 +66,35 @@ module tb_order;
     $fatal(1, "order %s failed", case_name);
   endtask
 
+  // Read one vector file
+  task automatic read_rows(input string name, input int unsigned width,
+                           output sdw_tb_pkg::tb_hex_t rows[$]);
+    string problem;
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, width, rows);
+    if (problem != "") fail(problem);
+  endtask
+
   // Read the vector files
   task automatic read_vectors();
-    int fd;
-    int code;
-    logic [$bits(sdw_job_desc_t)-1:0] desc_word;
-    logic [$bits(sdw_eig_beat_t)-1:0] beat_word;
-    logic [$bits(sdw_subspace_t)-1:0] sub_word;
+    localparam int unsigned DESC_W = $bits(sdw_job_desc_t);
+    localparam int unsigned BEAT_W = $bits(sdw_eig_beat_t);
+    localparam int unsigned SUB_W = $bits(sdw_subspace_t);
+    sdw_tb_pkg::tb_hex_t rows[$];
 
-    fd = $fopen({vec_dir, "/desc.hex"}, "r");
-    if (fd == 0) fail("cannot open desc.hex");
-    for (int i = 0; i < N_JOBS; i++) begin
-      code = $fscanf(fd, "%h\n", desc_word);
-      if (code != 1) fail("short desc.hex");
-      sched_all_desc[i] = sdw_job_desc_t'(desc_word);
-    end
-    $fclose(fd);
+    read_rows("desc.hex", DESC_W, rows);
+    if (rows.size() < N_JOBS) fail("short desc.hex");
+    for (int i = 0; i < N_JOBS; i++) sched_all_desc[i] = sdw_job_desc_t'(rows[i][DESC_W-1:0]);
 
-    fd = $fopen({vec_dir, "/order_in.hex"}, "r");
-    if (fd == 0) fail("cannot open order_in.hex");
-    n_beats = 0;
-    while (!$feof(
-        fd
-    ) && n_beats < MAX_JOBS * N_ELEM) begin
-      code = $fscanf(fd, "%h\n", beat_word);
-      if (code != 1) break;
-      beat_list[n_beats] = sdw_eig_beat_t'(beat_word);
-      n_beats++;
-    end
-    $fclose(fd);
+    read_rows("order_in.hex", BEAT_W, rows);
+    if (rows.size() > MAX_JOBS * N_ELEM) fail("too many beats in order_in.hex");
+    n_beats = rows.size();
+    for (int i = 0; i < n_beats; i++) beat_list[i] = sdw_eig_beat_t'(rows[i][BEAT_W-1:0]);
     if (n_beats == 0 || n_beats % N_ELEM != 0) fail("order_in.hex is not whole jobs");
     n_jobs = n_beats / N_ELEM;
 
-    fd = $fopen({vec_dir, "/order_out.hex"}, "r");
-    if (fd == 0) fail("cannot open order_out.hex");
-    for (int i = 0; i < n_jobs; i++) begin
-      code = $fscanf(fd, "%h\n", sub_word);
-      if (code != 1) fail("short order_out.hex");
-      expect_list[i] = sdw_subspace_t'(sub_word);
-    end
-    $fclose(fd);
+    read_rows("order_out.hex", SUB_W, rows);
+    if (rows.size() < n_jobs) fail("short order_out.hex");
+    for (int i = 0; i < n_jobs; i++) expect_list[i] = sdw_subspace_t'(rows[i][SUB_W-1:0]);
   endtask
 
   // Clock and watchdog

@@ -1,3 +1,4 @@
+dv/common/sdw_tb_pkg.sv
 rtl/common/sdw_pkg.sv
 rtl/common/sdw_skid.sv
 rtl/units/sdw_rvt_root2.sv

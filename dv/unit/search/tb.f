@@ -1,3 +1,4 @@
+dv/common/sdw_tb_pkg.sv
 rtl/common/sdw_pkg.sv
 rtl/units/sdw_sine_rom.sv
 rtl/units/sdw_steer_sine.sv
@@ -11,4 +12,5 @@ rtl/units/sdw_search_square.sv
 rtl/units/sdw_search_cost.sv
 rtl/units/sdw_search.sv
 rtl/check/sdw_search_chk.sv
+rtl/check/sdw_search_cover.sv
 dv/unit/search/tb_search.sv

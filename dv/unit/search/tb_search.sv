@@ -131,76 +131,46 @@ module tb_search;
     $fatal(1, "search %s failed", case_name);
   endtask
 
+  // Read one vector file
+  task automatic read_rows(input string name, input int unsigned width,
+                           output sdw_tb_pkg::tb_hex_t rows[$]);
+    string problem;
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, width, rows);
+    if (problem != "") fail(problem);
+  endtask
+
   // Read the vector files
   task automatic read_vectors();
-    int fd;
-    int code;
-    logic [$bits(sdw_job_desc_t)-1:0] desc_word;
-    logic [$bits(sdw_bank_tab_t)-1:0] tab_word;
-    logic [$bits(sdw_subspace_t)-1:0] sub_word;
-    logic [$bits(sdw_result_t)-1:0] result_word;
-    logic [COST_W-1:0] cost_word;
+    localparam int unsigned DESC_W = $bits(sdw_job_desc_t);
+    localparam int unsigned TAB_W = $bits(sdw_bank_tab_t);
+    localparam int unsigned SUB_W = $bits(sdw_subspace_t);
+    localparam int unsigned RESULT_W = $bits(sdw_result_t);
+    sdw_tb_pkg::tb_hex_t rows[$];
 
-    fd = $fopen({vec_dir, "/desc.hex"}, "r");
-    if (fd == 0) fail("cannot open desc.hex");
-    for (int i = 0; i < N_JOBS; i++) begin
-      code = $fscanf(fd, "%h\n", desc_word);
-      if (code != 1) fail("short desc.hex");
-      sched_all_desc[i] = sdw_job_desc_t'(desc_word);
-    end
-    $fclose(fd);
+    read_rows("desc.hex", DESC_W, rows);
+    if (rows.size() < N_JOBS) fail("short desc.hex");
+    for (int i = 0; i < N_JOBS; i++) sched_all_desc[i] = sdw_job_desc_t'(rows[i][DESC_W-1:0]);
 
-    fd = $fopen({vec_dir, "/tab.hex"}, "r");
-    if (fd == 0) fail("cannot open tab.hex");
-    for (int i = 0; i < N_BANKS; i++) begin
-      code = $fscanf(fd, "%h\n", tab_word);
-      if (code != 1) fail("short tab.hex");
-      cfg_all_tab[i] = sdw_bank_tab_t'(tab_word);
-    end
-    $fclose(fd);
+    read_rows("tab.hex", TAB_W, rows);
+    if (rows.size() < N_BANKS) fail("short tab.hex");
+    for (int i = 0; i < N_BANKS; i++) cfg_all_tab[i] = sdw_bank_tab_t'(rows[i][TAB_W-1:0]);
 
-    fd = $fopen({vec_dir, "/steer_tab.hex"}, "r");
-    if (fd == 0) fail("cannot open steer_tab.hex");
-    for (int i = 0; i < N_BANKS; i++) begin
-      code = $fscanf(fd, "%h\n", tab_word);
-      if (code != 1) fail("short steer_tab.hex");
-      steer_tab[i] = sdw_bank_tab_t'(tab_word);
-    end
-    $fclose(fd);
+    read_rows("steer_tab.hex", TAB_W, rows);
+    if (rows.size() < N_BANKS) fail("short steer_tab.hex");
+    for (int i = 0; i < N_BANKS; i++) steer_tab[i] = sdw_bank_tab_t'(rows[i][TAB_W-1:0]);
 
-    fd = $fopen({vec_dir, "/search_in.hex"}, "r");
-    if (fd == 0) fail("cannot open search_in.hex");
-    n_jobs = 0;
-    while (!$feof(
-        fd
-    ) && n_jobs < MAX_JOBS) begin
-      code = $fscanf(fd, "%h\n", sub_word);
-      if (code != 1) break;
-      sub_list[n_jobs] = sdw_subspace_t'(sub_word);
-      n_jobs++;
-    end
-    $fclose(fd);
+    read_rows("search_in.hex", SUB_W, rows);
+    if (rows.size() > MAX_JOBS) fail("too many jobs in search_in.hex");
+    n_jobs = rows.size();
+    for (int i = 0; i < n_jobs; i++) sub_list[i] = sdw_subspace_t'(rows[i][SUB_W-1:0]);
     if (n_jobs == 0) fail("no jobs in search_in.hex");
 
-    fd = $fopen({vec_dir, "/search_out.hex"}, "r");
-    if (fd == 0) fail("cannot open search_out.hex");
-    for (int i = 0; i < n_jobs; i++) begin
-      code = $fscanf(fd, "%h\n", result_word);
-      if (code != 1) fail("short search_out.hex");
-      expect_list[i] = sdw_result_t'(result_word);
-    end
-    $fclose(fd);
+    read_rows("search_out.hex", RESULT_W, rows);
+    if (rows.size() < n_jobs) fail("short search_out.hex");
+    for (int i = 0; i < n_jobs; i++) expect_list[i] = sdw_result_t'(rows[i][RESULT_W-1:0]);
 
-    fd = $fopen({vec_dir, "/cost_map.hex"}, "r");
-    if (fd == 0) fail("cannot open cost_map.hex");
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h\n", cost_word);
-      if (code != 1) break;
-      map_list.push_back(cost_word);
-    end
-    $fclose(fd);
+    read_rows("cost_map.hex", COST_W, rows);
+    foreach (rows[i]) map_list.push_back(rows[i][COST_W-1:0]);
 
     // Count the rows each job scans
     for (int i = 0; i < n_jobs; i++) begin

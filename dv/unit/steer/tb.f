@@ -1,3 +1,4 @@
+dv/common/sdw_tb_pkg.sv
 rtl/common/sdw_pkg.sv
 rtl/units/sdw_sine_rom.sv
 rtl/units/sdw_steer_sine.sv

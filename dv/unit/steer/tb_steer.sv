@@ -65,48 +65,38 @@ module tb_steer;
     $fatal(1, "steer %s failed", case_name);
   endtask
 
+  // Read one vector file
+  task automatic read_rows(input string name, input int unsigned width,
+                           output sdw_tb_pkg::tb_hex_t rows[$]);
+    string problem;
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, width, rows);
+    if (problem != "") fail(problem);
+  endtask
+
   // Read the vector files
   task automatic read_vectors();
+    localparam int unsigned DESC_W = $bits(sdw_job_desc_t);
+    localparam int unsigned TAB_W = $bits(sdw_bank_tab_t);
+    localparam int unsigned JOB_DESC_W = $bits(sdw_steer_job_t);
+    localparam int unsigned VEC_W = $bits(sdw_steer_vec_t);
     int fd;
     int code;
     int unsigned job;
-    logic [$bits(sdw_job_desc_t)-1:0] desc_word;
-    logic [$bits(sdw_bank_tab_t)-1:0] tab_word;
-    logic [$bits(sdw_steer_job_t)-1:0] job_word;
     logic [$bits(sdw_steer_req_t)-1:0] req_word;
-    logic [$bits(sdw_steer_vec_t)-1:0] vec_word;
+    sdw_tb_pkg::tb_hex_t rows[$];
 
-    fd = $fopen({vec_dir, "/desc.hex"}, "r");
-    if (fd == 0) fail("cannot open desc.hex");
-    for (int i = 0; i < N_JOBS; i++) begin
-      code = $fscanf(fd, "%h\n", desc_word);
-      if (code != 1) fail("short desc.hex");
-      sched_all_desc[i] = sdw_job_desc_t'(desc_word);
-    end
-    $fclose(fd);
+    read_rows("desc.hex", DESC_W, rows);
+    if (rows.size() < N_JOBS) fail("short desc.hex");
+    for (int i = 0; i < N_JOBS; i++) sched_all_desc[i] = sdw_job_desc_t'(rows[i][DESC_W-1:0]);
 
-    fd = $fopen({vec_dir, "/tab.hex"}, "r");
-    if (fd == 0) fail("cannot open tab.hex");
-    for (int i = 0; i < N_BANKS; i++) begin
-      code = $fscanf(fd, "%h\n", tab_word);
-      if (code != 1) fail("short tab.hex");
-      cfg_all_tab[i] = sdw_bank_tab_t'(tab_word);
-    end
-    $fclose(fd);
+    read_rows("tab.hex", TAB_W, rows);
+    if (rows.size() < N_BANKS) fail("short tab.hex");
+    for (int i = 0; i < N_BANKS; i++) cfg_all_tab[i] = sdw_bank_tab_t'(rows[i][TAB_W-1:0]);
 
-    fd = $fopen({vec_dir, "/steer_job.hex"}, "r");
-    if (fd == 0) fail("cannot open steer_job.hex");
-    n_jobs = 0;
-    while (!$feof(
-        fd
-    )) begin
-      code = $fscanf(fd, "%h\n", job_word);
-      if (code != 1) break;
-      if (n_jobs == MAX_JOBS) fail("too many jobs");
-      job_list[n_jobs] = sdw_steer_job_t'(job_word);
-      n_jobs++;
-    end
-    $fclose(fd);
+    read_rows("steer_job.hex", JOB_DESC_W, rows);
+    if (rows.size() > MAX_JOBS) fail("too many jobs");
+    n_jobs = rows.size();
+    for (int i = 0; i < n_jobs; i++) job_list[i] = sdw_steer_job_t'(rows[i][JOB_DESC_W-1:0]);
 
     fd = $fopen({vec_dir, "/steer_req.hex"}, "r");
     if (fd == 0) fail("cannot open steer_req.hex");
@@ -124,14 +114,9 @@ module tb_steer;
     end
     $fclose(fd);
 
-    fd = $fopen({vec_dir, "/steer_vec.hex"}, "r");
-    if (fd == 0) fail("cannot open steer_vec.hex");
-    for (int i = 0; i < n_points; i++) begin
-      code = $fscanf(fd, "%h\n", vec_word);
-      if (code != 1) fail("short steer_vec.hex");
-      expect_list[i] = sdw_steer_vec_t'(vec_word);
-    end
-    $fclose(fd);
+    read_rows("steer_vec.hex", VEC_W, rows);
+    if (rows.size() < n_points) fail("short steer_vec.hex");
+    for (int i = 0; i < n_points; i++) expect_list[i] = sdw_steer_vec_t'(rows[i][VEC_W-1:0]);
 
     if (n_jobs == 0 || n_points == 0) fail("no jobs or no points");
   endtask
