@@ -72,8 +72,17 @@ def main():
         print("coverage: FAIL no data files")
         print("0 passed, 1 failed")
         return 1
+    # Drop the instance path from every point, so a line counts once whichever testbench ran it.
+    # The module name with its parameters stays, so each parameter size keeps its own points.
+    plain_dir = out / "plain"
+    plain_dir.mkdir(exist_ok=True)
+    plain = []
+    for path in inputs:
+        target = plain_dir / path.name
+        target.write_text(re.sub("\x01h\x02[^\x01']*", "", path.read_text()))
+        plain.append(target)
     merged = out / "merged.dat"
-    result = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, inputs)],
+    result = subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, plain)],
                             capture_output=True, text=True)
     if result.returncode != 0 or not merged.exists():
         print(f"coverage: FAIL merge did not complete\n{result.stdout}{result.stderr}")
@@ -97,7 +106,7 @@ def main():
         source = fields.get("f", "")
         kind = fields.get("t", "")
         if kind == "user" and source.startswith("rtl/check/") and source.endswith("_cover.sv"):
-            name = fields.get("o", "") or fields.get("h", "").rsplit(".", 1)[-1]
+            name = fields.get("o", "")
             hits[name] = hits.get(name, 0) + count
             continue
         if kind not in ("line", "branch") or not source.startswith("rtl/"):

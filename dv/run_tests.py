@@ -23,7 +23,9 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-O2",
     "--x-assign", "unique", "--x-initial", "unique",
-    "-CFLAGS", "-O1", "--quiet",
+    "--quiet",
+    # Code run once at start-up is compiled without optimization to shorten the builds
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
@@ -185,7 +187,9 @@ def main():
                 return
             if item[0] == "build":
                 unit = item[1]
-                built = build(unit, build_dir, 1, coverage is not None)
+                # The top-level build is the longest, so it compiles on more than one core
+                threads = max(1, args.jobs // 2) if unit == "top" else 1
+                built = build(unit, build_dir, threads, coverage is not None)
                 for row_unit, case, seed_name, *_ in tests:
                     if row_unit != unit:
                         continue
