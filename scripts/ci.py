@@ -16,7 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # A target with share 0 runs on one core.
 STEPS = [
     ("coverage", 0.5),
-    ("mutants", 0.25),
+    ("mutants", 0.375),
     ("elab", 0),
     ("formal", 0),
     ("use-case-1-ci", 0),

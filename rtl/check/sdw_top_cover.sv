@@ -8,6 +8,8 @@ module sdw_top_cover
     input logic                              sched_all_abort,
     input sdw_ctrl_t                         cfg_sched_ctrl,
     input logic            [N_BANKS-1:0][2:0] bank_state_q,
+    input logic                              commit_pending_q,
+    input logic                              commit_bank_q,
     input logic                              sched_ingest_alloc_gnt,
     input logic            [    JOB_W-1:0]   sched_ingest_alloc_slot,
     input logic                              ingest_drift_valid,
@@ -36,11 +38,6 @@ module sdw_top_cover
     input logic                              search_wr_valid,
     input logic                              wr_search_ready,
     input sdw_result_t                       search_wr_result,
-    input logic                              wr_sched_issue,
-    input sdw_job_stat_t                     sched_wr_head_stat,
-    input sdw_ring_cfg_t                     cfg_wr_ring,
-    input sdw_ring_stat_t                    wr_cfg_stat,
-    input logic                              wr_cfg_drop,
     input logic                              m_axi_awvalid,
     input logic                              m_axi_awready,
     input logic                              m_axi_bvalid,
@@ -73,9 +70,7 @@ module sdw_top_cover
   logic [$clog2(ABORT_QUIET+1)-1:0]  quiet_q;
   logic [        EPOCH_W-1:0]        epoch_q;
   logic                              flip;
-  logic                              loading;
-  logic [RING_W-1:0]                 stall_q;
-  logic                              ring_stall;
+  logic                              pending_on_load_q;
   logic                              burst_q;
 
   logic [STAGES-1:0]                 enter;
@@ -92,9 +87,6 @@ module sdw_top_cover
   // Events of the control plane
   assign abort_edge = sched_all_abort && !abort_q;
   assign flip = cfg_sched_ctrl.epoch != epoch_q;
-  assign loading = (bank_state_q[0] == BANK_STATE_LOADING) ||
-      (bank_state_q[1] == BANK_STATE_LOADING);
-  assign ring_stall = (wr_cfg_stat.stall_cycles != stall_q) && !cfg_wr_ring.drop_mode;
 
   // Entry and exit of a job at every stage
   always_comb begin
@@ -158,13 +150,18 @@ module sdw_top_cover
       abort_q <= 1'b0;
       quiet_q <= '0;
       epoch_q <= '0;
-      stall_q <= '0;
+      pending_on_load_q <= 1'b0;
       burst_q <= 1'b0;
       held_q  <= '0;
     end else begin
       abort_q <= sched_all_abort;
       epoch_q <= cfg_sched_ctrl.epoch;
-      stall_q <= wr_cfg_stat.stall_cycles;
+
+      if (flip || !commit_pending_q) begin
+        pending_on_load_q <= 1'b0;
+      end else if (bank_state_q[commit_bank_q] == BANK_STATE_LOADING) begin
+        pending_on_load_q <= 1'b1;
+      end
 
       if (m_axi_awvalid && m_axi_awready) begin
         burst_q <= 1'b1;
@@ -190,7 +187,7 @@ module sdw_top_cover
 
   // Epoch commits
   c_commit_during_load :
-  cover property (@(posedge clk) disable iff (!rst_n) flip && loading);
+  cover property (@(posedge clk) disable iff (!rst_n) flip && pending_on_load_q);
 
   c_commit_jac_busy :
   cover property (@(posedge clk) disable iff (!rst_n) flip && busy[STAGE_JAC]);
@@ -235,95 +232,6 @@ module sdw_top_cover
   c_abort_record_burst :
   cover property (@(posedge clk) disable iff (!rst_n) abort_edge && burst_q);
 
-  // Ring
-  c_ring_full_stall :
-  cover property (@(posedge clk) disable iff (!rst_n) ring_stall);
-
-  c_ring_drop :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_cfg_drop);
-
-  // Record kinds
-  c_record_ok :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_OK);
-
-  c_record_no_source :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_NO_SOURCE);
-
-  c_record_accumulated :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ACCUMULATED);
-
-  c_record_aborted :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ABORTED);
-
-  c_record_err_header :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_HEADER);
-
-  c_record_err_length :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_LENGTH);
-
-  c_record_err_trunc :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_TRUNC);
-
-  c_record_err_antenna :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_ANTENNA);
-
-  c_record_err_sat :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_SAT);
-
-  c_record_err_power :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_POWER);
-
-  c_record_err_offset :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_OFFSET);
-
-  c_record_err_cohere :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      wr_sched_issue && sched_wr_head_stat.status == ST_ERR_COHERE);
-
-  // Source counts in each mode
-  c_sources_0_plain :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd0 && !order_search_sub.smooth);
-
-  c_sources_1_plain :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd1 && !order_search_sub.smooth);
-
-  c_sources_2_plain :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd2 && !order_search_sub.smooth);
-
-  c_sources_3_plain :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd3 && !order_search_sub.smooth);
-
-  c_sources_0_smooth :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd0 && order_search_sub.smooth);
-
-  c_sources_1_smooth :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd1 && order_search_sub.smooth);
-
-  c_sources_2_smooth :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd2 && order_search_sub.smooth);
-
-  c_sources_3_smooth :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      enter[STAGE_SEARCH] && order_search_sub.n_src == 2'd3 && order_search_sub.smooth);
-
 endmodule
 
 bind sdw_top sdw_top_cover u_sdw_top_cover (
@@ -332,6 +240,8 @@ bind sdw_top sdw_top_cover u_sdw_top_cover (
     .sched_all_abort        (sched_all_abort),
     .cfg_sched_ctrl         (cfg_sched_ctrl),
     .bank_state_q           (u_cfg.bank_state_q),
+    .commit_pending_q       (u_cfg.commit_pending_q),
+    .commit_bank_q          (u_cfg.commit_bank_q),
     .sched_ingest_alloc_gnt (sched_ingest_alloc_gnt),
     .sched_ingest_alloc_slot(sched_ingest_alloc_slot),
     .ingest_drift_valid     (ingest_drift_valid),
@@ -360,11 +270,6 @@ bind sdw_top sdw_top_cover u_sdw_top_cover (
     .search_wr_valid        (search_wr_valid),
     .wr_search_ready        (wr_search_ready),
     .search_wr_result       (search_wr_result),
-    .wr_sched_issue         (wr_sched_issue),
-    .sched_wr_head_stat     (sched_wr_head_stat),
-    .cfg_wr_ring            (cfg_wr_ring),
-    .wr_cfg_stat            (wr_cfg_stat),
-    .wr_cfg_drop            (wr_cfg_drop),
     .m_axi_awvalid          (m_axi_awvalid),
     .m_axi_awready          (m_axi_awready),
     .m_axi_bvalid           (m_axi_bvalid),

@@ -11,5 +11,6 @@ rtl/check/sdw_fifo_chk.sv
 rtl/check/sdw_sched_chk.sv
 rtl/check/sdw_cfg_chk.sv
 rtl/check/sdw_wr_chk.sv
+rtl/check/sdw_wr_cover.sv
 dv/tb/sdw_tb_axi_mem.sv
 dv/unit/ctrl/tb_ctrl.sv
