@@ -141,10 +141,11 @@ Verification
   evicts a stale way, and the stale path is exercised mainly by the
   2,000-packet run.
 - The replayed cases place commits and aborts by delays from the last TLAST,
-  chosen from the measured single-packet latency. Which stage a job was in
-  (lookup, EVD, search or record burst) is not observed inside the design.
-  Only the context flags of the ABORTED records and the records that
-  retired after an abort show where an abort landed.
+  chosen from the measured single-packet latency. The cover points show
+  where they landed (Coverage in :doc:`verification`). With the CI seeds no
+  abort lands while ingest, the context lookup or order holds a job, and the
+  commit that ``abort_drain`` places between the EVD and the search of an
+  8-sweep job flips while no job is between its EVD and its search.
 - An ABORTED record is checked for its sequence number, status, bank, epoch,
   context flags and an all-zero result, and the restart rule is not applied
   to it. Its header fields, ``N_SNAP``,

@@ -19,7 +19,14 @@ into a number, writes the case's vectors with
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
 exits cleanly. Cases listed in ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
-:doc:`known_issues`.
+:doc:`known_issues`. CI runs the same cases through ``make coverage``
+(Coverage, below).
+
+The runner shares ``--jobs`` between the builds and the cases, so that no
+more than that many processes run at once. Builds start first, slowest first,
+and the cases of the slowest testbenches run before the others. The top-level
+build compiles on half of the jobs. Code that runs once at start-up is
+compiled without optimization, and the rest with ``-O1``.
 
 Unit testbenches
 ----------------
@@ -355,6 +362,117 @@ top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
 ``make use-case-1-ci``, which ``make ci`` runs, is ``make use-case-1-rtl`` at
 40 packets. Every record must equal the model's, and the angles must meet the
 98% target, with every miss printed.
+
+Coverage
+--------
+
+``make coverage`` is the test run of CI. It builds every testbench once with
+Verilator line and branch coverage (``--coverage-line``) and cover-property
+coverage (``--coverage-user``), runs every case of ``dv/tests.list`` and
+judges each case exactly as ``make test`` does. The instrumented build keeps
+every assertion, and a case passes or fails on the same lines, so CI does not
+run the cases a second time without coverage. Every passing case writes its
+own data file, and the data of a failing case is discarded.
+
+``dv/coverage_report.py`` then removes the instance path from every point, so
+that a line counts once whichever testbench ran it, merges the files with
+``verilator_coverage --write`` and keeps the points of ``rtl/``. Each module
+keeps its own points for every parameter set, so the Jacobi array at N = 8
+and at N = 16 is counted twice. ``verilator_coverage`` counts the points. A
+line point is one block of statements, and a branch point is one arm of an
+``if``. Both figures must reach 90%. The merged data, the annotated sources
+(``annotate/``, uncovered lines marked) and the cover points hit by each case
+(``points_by_case.txt``) are left in ``BUILD/coverage/report``.
+
+.. list-table:: Exclusions
+   :header-rows: 1
+
+   * - Source
+     - Reason
+   * - ``rtl/check/*``
+     - The bound checkers and cover checkers observe the design and are not
+       part of it.
+
+The list is kept in ``dv/coverage_exclusions.list``. No line of the design
+is excluded.
+
+A figure below 90% or a cover point that is not hit fails ``make coverage``
+unless it is listed in ``dv/coverage_shortfalls.list``. A listed shortfall is
+printed as ``KNOWN SHORTFALL`` with its reason and has a line in
+:doc:`known_issues`. A listed shortfall that is met is printed as a note, so
+the line can be removed.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are SVA cover properties in five cover checkers in
+``rtl/check``, bound like the assertion checkers and listed in
+``rtl/sdw_check.f``. ``sdw_top_cover`` is bound to ``sdw_top`` and sees only
+top-level cases. ``sdw_ctx_cover`` (bound to ``sdw_ctx_lookup``),
+``sdw_search_cover`` (``sdw_search``), ``sdw_order_cover`` (``sdw_order``) and
+``sdw_wr_cover`` (``sdw_wr``) are also compiled into the unit testbenches of
+ctx, search, order and the control plane. Verilator's ``get_coverage()`` returns 0, so each
+point is read from the merged data file, and a point is hit when its count is
+not zero.
+
+``sdw_top_cover`` follows each job through the pipeline by its slot. A stage
+holds a job from the first beat it accepts to the last beat it passes on.
+For ingest this is from the grant to the end-of-packet marker, for search from
+the subspace to the result, and for the record burst from the accepted write
+address to the write response. A commit is the cycle in which the epoch of
+the control word changes, and an abort is the first cycle of
+``sched_all_abort``. For 64 cycles after an abort, while the units flush, no
+stage takes on a job.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+   * - ``c_commit_during_load``
+     - A commit of a ``LOADING`` bank is written, and the bank flips when its
+       load ends
+   * - ``c_commit_jac_busy``
+     - A commit lands while the Jacobi array holds a job
+   * - ``c_commit_before_search``
+     - A commit lands between the last eigenpair of a job and the start of
+       its search
+   * - ``c_commit_record_burst``
+     - A commit lands during a record burst
+   * - ``c_abort_ingest``, ``c_abort_drift``, ``c_abort_cov``,
+       ``c_abort_rvt``, ``c_abort_jac``, ``c_abort_order``,
+       ``c_abort_search``, ``c_abort_record_burst``
+     - An abort starts while that stage holds a job
+   * - ``c_abort_ctx_lookup``, ``c_abort_ctx_merge``,
+       ``c_abort_ctx_write_back``
+     - An abort starts while the context store's front end waits for its
+       lookup, or while its merge engine merges or writes back
+   * - ``c_ring_full_stall``, ``c_ring_drop``
+     - ``RING_STALL_CYCLES`` counts with drop mode off, or a record is dropped
+       (``sdw_wr_cover``)
+   * - ``c_record_<status>``
+     - A record of that status is issued, for every status of the interface
+       specification (``ok``, ``no_source``, ``accumulated``, ``aborted`` and
+       the eight ``err_`` kinds) (``sdw_wr_cover``)
+   * - ``c_sources_<n>_plain``, ``c_sources_<n>_smooth``
+     - A subspace of n sources (0 to 3) leaves order, without or with
+       smoothing (``sdw_order_cover``)
+   * - ``c_lookup_waits_pinned``
+     - A lookup waits on a victim pinned by a write-back
+   * - ``c_evict_merge_in_flight``
+     - That lookup then evicts the context whose merge was in flight
+   * - ``c_evict_read_pending``
+     - A lookup evicts a context that has been read for a job whose merge
+       has not started
+   * - ``c_zoom_zenith_row``, ``c_zoom_over_zenith``
+     - A first zoom is centred on the zenith row, or a zoom point lies past
+       the zenith and is reflected
+   * - ``c_zoom_az_below_zero``, ``c_zoom_az_past_turn``
+     - A zoom point lies below 0 degrees of azimuth, or is reflected past the
+       zenith to 360 degrees or more. A window that is not reflected ends
+       below 359 degrees, because the coarse grid ends at 357 degrees
+
+COVERAGE_RESULTS_PLACEHOLDER
 
 Use-case measurements
 ---------------------

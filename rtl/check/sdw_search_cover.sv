@@ -18,6 +18,7 @@ module sdw_search_cover
   // Zenith row centre and full turn, in tenths of a degree
   localparam int signed ZENITH_ZOOM_EL = 15;
   localparam int signed AZ_TURN = 3600;
+  localparam int signed AZ_HALF_TURN = 1800;
 
   // First zoom centred on the zenith row
   c_zoom_zenith_row :
@@ -28,14 +29,15 @@ module sdw_search_cover
   c_zoom_over_zenith :
   cover property (@(posedge clk) disable iff (!rst_n) zoom_issuing_q && zoom_el_q < 0);
 
-  // Zoom points across azimuth 0 and 360 degrees
+  // Zoom points across azimuth 0 and 360 degrees.
+  // A window that is not reflected ends below 360 degrees, so only a reflected point passes it.
   c_zoom_az_below_zero :
   cover property (@(posedge clk) disable iff (!rst_n)
       zoom_issuing_q && zoom_el_q >= 0 && zoom_az_q < 0);
 
   c_zoom_az_past_turn :
   cover property (@(posedge clk) disable iff (!rst_n)
-      zoom_issuing_q && zoom_el_q >= 0 && zoom_az_q >= ANG_W'(AZ_TURN));
+      zoom_issuing_q && zoom_el_q < 0 && zoom_az_q >= ANG_W'(AZ_TURN - AZ_HALF_TURN));
 
 endmodule
 

@@ -61,16 +61,30 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
-`make elab` (Yosys elaboration: no latch, loop, undriven or multiply driven
-net), `make formal` (SymbiYosys), `make mutants` (the mutant table of
-`dv/mutants`), `make test` (the model's self-tests and every case of
-`dv/tests.list`) and `make use-case-1-ci` (40 use case 1 packets through the
-RTL, scored against MUSIC). It took 34 minutes on an 8-core machine. Other
-targets: `make use-case-1`,
+It runs these targets side by side (`scripts/ci.py`), each on its share of
+the cores that `JOBS` gives (all of them by default), and then prints the
+output of every target, a table of their times and a last line
+`N passed, N failed`, which counts every test case and coverage check and
+every other target as one:
+
+| Target | Checks | Cores |
+| --- | --- | --- |
+| `make coverage` | every case of `dv/tests.list` with line, branch and cover-point coverage (this is CI's test run), then 90% of lines and branches and every cover point | half |
+| `make mutants` | the mutant table of `dv/mutants` | three eighths |
+| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net | one |
+| `make formal` | SymbiYosys | one |
+| `make use-case-1-ci` | 40 use case 1 packets through the RTL, scored against MUSIC, on the coverage run's top-level testbench | one |
+| `make test-model` | the model's self-tests | one |
+| `make lint` | Verilator `-Wall` and slang on each shipped build | one |
+
+A target waits until its cores are free, so no more than `JOBS` processes
+run at once. `make test` runs the model's self-tests and every case without
+coverage, as CI did before. Other targets: `make use-case-1`,
 `make use-case-1-rtl` and `make use-case-4` (accuracy), `make use-case-3`
 (2,000 packets of 256 tags through the RTL), `make model` (Murphi models,
 outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
+
+CI_TIMES_PLACEHOLDER
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
