@@ -6,7 +6,7 @@ module sdw_wr_cover
     input logic           clk,
     input logic           rst_n,
     input logic           wr_sched_issue,
-    input sdw_job_stat_t  sched_wr_head_stat,
+    input logic [    7:0] record_status,
     input sdw_ring_cfg_t  cfg_wr_ring,
     input sdw_ring_stat_t wr_cfg_stat,
     input logic           wr_cfg_drop
@@ -14,10 +14,10 @@ module sdw_wr_cover
 
   logic [RING_W-1:0] stall_q;
   logic              ring_stall;
-  sdw_status_e       status;
+  logic [       7:0] status;
 
   assign ring_stall = (wr_cfg_stat.stall_cycles != stall_q) && !cfg_wr_ring.drop_mode;
-  assign status = sched_wr_head_stat.status;
+  assign status = record_status;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -34,7 +34,7 @@ module sdw_wr_cover
   c_ring_drop :
   cover property (@(posedge clk) disable iff (!rst_n) wr_cfg_drop);
 
-  // Record kinds
+  // Record kinds, from the status byte of the record being issued
   c_record_ok :
   cover property (@(posedge clk) disable iff (!rst_n) wr_sched_issue && status == ST_OK);
 
@@ -77,7 +77,7 @@ bind sdw_wr sdw_wr_cover u_sdw_wr_cover (
     .clk               (clk),
     .rst_n             (rst_n),
     .wr_sched_issue    (wr_sched_issue),
-    .sched_wr_head_stat(sched_wr_head_stat),
+    .record_status     (record_q[0][23:16]),
     .cfg_wr_ring       (cfg_wr_ring),
     .wr_cfg_stat       (wr_cfg_stat),
     .wr_cfg_drop       (wr_cfg_drop)
