@@ -80,8 +80,23 @@ Accuracy
 Verification
 ------------
 
-- ``make coverage`` (90% of lines and branches with the test plan's cover
-  points) is not built yet.
+- Five cover points of ``make coverage`` are not hit and are listed in
+  ``dv/coverage_shortfalls.list``, so the target prints them as known
+  shortfalls (41 of 46 points hit, lines 95.8%, branches 95.4%):
+  ``c_abort_ingest``, ``c_abort_ctx_lookup`` and ``c_abort_order``, because
+  no case places an abort while ingest holds a packet, while the context
+  store waits for a lookup or while order holds a job,
+  ``c_evict_read_pending``, because a way read by the job ahead is the most
+  recently used of its set and is evicted only if found stale, which no case
+  arranges, and ``c_sources_0_smooth``, because no smoothing-mode packet of
+  any case has no source.
+- No top-level case writes a ``NO_SOURCE``, ``ACCUMULATED`` or
+  ``ERR_COHERE`` record or runs the ring in drop mode. Those are reached only
+  by the control-plane testbench, whose stand-in writes the statuses itself.
+- The CI time targets (under 30 minutes on 8 cores, under 90 minutes on 2)
+  have not been measured. The one measured run of ``make ci`` used three
+  jobs on a shared, loaded host and took 64 minutes, 56 minutes of it CPU
+  time. The mutant table alone took all 64 minutes on its one core.
 - The control-plane proofs (``formal/ctrl``) are bounded: the check passes at
   depth 50 and the covers are reached, but the bounded run takes over 15
   minutes, so CI does not run it. The unbounded attempt (abc pdr) did not

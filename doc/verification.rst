@@ -472,7 +472,71 @@ stage takes on a job.
        zenith to 360 degrees or more. A window that is not reflected ends
        below 359 degrees, because the coarse grid ends at 357 degrees
 
-COVERAGE_RESULTS_PLACEHOLDER
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage JOBS=2`` on the current design passed all 177 cases and gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Target
+   * - Line points of ``rtl/``
+     - 1,525 of 1,592 (95.8%)
+     - 90%
+   * - Branch points of ``rtl/``
+     - 1,586 of 1,662 (95.4%)
+     - 90%
+   * - Cover points
+     - 41 of 46 hit. The other 5 are listed as known shortfalls
+     - every point
+
+Most of the line points that are not hit are the constant functions of
+``sdw_rvt``, which build its tables during elaboration and never run in
+simulation. The five points that are not hit are ``c_abort_ingest``,
+``c_abort_ctx_lookup``, ``c_abort_order``, ``c_evict_read_pending`` and
+``c_sources_0_smooth``. Their reasons are in ``dv/coverage_shortfalls.list``
+and :doc:`known_issues`. The records of status ``no_source``,
+``accumulated`` and ``err_cohere`` and drop mode are reached only by the
+control-plane testbench, whose stand-in for the data path writes those
+statuses, and not by any top-level case.
+
+The replayed cases of the reconfiguration section place their commits and
+aborts by delays after a TLAST. The cover points show where they landed with
+the CI seeds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case and seed
+     - Commit and abort points hit
+   * - ``epoch_commits`` nominal
+     - ``commit_during_load``, ``commit_jac_busy``, ``commit_before_search``
+   * - ``epoch_commits`` second_walk
+     - ``commit_during_load``, ``commit_jac_busy``, ``commit_record_burst``
+   * - ``epoch_commits_smooth`` nominal
+     - ``commit_during_load``, ``commit_jac_busy``
+   * - ``smooth_commits`` nominal
+     - ``commit_jac_busy``
+   * - ``abort_storm`` nominal
+     - ``commit_jac_busy``, ``abort_rvt``, ``abort_ctx_write_back``,
+       ``abort_jac``, ``abort_search``
+   * - ``abort_storm`` second_walk
+     - ``commit_jac_busy``, ``abort_drift``, ``abort_rvt``,
+       ``abort_ctx_write_back``, ``abort_jac``, ``abort_search``,
+       ``abort_record_burst``
+   * - ``abort_drain`` nominal
+     - ``abort_drift``, ``abort_cov``, ``abort_rvt``, ``abort_ctx_merge``,
+       ``abort_ctx_write_back``, ``abort_jac``, ``abort_record_burst``
+
+No case hits an abort in ingest, in the context lookup or in order. The
+commit that ``abort_drain`` places 3,300 cycles after a TLAST, meant to fall
+between the EVD and the search of an 8-sweep job, does not hit
+``commit_before_search``. Of the 100 commits of the two ``epoch_commits``
+seeds, two land between an EVD and its search and one during a record
+burst.
 
 Use-case measurements
 ---------------------

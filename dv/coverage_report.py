@@ -64,6 +64,7 @@ def main():
     exclusions = read_list(ROOT / "dv" / "coverage_exclusions.list")
     shortfalls = dict(read_list(ROOT / "dv" / "coverage_shortfalls.list"))
     checks = []
+    known_short = []
 
     # Merge the cases
     inputs = sorted(data_dir.glob("*.dat"))
@@ -139,6 +140,8 @@ def main():
               f"target {TARGET_PERCENT:.0f}%"
               + (f" ({shortfalls[key]})" if not met and key in shortfalls else ""))
         checks.append((key, met or key in shortfalls))
+        if not met and key in shortfalls:
+            known_short.append(key)
         if met and key in shortfalls:
             print(f"coverage: note {key} is listed as a shortfall but met its target")
 
@@ -158,6 +161,7 @@ def main():
         elif key in shortfalls:
             print(f"coverage: KNOWN SHORTFALL {name} not hit ({shortfalls[key]})")
             checks.append((key, True))
+            known_short.append(key)
         else:
             print(f"coverage: FAIL {name} not hit")
             checks.append((key, False))
@@ -180,6 +184,7 @@ def main():
     passed = sum(1 for _, ok in checks if ok)
     failed = len(checks) - passed
     print(f"coverage: annotated sources in {out / 'annotate'}")
+    print(f"coverage: known shortfalls: {len(known_short)}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

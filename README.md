@@ -84,7 +84,32 @@ coverage, as CI did before. Other targets: `make use-case-1`,
 (2,000 packets of 256 tags through the RTL), `make model` (Murphi models,
 outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
 
-CI_TIMES_PLACEHOLDER
+CI must finish within 120 minutes, and `make ci` is meant to take under 30
+minutes on 8 cores and under 90 minutes on 2. Neither of those two figures
+has been measured yet. The one measured run, `make ci JOBS=3` on the shared
+8-core host while other jobs held its load average near 25, took 64 minutes
+of wall time and 56 minutes of CPU time (user and system, from
+`/usr/bin/time`). From the CPU time alone, a run on 2 cores needs at least
+28 minutes. Its targets took:
+
+| Target | Cores | Minutes |
+| --- | --- | --- |
+| `make coverage` (11 builds 32 minutes, 177 cases 26 minutes, summed over its 2 cores) | 2 | 28.9 |
+| `make mutants` (30 rows, one build and one case each) | 1 | 64.3 |
+| `make formal` | 1 | 3.7 |
+| `make test-model` | 1 | 2.6 |
+| `make elab` | 1 | 1.3 |
+| `make use-case-1-ci` (on the coverage run's testbench) | 1 | 1.2 |
+| `make lint` | 1 | 0.5 |
+
+Before these changes CI ran every target one after the other and took 34
+minutes on an 8-core machine. The control-plane testbench then took 14
+minutes of CPU time to compile, because Verilator inlines every task at each
+call, which put the whole case sequence in one C++ function of 139,000 lines.
+It was built nine times in each run (once for the tests and once for each of
+the eight control-plane mutants). With the bus, table and ring helpers moved
+into their own processes it compiles in 1.5 minutes. CI also built the
+top-level testbench twice and ran nine rows of `dv/tests.list` twice.
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -105,6 +130,7 @@ Python needs NumPy, SciPy and pytest.
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300 --seed-name mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 77.8% with both paths within 1 degree, missed | 90% | `make use-case-4` |
+| Coverage of `rtl/` over the 177 cases of `dv/tests.list` | lines 95.8%, branches 95.4%, 41 of 46 cover points hit (5 listed as known shortfalls) | 90%, 90%, every point | `make coverage` |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 | Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
