@@ -15,8 +15,8 @@ module sdw_order_cover
   logic             smooth;
 
   assign handoff = order_search_valid && search_order_ready;
-  assign n_src = order_search_sub.n_src;
-  assign smooth = order_search_sub.smooth;
+  assign n_src   = order_search_sub.n_src;
+  assign smooth  = order_search_sub.smooth;
 
   // Subspaces of 0 to 3 sources in each mode
   c_sources_0_plain :

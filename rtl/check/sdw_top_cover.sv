@@ -3,45 +3,45 @@
 module sdw_top_cover
   import sdw_pkg::*;
 (
-    input logic                              clk,
-    input logic                              rst_n,
-    input logic                              sched_all_abort,
-    input sdw_ctrl_t                         cfg_sched_ctrl,
-    input logic            [N_BANKS-1:0][2:0] bank_state_q,
-    input logic                              commit_pending_q,
-    input logic                              commit_bank_q,
-    input logic                              sched_ingest_alloc_gnt,
-    input logic            [    JOB_W-1:0]   sched_ingest_alloc_slot,
-    input logic                              ingest_drift_valid,
-    input logic                              drift_ingest_ready,
-    input sdw_ing_smp_t                      ingest_drift_smp,
-    input logic                              drift_cov_valid,
-    input logic                              cov_drift_ready,
-    input sdw_cal_smp_t                      drift_cov_smp,
-    input logic                              cov_rvt_valid,
-    input logic                              rvt_cov_ready,
-    input sdw_cov_beat_t                     cov_rvt_beat,
-    input logic                              rvt_ctx_valid,
-    input logic                              ctx_rvt_ready,
-    input sdw_mat_beat_t                     rvt_ctx_beat,
-    input logic            [          2:0]   front_state_q,
-    input logic            [          2:0]   merge_state_q,
-    input logic                              ctx_jac_valid,
-    input logic                              jac_ctx_ready,
-    input sdw_jac_in_t                       ctx_jac_beat,
-    input logic                              jac_order_valid,
-    input logic                              order_jac_ready,
-    input sdw_eig_beat_t                     jac_order_beat,
-    input logic                              order_search_valid,
-    input logic                              search_order_ready,
-    input sdw_subspace_t                     order_search_sub,
-    input logic                              search_wr_valid,
-    input logic                              wr_search_ready,
-    input sdw_result_t                       search_wr_result,
-    input logic                              m_axi_awvalid,
-    input logic                              m_axi_awready,
-    input logic                              m_axi_bvalid,
-    input logic                              m_axi_bready
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             sched_all_abort,
+    input sdw_ctrl_t                        cfg_sched_ctrl,
+    input logic          [N_BANKS-1:0][2:0] bank_state_q,
+    input logic                             commit_pending_q,
+    input logic                             commit_bank_q,
+    input logic                             sched_ingest_alloc_gnt,
+    input logic          [  JOB_W-1:0]      sched_ingest_alloc_slot,
+    input logic                             ingest_drift_valid,
+    input logic                             drift_ingest_ready,
+    input sdw_ing_smp_t                     ingest_drift_smp,
+    input logic                             drift_cov_valid,
+    input logic                             cov_drift_ready,
+    input sdw_cal_smp_t                     drift_cov_smp,
+    input logic                             cov_rvt_valid,
+    input logic                             rvt_cov_ready,
+    input sdw_cov_beat_t                    cov_rvt_beat,
+    input logic                             rvt_ctx_valid,
+    input logic                             ctx_rvt_ready,
+    input sdw_mat_beat_t                    rvt_ctx_beat,
+    input logic          [        2:0]      front_state_q,
+    input logic          [        2:0]      merge_state_q,
+    input logic                             ctx_jac_valid,
+    input logic                             jac_ctx_ready,
+    input sdw_jac_in_t                      ctx_jac_beat,
+    input logic                             jac_order_valid,
+    input logic                             order_jac_ready,
+    input sdw_eig_beat_t                    jac_order_beat,
+    input logic                             order_search_valid,
+    input logic                             search_order_ready,
+    input sdw_subspace_t                    order_search_sub,
+    input logic                             search_wr_valid,
+    input logic                             wr_search_ready,
+    input sdw_result_t                      search_wr_result,
+    input logic                             m_axi_awvalid,
+    input logic                             m_axi_awready,
+    input logic                             m_axi_bvalid,
+    input logic                             m_axi_bready
 );
 
   localparam logic [2:0] BANK_STATE_LOADING = 3'd1;
@@ -65,24 +65,24 @@ module sdw_top_cover
     STAGES
   } stage_e;
 
-  logic                              abort_q;
-  logic                              abort_edge;
-  logic [$clog2(ABORT_QUIET+1)-1:0]  quiet_q;
-  logic [        EPOCH_W-1:0]        epoch_q;
-  logic                              flip;
-  logic                              pending_on_load_q;
-  logic                              burst_q;
+  logic                                         abort_q;
+  logic                                         abort_edge;
+  logic [$clog2(ABORT_QUIET+1)-1:0]             quiet_q;
+  logic [              EPOCH_W-1:0]             epoch_q;
+  logic                                         flip;
+  logic                                         pending_on_load_q;
+  logic                                         burst_q;
 
-  logic [STAGES-1:0]                 enter;
-  logic [STAGES-1:0][JOB_W-1:0]      enter_slot;
-  logic [STAGES-1:0]                 leave;
-  logic [STAGES-1:0][JOB_W-1:0]      leave_slot;
-  logic [STAGES-1:0][N_JOBS-1:0]     held_q;
-  logic [STAGES-1:0]                 busy;
+  logic [               STAGES-1:0]             enter;
+  logic [               STAGES-1:0][ JOB_W-1:0] enter_slot;
+  logic [               STAGES-1:0]             leave;
+  logic [               STAGES-1:0][ JOB_W-1:0] leave_slot;
+  logic [               STAGES-1:0][N_JOBS-1:0] held_q;
+  logic [               STAGES-1:0]             busy;
 
-  logic                              ctx_lookup;
-  logic                              ctx_merge;
-  logic                              ctx_write_back;
+  logic                                         ctx_lookup;
+  logic                                         ctx_merge;
+  logic                                         ctx_write_back;
 
   // Events of the control plane
   assign abort_edge = sched_all_abort && !abort_q;
@@ -152,7 +152,7 @@ module sdw_top_cover
       epoch_q <= '0;
       pending_on_load_q <= 1'b0;
       burst_q <= 1'b0;
-      held_q  <= '0;
+      held_q <= '0;
     end else begin
       abort_q <= sched_all_abort;
       epoch_q <= cfg_sched_ctrl.epoch;

@@ -3,13 +3,13 @@
 module sdw_wr_cover
   import sdw_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           wr_sched_issue,
-    input logic [    7:0] record_status,
-    input sdw_ring_cfg_t  cfg_wr_ring,
-    input sdw_ring_stat_t wr_cfg_stat,
-    input logic           wr_cfg_drop
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 wr_sched_issue,
+    input logic           [7:0] record_status,
+    input sdw_ring_cfg_t        cfg_wr_ring,
+    input sdw_ring_stat_t       wr_cfg_stat,
+    input logic                 wr_cfg_drop
 );
 
   logic [RING_W-1:0] stall_q;
@@ -74,11 +74,11 @@ module sdw_wr_cover
 endmodule
 
 bind sdw_wr sdw_wr_cover u_sdw_wr_cover (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .wr_sched_issue    (wr_sched_issue),
-    .record_status     (record_q[0][23:16]),
-    .cfg_wr_ring       (cfg_wr_ring),
-    .wr_cfg_stat       (wr_cfg_stat),
-    .wr_cfg_drop       (wr_cfg_drop)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .wr_sched_issue(wr_sched_issue),
+    .record_status (record_q[0][23:16]),
+    .cfg_wr_ring   (cfg_wr_ring),
+    .wr_cfg_stat   (wr_cfg_stat),
+    .wr_cfg_drop   (wr_cfg_drop)
 );
