@@ -46,10 +46,11 @@ ASAP7 as the reference flow.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file; `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers) |
-| `dv/` | bit-true model (`dv/model`), unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), mutants, accuracy scripts |
+| `rtl/` | RTL, one module per file; `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers and cover checkers) |
+| `dv/` | bit-true model (`dv/model`), unit testbenches (`dv/unit`) and their shared vector-file readers (`dv/common`), top-level testbench (`dv/tb`), mutants, accuracy scripts, test runner and coverage report |
 | `doc/` | specification: `interface.rst` (ports and registers), `units.rst`, `microarchitecture.rst`, verification, design review, known issues |
 | `formal/` | SymbiYosys proofs and the context store's Murphi models |
+| `scripts/` | CI driver (`ci.py`) and the generator of the sine table |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/sdw_regs.h` | register header for software |
 
