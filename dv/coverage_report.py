@@ -73,6 +73,7 @@ def main():
         print("coverage: FAIL no data files")
         print("0 passed, 1 failed")
         return 1
+
     # Drop the instance path from every point, so a line counts once whichever testbench ran it.
     # The module name with its parameters stays, so each parameter size keeps its own points.
     plain_dir = out / "plain"
