@@ -84,7 +84,7 @@ def main():
         print(f"ci: {'done' if code == 0 else 'FAILED'} {target} ({seconds / 60:.1f} min)",
               flush=True)
 
-    # Start the targets in order; each waits for its cores
+    # Start the targets in order, each waiting for its cores
     threads = []
     for target, share in STEPS:
         thread = threading.Thread(target=run, args=(target, share))
