@@ -91,7 +91,9 @@ has been measured yet. The one measured run, `make ci JOBS=3` on the shared
 8-core host while other jobs held its load average near 25, took 64 minutes
 of wall time and 56 minutes of CPU time (user and system, from
 `/usr/bin/time`). From the CPU time alone, a run on 2 cores needs at least
-28 minutes. Its targets took:
+28 minutes. For comparison, every case without coverage
+(`python3 dv/run_tests.py --jobs 3`) took 8 minutes later, with the host's
+load average near 8. The targets of the `make ci` run took:
 
 | Target | Cores | Minutes |
 | --- | --- | --- |
