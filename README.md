@@ -92,7 +92,7 @@ has been measured yet. The one measured run, `make ci JOBS=3` on the shared
 of wall time and 56 minutes of CPU time (user and system, from
 `/usr/bin/time`). From the CPU time alone, a run on 2 cores needs at least
 28 minutes. For comparison, every case without coverage
-(`python3 dv/run_tests.py --jobs 3`) took 8 minutes later, with the host's
+(`python3 dv/run_tests.py --jobs 3`) took 6 minutes later, with the host's
 load average near 8. The targets of the `make ci` run took:
 
 | Target | Cores | Minutes |
