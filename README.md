@@ -88,7 +88,8 @@ outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
 CI must finish within 120 minutes, and `make ci` is meant to take under 30
 minutes on 8 cores and under 90 minutes on 2. Neither of those two figures
 has been measured yet. The one measured run, `make ci JOBS=3` on the shared
-8-core host while other jobs held its load average near 25, took 64 minutes
+8-core host while other jobs held its load average near 25, was made before
+the last changes to the cover checkers and to the mutant share, and took 64 minutes
 of wall time and 56 minutes of CPU time (user and system, from
 `/usr/bin/time`). From the CPU time alone, a run on 2 cores needs at least
 28 minutes. For comparison, every case without coverage
