@@ -84,8 +84,6 @@ Verification
 - No search case reaches the worst-case cycle count of the zooms (591 zoom
   points). The case ``walk_cycle_bound`` has 481 at most, so the 2,600-cycle
   limit is checked on jobs up to about 110 cycles short of the worst case.
-- ``make coverage`` (90% of lines and branches with the test plan's cover
-  points) is not built yet.
 - The control-plane proofs (``formal/ctrl``) are bounded at 40 cycles, the
   depth CI runs. The unbounded attempt (abc pdr) did not finish in 25 minutes
   and is undecided. Plain k-induction (depth 12) fails at once on the
@@ -101,6 +99,23 @@ Verification
   30. One run passed in 6 minutes 21 seconds, and an earlier one failed
   because the context store's ``prove`` task reached the 600-second limit,
   so a busy host can fail the stage by time-out.
+- Five cover points of ``make coverage`` are not hit and are listed in
+  ``dv/coverage_shortfalls.list``, so the target prints them as known
+  shortfalls (41 of 46 points hit, lines 95.8%, branches 95.4%):
+  ``c_abort_ingest``, ``c_abort_ctx_lookup`` and ``c_abort_order``, because
+  no case places an abort while ingest holds a packet, while the context
+  store waits for a lookup or while order holds a job,
+  ``c_evict_read_pending``, because a way read by the job ahead is the most
+  recently used of its set and is evicted only if found stale, which no case
+  arranges, and ``c_sources_0_smooth``, because no smoothing-mode packet of
+  any case has no source.
+- No top-level case writes a ``NO_SOURCE``, ``ACCUMULATED`` or
+  ``ERR_COHERE`` record or runs the ring in drop mode. Those are reached only
+  by the control-plane testbench, whose stand-in writes the statuses itself.
+- The CI time targets (under 30 minutes on 8 cores, under 90 minutes on 2)
+  have not been measured. The one measured run of ``make ci`` used three
+  jobs on a shared, loaded host and took 64 minutes, 56 minutes of it CPU
+  time. The mutant table alone took all 64 minutes on its one core.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
   265 s on the shared host, close to the run script's limit of 300 s, so a
   run on a busier host can fail by time-out.
@@ -154,10 +169,11 @@ Verification
   evicts a stale way, and the stale path is exercised mainly by the
   2,000-packet run.
 - The replayed cases place commits and aborts by delays from the last TLAST,
-  chosen from the measured single-packet latency. Which stage a job was in
-  (lookup, EVD, search or record burst) is not observed inside the design.
-  Only the context flags of the ABORTED records and the records that
-  retired after an abort show where an abort landed.
+  chosen from the measured single-packet latency. The cover points show
+  where they landed (Coverage in :doc:`verification`). With the CI seeds no
+  abort lands while ingest, the context lookup or order holds a job, and the
+  commit that ``abort_drain`` places between the EVD and the search of an
+  8-sweep job flips while no job is between its EVD and its search.
 - The replay cannot see a grant, only the cycles in which the port took a
   packet's first beat and its beat 2. When a flip is seen between the first
   of these and seven cycles after the second, either epoch is allowed, and

@@ -46,10 +46,11 @@ ASAP7 as the reference flow.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file; `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers) |
-| `dv/` | bit-true model (`dv/model`), unit testbenches (`dv/unit`), top-level testbench (`dv/tb`), mutants, accuracy scripts |
+| `rtl/` | RTL, one module per file; `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers and cover checkers) |
+| `dv/` | bit-true model (`dv/model`), unit testbenches (`dv/unit`) and their shared vector-file readers (`dv/common`), top-level testbench (`dv/tb`), mutants, accuracy scripts, test runner and coverage report |
 | `doc/` | specification: `interface.rst` (ports and registers), `units.rst`, `microarchitecture.rst`, verification, design review, known issues |
-| `formal/` | SymbiYosys proofs, the equivalence proofs of surviving mutants (`formal/mutants`) and the context store's Murphi models |
+| `formal/` | SymbiYosys proofs and the context store's Murphi models |
+| `scripts/` | CI driver (`ci.py`) and the generator of the sine table |
 | `syn/` | OpenROAD flow configuration and constraints |
 | `sw/sdw_regs.h` | register header for software |
 
@@ -61,19 +62,58 @@ The test command, which CI runs, is:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on each shipped build),
-`make elab` (Yosys elaboration: no latch, loop, undriven or multiply driven
-net), `make formal` (SymbiYosys proofs, the control plane bounded at 40
-cycles), `make mutants` (the mutant table of
-`dv/mutants`), `make test` (the model's self-tests and every case of
-`dv/tests.list`) and `make use-case-1-ci` (40 use case 1 packets through the
-RTL, scored against MUSIC). It took 34 minutes on an 8-core machine. Other
-targets: `make use-case-1`, `make use-case-1-rtl`, `make use-case-4` and
-`make use-case-4-rtl` (accuracy), `make use-case-3`
-(2,000 packets of 256 tags through the RTL), `make epoch-wrap` (65,536
-commits through the RTL and a wrap of the epoch with jobs in flight, outside
-CI because it runs about 60 million cycles), `make model` (Murphi models,
+It runs these targets side by side (`scripts/ci.py`), each on its share of
+the cores that `JOBS` gives (all of them by default), and then prints the
+output of every target, a table of their times and a last line
+`N passed, N failed`, which counts every test case and coverage check and
+every other target as one:
+
+| Target | Checks | Cores |
+| --- | --- | --- |
+| `make coverage` | every case of `dv/tests.list` with line, branch and cover-point coverage (this is CI's test run), then 90% of lines and branches and every cover point | half |
+| `make mutants` | the mutant table of `dv/mutants` | three eighths |
+| `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net | one |
+| `make formal` | SymbiYosys | one |
+| `make use-case-1-ci` | 40 use case 1 packets through the RTL, scored against MUSIC, on the coverage run's top-level testbench | one |
+| `make test-model` | the model's self-tests | one |
+| `make lint` | Verilator `-Wall` and slang on each shipped build | one |
+
+A target waits until its cores are free, so no more than `JOBS` processes
+run at once. `make test` runs the model's self-tests and every case without
+coverage, as CI did before. Other targets: `make use-case-1`,
+`make use-case-1-rtl` and `make use-case-4` (accuracy), `make use-case-3`
+(2,000 packets of 256 tags through the RTL), `make model` (Murphi models,
 outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
+
+CI must finish within 120 minutes, and `make ci` is meant to take under 30
+minutes on 8 cores and under 90 minutes on 2. Neither of those two figures
+has been measured yet. The one measured run, `make ci JOBS=3` on the shared
+8-core host while other jobs held its load average near 25, was made before
+the last changes to the cover checkers and to the mutant share, and took 64 minutes
+of wall time and 56 minutes of CPU time (user and system, from
+`/usr/bin/time`). From the CPU time alone, a run on 2 cores needs at least
+28 minutes. For comparison, every case without coverage
+(`python3 dv/run_tests.py --jobs 3`) took 6 minutes later, with the host's
+load average near 8. The targets of the `make ci` run took:
+
+| Target | Cores | Minutes |
+| --- | --- | --- |
+| `make coverage` (11 builds 32 minutes, 177 cases 26 minutes, summed over its 2 cores) | 2 | 28.9 |
+| `make mutants` (30 rows, one build and one case each) | 1 | 64.3 |
+| `make formal` | 1 | 3.7 |
+| `make test-model` | 1 | 2.6 |
+| `make elab` | 1 | 1.3 |
+| `make use-case-1-ci` (on the coverage run's testbench) | 1 | 1.2 |
+| `make lint` | 1 | 0.5 |
+
+Before these changes CI ran every target one after the other and took 34
+minutes on an 8-core machine. The control-plane testbench then took 14
+minutes of CPU time to compile, because Verilator inlines every task at each
+call, which put the whole case sequence in one C++ function of 139,000 lines.
+It was built nine times in each run (once for the tests and once for each of
+the eight control-plane mutants). With the bus, table and ring helpers moved
+into their own processes it compiles in 1.5 minutes. CI also built the
+top-level testbench twice and ran nine rows of `dv/tests.list` twice.
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -93,7 +133,7 @@ Python needs NumPy, SciPy and pytest.
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree (raw azimuth at 10 degrees and more: 99.95%), latency 12,448 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300 --seed-name mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
-| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 25 killed, 2 waived (proved equivalent), 3 listed survivors (one of them proved equivalent) | every fault killed, at most two waived | `make mutants` |
+| Coverage of `rtl/` over the 177 cases of `dv/tests.list` | lines 95.8%, branches 95.4%, 41 of 46 cover points hit (5 listed as known shortfalls) | 90%, 90%, every point | `make coverage` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 | Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
 | Layout of wr alone with the block constraints | routed, no routing violation; setup slack 1,006 ps (WC) and 1,467 ps (BC), hold slack 65 ps (WC) and 4 ps (BC) | no negative slack | `make -C syn pnr PNR_BLOCKS=wr` |
