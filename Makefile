@@ -28,7 +28,10 @@ lint:
 	  verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/$$f.f --top-module $$t; \
 	  echo "lint: slang $$f ($$t)"; \
 	  slang -q -f rtl/$$f.f --top $$t; \
-	done; echo "lint: clean"
+	done; \
+	echo "lint: slang sdw with the bound checkers, no implicit nets (a bind to a missing signal fails)"; \
+	slang -q --single-unit rtl/lint/sdw_nettype_none.svh -f rtl/sdw.f -f rtl/sdw_check.f --top sdw_top; \
+	echo "lint: clean"
 
 test: test-model test-sim
 

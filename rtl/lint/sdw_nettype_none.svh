@@ -1,0 +1,3 @@
+// Implicit nets off for the checker lint
+
+`default_nettype none
