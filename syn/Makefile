@@ -5,7 +5,9 @@ BUILD ?= $(ROOT)/build/syn
 NUM_CORES ?= $(shell nproc)
 UNITS ?= ingest drift cov rvt ctx order steer search sched cfg wr
 TOP_UNITS ?= ingest drift cov rvt ctx jac order steer search sched cfg wr
-PNR_BLOCKS ?= jac8 $(UNITS)
+# Blocks laid out by make pnr: the small units whole, the Jacobi array at N = 8
+# and order as their submodules
+PNR_BLOCKS ?= ingest sched wr cfg jac_dpe jac_ope jac_vpe jac_ctrl order_count order_log2
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(NUM_CORES)
 BASE = results/asap7/sdw_$(1)/base
 JOINED = $(BUILD)/top/joined
@@ -81,11 +83,18 @@ synth-units:
 	done; \
 	if [ -n "$$failed" ]; then echo "synth-units: FAILED:$$failed"; exit 1; fi; echo "synth-units: all passed"
 
-# Place and route every block to a routed, timed layout
+# Place and route every block, time it at both corners and check the figures.
+# The summaries of the last run are removed first, so a block whose flow fails
+# is reported as failed instead of with old figures.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@set -e; for b in $(PNR_BLOCKS); do \
-	  echo "pnr: $$b in $(BUILD)/$$b"; \
-	  $(FLOW) SDW_BLOCK=$$b WORK_HOME=$(BUILD)/$$b finish; \
-	  $(FLOW) SDW_BLOCK=$$b WORK_HOME=$(BUILD)/$$b run RUN_SCRIPT=$(ROOT)/syn/sta_route.tcl; \
+	@mkdir -p $(BUILD); for b in $(PNR_BLOCKS); do \
+	  echo "pnr: $$b in $(BUILD)/$$b, log in $(BUILD)/$$b.pnr.log"; \
+	  rm -f $(BUILD)/$$b/reports/asap7/sdw_$$b/base/route_summary.rpt \
+	    $(BUILD)/$$b/reports/asap7/sdw_$$b/base/route_latency.rpt; \
+	  { $(FLOW) SDW_BLOCK=$$b WORK_HOME=$(BUILD)/$$b finish \
+	    && $(FLOW) SDW_BLOCK=$$b WORK_HOME=$(BUILD)/$$b run RUN_SCRIPT=$(ROOT)/syn/sta_route.tcl; } \
+	    > $(BUILD)/$$b.pnr.log 2>&1 || echo "pnr: $$b flow FAILED"; \
+	  grep "^summary:" $(BUILD)/$$b.pnr.log || true; \
 	done
+	@python3 $(ROOT)/syn/pnr_report.py --build $(BUILD) --sdc $(ROOT)/syn/constraint.sdc $(PNR_BLOCKS)

@@ -38,7 +38,8 @@ else
   ifneq ($(filter $(SDW_BLOCK),jac steer),)
     export SYNTH_HIERARCHICAL = 0
   endif
-  # Take a unit with the common blocks and its own files (sdw_<unit>*.sv).
+  # Take a unit, or one submodule (jac_dpe for sdw_jac_dpe), with the common
+  # blocks and its own files (sdw_<block>.sv and sdw_<block>_*.sv).
   # The sine table is added too, because steer reads it from outside its prefix.
   export DESIGN_NAME = sdw_$(SDW_BLOCK)
   SDW_FILES = $(SDW_ROOT)/rtl/common/sdw_pkg.sv $(SDW_ROOT)/rtl/common/sdw_cordic_pkg.sv \
@@ -46,6 +47,16 @@ else
     $(wildcard $(SDW_ROOT)/rtl/units/sdw_$(SDW_BLOCK).sv $(SDW_ROOT)/rtl/units/sdw_$(SDW_BLOCK)_*.sv) \
     $(SDW_ROOT)/rtl/units/sdw_sine_rom.sv
 endif
+
+# Parameters of the submodules laid out alone, as sdw_jac8_top builds them.
+# XCHG_SHIFT 15 is the off-diagonal PE with a shift on all four exchange
+# paths, the largest of its variants.
+SDW_PARAMS_jac_dpe = W 31 SHIFT_W 6
+SDW_PARAMS_jac_ope = W 31 SHIFT_W 6 XCHG_SHIFT 15
+SDW_PARAMS_jac_vpe = W 25 FRAC 22 SHIFT_W 6 DIAG 0
+SDW_PARAMS_jac_ctrl = N 8 SHIFT_W 6 LOAD_BEAT_W 5 COL_W 4
+export VERILOG_TOP_PARAMS = $(SDW_PARAMS_$(SDW_BLOCK))
+
 export DESIGN_NICKNAME = sdw_$(SDW_BLOCK)
 export VERILOG_FILES = $(SDW_FILES)
 
@@ -62,6 +73,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-export CORE_UTILIZATION ?= 45
+# Give ingest a low utilization, because its 3,395 port bits need a die
+# perimeter of about 330 um and its logic alone would fill a 28 um square
+SDW_UTILIZATION_ingest = 4
+export CORE_UTILIZATION ?= $(or $(SDW_UTILIZATION_$(SDW_BLOCK)),45)
 export PLACE_DENSITY ?= 0.55
 export HOLD_SLACK_MARGIN ?= 20

@@ -27,14 +27,18 @@ set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 
 # Ports
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set reset_port [get_ports -quiet rst_n]
+set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk rst_n}]]
 set_input_delay -max $input_max -clock io_clock $data_inputs
 set_input_delay -min $input_min -clock io_clock $data_inputs
 set_output_delay -max $output_max -clock io_clock [all_outputs]
 set_output_delay -min $output_min -clock io_clock [all_outputs]
 
 # The reset input asserts asynchronously and is released through sdw_rst_sync,
-# so only its path into the synchronizer is left untimed.
-set_input_delay -max $input_max -clock io_clock [get_ports rst_n]
-set_input_delay -min $input_min -clock io_clock [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+# so only its path into the synchronizer is left untimed. The datapath
+# submodules laid out alone have no reset port.
+if { [llength $reset_port] > 0 } {
+  set_input_delay -max $input_max -clock io_clock $reset_port
+  set_input_delay -min $input_min -clock io_clock $reset_port
+  set_false_path -from $reset_port
+}

@@ -6,7 +6,14 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
 
 set report $::env(REPORTS_DIR)/route_timing.rpt
-file delete $report
+set summary_file $::env(REPORTS_DIR)/route_summary.rpt
+file delete $report $summary_file
+set summary [open $summary_file w]
+
+proc summary_line { channel text } {
+  puts "summary: $::env(DESIGN_NAME) $text"
+  puts $channel $text
+}
 
 # Report setup and hold at every corner
 foreach corner $::env(CORNERS) {
@@ -14,15 +21,37 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay min -group_path_count 5 -digits 1 >> $report
   set setup [format %.1f [worst_slack -corner $corner -max]]
   set hold [format %.1f [worst_slack -corner $corner -min]]
-  puts "summary: $::env(DESIGN_NAME) corner $corner setup $setup hold $hold"
+  summary_line $summary "corner $corner setup $setup hold $hold"
 }
 
-# Count the routing violations left by the detailed router
-set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-set violations 0
-if { [file exists $drc_file] } {
-  set violations [regexp -all -line {^\s*violation type} [read [open $drc_file]]]
+# Report the insertion delay from the clock port to the flops
+set latency_file $::env(REPORTS_DIR)/route_latency.rpt
+file delete $latency_file
+foreach corner $::env(CORNERS) {
+  set channel [open $latency_file a]
+  puts $channel "corner $corner"
+  close $channel
+  report_clock_latency -clocks core_clock -scenes $corner -digits 1 >> $latency_file
+}
+
+# Count the signal nets with and without wires
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] ne "SIGNAL" && [$net getSigType] ne "CLOCK" } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] eq "NULL" } {
+    incr unrouted
+  } else {
+    incr routed
+  }
 }
 set cells [llength [[ord::get_db_block] getInsts]]
-puts "summary: $::env(DESIGN_NAME) instances $cells drc $violations"
+summary_line $summary "nets routed $routed unrouted $unrouted"
+summary_line $summary "instances $cells"
+close $summary
 report_design_area
