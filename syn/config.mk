@@ -39,12 +39,13 @@ else
     export SYNTH_HIERARCHICAL = 0
   endif
   # Take a unit, or one submodule (jac_dpe for sdw_jac_dpe), with the common
-  # blocks and its own files (sdw_<block>.sv and sdw_<block>_*.sv).
+  # blocks and the files of its unit (sdw_<unit>.sv and sdw_<unit>_*.sv).
   # The sine table is added too, because steer reads it from outside its prefix.
   export DESIGN_NAME = sdw_$(SDW_BLOCK)
+  SDW_UNIT = $(firstword $(subst _, ,$(SDW_BLOCK)))
   SDW_FILES = $(SDW_ROOT)/rtl/common/sdw_pkg.sv $(SDW_ROOT)/rtl/common/sdw_cordic_pkg.sv \
     $(filter-out %_pkg.sv,$(wildcard $(SDW_ROOT)/rtl/common/*.sv)) \
-    $(wildcard $(SDW_ROOT)/rtl/units/sdw_$(SDW_BLOCK).sv $(SDW_ROOT)/rtl/units/sdw_$(SDW_BLOCK)_*.sv) \
+    $(wildcard $(SDW_ROOT)/rtl/units/sdw_$(SDW_UNIT).sv $(SDW_ROOT)/rtl/units/sdw_$(SDW_UNIT)_*.sv) \
     $(SDW_ROOT)/rtl/units/sdw_sine_rom.sv
 endif
 

@@ -10,7 +10,7 @@ CORNERS = ("WC", "BC")
 
 SLACK_RE = re.compile(r"^corner (\S+) setup (\S+) hold (\S+)$")
 NETS_RE = re.compile(r"^nets routed (\d+) unrouted (\d+)$")
-CELLS_RE = re.compile(r"^instances (\d+)$")
+CELLS_RE = re.compile(r"^instances (\d+) cells (\d+)$")
 ROUTE_VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)")
 DRC_ENTRY_RE = re.compile(r"^\s*violation type", re.IGNORECASE)
 CORNER_RE = re.compile(r"^corner (\S+)$")
@@ -61,7 +61,8 @@ def read_summary(reports):
             continue
         match = CELLS_RE.match(line)
         if match:
-            figures["cells"] = int(match.group(1))
+            figures["instances"] = int(match.group(1))
+            figures["cells"] = int(match.group(2))
             continue
         raise BlockError(f"unparsed line in {path}: {line}")
     for corner in CORNERS:
@@ -245,6 +246,7 @@ def main():
     for block, failures in failed:
         for failure in failures:
             print(f"pnr_report: {block} FAILED: {failure}")
+    sys.stdout.flush()
     if failed:
         sys.exit(f"pnr_report: {len(failed)} of {len(rows)} blocks failed")
     print(f"pnr_report: all {len(rows)} blocks passed")

@@ -50,8 +50,16 @@ foreach net [[ord::get_db_block] getNets] {
     incr routed
   }
 }
-set cells [llength [[ord::get_db_block] getInsts]]
+# Count the cells without the fillers and well taps
+set instances 0
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  incr instances
+  if { [lsearch -exact {CORE_SPACER CORE_WELLTAP} [[$inst getMaster] getType]] < 0 } {
+    incr cells
+  }
+}
 summary_line $summary "nets routed $routed unrouted $unrouted"
-summary_line $summary "instances $cells"
+summary_line $summary "instances $instances cells $cells"
 close $summary
 report_design_area
