@@ -360,27 +360,199 @@ No path fails 2,500 ps, so no unit has a path to pipeline.
 Place and route
 ---------------
 
-``make pnr`` runs the flow to a finished layout on every block in turn and then
-times the routed block at both corners with ``syn/sta_route.tcl`` (setup and
-hold a corner, and the count of routing violations). Keep a layout under about
-60,000 cells on a machine with 24 GB. Of the blocks above only ingest, order,
-sched, cfg and wr are that small.
+``make pnr`` takes every block of ``PNR_BLOCKS`` through the flow to a
+finished layout with the configuration and constraints above, times the
+routed block at both corners with ``syn/sta_route.tcl`` and ends with the
+table of ``syn/pnr_report.py``. It fails when any block fails a check. Run
+one block with ``make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=3``. Keep a
+block under about 30,000 cells, because 60,000 cells need 18 GB.
 
-wr was laid out with ``make -C syn pnr PNR_BLOCKS=wr`` and the constraints
-above. Setup and hold repair after the clock tree found no violation, and the
-routed block meets both corners. No other block has been laid out.
+Blocks
+~~~~~~
+
+A unit of up to about 40,000 cells is laid out whole. A larger one is laid
+out as its largest submodules, each built with the parameters it has inside
+the unit and selected by a block name (``jac_dpe`` builds ``sdw_jac_dpe``).
+A submodule block reads the files of its unit, and ``config.mk`` gives its
+parameters in ``VERILOG_TOP_PARAMS``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
-     - Setup slack (ps)
-     - Hold slack (ps)
-   * - WC
-     - 1,006
-     - 65
-   * - BC
-     - 1,467
-     - 4
+   * - Block
+     - Module and parameters
+     - Cells after synthesis
+   * - ``ingest``, ``sched``, ``wr``, ``cfg``
+     - the units whole
+     - 2,390, 7,129, 5,849, 20,074
+   * - ``jac_dpe``
+     - ``sdw_jac_dpe``, ``W`` 31 (diagonal PE of the array at N = 8)
+     - 6,036
+   * - ``jac_ope``
+     - ``sdw_jac_ope``, ``W`` 31, ``XCHG_SHIFT`` 4'hF (off-diagonal PE)
+     - 8,794
+   * - ``jac_vpe``
+     - ``sdw_jac_vpe``, ``W`` 25, ``FRAC`` 22, ``DIAG`` 0 (vector PE)
+     - 3,570
+   * - ``jac_ctrl``
+     - ``sdw_jac_ctrl``, ``N`` 8, ``LOAD_BEAT_W`` 5, ``COL_W`` 4
+     - 532
+   * - ``order_count``
+     - ``sdw_order_count`` with its ``sdw_order_log2``
+     - 17,363
+   * - ``order_log2``
+     - ``sdw_order_log2`` with its defaults
+     - 2,404
 
-The routed wr has 16,084 instances and no routing violation.
+At N = 8 the Jacobi array holds 4 diagonal, 6 off-diagonal and 16 vector
+PEs and one controller, about 134,600 cells with the figures above. The
+184,650 cells of ``sdw_jac8_top`` were taken with the Kogge-Stone adder map,
+so the two are not compared. Of the four ``XCHG_SHIFT`` variants of the
+off-diagonal PE, 4'hF is laid out because it halves all four exchanged
+entries, and the vector PE is laid out off the diagonal, as 12 of the 16 are.
+
+ingest has 3,395 port bits and about 300 um^2 of logic. At the common
+utilization of 45% its die would have a perimeter of 111 um, where pin
+placement needs 326 um, so ``config.mk`` gives ingest a utilization of 4%.
+Most of its instances are therefore fillers.
+
+Checks
+~~~~~~
+
+``syn/pnr_report.py`` reads the reports of each routed block and checks the
+figures below. A missing file or section, or a line it cannot parse, fails
+the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Read from
+     - Check
+   * - Cells
+     - ``route_summary.rpt``, instances without fillers and well taps
+     - none, reported
+   * - Routed nets
+     - ``route_summary.rpt``, signal and clock nets of two or more pins
+     - none without a wire
+   * - Routing violations
+     - last count of ``5_2_route.log``, matched against ``5_route_drc.rpt``
+     - 0
+   * - Setup and hold slack at WC and BC
+     - ``route_summary.rpt``, worst slack of every path group
+     - 0 or more
+   * - Clock insertion delay, minimum and maximum
+     - ``route_latency.rpt``, rising edge from ``clk`` to the flops
+     - maximum at most ``tree_latency`` (150 ps), and ``io_clock`` of the
+       routed block timed with that latency (``6_final.sdc``)
+   * - Port delays
+     - ``6_final.sdc`` against the ports of ``6_final.v``
+     - a minimum and a maximum delay on every port but ``clk``
+
+Results
+~~~~~~~
+
+The blocks below were laid out in this order with ``NUM_CORES=3`` on a
+shared machine. Slack and insertion delay are in ps, and the insertion delay
+is given as minimum and maximum over the flops of the rising clock edge.
+Cells are the instances without fillers and well taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ingest
+     - sched
+     - jac_ctrl
+   * - Cells
+     - 3,052
+     - 9,887
+     - 761
+   * - Routed nets
+     - 3,424
+     - 10,142
+     - 764
+   * - Routing violations
+     - 0
+     - 0
+     - 0
+   * - Setup slack, WC
+     - 692.0
+     - 1,018.9
+     - 1,296.7
+   * - Hold slack, WC
+     - 71.1
+     - 49.6
+     - 65.6
+   * - Setup slack, BC
+     - 1,299.7
+     - 1,277.5
+     - 1,392.0
+   * - Hold slack, BC
+     - 8.5
+     - 6.3
+     - 13.2
+   * - Insertion delay, WC
+     - 103.6 to 115.7
+     - 117.3 to 135.1
+     - 85.6 to 94.7
+   * - Insertion delay, BC
+     - 56.5 to 66.3
+     - 64.9 to 76.2
+     - 42.6 to 47.0
+   * - Command
+     - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=3``
+     - ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=3``
+     - ``make -C syn pnr PNR_BLOCKS=jac_ctrl NUM_CORES=3``
+
+Every block routes without a violation, meets setup and hold at both
+corners and keeps its own clock tree inside the 150 ps budget, so ``tree_latency``
+stays at 150 and no block was timed again. The worst setup path of ingest
+and sched starts at an input port and carries the 500 ps input delay
+(``sched_ingest_alloc_bank`` to the skid buffer of ingest, and
+``cfg_sched_ctrl[149]`` to ``sched_all_desc`` in sched). ingest has less
+setup slack after routing than after synthesis (692 ps against 1,193 ps),
+because its ports are spread over a die made large for its pins. Hold at
+the fast corner is the tightest figure of every block (8.5 ps, 6.3 ps and
+13.2 ps), below the 20 ps margin that hold repair aims for but not
+negative.
+
+ingest was laid out before the constraints learned to skip a missing reset
+port. That change leaves the constraints of a block with ``rst_n`` as they
+were, but a new ``make pnr`` runs ingest again from synthesis, because the
+constraints file is newer than its netlist. Its figures above were taken by
+running ``syn/sta_route.tcl`` on the routed block again
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SDW_BLOCK=ingest
+run RUN_SCRIPT=syn/sta_route.tcl``) after the cell count was added to it.
+
+Not laid out
+~~~~~~~~~~~~
+
+The blocks below have no routed figures from this flow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Reason
+   * - wr
+     - Not laid out again. The run was stopped at synthesis, because it could
+       not finish in the time left, so the routed figures of wr are those of
+       the earlier run below and were not produced by ``pnr_report.py``.
+   * - cfg
+     - Not started. At 20,074 cells it was not expected to finish in the
+       time left on the shared machine.
+   * - ``jac_dpe``, ``jac_ope``, ``jac_vpe``
+     - Synthesized only (cells above). Not laid out for lack of time.
+   * - ``order_count``, ``order_log2``
+     - Synthesized only. Not laid out for lack of time.
+   * - drift, cov, rvt, ctx
+     - Over 40,000 cells. No submodule block is defined for them yet.
+   * - steer, search
+     - Being resized, so not laid out.
+
+wr was laid out before with ``make -C syn pnr PNR_BLOCKS=wr`` and the same
+constraints, with the earlier version of ``sta_route.tcl``. It routed with no
+violation and 16,084 instances, with setup slack of 1,006 ps (WC) and
+1,467 ps (BC) and hold slack of 65 ps (WC) and 4 ps (BC). Its clock
+insertion delay was not measured.
