@@ -29,8 +29,9 @@ each tool run.
      - Synthesizes and times every unit but jac alone and names the ones that
        fail
    * - ``make pnr``
-     - Runs the flow to a routed layout on ``sdw_jac8_top`` and on every unit,
-       and times each at both corners
+     - Runs the flow to a routed layout on every block of ``PNR_BLOCKS``,
+       times each at both corners and checks the routed figures (see Place
+       and route)
 
 A unit is built from the common blocks and its own files
 (``rtl/units/sdw_<unit>*.sv``). ``SDW_BLOCK=jac8`` takes ``rtl/sdw_jac8.f``.
@@ -549,7 +550,7 @@ The blocks below have no routed figures from this flow.
    * - drift, cov, rvt, ctx
      - Over 40,000 cells. No submodule block is defined for them yet.
    * - steer, search
-     - Being resized, so not laid out.
+     - Not laid out, because their sizes are changing.
 
 wr was laid out before with ``make -C syn pnr PNR_BLOCKS=wr`` and the same
 constraints, with the earlier version of ``sta_route.tcl``. It routed with no

@@ -201,10 +201,15 @@ Implementation
   The figures are taken before placement, with ideal clocks and no wire
   load.
 - The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block. The figure is an estimate. Only wr has been laid out with it,
-  and its own tree was not compared with the budget. Its routed hold slack at
-  the fast corner is 4 ps. The top-level tree must balance every block to the budget, or the
-  budget must be changed and the blocks timed again.
+  of every block. The routed trees of ingest, sched and the Jacobi
+  controller stay inside it at the slow corner (115.7, 135.1 and 94.7 ps),
+  but sched leaves only 15 ps. The top-level tree must balance every block
+  to the budget, and a larger block may need a larger budget, after which
+  every block must be timed again.
+- Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched)
+  and 13.2 ps (Jacobi controller), inside the 20 ps hold uncertainty but
+  below the 20 ps margin (``HOLD_SLACK_MARGIN``) that hold repair was asked
+  for. Why repair stops short of it at BC was not looked into.
 - OpenSTA finds a combinational path from ``s_axis_tvalid`` to
   ``s_axis_tready`` and from ``penable`` to ``pready``. AXI4-Stream and APB
   allow it, but the integrating SoC must time these paths through the
@@ -218,11 +223,32 @@ Implementation
   instantiations of shared units (steer appears in both the steer and search
   testbenches). They should move into one shared testbench package.
 
-- ``make pnr`` has not completed. Only wr has been laid out (routed, both
-  corners met, no routing violation). drift, cov, rvt, ctx, order, steer, search and the
-  Jacobi array are over the 40,000-cell size at which units are laid out
-  whole, so they need reduced sizes. Routed timing at both corners is
-  therefore not measured.
+- ``make pnr`` has not completed over its list of blocks. ingest, sched and
+  the Jacobi controller (``jac_ctrl``) are routed and pass every check of
+  ``syn/pnr_report.py``. The other blocks are listed below with the reason.
+- wr has no routed figures from the current flow. Its run was stopped at
+  synthesis for lack of time, so only the earlier layout (both corners met,
+  no routing violation, insertion delay not measured) stands for it.
+- cfg (20,074 cells) was not laid out for lack of time.
+- The Jacobi array at N = 8 (``sdw_jac8_top``, 184,650 cells with the
+  earlier adder map) is too large to lay out whole, so it is laid out as its
+  PE types and its controller. Only the controller was laid out. The
+  diagonal PE (6,036 cells), the off-diagonal PE (8,794) and the vector PE
+  (3,570) are synthesized as blocks but have no layout. Only one of the four
+  off-diagonal PE variants and only the off-diagonal vector PE are defined
+  as blocks.
+- order (57,701 cells) is over the size at which a unit is laid out whole.
+  Its count submodule (``order_count``, 17,363 cells with ``order_log2``) and
+  ``order_log2`` (2,404 cells) are defined as blocks and synthesize, but were
+  not laid out. The other 40,000 or so cells of order are in
+  ``sdw_order`` itself and its output FIFO, so no submodule covers them.
+- drift (108,412 cells), cov (243,235), rvt (88,001) and ctx (127,046) are over
+  the size at which a unit is laid out whole, and no reduced size or
+  submodule block is defined for them, so they have no layout.
+- steer and search were not laid out, because their sizes are changing.
+- ingest needs a utilization of 4% for its 3,395 port bits, so its die is
+  about ten times the area of its logic. Inside the full design its ports
+  are internal nets and the figure does not apply.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
 - The smoothing mode raised sdw_rvt from 55,452 to 94,943 cells after
