@@ -409,8 +409,11 @@ At N = 8 the Jacobi array holds 4 diagonal, 6 off-diagonal and 16 vector
 PEs and one controller, about 134,600 cells with the figures above. The
 184,650 cells of ``sdw_jac8_top`` were taken with the Kogge-Stone adder map,
 so the two are not compared. Of the four ``XCHG_SHIFT`` variants of the
-off-diagonal PE, 4'hF is laid out because it halves all four exchanged
-entries, and the vector PE is laid out off the diagonal, as 12 of the 16 are.
+off-diagonal PE, the block takes 4'hF because it halves all four exchanged
+entries. The vector PE block is an off-diagonal one, as 12 of the 16 are.
+The cell counts of the submodule blocks come from their own synthesis
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
+SDW_BLOCK=<block> synth``).
 
 ingest has 3,395 port bits and about 300 um^2 of logic. At the common
 utilization of 45% its die would have a perimeter of 111 um, where pin
@@ -465,15 +468,19 @@ Cells are the instances without fillers and well taps.
      - ingest
      - sched
      - jac_ctrl
+     - jac_vpe
    * - Cells
      - 3,052
      - 9,887
      - 761
+     - 3,886
    * - Routed nets
      - 3,424
      - 10,142
      - 764
+     - 4,042
    * - Routing violations
+     - 0
      - 0
      - 0
      - 0
@@ -481,41 +488,50 @@ Cells are the instances without fillers and well taps.
      - 692.0
      - 1,018.9
      - 1,296.7
+     - 853.2
    * - Hold slack, WC
      - 71.1
      - 49.6
      - 65.6
+     - 91.3
    * - Setup slack, BC
      - 1,299.7
      - 1,277.5
      - 1,392.0
+     - 1,369.9
    * - Hold slack, BC
      - 8.5
      - 6.3
      - 13.2
+     - 11.3
    * - Insertion delay, WC
      - 103.6 to 115.7
      - 117.3 to 135.1
      - 85.6 to 94.7
+     - 79.7 to 89.8
    * - Insertion delay, BC
      - 56.5 to 66.3
      - 64.9 to 76.2
      - 42.6 to 47.0
+     - 40.9 to 47.3
    * - Command
      - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=3``
      - ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=3``
      - ``make -C syn pnr PNR_BLOCKS=jac_ctrl NUM_CORES=3``
+     - ``make -C syn pnr PNR_BLOCKS=jac_vpe NUM_CORES=3``
 
 Every block routes without a violation, meets setup and hold at both
 corners and keeps its own clock tree inside the 150 ps budget, so ``tree_latency``
-stays at 150 and no block was timed again. The worst setup path of ingest
-and sched starts at an input port and carries the 500 ps input delay
-(``sched_ingest_alloc_bank`` to the skid buffer of ingest, and
-``cfg_sched_ctrl[149]`` to ``sched_all_desc`` in sched). ingest has less
+stays at 150 and no block was timed again. The worst setup path of every
+block starts at an input port and carries the 500 ps input delay
+(``sched_ingest_alloc_bank`` to the skid buffer of ingest,
+``cfg_sched_ctrl[149]`` to ``sched_all_desc`` in sched, ``sched_all_abort``
+to ``acc_q`` in the controller and ``ctrl_ope_shift[2]`` to ``vpe_all_val_q``
+in the vector PE). ingest has less
 setup slack after routing than after synthesis (692 ps against 1,193 ps),
 because its ports are spread over a die made large for its pins. Hold at
-the fast corner is the tightest figure of every block (8.5 ps, 6.3 ps and
-13.2 ps), below the 20 ps margin that hold repair aims for but not
+the fast corner is the tightest figure of every block (8.5 ps, 6.3 ps,
+13.2 ps and 11.3 ps), below the 20 ps margin that hold repair aims for but not
 negative.
 
 ingest was laid out before the constraints learned to skip a missing reset
@@ -537,13 +553,13 @@ The blocks below have no routed figures from this flow.
    * - Block
      - Reason
    * - wr
-     - Not laid out again. The run was stopped at synthesis, because it could
+     - Not laid out again. A run was stopped at synthesis, because it could
        not finish in the time left, so the routed figures of wr are those of
        the earlier run below and were not produced by ``pnr_report.py``.
    * - cfg
      - Not started. At 20,074 cells it was not expected to finish in the
        time left on the shared machine.
-   * - ``jac_dpe``, ``jac_ope``, ``jac_vpe``
+   * - ``jac_ope``
      - Synthesized only (cells above). Not laid out for lack of time.
    * - ``order_count``, ``order_log2``
      - Synthesized only. Not laid out for lack of time.
