@@ -469,17 +469,21 @@ Cells are the instances without fillers and well taps.
      - sched
      - jac_ctrl
      - jac_vpe
+     - jac_dpe
    * - Cells
      - 3,052
      - 9,887
      - 761
      - 3,886
+     - 6,156
    * - Routed nets
      - 3,424
      - 10,142
      - 764
      - 4,042
+     - 6,380
    * - Routing violations
+     - 0
      - 0
      - 0
      - 0
@@ -489,36 +493,43 @@ Cells are the instances without fillers and well taps.
      - 1,018.9
      - 1,296.7
      - 853.2
+     - 686.8
    * - Hold slack, WC
      - 71.1
      - 49.6
      - 65.6
      - 91.3
+     - 83.0
    * - Setup slack, BC
      - 1,299.7
      - 1,277.5
      - 1,392.0
      - 1,369.9
+     - 1,311.4
    * - Hold slack, BC
      - 8.5
      - 6.3
      - 13.2
      - 11.3
+     - 6.9
    * - Insertion delay, WC
      - 103.6 to 115.7
      - 117.3 to 135.1
      - 85.6 to 94.7
      - 79.7 to 89.8
+     - 108.1 to 130.9
    * - Insertion delay, BC
      - 56.5 to 66.3
      - 64.9 to 76.2
      - 42.6 to 47.0
      - 40.9 to 47.3
+     - 52.9 to 66.8
    * - Command
      - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=3``
      - ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=3``
      - ``make -C syn pnr PNR_BLOCKS=jac_ctrl NUM_CORES=3``
      - ``make -C syn pnr PNR_BLOCKS=jac_vpe NUM_CORES=3``
+     - ``make -C syn pnr PNR_BLOCKS=jac_dpe NUM_CORES=3``
 
 Every block routes without a violation, meets setup and hold at both
 corners and keeps its own clock tree inside the 150 ps budget, so ``tree_latency``
@@ -526,12 +537,13 @@ stays at 150 and no block was timed again. The worst setup path of every
 block starts at an input port and carries the 500 ps input delay
 (``sched_ingest_alloc_bank`` to the skid buffer of ingest,
 ``cfg_sched_ctrl[149]`` to ``sched_all_desc`` in sched, ``sched_all_abort``
-to ``acc_q`` in the controller and ``ctrl_ope_shift[2]`` to ``vpe_all_val_q``
-in the vector PE). ingest has less
+to ``acc_q`` in the controller, ``ctrl_ope_shift[2]`` to ``vpe_all_val_q``
+in the vector PE and ``ctrl_dpe_shift_m1[2]`` to ``y_q[30]`` in the diagonal
+PE). ingest has less
 setup slack after routing than after synthesis (692 ps against 1,193 ps),
 because its ports are spread over a die made large for its pins. Hold at
 the fast corner is the tightest figure of every block (8.5 ps, 6.3 ps,
-13.2 ps and 11.3 ps), below the 20 ps margin that hold repair aims for but not
+13.2 ps, 11.3 ps and 6.9 ps), below the 20 ps margin that hold repair aims for but not
 negative.
 
 ingest was laid out before the constraints learned to skip a missing reset

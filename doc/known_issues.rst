@@ -201,13 +201,14 @@ Implementation
   The figures are taken before placement, with ideal clocks and no wire
   load.
 - The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block. The routed trees of ingest, sched, the Jacobi
-  controller and the vector PE stay inside it at the slow corner (115.7,
-  135.1, 94.7 and 89.8 ps), but sched leaves only 15 ps. The top-level tree must balance every block
+  of every block. The routed trees of ingest, sched and the
+  Jacobi controller, vector PE and diagonal PE stay inside it at the slow
+  corner (115.7, 135.1, 94.7, 89.8 and 130.9 ps), but sched leaves only
+  15 ps and the diagonal PE 19 ps. The top-level tree must balance every block
   to the budget, and a larger block may need a larger budget, after which
   every block must be timed again.
 - Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
-  13.2 ps (Jacobi controller) and 11.3 ps (vector PE), inside the 20 ps hold uncertainty but
+  13.2 ps (Jacobi controller), 11.3 ps (vector PE) and 6.9 ps (diagonal PE), inside the 20 ps hold uncertainty but
   below the 20 ps margin (``HOLD_SLACK_MARGIN``) that hold repair was asked
   for. Why repair stops short of it at BC was not looked into.
 - OpenSTA finds a combinational path from ``s_axis_tvalid`` to
@@ -223,18 +224,19 @@ Implementation
   instantiations of shared units (steer appears in both the steer and search
   testbenches). They should move into one shared testbench package.
 
-- ``make pnr`` has not completed over its list of blocks. ingest, sched, the
-  Jacobi controller (``jac_ctrl``) and the vector PE (``jac_vpe``) are routed
-  and pass every check of ``syn/pnr_report.py``. The other blocks are listed below with the reason.
+- ``make pnr`` has not completed over its list of blocks. ingest, sched and
+  the Jacobi controller (``jac_ctrl``), vector PE (``jac_vpe``) and diagonal
+  PE (``jac_dpe``) are routed and pass every check of
+  ``syn/pnr_report.py``. The other blocks are listed below with the reason.
 - wr has no routed figures from the current flow. Its run was stopped at
   synthesis for lack of time, so only the earlier layout (both corners met,
   no routing violation, insertion delay not measured) stands for it.
 - cfg (20,074 cells) was not laid out for lack of time.
 - The Jacobi array at N = 8 (``sdw_jac8_top``, 184,650 cells with the
   earlier adder map) is too large to lay out whole, so it is laid out as its
-  PE types and its controller. Only the controller and the vector PE were
-  laid out. The diagonal PE (6,036 cells) and the off-diagonal PE (8,794)
-  are synthesized as blocks but have no layout. Only one of the four
+  PE types and its controller. The controller, the vector PE and the diagonal
+  PE were laid out. The off-diagonal PE (8,794 cells) is synthesized as a
+  block but has no layout. Only one of the four
   off-diagonal PE variants and only the off-diagonal vector PE are defined
   as blocks.
 - order (57,701 cells) is over the size at which a unit is laid out whole.

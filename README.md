@@ -94,7 +94,7 @@ Python needs NumPy, SciPy and pytest.
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 21 killed, 2 waived, 7 listed survivors | every fault killed, at most two waived | `make mutants` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 | Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
-| Layout of ingest, sched, the Jacobi controller and the vector PE alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 692 ps (ingest, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 135 ps (sched, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched jac_ctrl jac_vpe"` |
+| Layout of ingest, sched and the Jacobi controller, vector PE and diagonal PE alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 687 ps (diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 135 ps (sched, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched jac_ctrl jac_vpe jac_dpe"` |
 
 The misses and their causes are listed in `doc/known_issues.rst`. The
 figures of the synthesis runs are in `doc/implementation.rst`.
@@ -105,7 +105,7 @@ sched, wr, cfg). The Jacobi array at N = 8 (about 185,000 cells) and order
 layout of that size needs more memory than a 24 GB machine has. These are
 the diagonal, off-diagonal and vector PEs and the controller of the array,
 with the widths they have at N = 8, and the source count of order. So far
-only ingest, sched, the Jacobi controller and the vector PE have been laid
-out with the current flow, and `make pnr` over its whole list has not completed. drift,
+only ingest, sched and the Jacobi controller, vector PE and diagonal PE have
+been laid out with the current flow, and `make pnr` over its whole list has not completed. drift,
 cov, rvt and ctx have no layout block yet, and steer and search were not
 laid out because their sizes are changing.
