@@ -101,8 +101,8 @@ figures of the synthesis runs are in `doc/implementation.rst`.
 
 `make pnr` lays out each unit of up to about 40,000 cells whole (ingest,
 sched, wr, cfg). The Jacobi array at N = 8 (about 185,000 cells) and order
-(57,701) are laid out as their largest submodules instead, because a whole
-layout of that size needs more memory than a 24 GB machine has. These are
+(57,701) are laid out as their largest submodules instead, because a layout of
+60,000 cells already needs 18 GB of a 24 GB machine. These are
 the diagonal, off-diagonal and vector PEs and the controller of the array,
 with the widths they have at N = 8, and the source count of order. So far
 only ingest, sched and the Jacobi controller, vector PE and diagonal PE have
