@@ -244,10 +244,16 @@ Implementation
   The figures are taken before placement, with ideal clocks and no wire
   load.
 - The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block. The figure is an estimate. Only wr has been laid out with it,
-  and its own tree was not compared with the budget. Its routed hold slack at
-  the fast corner is 4 ps. The top-level tree must balance every block to the budget, or the
-  budget must be changed and the blocks timed again.
+  of every block. The routed trees of ingest, sched and the
+  Jacobi controller, vector PE and diagonal PE stay inside it at the slow
+  corner (115.7, 135.1, 94.7, 89.8 and 130.9 ps), but sched leaves only
+  15 ps and the diagonal PE 19 ps. The top-level tree must balance every block
+  to the budget, and a larger block may need a larger budget, after which
+  every block must be timed again.
+- Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
+  13.2 ps (Jacobi controller), 11.3 ps (vector PE) and 6.9 ps (diagonal PE), inside the 20 ps hold uncertainty but
+  below the 20 ps margin (``HOLD_SLACK_MARGIN``) that hold repair was asked
+  for. Why repair stops short of it at BC was not looked into.
 - The unit synthesis figures of ingest and cfg in the implementation
   document predate the registered IQ port stage and ``pready``. Synthesized
   alone again, ingest has 2,947 cells and 1,261 ps of slack and cfg 19,641
@@ -263,11 +269,33 @@ Implementation
   instantiations of shared units (steer appears in both the steer and search
   testbenches). They should move into one shared testbench package.
 
-- ``make pnr`` has not completed. Only wr has been laid out (routed, both
-  corners met, no routing violation). drift, cov, rvt, ctx, order, steer, search and the
-  Jacobi array are over the 40,000-cell size at which units are laid out
-  whole, so they need reduced sizes. Routed timing at both corners is
-  therefore not measured.
+- ``make pnr`` has not completed over its list of blocks. ingest, sched and
+  the Jacobi controller (``jac_ctrl``), vector PE (``jac_vpe``) and diagonal
+  PE (``jac_dpe``) are routed and pass every check of
+  ``syn/pnr_report.py``. The other blocks are listed below with the reason.
+- wr has no routed figures from the current flow. Its run was stopped at
+  synthesis for lack of time, so only the earlier layout (both corners met,
+  no routing violation, insertion delay not measured) stands for it.
+- cfg (20,074 cells) was not laid out for lack of time.
+- The Jacobi array at N = 8 (``sdw_jac8_top``, 184,650 cells with the
+  earlier adder map) is too large to lay out whole, so it is laid out as its
+  PE types and its controller. The controller, the vector PE and the diagonal
+  PE were laid out. The off-diagonal PE (8,794 cells) is synthesized as a
+  block but has no layout. Only one of the four
+  off-diagonal PE variants and only the off-diagonal vector PE are defined
+  as blocks.
+- order (57,701 cells) is over the size at which a unit is laid out whole.
+  Its count submodule (``order_count``, 17,363 cells with ``order_log2``) and
+  ``order_log2`` (2,404 cells) are defined as blocks and synthesize, but were
+  not laid out. The other 40,000 or so cells of order are in
+  ``sdw_order`` itself and its output FIFO, so no submodule covers them.
+- drift (108,412 cells), cov (243,235), rvt (88,001) and ctx (127,046) are over
+  the size at which a unit is laid out whole, and no reduced size or
+  submodule block is defined for them, so they have no layout.
+- steer and search were not laid out, because their sizes are changing.
+- ingest needs a utilization of 4% for its 3,395 port bits, so its die is
+  about ten times the area of its logic. Inside the full design its ports
+  are internal nets and the figure does not apply.
 - ``make elab`` takes about four and a half minutes, most of it in flattening
   the full-size Jacobi array.
 - The smoothing mode raised sdw_rvt from 55,452 to 94,943 cells after

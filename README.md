@@ -136,8 +136,18 @@ Python needs NumPy, SciPy and pytest.
 | Coverage of `rtl/` over the 177 cases of `dv/tests.list` | lines 95.8%, branches 95.4%, 41 of 46 cover points hit (5 listed as known shortfalls) | 90%, 90%, every point | `make coverage` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 | Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
-| Layout of wr alone with the block constraints | routed, no routing violation; setup slack 1,006 ps (WC) and 1,467 ps (BC), hold slack 65 ps (WC) and 4 ps (BC) | no negative slack | `make -C syn pnr PNR_BLOCKS=wr` |
+| Layout of ingest, sched and the Jacobi controller, vector PE and diagonal PE alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 687 ps (diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 135 ps (sched, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched jac_ctrl jac_vpe jac_dpe"` |
 
-The misses and their causes are listed in `doc/known_issues.rst`. Only wr
-has been laid out, so `make pnr` over every block has not completed. The
+The misses and their causes are listed in `doc/known_issues.rst`. The
 figures of the synthesis runs are in `doc/implementation.rst`.
+
+`make pnr` lays out each unit of up to about 40,000 cells whole (ingest,
+sched, wr, cfg). The Jacobi array at N = 8 (about 185,000 cells) and order
+(57,701) are laid out as their largest submodules instead, because a layout of
+60,000 cells already needs 18 GB of a 24 GB machine. These are
+the diagonal, off-diagonal and vector PEs and the controller of the array,
+with the widths they have at N = 8, and the source count of order. So far
+only ingest, sched and the Jacobi controller, vector PE and diagonal PE have
+been laid out with the current flow, and `make pnr` over its whole list has not completed. drift,
+cov, rvt and ctx have no layout block yet, and steer and search were not
+laid out because their sizes are changing.
