@@ -134,9 +134,10 @@ Verification
   about 12 minutes on an idle host and 36 minutes on the shared host, so it
   does not fit its 10 minutes. The copy is already shared by the six
   control-plane mutants.
-- Mutant M20 (ranking of two minima of equal cost in search) survives and is
-  listed as a survivor. Search is being rewritten, and the row was not
-  revisited.
+- Mutant M20 (ranking of two coarse minima of equal cost in search)
+  survives and is listed as a survivor. The coarse ranking kept its line
+  when the zoom rule changed, and no case produces two coarse minima of
+  exactly equal cost.
 - The equivalence proofs use SymbiYosys property proofs from reset, not eqy
   or mcy as the requirements name. eqy proves matched partitions from
   arbitrary state, and these mutants differ from the design only in state
@@ -263,11 +264,8 @@ Implementation
 - The area script of ABC maps every unit. Timing after placement may need
   the speed script on the paths with the least slack (drift at 754 ps,
   order at 829 ps).
-- The control-plane testbench takes about 12 minutes to compile in Verilator,
-  which sets most of the test stage's time.
-- The unit testbenches repeat their vector-file readers and their
-  instantiations of shared units (steer appears in both the steer and search
-  testbenches). They should move into one shared testbench package.
+- The steer and search testbenches both instantiate steer, so the steer
+  unit is built twice in every test run.
 
 - ``make pnr`` has not completed over its list of blocks. ingest, sched and
   the Jacobi controller (``jac_ctrl``), vector PE (``jac_vpe``) and diagonal
