@@ -18,7 +18,7 @@ module sdw_fifo #(
     output logic [CNT_W-1:0] count
 );
 
-  T                 mem_q   [DEPTH];
+  T                 mem_q    [DEPTH];
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [CNT_W-1:0] count_q;

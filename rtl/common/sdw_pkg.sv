@@ -237,23 +237,23 @@ package sdw_pkg;
   } sdw_job_desc_t;
 
   typedef enum logic [2:0] {
-    JOB_FREE   = 3'd0,
-    JOB_OPEN   = 3'd1,
-    JOB_RUN    = 3'd2,
-    JOB_SOLVE  = 3'd3,
-    JOB_FINAL  = 3'd4
+    JOB_FREE  = 3'd0,
+    JOB_OPEN  = 3'd1,
+    JOB_RUN   = 3'd2,
+    JOB_SOLVE = 3'd3,
+    JOB_FINAL = 3'd4
   } sdw_job_state_e;
 
   // Job table status, updated by unit events
   typedef struct packed {
-    sdw_job_state_e                state;
-    sdw_status_e                   status;
-    logic                          ctx_restart;
-    logic                          ctx_written;
-    logic                          ctx_lookup;
-    logic [SNAP_W-1:0]             n_snap;
-    logic [COUNT_W-1:0]            count;
-    logic signed [PHASE_W-1:0]     offset_step;
+    sdw_job_state_e            state;
+    sdw_status_e               status;
+    logic                      ctx_restart;
+    logic                      ctx_written;
+    logic                      ctx_lookup;
+    logic [SNAP_W-1:0]         n_snap;
+    logic [COUNT_W-1:0]        count;
+    logic signed [PHASE_W-1:0] offset_step;
   } sdw_job_stat_t;
 
   // Switching map entry
@@ -264,27 +264,27 @@ package sdw_pkg;
 
   // Per-bank tables held in flops
   typedef struct packed {
-    logic [SWEEP_W-1:0]                       sweeps;
-    logic [EL_STEP_W-1:0]                     el_steps;
-    logic                                     smooth;
-    logic [ANT_W-1:0]                         ref_ant;
-    sdw_map_entry_t [N_ANT-1:0]               map;
-    logic [N_HALF-1:0][POS_W-1:0]             pos_x;
-    logic [N_HALF-1:0][POS_W-1:0]             pos_y;
-    logic [SUB_HALF-1:0][POS_W-1:0]           sub_x;
-    logic [SUB_HALF-1:0][POS_W-1:0]           sub_y;
-    logic [N_CHAN-1:0][SCALE_W-1:0]           scale;
+    logic [SWEEP_W-1:0]             sweeps;
+    logic [EL_STEP_W-1:0]           el_steps;
+    logic                           smooth;
+    logic [ANT_W-1:0]               ref_ant;
+    sdw_map_entry_t [N_ANT-1:0]     map;
+    logic [N_HALF-1:0][POS_W-1:0]   pos_x;
+    logic [N_HALF-1:0][POS_W-1:0]   pos_y;
+    logic [SUB_HALF-1:0][POS_W-1:0] sub_x;
+    logic [SUB_HALF-1:0][POS_W-1:0] sub_y;
+    logic [N_CHAN-1:0][SCALE_W-1:0] scale;
   } sdw_bank_tab_t;
 
   // Ingest to drift: one sample or an end-of-packet marker
   typedef struct packed {
-    sdw_job_tag_t          tag;
-    logic                  eop;
-    sdw_status_e           err;
-    logic [SNAP_W-1:0]     n_snap;
-    logic                  ref_smp;
-    logic [SW_IDX_W-1:0]   index;
-    logic [ELEM_W-1:0]     elem;
+    sdw_job_tag_t           tag;
+    logic                   eop;
+    sdw_status_e            err;
+    logic [SNAP_W-1:0]      n_snap;
+    logic                   ref_smp;
+    logic [SW_IDX_W-1:0]    index;
+    logic [ELEM_W-1:0]      elem;
     logic signed [IQ_W-1:0] q;
     logic signed [IQ_W-1:0] i;
   } sdw_ing_smp_t;
@@ -302,11 +302,11 @@ package sdw_pkg;
 
   // Cov to rvt: eight complex upper-triangle entries a beat
   typedef struct packed {
-    sdw_job_tag_t                    tag;
-    logic [MAT_BEAT_W-1:0]           beat;
-    logic                            last;
-    logic signed [EXP_W-1:0]         exponent;
-    logic [SNAP_W-1:0]               n_snap;
+    sdw_job_tag_t                     tag;
+    logic [MAT_BEAT_W-1:0]            beat;
+    logic                             last;
+    logic signed [EXP_W-1:0]          exponent;
+    logic [SNAP_W-1:0]                n_snap;
     logic [MAT_LANES-1:0][MANT_W-1:0] im;
     logic [MAT_LANES-1:0][MANT_W-1:0] re;
   } sdw_cov_beat_t;
@@ -355,12 +355,12 @@ package sdw_pkg;
 
   // Order to search: signal subspace of a solve job
   typedef struct packed {
-    sdw_job_tag_t                                  tag;
-    logic [SRC_W-1:0]                              n_src;
-    logic                                          smooth;
-    logic [SCALE_W-1:0]                            scale;
-    sdw_quality_t                                  quality;
-    logic [MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0]  vec;
+    sdw_job_tag_t                                 tag;
+    logic [SRC_W-1:0]                             n_src;
+    logic                                         smooth;
+    logic [SCALE_W-1:0]                           scale;
+    sdw_quality_t                                 quality;
+    logic [MAX_SRC-1:0][N_ELEM-1:0][SUBVEC_W-1:0] vec;
   } sdw_subspace_t;
 
   // One ranked peak
@@ -372,10 +372,10 @@ package sdw_pkg;
 
   // Search to wr: result of a solve job
   typedef struct packed {
-    sdw_job_tag_t                tag;
-    logic [SRC_W-1:0]            n_src;
-    sdw_quality_t                quality;
-    sdw_peak_t [MAX_SRC-1:0]     peak;
+    sdw_job_tag_t            tag;
+    logic [SRC_W-1:0]        n_src;
+    sdw_quality_t            quality;
+    sdw_peak_t [MAX_SRC-1:0] peak;
   } sdw_result_t;
 
   // Steering vectors between search and steer
@@ -449,7 +449,7 @@ package sdw_pkg;
   } sdw_end_evt_t;
 
   typedef enum logic [1:0] {
-    CTX_EVT_LOOKUP = 2'd0,
+    CTX_EVT_LOOKUP  = 2'd0,
     CTX_EVT_WRITTEN = 2'd1
   } sdw_ctx_evt_kind_e;
 
@@ -463,11 +463,11 @@ package sdw_pkg;
 
   // Ring writer settings and state
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]    base;
-    logic [4:0]               size_log2;
-    logic [RING_W-1:0]        tail;
-    logic [RING_W-1:0]        watermark;
-    logic                     drop_mode;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [4:0]            size_log2;
+    logic [RING_W-1:0]     tail;
+    logic [RING_W-1:0]     watermark;
+    logic                  drop_mode;
   } sdw_ring_cfg_t;
 
   typedef struct packed {
@@ -480,27 +480,27 @@ package sdw_pkg;
 
   // Control from the register file to the job table
   typedef struct packed {
-    logic           enable;
-    logic           drain;
-    logic           abort_pulse;
-    logic           hold;
-    logic           bank_valid;
-    logic           bank;
+    logic               enable;
+    logic               drain;
+    logic               abort_pulse;
+    logic               hold;
+    logic               bank_valid;
+    logic               bank;
     logic [EPOCH_W-1:0] epoch;
-    sdw_job_param_t param;
+    sdw_job_param_t     param;
   } sdw_ctrl_t;
 
   // Job table state reported to the register file
   typedef struct packed {
-    logic                 accepting;
-    logic                 drained;
-    logic                 stopped;
-    logic                 pkt_open;
-    logic [JOB_W:0]       jobs;
-    logic [N_BANKS-1:0]   bank_busy;
-    logic                 granted;
-    logic                 retired;
-    logic                 retired_err;
+    logic               accepting;
+    logic               drained;
+    logic               stopped;
+    logic               pkt_open;
+    logic [JOB_W:0]     jobs;
+    logic [N_BANKS-1:0] bank_busy;
+    logic               granted;
+    logic               retired;
+    logic               retired_err;
   } sdw_sched_stat_t;
 
 endpackage

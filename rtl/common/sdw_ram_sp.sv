@@ -1,16 +1,16 @@
 // Single-port RAM wrapper
 
 module sdw_ram_sp #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32,
+    parameter  int unsigned DEPTH  = 64,
+    parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              ce,
     input  logic              we,
     input  logic [ADDR_W-1:0] addr,
-    input  logic [WIDTH-1:0]  wdata,
-    output logic [WIDTH-1:0]  rdata
+    input  logic [ WIDTH-1:0] wdata,
+    output logic [ WIDTH-1:0] rdata
 );
 
 `ifdef SDW_ASAP7

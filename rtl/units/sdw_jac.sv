@@ -56,7 +56,7 @@ module sdw_jac
   always_ff @(posedge clk) begin
     if (in_fire) begin
       lanes_q <= ctx_jac_beat.val;
-      tag_q   <= ctx_jac_beat.tag;
+      tag_q <= ctx_jac_beat.tag;
       count_q <= ctx_jac_beat.count;
       scale_q <= ctx_jac_beat.scale;
       smooth_q <= cfg_all_tab[sched_all_desc[ctx_jac_beat.tag.slot].bank].smooth;
