@@ -31,6 +31,10 @@ lint:
 	done; \
 	echo "lint: slang sdw with the bound checkers, no implicit nets (a bind to a missing signal fails)"; \
 	slang -q --single-unit rtl/lint/sdw_nettype_none.svh -f rtl/sdw.f -f rtl/sdw_check.f --top sdw_top; \
+	echo "lint: Verible formatting of rtl/"; \
+	for f in $$(find rtl -name '*.sv'); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "lint: $$f is not Verible-formatted"; exit 1; }; \
+	done; \
 	echo "lint: clean"
 
 test: test-model test-sim

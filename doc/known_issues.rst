@@ -99,18 +99,15 @@ Verification
   30. One run passed in 6 minutes 21 seconds, and an earlier one failed
   because the context store's ``prove`` task reached the 600-second limit,
   so a busy host can fail the stage by time-out.
-- Five cover points of ``make coverage`` are not hit and are listed in
+- Two cover points of ``make coverage`` are not hit and are listed in
   ``dv/coverage_shortfalls.list``, so the target prints them as known
-  shortfalls (41 of 46 points hit, lines 95.8%, branches 95.4%):
-  ``c_abort_ingest``, ``c_abort_ctx_lookup`` and ``c_abort_order``, because
-  no case places an abort while ingest holds a packet, while the context
-  store waits for a lookup or while order holds a job,
+  shortfalls (44 of 46 points hit, lines 96.0%, branches 95.4%):
   ``c_evict_read_pending``, because a way read by the job ahead is the most
   recently used of its set and is evicted only if found stale, which no case
   arranges, and ``c_sources_0_smooth``, because no smoothing-mode packet of
   any case has no source.
-- No top-level case writes a ``NO_SOURCE``, ``ACCUMULATED`` or
-  ``ERR_COHERE`` record or runs the ring in drop mode. Those are reached only
+- No top-level case writes a ``NO_SOURCE`` or ``ERR_COHERE`` record or runs
+  the ring in drop mode. Those are reached only
   by the control-plane testbench, whose stand-in writes the statuses itself.
 - The CI time targets (under 30 minutes on 8 cores, under 90 minutes on 2)
   have not been measured. The one measured run of ``make ci`` used three

@@ -643,7 +643,7 @@ stage takes on a job.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage JOBS=2`` on the current design passed all 177 cases and gave:
+``make ci JOBS=8`` (its ``make coverage`` run on 4 cores) on the current design passed all 205 cases and gave:
 
 .. list-table::
    :header-rows: 1
@@ -652,24 +652,27 @@ Coverage results
      - Result
      - Target
    * - Line points of ``rtl/``
-     - 1,525 of 1,592 (95.8%)
+     - 1,589 of 1,656 (96.0%)
      - 90%
    * - Branch points of ``rtl/``
-     - 1,586 of 1,662 (95.4%)
+     - 1,661 of 1,742 (95.4%)
      - 90%
    * - Cover points
-     - 41 of 46 hit. The other 5 are listed as known shortfalls
+     - 44 of 46 hit. The other 2 are listed as known shortfalls
      - every point
 
 Most of the line points that are not hit are the constant functions of
 ``sdw_rvt``, which build its tables during elaboration and never run in
-simulation. The five points that are not hit are ``c_abort_ingest``,
-``c_abort_ctx_lookup``, ``c_abort_order``, ``c_evict_read_pending`` and
+simulation. The two points that are not hit are ``c_evict_read_pending`` and
 ``c_sources_0_smooth``. Their reasons are in ``dv/coverage_shortfalls.list``
-and :doc:`known_issues`. The records of status ``no_source``,
-``accumulated`` and ``err_cohere`` and drop mode are reached only by the
-control-plane testbench, whose stand-in for the data path writes those
-statuses, and not by any top-level case.
+and :doc:`known_issues`. The records of status ``no_source`` and
+``err_cohere`` and drop mode are reached only by the control-plane
+testbench, whose stand-in for the data path writes those statuses, and not
+by any top-level case. ``accumulated`` records are written at the top level
+by ``abort_lookup_edge``, ``iq_spaced_stream`` and ``param_at_grant``. The
+aborts in ingest, in the context lookup and in order are hit by the placed
+aborts of ``abort_at_grant``, ``abort_no_grant`` and ``abort_lookup_edge``
+and, for order, by ``abort_storm``.
 
 The replayed cases of the reconfiguration section place their commits and
 aborts by delays after a TLAST. The cover points show where they landed with
@@ -681,20 +684,22 @@ the CI seeds:
    * - Case and seed
      - Commit and abort points hit
    * - ``epoch_commits`` nominal
-     - ``commit_during_load``, ``commit_jac_busy``, ``commit_before_search``
+     - ``commit_during_load``, ``commit_jac_busy``, ``commit_before_search``,
+       ``commit_record_burst``
    * - ``epoch_commits`` second_walk
-     - ``commit_during_load``, ``commit_jac_busy``, ``commit_record_burst``
+     - ``commit_during_load``, ``commit_jac_busy``, ``commit_before_search``,
+       ``commit_record_burst``
    * - ``epoch_commits_smooth`` nominal
-     - ``commit_during_load``, ``commit_jac_busy``
+     - ``commit_during_load``, ``commit_jac_busy``, ``commit_before_search``
    * - ``smooth_commits`` nominal
      - ``commit_jac_busy``
    * - ``abort_storm`` nominal
-     - ``commit_jac_busy``, ``abort_rvt``, ``abort_ctx_write_back``,
-       ``abort_jac``, ``abort_search``
+     - ``commit_jac_busy``, ``commit_before_search``, ``abort_rvt``,
+       ``abort_ctx_write_back``, ``abort_jac``, ``abort_order``, ``abort_search``
    * - ``abort_storm`` second_walk
-     - ``commit_jac_busy``, ``abort_drift``, ``abort_rvt``,
-       ``abort_ctx_write_back``, ``abort_jac``, ``abort_search``,
-       ``abort_record_burst``
+     - ``commit_jac_busy``, ``commit_before_search``, ``abort_drift``,
+       ``abort_rvt``, ``abort_ctx_merge``, ``abort_ctx_write_back``, ``abort_jac``,
+       ``abort_order``, ``abort_search``, ``abort_record_burst``
    * - ``abort_drain`` nominal
      - ``abort_drift``, ``abort_cov``, ``abort_rvt``, ``abort_ctx_merge``,
        ``abort_ctx_write_back``, ``abort_jac``, ``abort_record_burst``

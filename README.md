@@ -21,7 +21,8 @@ ASAP7 as the reference flow.
 
 ## Features
 
-- AXI4-Stream IQ input with header parse, antenna-switching map, snapshot
+- AXI4-Stream IQ input behind a registered two-beat port stage (no
+  combinational path to `s_axis_tready` or `pready`), with header parse, antenna-switching map, snapshot
   checks and malformed-packet records.
 - Carrier-offset removal: CORDIC estimate from the reference period, refined
   from same-element samples one snapshot apart, then per-channel, per-element
@@ -38,7 +39,9 @@ ASAP7 as the reference flow.
 - Brent-Luk Jacobi array of sign-broadcasting CORDIC PEs (8 diagonal, 28
   off-diagonal, 64 vector PEs), 4 to 8 sweeps, fixed shift schedule.
 - MDL or threshold source count, up to three sources, and a coarse 3-degree
-  search with two 7x7 zooms to 0.1 degree.
+  search over the three lowest minima, each refined by 7x7 zoom windows at
+  0.5 and 0.1 degree that re-centre on a border best point, ranked with a
+  5-degree minimum separation.
 - Two configuration banks loaded over AXI4 and committed as epochs between
   packets, drain and abort, and a ring writer with stall or drop modes.
 
@@ -71,74 +74,62 @@ every other target as one:
 | Target | Checks | Cores |
 | --- | --- | --- |
 | `make coverage` | every case of `dv/tests.list` with line, branch and cover-point coverage (this is CI's test run), then 90% of lines and branches and every cover point | half |
-| `make mutants` | the mutant table of `dv/mutants` | three eighths |
+| `make mutants` | the mutant table of `dv/mutants` (deliberate test bugs, each planted in a copy) and the equivalence proofs of its waived rows | three eighths |
 | `make elab` | Yosys elaboration: no latch, loop, undriven or multiply driven net | one |
-| `make formal` | SymbiYosys | one |
+| `make formal` | the SymbiYosys proofs of `formal/proofs.list` | one |
 | `make use-case-1-ci` | 40 use case 1 packets through the RTL, scored against MUSIC, on the coverage run's top-level testbench | one |
 | `make test-model` | the model's self-tests | one |
-| `make lint` | Verilator `-Wall` and slang on each shipped build | one |
+| `make lint` | Verilator `-Wall` and slang on each shipped build, and slang on the design with every bound checker and implicit nets off | one |
 
 A target waits until its cores are free, so no more than `JOBS` processes
 run at once. `make test` runs the model's self-tests and every case without
-coverage, as CI did before. Other targets: `make use-case-1`,
-`make use-case-1-rtl` and `make use-case-4` (accuracy), `make use-case-3`
-(2,000 packets of 256 tags through the RTL), `make model` (Murphi models,
-outside CI), `make synth` and `make pnr` (OpenROAD flow, outside CI).
+coverage. A case listed in `dv/known_failures.list`, or a cover point listed
+in `dv/coverage_shortfalls.list`, runs and is reported but does not fail the
+run; each is also in `doc/known_issues.rst`.
 
-CI must finish within 120 minutes, and `make ci` is meant to take under 30
-minutes on 8 cores and under 90 minutes on 2. Neither of those two figures
-has been measured yet. The one measured run, `make ci JOBS=3` on the shared
-8-core host while other jobs held its load average near 25, was made before
-the last changes to the cover checkers and to the mutant share, and took 64 minutes
-of wall time and 56 minutes of CPU time (user and system, from
-`/usr/bin/time`). From the CPU time alone, a run on 2 cores needs at least
-28 minutes. For comparison, every case without coverage
-(`python3 dv/run_tests.py --jobs 3`) took 6 minutes later, with the host's
-load average near 8. The targets of the `make ci` run took:
-
-| Target | Cores | Minutes |
-| --- | --- | --- |
-| `make coverage` (11 builds 32 minutes, 177 cases 26 minutes, summed over its 2 cores) | 2 | 28.9 |
-| `make mutants` (30 rows, one build and one case each) | 1 | 64.3 |
-| `make formal` | 1 | 3.7 |
-| `make test-model` | 1 | 2.6 |
-| `make elab` | 1 | 1.3 |
-| `make use-case-1-ci` (on the coverage run's testbench) | 1 | 1.2 |
-| `make lint` | 1 | 0.5 |
-
-Before these changes CI ran every target one after the other and took 34
-minutes on an 8-core machine. The control-plane testbench then took 14
-minutes of CPU time to compile, because Verilator inlines every task at each
-call, which put the whole case sequence in one C++ function of 139,000 lines.
-It was built nine times in each run (once for the tests and once for each of
-the eight control-plane mutants). With the bus, table and ring helpers moved
-into their own processes it compiles in 1.5 minutes. CI also built the
-top-level testbench twice and ran nine rows of `dv/tests.list` twice.
+Targets outside CI: `make use-case-1`, `make use-case-1-rtl`,
+`make use-case-4` and `make use-case-4-rtl` (accuracy), `make use-case-3`
+(2,000 packets of 256 tags through the RTL), `make epoch-wrap` (65,536
+commits through the RTL and a wrap of the epoch with jobs in flight, about
+60 million cycles), `make model` (Murphi models), `make synth` and
+`make pnr` (OpenROAD flow).
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
-Python needs NumPy, SciPy and pytest.
+Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 
 ## Measured results
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Latency, last IQ beat to record write response, one packet | 4,461 cycles | 14,000 | `make test` (top single_packet) |
-| Latency, four packets back to back from idle | 12,443 cycles max | 14,000 | `make test` (top four_back_to_back) |
-| Latency, steady stream of 12 packets with repeated tags | 12,526 cycles max | 14,000 | `make test` (top steady_stream) |
-| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 12,447 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
-| Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make test` (jac cases) |
-| Search at three sources with the full field of view | 1,312 cycles | 1,400 budget | `make test` (search cases) |
+| Latency, last IQ beat to record write response, one packet | 5,577 cycles | 14,000 | `make ci` (top single_packet) |
+| Latency, four packets back to back from idle | 13,605 cycles max | 14,000 | `make ci` (top four_back_to_back) |
+| Latency, steady stream of 12 packets with repeated tags | 13,576 cycles max | 14,000 | `make ci` (top steady_stream) |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 13,530 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
+| Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,447 cycles (2,521 counted for every window at its bound) | 2,600 budget | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% within 0.25 degree of MUSIC | 98% | `make use-case-1` |
-| Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree (raw azimuth at 10 degrees and more: 99.95%), latency 12,448 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
+| Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree, latency 13,563 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `python3 dv/accuracy/use_case_1.py --cte mixed --count 300 --seed-name mixed_length_walk` (see known issues) |
-| Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make test` (top epoch_commits, epoch_commits_smooth) |
-| Coverage of `rtl/` over the 177 cases of `dv/tests.list` | lines 95.8%, branches 95.4%, 41 of 46 cover points hit (5 listed as known shortfalls) | 90%, 90%, every point | `make coverage` |
+| Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
+| Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
+| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets | 86.8% (434) with both paths within 1 degree of MUSIC, missed; through the RTL every source count and ranked peak equal to the model | 90% | `make use-case-4`, `make use-case-4-rtl` |
+| IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 501 cycles refused inside packets 2 to 4, missed (a known failure) | no refused beat inside a packet while a job entry is free | `make ci` (top iq_throughput) |
+| Coverage of `rtl/` over the 205 cases of `dv/tests.list` | lines 96.0%, branches 95.4%, 44 of 46 cover points hit (2 listed as known shortfalls) | 90%, 90%, every point | `make coverage` |
+| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 25 killed, 2 waived (proved equivalent), 3 listed survivors (one of them proved equivalent) | every fault killed, at most two waived | `make mutants` |
+| Proofs: read-modify-write order (depth 48 in CI, 112 by hand), one record per packet, one epoch per job and ring pointers (depth 40), Jacobi completion (unbounded) | every property passes at its depth | each property proved at a stated depth | `make formal` |
+| CI on 8 cores, fresh clone | 6.5 minutes | under 30 minutes | `make ci JOBS=8` |
+| CI on 2 cores, fresh clone, empty HOME | CI2_FIGURE | under 90 minutes | `taskset -c 0,1 bash .ci/run` |
+| Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement) | 530,856 cells together (190,505 and 340,351), slack 1,166 and 781 ps | 550,000 cells, 2,500 ps | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
-| Full design, hierarchical synthesis with jac at N = 16 | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
+| Full design, hierarchical synthesis with jac at N = 16, before steer and search were resized | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
 | Layout of ingest, sched and the Jacobi controller, vector PE and diagonal PE alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 687 ps (diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 135 ps (sched, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched jac_ctrl jac_vpe jac_dpe"` |
 
-The misses and their causes are listed in `doc/known_issues.rst`. The
+The 8-core CI figure was taken on the shared development host with a
+`make use-case-3` run beside it. `make synth` has not been run again since
+steer and search were resized, so the full-design figure above is the one
+before; the unit runs give about 1.65 million cells for the whole design
+now. The misses and their causes are listed in `doc/known_issues.rst`. The
 figures of the synthesis runs are in `doc/implementation.rst`.
 
 `make pnr` lays out each unit of up to about 40,000 cells whole (ingest,
@@ -148,6 +139,6 @@ sched, wr, cfg). The Jacobi array at N = 8 (about 185,000 cells) and order
 the diagonal, off-diagonal and vector PEs and the controller of the array,
 with the widths they have at N = 8, and the source count of order. So far
 only ingest, sched and the Jacobi controller, vector PE and diagonal PE have
-been laid out with the current flow, and `make pnr` over its whole list has not completed. drift,
-cov, rvt and ctx have no layout block yet, and steer and search were not
-laid out because their sizes are changing.
+been laid out with the current flow, and `make pnr` over its whole list has
+not completed. drift, cov, rvt and ctx have no layout block yet, and steer
+and search have not been laid out since their resizing.
