@@ -109,10 +109,10 @@ Verification
 - No top-level case writes a ``NO_SOURCE`` or ``ERR_COHERE`` record or runs
   the ring in drop mode. Those are reached only
   by the control-plane testbench, whose stand-in writes the statuses itself.
-- The CI time targets (under 30 minutes on 8 cores, under 90 minutes on 2)
-  have not been measured. The one measured run of ``make ci`` used three
-  jobs on a shared, loaded host and took 64 minutes, 56 minutes of it CPU
-  time. The mutant table alone took all 64 minutes on its one core.
+- The CI times (6.5 minutes on 8 cores, 27.2 minutes on two with
+  ``taskset -c 0,1``) were measured on the shared development host, not on
+  an idle one. On two cores ``make coverage`` runs on one core for the whole
+  run, because the core shares are fixed when each target starts.
 - The pipeline ordering model (``formal/murphi/ctx_pipe.m``) takes 238 to
   265 s on the shared host, close to the run script's limit of 300 s, so a
   run on a busier host can fail by time-out.
@@ -127,10 +127,6 @@ Verification
 - Mutant M27 changes ``prdata`` only in the response of a write, which the
   interface specification and APB4 leave undefined, so no test can expect a
   value there. It is not proved equivalent and is listed as a survivor.
-- The mutant stage takes as long as the build of its control-plane copy,
-  about 12 minutes on an idle host and 36 minutes on the shared host, so it
-  does not fit its 10 minutes. The copy is already shared by the six
-  control-plane mutants.
 - Mutant M20 (ranking of two coarse minima of equal cost in search)
   survives and is listed as a survivor. The coarse ranking kept its line
   when the zoom rule changed, and no case produces two coarse minima of

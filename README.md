@@ -119,14 +119,14 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 25 killed, 2 waived (proved equivalent), 3 listed survivors (one of them proved equivalent) | every fault killed, at most two waived | `make mutants` |
 | Proofs: read-modify-write order (depth 48 in CI, 112 by hand), one record per packet, one epoch per job and ring pointers (depth 40), Jacobi completion (unbounded) | every property passes at its depth | each property proved at a stated depth | `make formal` |
 | CI on 8 cores, fresh clone | 6.5 minutes | under 30 minutes | `make ci JOBS=8` |
-| CI on 2 cores, fresh clone, empty HOME | CI2_FIGURE | under 90 minutes | `taskset -c 0,1 bash .ci/run` |
+| CI on 2 cores, fresh clone, empty HOME | 27.2 minutes (coverage on one core 27.2, mutants on the other 8.1) | under 90 minutes | `taskset -c 0,1 bash .ci/run` |
 | Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement) | 530,856 cells together (190,505 and 340,351), slack 1,166 and 781 ps | 550,000 cells, 2,500 ps | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (see doc/implementation.rst) |
 | Full design, hierarchical synthesis with jac at N = 16, before steer and search were resized | 2,150,018 cells, 297,337 um^2, worst slack 949 ps, no failing path | 2,500 ps | `make synth` |
 | Layout of ingest, sched and the Jacobi controller, vector PE and diagonal PE alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 687 ps (diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 135 ps (sched, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched jac_ctrl jac_vpe jac_dpe"` |
 
-The 8-core CI figure was taken on the shared development host with a
-`make use-case-3` run beside it. `make synth` has not been run again since
+Both CI figures were taken on the shared development host, the 8-core one
+with a `make use-case-3` run beside it. `make synth` has not been run again since
 steer and search were resized, so the full-design figure above is the one
 before; the unit runs give about 1.65 million cells for the whole design
 now. The misses and their causes are listed in `doc/known_issues.rst`. The
