@@ -27,7 +27,16 @@ Accuracy
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6
   of 200 two-path and three-path packets at 20 dB, 6 of 120 at 10 dB and
-  none of 80 at 30 dB.
+  none of 80 at 30 dB. The refinement cannot solve these packets (drift
+  specification, section Coherence errors of coherent paths,
+  ``dv/unit/drift/coherence_study.py``). With the check ignored it picks the
+  right whole turn in 4 of the 17 and solves 7 others with a wrong turn, and
+  no figure of its cost tells the two groups apart. With the true turn only
+  4 of the 17 have both paths within 1 degree of MUSIC.
+- Three of the 483 use case 4 packets that pass the coherence check, with a
+  coherence of 0.54 to 0.68, get a wrong whole turn from the refinement and
+  miss. They miss with the true turn as well
+  (``dv/unit/drift/coherence_study.py``).
 - In smoothing mode even double-precision MUSIC has both paths within 1 degree
   of the true directions in only 67.8% of the use case 4 packets, because the
   3x3 subarray spans two element spacings where the array spans three. The
@@ -101,9 +110,12 @@ Verification
   refused beat while their records are dropped.
 - The noise-only packets of ``top no_source`` and ``no_source_smooth`` pass
   drift only because the cases set ``COHERENCE_MIN`` to 0 and
-  ``OFFSET_MAX`` to 0xFFFF, since noise in the reference samples fails the
-  coherence check at the reset value. No top-level case has an MDL
-  no-source record under the reset parameters, which needs a clean
+  ``OFFSET_MAX`` to 0xFFFF, since noise in the reference samples mostly
+  fails the coherence check at the reset value. Of 100 noise-only packets
+  of the use case 4 shape, 4 pass the coherence check and 2 of them also
+  the offset check (``dv/unit/drift/coherence_study.py``). Those 2 reach
+  the source count, which was not run on them. No top-level case has an
+  MDL no-source record under the reset parameters, which needs a clean
   reference period and switched samples that show no source.
 - The stress cases (``top stress``) leave out drop mode, write and read error
   responses, parameter writes while jobs are in flight, rings of more than

@@ -408,6 +408,65 @@ is switched late in the snapshot (``p0`` from 12 to 14 with 1 us slots, 13 to
 packets within 1 degree at 10 dB, and at least 95.8 % at 15 dB and above. You
 should place the reference antenna early in the switching order.
 
+Coherence errors of coherent paths
+----------------------------------
+
+Two coherent paths of equal power can cancel at the reference antenna. The
+reference samples then fail the coherence check while the pairs one snapshot
+apart stay strong, and the packet leaves drift as a marker with
+``ST_ERR_COHERE``. The refinement is not used to solve such a packet, because
+it cannot choose the whole turn without a sound reference. Every measurement
+of the whole turn comes from the reference antenna, through the reference
+estimate (term ``c1``) and through the bridge, which uses that antenna's own
+switched samples (term ``c2``). The cancellation weakens both, and the other
+elements give the step only modulo one turn over ``Ls``.
+
+This was measured with ``dv/unit/drift/coherence_study.py`` on the 500
+use case 4 packets (two equal coherent paths 25 degrees apart at 20 dB, four
+snapshots of 1 us slots, smoothing bank). 17 of them fail the check, with a
+coherence of 0.20 to 0.48 against the limit of 0.5. Each of the 17 was solved
+by the bit-true model with the step of each turn choice below, with the check
+disabled, and judged against MUSIC as in the use case 4 acceptance.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Choice of the whole turn
+     - Right turn
+     - Both paths within 1 degree
+   * - Step 6 as specified
+     - 4 of 17
+     - 4 of 17
+   * - Cost of step 6 over every turn within ``OFFSET_MAX``
+     - 4 of 17
+     - 4 of 17
+   * - Bridge term alone over every turn within ``OFFSET_MAX``
+     - 2 of 17
+     - 0 of 17
+   * - True turn
+     - 17 of 17
+     - 4 of 17
+
+The reference estimate of these packets is off by a median of 2.3 turns over
+``Ls`` and by up to 19.5, so the true turn is among the five candidates in
+only 9 of the 17. The 13 wrong turns of step 6 give 6 offset errors and 7
+solved records with wrong angles. The ratio of the second-lowest to the
+lowest cost does not tell the two groups apart (1.2 to 42 for the right
+turns, 1.2 to 224 for the wrong ones), so a quality flag could not mark the
+solves to trust. Solving these packets would turn 7 error records into wrong
+fixes to gain 4 fixes. Even the true turn brings only 4 of the 17 within
+1 degree, because the later stages miss the others (7 of the 13 report three
+sources), so no turn choice can lift use case 4 above 438 of 500 packets.
+
+The wider choices would not help the packets that pass the check either. On
+the 483 use case 4 packets and on the 309 refined packets among 400 of use
+case 1 (200 of 20 x 8 us and 200 of mixed shapes), the cost of step 6 over
+every turn within ``OFFSET_MAX`` picks the same turn as step 6 in every
+packet. The bridge term alone changes the choice in 23 and 25 packets, to a
+wrong turn in all but one. Noise-only packets are not the obstacle. The pair coherence (the
+magnitude of ``w`` against the switched power) of 100 such packets stays at
+or below 0.27, against 0.988 or more for the 17.
+
 Buffers and cycle behaviour
 ---------------------------
 
