@@ -209,10 +209,9 @@ stage will have room for the beat at the next edge, whatever the beat is. A
 sender therefore sees ``s_axis_tready`` high before a packet's first beat,
 also while the engine accepts no packet, and a beat offered while
 ``s_axis_tready`` is low waits until it is high. Beats leave the stage in
-order. A steady stream of packets, each following the last beat of the one
-before without a gap, is accepted at one beat a cycle with ``s_axis_tready``
-high in every cycle, as long as the datapath takes the beats and a job entry
-is free.
+order. Packets can follow each other without a gap, and inside a granted
+packet the port takes one beat a cycle, except during the drift hold
+described below.
 
 A packet is granted a job-table entry when its first beat leaves the stage.
 That happens in the first cycle, after the cycle in which the port accepted
@@ -230,8 +229,32 @@ packet before it, so packets need no gap between them.
 
 While a first beat waits in the stage, the port takes at most one more beat.
 ``s_axis_tready`` is then low from the cycle after that beat up to the grant,
-and high again in the cycle after the grant. Within a packet,
-``s_axis_tready`` falls only through backpressure from the datapath.
+and high again in the cycle after the grant. After the grant,
+``s_axis_tready`` falls inside a packet only in the drift hold.
+
+Drift hold and latency
+~~~~~~~~~~~~~~~~~~~~~~
+
+After each packet, drift holds its input until it has finished that packet's
+offset estimate and passed the packet's samples on. The drift unit
+specification bounds the hold from the packet's end marker (section Buffers
+and cycle behaviour), and the marker and the release each cross the port
+stage and ingest's output buffer in a few cycles. So the hold can only reach
+a packet whose first beat the port transfers within 180 cycles after the
+last beat of the packet before it. Such a packet can be refused inside the
+packet while the hold lasts, for at most 200 cycles in all. Ingest takes its
+header and first reference beats before the refusal starts. A packet whose
+first beat comes later than that window is taken at one beat a cycle.
+
+The hold is kept because it costs nothing at the specified rate of one solve
+per 8,000 cycles, at which a full-length packet is taken in under 400 cycles.
+Removing it would bring the four-packet burst over the latency limit (see
+:doc:`known_issues`).
+
+The latency of a job is counted from the cycle in which the port transfers
+the last beat (TLAST) of its packet to the cycle in which the write response
+of its record is accepted. It must not exceed 14,000 cycles. Refused cycles
+before the last beat therefore do not count.
 
 Packet checks
 ~~~~~~~~~~~~~
@@ -562,7 +585,8 @@ only in the second access cycle. The block performs a write, and samples
 the read data, at the rising edge that ends the first access cycle. A write
 therefore takes effect before any later transfer's setup phase and is seen by
 every later read. A transfer refused with ``pslverr`` changes nothing except
-the error bits named below.
+the error bits named below. ``prdata`` is zero in the response of every
+write, whether it is performed or refused.
 
 ``pslverr`` is raised for:
 

@@ -426,9 +426,12 @@ search. The drift event follows the input marker by at most 107 cycles
 (measured in ``tb_drift``), and the samples then enter the pipeline at one a
 cycle, so a four-snapshot job's marker leaves about 200 cycles after the input
 marker when cov does not stall. Drift holds ingest from the marker until its
-own marker has entered the de-rotation pipeline, so a packet that follows
-another without a gap is refused for most of that time. The hold and what
-it would take to remove it are listed in :doc:`../known_issues`.
+own marker has entered the de-rotation pipeline, at most 172 cycles after the
+input marker (107 to the event, then up to 64 samples and the marker at one a
+cycle), so a packet that follows another without a gap is refused for most of
+that time. The interface specification states the rule this gives at the IQ
+port (section Drift hold and latency), and :doc:`../known_issues` says what it
+would take to remove the hold.
 
 Abort and reset
 ---------------

@@ -833,6 +833,16 @@ module tb_top;
   int unsigned     first_stall_beat = 0;
   longint unsigned first_stall_cycle = 0;
 
+  // Refusals of each packet against the drift hold of the packet before it
+  logic            last_beat_seen = 1'b0;
+  longint unsigned last_beat_cycle = 0;
+  longint          packet_gap = -1;
+  longint unsigned packet_refused = 0;
+  int unsigned     packet_first_refused_beat = 0;
+  longint          drift_hold_gap[$];
+  longint unsigned drift_hold_refused[$];
+  int unsigned     drift_hold_beat[$];
+
   always @(negedge clk) begin
     if (!rst_n) begin
       port_beat    = 0;
@@ -841,6 +851,7 @@ module tb_top;
       guard_on     = 1'b1;
       guard_start  = 0;
       guard_end    = 0;
+      last_beat_seen = 1'b0;
     end else if (tb_ready) begin
       // Count stalls inside packets and at first beats
       if (s_axis_tvalid && !s_axis_tready) begin
@@ -850,8 +861,25 @@ module tb_top;
             first_stall_cycle = cycle;
           end
           packet_stalls++;
+          if (packet_refused == 0) packet_first_refused_beat = port_beat;
+          packet_refused++;
         end else begin
           boundary_stalls++;
+        end
+      end
+
+      // Close each packet with its distance from the last beat before it
+      if (s_axis_tvalid && s_axis_tready) begin
+        if (port_beat == 0) begin
+          packet_gap     = last_beat_seen ? longint'(cycle - last_beat_cycle) : -1;
+          packet_refused = 0;
+        end
+        if (s_axis_tlast) begin
+          drift_hold_gap.push_back(packet_gap);
+          drift_hold_refused.push_back(packet_refused);
+          drift_hold_beat.push_back(packet_first_refused_beat);
+          last_beat_seen  = 1'b1;
+          last_beat_cycle = cycle;
         end
       end
 
@@ -889,6 +917,20 @@ module tb_top;
           guard_end   = 0;
         end
         if (paddr == REG_CTRL && pwdata[0] && guard_on && guard_end == 0) guard_end = cycle + 1;
+      end
+    end
+  end
+
+  // Check that every write response carries PRDATA zero
+  longint unsigned write_responses = 0;
+
+  always @(negedge clk) begin
+    if (tb_ready && psel && penable && pwrite && pready) begin
+      write_responses++;
+      if (prdata !== '0) begin
+        $display("TEST FAILED top %s: write response to %h carries PRDATA %h at cycle %0d", vec_dir,
+                 paddr, prdata, cycle);
+        $fatal(1);
       end
     end
   end
@@ -1205,6 +1247,33 @@ module tb_top;
     end
   endtask
 
+  // Allow refusals inside a packet only in the drift hold window after the packet before it
+  task automatic hold_check(input longint unsigned beats, input longint unsigned window,
+                            input longint unsigned limit);
+    longint unsigned refused_total = 0;
+    longint unsigned refused_max = 0;
+    int unsigned held = 0;
+    int unsigned outside = 0;
+    int unsigned over = 0;
+    for (int i = 0; i < drift_hold_gap.size(); i++) begin
+      refused_total += drift_hold_refused[i];
+      if (drift_hold_refused[i] > refused_max) refused_max = drift_hold_refused[i];
+      if (drift_hold_refused[i] == 0) continue;
+      held++;
+      $display("top: packet %0d of the group refused for %0d cycles from beat %0d, first beat %0d cycles after the last beat before it",
+               i + 1, drift_hold_refused[i], drift_hold_beat[i], drift_hold_gap[i]);
+      if (drift_hold_gap[i] < 0 || drift_hold_gap[i] > longint'(window)) outside++;
+      if (drift_hold_refused[i] > limit) over++;
+    end
+    $display("top: %0d beats in %0d packets, %0d refused cycles inside %0d packets (at most %0d in one), %0d at first beats",
+             stream_beats, drift_hold_gap.size(), refused_total, held, refused_max, boundary_stalls);
+    if (stream_beats < beats || boundary_stalls != 0 || outside != 0 || over != 0) begin
+      $display("TEST FAILED top %s: %0d beats (at least %0d wanted), %0d refused first beats, %0d packets refused outside the %0d-cycle hold window, %0d refused for more than %0d cycles",
+               vec_dir, stream_beats, beats, boundary_stalls, outside, window, over, limit);
+      $fatal(1);
+    end
+  endtask
+
   // Command script
   task automatic run_commands();
     int fd;
@@ -1215,6 +1284,8 @@ module tb_top;
     logic [APB_DATA_W-1:0] data;
     longint unsigned count;
     longint unsigned start;
+    longint unsigned window;
+    longint unsigned hold_limit;
     int offset;
     int line_no;
     fd = $fopen({vec_dir, "/cmd.txt"}, "r");
@@ -1370,6 +1441,14 @@ module tb_top;
           packet_stalls = 0;
           boundary_stalls = 0;
           stream_beats = 0;
+          drift_hold_gap.delete();
+          drift_hold_refused.delete();
+          drift_hold_beat.delete();
+        end
+        "hold_check": begin
+          if ($fscanf(fd, "%d %d %d", count, window, hold_limit) != 3)
+            $fatal(1, "TEST FAILED top: hold_check on line %0d needs beats, window and limit", line_no);
+          hold_check(count, window, hold_limit);
         end
         "stalls_check": begin
           void'($fscanf(fd, "%d", count));
@@ -1519,6 +1598,7 @@ module tb_top;
     end
     if (event_fd != 0) $fclose(event_fd);
     $display("top: ingest stalled for %0d cycles", ingest_stall_cycles);
+    $display("top: %0d write responses, each with PRDATA zero", write_responses);
 
     // Check that every context write-back was seen
     if (ctx_writes_expected != 0) begin

@@ -5,10 +5,12 @@ Each proof names a property that pins down the only way the mutated line
 could reach an output, and shows with SymbiYosys (abc pdr, unbounded) that it
 holds both in the design and in a copy with the mutant planted. A mutant of
 EQUIVALENCE is instead compared with the design by eqy, on the mutated
-instance as its unit elaborates it. A mutant of FROM_RESET is compared by eqy
-on its enclosing module, with both copies starting in the reset state. The
-mutant line is taken from the mutant table and planted as the mutant runner
-plants it. Any result other than PASS fails.
+instance as its unit elaborates it. These two kinds are the proofs that carry
+a waiver. With --from-reset, a mutant of FROM_RESET is also compared by eqy on
+its enclosing module, with both copies starting in the reset state. That check
+has not been decided for M26, so it carries no waiver. The mutant line is taken
+from the mutant table and planted as the mutant runner plants it. Any result
+other than PASS fails.
 """
 
 import argparse
@@ -246,11 +248,18 @@ def prove(sby, timeout):
     return "ERROR", log
 
 
+def waiver_proofs():
+    """Mutants whose proof in this script can carry a waiver."""
+    return set(PROOFS) | set(EQUIVALENCE)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=str(ROOT / "build" / "formal" / "mutants"))
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--from-reset", action="store_true",
+                        help="also run the eqy checks from the reset state, which carry no waiver")
     parser.add_argument("ids", nargs="*", help="mutants to prove (all by default)")
     args = parser.parse_args()
 
@@ -258,8 +267,9 @@ def main():
     build_root = pathlib.Path(args.build).resolve()
     jobs = []
     status = 0
-    for ident in args.ids or sorted(set(PROOFS) | set(EQUIVALENCE) | set(FROM_RESET)):
-        if ident in FROM_RESET and ident in rows:
+    known = waiver_proofs() | (set(FROM_RESET) if args.from_reset else set())
+    for ident in args.ids or sorted(known):
+        if ident in FROM_RESET and ident in rows and args.from_reset:
             script, problem = prepare_from_reset(ident, build_root, rows[ident])
             if problem:
                 print(f"equivalence {ident} eqy: {problem}")

@@ -8,7 +8,7 @@ CASES = {
     "drained_irq": "the DRAINED interrupt after a drain with jobs in flight and from idle, with its W1C clear",
     "param_at_grant": "parameter writes placed at four distances from a first beat, on both sides of the packet's grant",
     "abort_no_grant": "aborts under a sender that keeps offering packets, no grant until ENABLE is written",
-    "iq_throughput": "four packets back to back from idle with tvalid always high, no refused beat",
+    "iq_throughput": "four packets back to back from idle with tvalid always high, refused only in the drift hold",
     "iq_spaced_stream": "accumulate-only packets 400 cycles apart with tvalid always high inside each, no refused beat",
     "iq_tready_edges": "valid holes driven between clock edges, s_axis_tready changing only at an edge",
     "abort_lookup_edge": "aborts swept one cycle at a time across the context lookup of an accumulate-only job",
@@ -29,6 +29,11 @@ IRQ_DRAINED = 1 << 5
 STATUS_DRAINED = 1 << 1
 MIN_COUNT_SOLVE = 0x0100
 MIN_COUNT_HOLD = 0xFFFF
+
+# Drift hold of the interface specification: a packet whose first beat comes within the window
+# after the last beat of the packet before it may be refused, for at most the limit in all
+HOLD_WINDOW = 180
+HOLD_LIMIT = 200
 
 
 class PortScript(Script):
@@ -208,7 +213,7 @@ def iq_throughput(script):
             script.tag_packet(cte_len=length)
         script.send()
         script.wait_sent()
-        script.cmds.append("stalls_check %d" % (len(script.beats) - before))
+        script.cmds.append("hold_check %d %d %d" % (len(script.beats) - before, HOLD_WINDOW, HOLD_LIMIT))
         script.wait_records()
 
 

@@ -6,12 +6,13 @@ import os
 import numpy as np
 
 from . import control, drift, pack, rng
-from .vectors_top import REG, Script, malformed
+from .vectors_top import PARAM_FIELD, REG, RING_BASE, Script, malformed
 from .vectors_top_epochs import BankConfig, tag_pool
 
 CASES = {
     "no_source": "noise-only packets and a threshold-mode count of zero in a plain bank, between solved packets",
     "no_source_smooth": "noise-only packets and a threshold-mode count of zero in a smoothing bank",
+    "no_source_reset": "MDL no-source records with every parameter register at its reset value",
     "coherence_error": "reference samples of independent phase, two paths cancelling at the reference antenna, "
                        "the COHERENCE_MIN boundary and the order of the drift checks",
     "drop_mode": "a four-record ring in drop mode with no consumer, switches between stall and drop, "
@@ -37,6 +38,9 @@ NOISE_SIGMA = 3000.0
 REF_BEATS = range(3, 11)
 NOISE_STATUS = ("ST_NO_SOURCE", "ST_OK")
 NOISE_NO_SOURCE_MIN = 4
+RESET_NO_SOURCE_MIN = 3
+# Carrier offset of the reset case, kept small so that a step refined from noise stays inside OFFSET_MAX
+RESET_OFFSET_RANGE = 0.02
 
 
 class StatusScript(Script):
@@ -52,9 +56,19 @@ class StatusScript(Script):
         self.next_tag = 0
         self.timestamp = 5000
         self.intent = []
+        self.no_source_min = NOISE_NO_SOURCE_MIN
 
     def start(self, consumer=64):
         self.setup(consumer=consumer)
+        self.load_commit(0, self.bank)
+        self.enable()
+
+    def start_from_reset(self, consumer=64):
+        """Ring, bank and ENABLE only, so every parameter keeps its reset value."""
+        self.write("RING_BASE_LO", RING_BASE & 0xFFFFFFFF)
+        self.write("RING_BASE_HI", RING_BASE >> 32)
+        self.write("RING_SIZE", self.ring_log2)
+        self.cmds.append("consumer %d" % consumer)
         self.load_commit(0, self.bank)
         self.enable()
 
@@ -122,6 +136,15 @@ def iq_values(tdata):
     i_value, q_value = tdata & 0xFFFF, tdata >> 16
     return (i_value - 0x10000 if i_value & 0x8000 else i_value,
             q_value - 0x10000 if q_value & 0x8000 else q_value)
+
+
+def noise_switched(beats, generator, sigma=NOISE_SIGMA):
+    """The packet with its header and reference samples kept and every switched sample white noise."""
+    out = list(beats[:11])
+    for tdata, tuser, tlast in beats[11:]:
+        i_value, q_value = np.clip(np.round(sigma * generator.standard_normal(2)), -32000, 32000)
+        out.append((iq_word(i_value, q_value), tuser, tlast))
+    return out
 
 
 def noise_only(beats, generator, sigma=NOISE_SIGMA):
@@ -229,9 +252,9 @@ def check_records(script):
     if noise:
         empty = noise.count(ST["ST_NO_SOURCE"])
         print("%s: %d of %d noise-only packets without a source" % (script.name, empty, len(noise)))
-        if empty < NOISE_NO_SOURCE_MIN:
+        if empty < script.no_source_min:
             raise RuntimeError("only %d noise-only packets without a source, %d needed" % (
-                empty, NOISE_NO_SOURCE_MIN))
+                empty, script.no_source_min))
 
 
 def error_count(script):
@@ -281,6 +304,28 @@ def no_source(script):
     script.engine.set_param(src_threshold=0)
     script.read("REC_COUNT", len(script.entries))
     script.read("ERR_COUNT", 0)
+
+
+def no_source_reset(script):
+    """Noise in the switched samples only, so the reference passes drift under its reset limits."""
+    script.start_from_reset()
+    script.read("CTRL", CTRL_ENABLE)
+    for register, name in PARAM_FIELD.items():
+        script.read(register, control.RESET_PARAM[name])
+
+    # Send switched noise behind a clean reference at every snapshot count, a tag twice
+    script.note("switched samples of noise behind a clean reference, reset parameters")
+    repeated = script.new_tag()
+    for cte_len, slot_us, tag in ((20, 1, None), (14, 1, repeated), (6, 1, None), (20, 2, None),
+                                  (20, 1, repeated)):
+        cte = script.draw(tag, cte_len=cte_len, slot_us=slot_us, offset_range=RESET_OFFSET_RANGE)
+        script.send_packet(noise_switched(cte.beats, script.generator), NOISE_STATUS)
+    script.send_packet(script.draw().beats, "ST_OK")
+    script.send()
+    script.wait_records()
+    script.read("REC_COUNT", len(script.entries))
+    script.read("ERR_COUNT", 0)
+    script.no_source_min = RESET_NO_SOURCE_MIN
 
 
 def coherence_error(script):
@@ -459,6 +504,8 @@ def write(case, out_dir, seed):
     script.dropped = 0
     if case in ("no_source", "no_source_smooth"):
         no_source(script)
+    elif case == "no_source_reset":
+        no_source_reset(script)
     elif case == "coherence_error":
         coherence_error(script)
     elif case == "drop_mode":

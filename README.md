@@ -119,9 +119,9 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Randomized stress, 200 seeds of about 80 packets mixing malformed packets, commits, aborts, resets, drain, parameter changes and ring, memory and IQ backpressure | all 200 passed: 15,147 records and 6,498 context write-backs equal to the model, 323,718 register probe reads, no hang | every record equal, no hang | `make stress SEEDS=150`, then seeds 151 to 200 on the same build |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets | 86.8% (434) with both paths within 1 degree of MUSIC, missed; through the RTL every source count and ranked peak equal to the model | 90% | `make use-case-4`, `make use-case-4-rtl` |
-| IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 501 cycles refused inside packets 2 to 4, missed (a known failure) | no refused beat inside a packet while a job entry is free | `make ci` (top iq_throughput) |
-| Coverage of `rtl/` over the 221 cases of `dv/tests.list` | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
-| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 25 killed, 2 waived (proved equivalent), 3 listed survivors (two of them proved equivalent); M20 proved with eqy, M09, M13 and M26 with property proofs, eqy not yet passing for them | every fault killed, at most two waived | `make mutants` |
+| IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 cycles refused inside each of packets 2 to 4 (501 in all), each packet starting one cycle after the last beat before it | refusals only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
+| Coverage of `rtl/` over the 221 cases then in `dv/tests.list` (before `no_source_reset`) | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof; the last full run had M20, M26 and M27 as survivors, and those three rows were run alone since | every fault killed, at most two waived | `make mutants` (rows alone with `dv/mutants/run_mutants.py --only`) |
 | Proofs: read-modify-write order (depth 48 in CI, 112 by hand), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded) | every property passes at its depth | each property proved at a stated depth | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME | 7.3 minutes, 272 passed, 0 failed | under 30 minutes | `bash .ci/run` |
