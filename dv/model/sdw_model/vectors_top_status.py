@@ -138,22 +138,23 @@ def iq_values(tdata):
             q_value - 0x10000 if q_value & 0x8000 else q_value)
 
 
-def noise_switched(beats, generator, sigma=NOISE_SIGMA):
-    """The packet with its header and reference samples kept and every switched sample white noise."""
-    out = list(beats[:11])
-    for tdata, tuser, tlast in beats[11:]:
+def noise_from(beats, generator, first, sigma=NOISE_SIGMA):
+    """The packet with the beats before first kept and every later sample white noise."""
+    out = list(beats[:first])
+    for tdata, tuser, tlast in beats[first:]:
         i_value, q_value = np.clip(np.round(sigma * generator.standard_normal(2)), -32000, 32000)
         out.append((iq_word(i_value, q_value), tuser, tlast))
     return out
+
+
+def noise_switched(beats, generator, sigma=NOISE_SIGMA):
+    """The packet with its header and reference samples kept and every switched sample white noise."""
+    return noise_from(beats, generator, 11, sigma)
 
 
 def noise_only(beats, generator, sigma=NOISE_SIGMA):
     """The packet's header and flags with every sample replaced by complex white noise."""
-    out = list(beats[:3])
-    for tdata, tuser, tlast in beats[3:]:
-        i_value, q_value = np.clip(np.round(sigma * generator.standard_normal(2)), -32000, 32000)
-        out.append((iq_word(i_value, q_value), tuser, tlast))
-    return out
+    return noise_from(beats, generator, 3, sigma)
 
 
 def scrambled_reference(beats, generator):
