@@ -2,7 +2,11 @@
 
 module sdw_ctx_chk
   import sdw_pkg::*;
-(
+#(
+    parameter  int unsigned MATRIX_N = N_ELEM,
+    localparam int unsigned BEATS    = (MATRIX_N * (MATRIX_N + 1) / 2 + MAT_LANES - 1) / MAT_LANES,
+    localparam int unsigned BEAT_W   = (BEATS > 1) ? $clog2(BEATS) : 1
+) (
     input logic                            clk,
     input logic                            rst_n,
     input logic                            sched_all_abort,
@@ -14,7 +18,7 @@ module sdw_ctx_chk
     input sdw_jac_in_t                     ctx_jac_beat,
     input logic                            ctx_sched_evt_valid,
     input sdw_ctx_evt_t                    ctx_sched_evt,
-    input logic          [ MAT_BEAT_W-1:0] in_count,
+    input logic          [     BEAT_W-1:0] in_count,
     input logic                            lookup_commit,
     input logic                            lookup_hit,
     input logic                            lookup_waiting,
@@ -42,7 +46,7 @@ module sdw_ctx_chk
     input logic                            wrap_pending
 );
 
-  localparam int unsigned FINISH_MAX = MAT_BEATS;
+  localparam int unsigned FINISH_MAX = BEATS;
 
   logic in_fire;
   logic read_stale_q;
@@ -89,8 +93,8 @@ module sdw_ctx_chk
   // Take the beats of a matrix in order
   a_beat_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_fire |-> (rvt_ctx_beat.beat == in_count) &&
-                  (rvt_ctx_beat.last == (in_count == MAT_BEAT_W'(MAT_BEATS - 1))))
+      in_fire |-> (rvt_ctx_beat.beat == MAT_BEAT_W'(in_count)) &&
+                  (rvt_ctx_beat.last == (in_count == BEAT_W'(BEATS - 1))))
   else $error("input beat out of order");
 
   // Emit known events, one a cycle, a written event only after its lookup
@@ -237,7 +241,9 @@ module sdw_ctx_chk
 
 endmodule
 
-bind sdw_ctx sdw_ctx_chk u_sdw_ctx_chk (
+bind sdw_ctx sdw_ctx_chk #(
+    .MATRIX_N(MATRIX_N)
+) u_sdw_ctx_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .sched_all_abort    (sched_all_abort),

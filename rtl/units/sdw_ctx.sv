@@ -4,7 +4,8 @@ module sdw_ctx
   import sdw_pkg::*;
 #(
     parameter int unsigned TICK_CYCLES = CTX_TICK_CYCLES,
-    parameter int unsigned SWEEP_LOG2  = CTX_SWEEP_LOG2
+    parameter int unsigned SWEEP_LOG2  = CTX_SWEEP_LOG2,
+    parameter int unsigned MATRIX_N    = N_ELEM
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
@@ -24,7 +25,10 @@ module sdw_ctx
 );
 
   localparam int unsigned TRACE_W = MANT_W + 5;
-  localparam int unsigned N_DIAG = N_ELEM;
+  localparam int unsigned ENTRIES = MATRIX_N * (MATRIX_N + 1) / 2;
+  localparam int unsigned BEATS = (ENTRIES + MAT_LANES - 1) / MAT_LANES;
+  localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int unsigned N_DIAG = MATRIX_N;
   localparam int unsigned TRACE_LEVELS = $clog2(N_DIAG);
   localparam int unsigned LEVEL_W = $clog2(TRACE_LEVELS + 1);
 
@@ -39,15 +43,20 @@ module sdw_ctx
 
   // Entry index of diagonal i
   function automatic int unsigned diag_index(input int unsigned i);
-    return N_ELEM * i - (i * (i - 1)) / 2;
+    return MATRIX_N * i - (i * (i - 1)) / 2;
   endfunction
+
+  // Keep the trace tree and the merge step counter in range
+  if (MATRIX_N < 2 || MATRIX_N > N_ELEM || (1 << TRACE_LEVELS) != MATRIX_N) begin : g_bad_size
+    $error("sdw_ctx: MATRIX_N must be a power of two from 2 to N_ELEM");
+  end
 
   front_state_e front_state_q;
   logic fill_enable_q;
-  logic [MAT_BEAT_W-1:0] in_count_q;
+  logic [BEAT_W-1:0] in_count_q;
 
   // Input buffer and front job
-  logic [MAT_BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] packet_q;
+  logic [BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] packet_q;
   sdw_job_tag_t front_tag_q;
   logic signed [EXP_W-1:0] front_exponent_q;
   logic [SNAP_W-1:0] front_n_snap_q;
@@ -92,7 +101,7 @@ module sdw_ctx
   // Accept the packet matrix
   assign ctx_rvt_ready = fill_enable_q && (front_state_q == F_FILL);
   assign accept = ctx_rvt_ready && rvt_ctx_valid;
-  assign last_beat = accept && (in_count_q == MAT_BEAT_W'(MAT_BEATS - 1));
+  assign last_beat = accept && (in_count_q == BEAT_W'(BEATS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,7 +249,9 @@ module sdw_ctx
       .lookup_count      (lookup_count)
   );
 
-  sdw_ctx_merge u_merge (
+  sdw_ctx_merge #(
+      .MATRIX_N(MATRIX_N)
+  ) u_merge (
       .clk            (clk),
       .rst_n          (rst_n),
       .sched_all_abort(sched_all_abort),

@@ -3,7 +3,10 @@
 module sdw_ctx_merge
   import sdw_pkg::*;
 #(
-    localparam int unsigned TRACE_W = MANT_W + 5
+    parameter  int unsigned MATRIX_N = N_ELEM,
+    localparam int unsigned TRACE_W  = MANT_W + 5,
+    localparam int unsigned ENTRIES  = MATRIX_N * (MATRIX_N + 1) / 2,
+    localparam int unsigned BEATS    = (ENTRIES + MAT_LANES - 1) / MAT_LANES
 ) (
     input  logic                                                      clk,
     input  logic                                                      rst_n,
@@ -18,7 +21,7 @@ module sdw_ctx_merge
     input  sdw_job_tag_t                                              merge_tag,
     input  logic signed  [      EXP_W-1:0]                            packet_exponent,
     input  logic signed  [    TRACE_W-1:0]                            packet_trace,
-    input  logic         [  MAT_BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] packet_entries,
+    input  logic         [      BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] packet_entries,
     input  logic                                                      read_issue,
     input  logic         [CTX_INDEX_W-1:0]                            read_index,
     output logic                                                      read_ok,
@@ -35,13 +38,17 @@ module sdw_ctx_merge
 );
 
   localparam int unsigned RAM_W = 256;
-  localparam int unsigned N_DIAG = N_ELEM;
+  localparam int unsigned N_DIAG = MATRIX_N;
+  localparam int unsigned ZSUM_ENTRIES = (CTX_ZSUM_W + MANT_W - 1) / MANT_W;
+  localparam int unsigned GROUPS =
+      (ENTRIES + ZSUM_ENTRIES + CTX_GROUP_ENTRIES - 1) / CTX_GROUP_ENTRIES;
+  localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int unsigned SHIFT_W = 5;
   localparam int unsigned SUM_W = MANT_W + CTX_GUARD + 2;
   localparam int unsigned ZLANE_W = CTX_ZSUM_W + 1;
-  localparam int unsigned ZSUM_LSB = (N_UPPER - (CTX_GROUPS - 1) * CTX_GROUP_ENTRIES) * MANT_W;
+  localparam int unsigned ZSUM_LSB = (ENTRIES - (GROUPS - 1) * CTX_GROUP_ENTRIES) * MANT_W;
   localparam int unsigned EXP_LSB = 240;
-  localparam int unsigned DIAG_ISSUE = 2;
+  localparam int unsigned DIAG_ISSUE = (N_DIAG + MAT_LANES - 1) / MAT_LANES;
   localparam int unsigned SUM_LAT = 4;
   localparam int unsigned RESULT_LAT = 6;
   localparam int unsigned TRACE_LEVELS = $clog2(N_DIAG);
@@ -66,14 +73,14 @@ module sdw_ctx_merge
 
   // Entry index of diagonal i
   function automatic int unsigned diag_index(input int unsigned i);
-    return N_ELEM * i - (i * (i - 1)) / 2;
+    return MATRIX_N * i - (i * (i - 1)) / 2;
   endfunction
 
   // Write-back beat in which group g is complete
   function automatic int unsigned group_beat(input int unsigned g);
     int unsigned last;
     last = g * CTX_GROUP_ENTRIES + CTX_GROUP_ENTRIES - 1;
-    if (last > N_UPPER - 1) last = N_UPPER - 1;
+    if (last > ENTRIES - 1) last = ENTRIES - 1;
     return last / MAT_LANES;
   endfunction
 
@@ -81,7 +88,7 @@ module sdw_ctx_merge
   function automatic logic beat_writes(input logic [STEP_W-1:0] beat);
     logic writes;
     writes = 1'b0;
-    for (int unsigned g = 0; g < CTX_GROUPS; g++) begin
+    for (int unsigned g = 0; g < GROUPS; g++) begin
       if (beat == STEP_W'(group_beat(g))) writes = 1'b1;
     end
     return writes;
@@ -115,7 +122,7 @@ module sdw_ctx_merge
   logic signed [EXP_W-1:0] new_exponent_q;
 
   // Merge buffer
-  logic [MAT_BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] wbuf_q;
+  logic [BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] wbuf_q;
   logic signed [EXP_W-1:0] wbuf_exponent_q;
   logic [CTX_ZSUM_W-1:0] wbuf_zsum_q;
   logic wbuf_valid_q;
@@ -135,14 +142,14 @@ module sdw_ctx_merge
   logic started;
 
   // Matrix RAMs
-  logic [CTX_GROUPS-1:0] ram_ce;
-  logic [CTX_GROUPS-1:0] ram_we;
+  logic [GROUPS-1:0] ram_ce;
+  logic [GROUPS-1:0] ram_we;
   logic [CTX_INDEX_W-1:0] ram_addr;
-  logic [CTX_GROUPS-1:0][RAM_W-1:0] ram_wdata;
-  logic [CTX_GROUPS-1:0][RAM_W-1:0] ram_rdata;
-  logic [N_UPPER-1:0][MANT_W-1:0] ram_entry;
-  logic [MAT_BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] ram_beat;
-  logic [MAT_BEAT_W-1:0] issue_beat;
+  logic [GROUPS-1:0][RAM_W-1:0] ram_wdata;
+  logic [GROUPS-1:0][RAM_W-1:0] ram_rdata;
+  logic [BEATS*MAT_LANES-1:0][MANT_W-1:0] ram_entry;
+  logic [BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] ram_beat;
+  logic [BEAT_W-1:0] issue_beat;
   logic signed [EXP_W-1:0] ram_exponent;
   logic [CTX_ZSUM_W-1:0] ram_zsum;
 
@@ -199,7 +206,7 @@ module sdw_ctx_merge
         end
         M_ENTRY: begin
           step_q <= step_q + 1'b1;
-          if (step_q == STEP_W'(MAT_BEATS - 1 + RESULT_LAT)) begin
+          if (step_q == STEP_W'(BEATS - 1 + RESULT_LAT)) begin
             state_q <= M_TRACE;
             step_q  <= '0;
           end
@@ -221,7 +228,7 @@ module sdw_ctx_merge
         M_WRITE: begin
           if (advance) begin
             step_q <= step_q + 1'b1;
-            if (step_q == STEP_W'(MAT_BEATS - 1)) begin
+            if (step_q == STEP_W'(BEATS - 1)) begin
               state_q <= M_IDLE;
               step_q  <= '0;
             end
@@ -284,22 +291,39 @@ module sdw_ctx_merge
   // Issue the diagonal, then every beat, to the lanes
   assign diag_phase = (state_q == M_DIAG);
   assign lane_issue = (diag_phase && step_q < STEP_W'(DIAG_ISSUE)) ||
-      (state_q == M_ENTRY && step_q < STEP_W'(MAT_BEATS));
+      (state_q == M_ENTRY && step_q < STEP_W'(BEATS));
   assign zlane_issue = (state_q == M_ENTRY) && (step_q == '0);
 
-  assign issue_beat = (step_q < STEP_W'(MAT_BEATS)) ? MAT_BEAT_W'(step_q) : '0;
+  assign issue_beat = (step_q < STEP_W'(BEATS)) ? BEAT_W'(step_q) : '0;
 
   for (genvar lane = 0; lane < MAT_LANES; lane++) begin : g_operand
-    localparam int unsigned LOW = diag_index(lane);
-    localparam int unsigned HIGH = diag_index(MAT_LANES + lane);
+    logic [DIAG_ISSUE-1:0][MANT_W-1:0] diag_context;
+    logic [DIAG_ISSUE-1:0][MANT_W-1:0] diag_packet;
+
+    // Pick the diagonal entry of each issue step, zero past the last diagonal
+    for (genvar issue = 0; issue < DIAG_ISSUE; issue++) begin : g_diag
+      if (issue * MAT_LANES + lane < N_DIAG) begin : g_used
+        localparam int unsigned ENTRY = diag_index(issue * MAT_LANES + lane);
+
+        assign diag_context[issue] = forward_q ? wbuf_q[ENTRY/MAT_LANES][ENTRY%MAT_LANES] :
+            ram_entry[ENTRY];
+        assign diag_packet[issue] = packet_entries[ENTRY/MAT_LANES][ENTRY%MAT_LANES];
+      end else begin : g_spare
+        assign diag_context[issue] = '0;
+        assign diag_packet[issue]  = '0;
+      end
+    end
 
     always_comb begin
-      if (diag_phase && step_q[0]) begin
-        lane_context[lane] = forward_q ? wbuf_q[HIGH/MAT_LANES][HIGH%MAT_LANES] : ram_entry[HIGH];
-        lane_packet[lane]  = packet_entries[HIGH/MAT_LANES][HIGH%MAT_LANES];
-      end else if (diag_phase) begin
-        lane_context[lane] = forward_q ? wbuf_q[LOW/MAT_LANES][LOW%MAT_LANES] : ram_entry[LOW];
-        lane_packet[lane]  = packet_entries[LOW/MAT_LANES][LOW%MAT_LANES];
+      if (diag_phase) begin
+        lane_context[lane] = diag_context[0];
+        lane_packet[lane]  = diag_packet[0];
+        for (int issue = 1; issue < DIAG_ISSUE; issue++) begin
+          if (step_q == STEP_W'(issue)) begin
+            lane_context[lane] = diag_context[issue];
+            lane_packet[lane]  = diag_packet[issue];
+          end
+        end
       end else begin
         lane_context[lane] = forward_q ? wbuf_q[issue_beat][lane] : ram_beat[issue_beat][lane];
         lane_packet[lane]  = packet_entries[issue_beat][lane];
@@ -406,14 +430,13 @@ module sdw_ctx_merge
       wbuf_valid_q <= 1'b0;
     end else if (state_q == M_IDLE && merge_start) begin
       wbuf_valid_q <= 1'b0;
-    end else if (state_q == M_ENTRY && step_q == STEP_W'(MAT_BEATS - 1 + RESULT_LAT) &&
+    end else if (state_q == M_ENTRY && step_q == STEP_W'(BEATS - 1 + RESULT_LAT) &&
                  !sched_all_abort) begin
       wbuf_valid_q <= 1'b1;
     end
   end
 
-  assign packet_free = (state_q == M_ENTRY) && (step_q == STEP_W'(MAT_BEATS - 1)) &&
-      !sched_all_abort;
+  assign packet_free = (state_q == M_ENTRY) && (step_q == STEP_W'(BEATS - 1)) && !sched_all_abort;
 
   // Sum the merged diagonal
   for (genvar i = 0; i < N_DIAG; i++) begin : g_trace_leaf
@@ -478,7 +501,7 @@ module sdw_ctx_merge
   end
 
   assign advance = (state_q == M_WRITE) && (!solve_q || no_jac_q || jac_ctx_ready);
-  assign write_last = (state_q == M_WRITE) && (step_q == STEP_W'(MAT_BEATS - 1));
+  assign write_last = (state_q == M_WRITE) && (step_q == STEP_W'(BEATS - 1));
   assign written = advance && write_last;
   assign read_ok = !(advance && beat_writes(step_q));
 
@@ -491,25 +514,25 @@ module sdw_ctx_merge
     ctx_jac_beat.exponent = wbuf_exponent_q;
     ctx_jac_beat.count    = count_q;
     ctx_jac_beat.scale    = scale_q;
-    ctx_jac_beat.val      = wbuf_q[step_q];
+    ctx_jac_beat.val      = wbuf_q[BEAT_W'(step_q)];
   end
 
   // Read and write the matrix words
   assign ram_addr = (|ram_we) ? index_q : read_index;
 
-  for (genvar group = 0; group < CTX_GROUPS; group++) begin : g_matrix_ram
+  for (genvar group = 0; group < GROUPS; group++) begin : g_matrix_ram
     assign ram_we[group] = advance && (step_q == STEP_W'(group_beat(group)));
     assign ram_ce[group] = ram_we[group] || read_issue;
 
     // Pack ten entries, and the scale sum and exponent in the last group
     for (genvar i = 0; i < CTX_GROUP_ENTRIES; i++) begin : g_pack
       localparam int unsigned ENTRY = group * CTX_GROUP_ENTRIES + i;
-      if (ENTRY < N_UPPER) begin : g_entry
+      if (ENTRY < ENTRIES) begin : g_entry
         assign ram_wdata[group][i*MANT_W+:MANT_W] = wbuf_q[ENTRY/MAT_LANES][ENTRY%MAT_LANES];
       end
     end
 
-    if (group == CTX_GROUPS - 1) begin : g_last
+    if (group == GROUPS - 1) begin : g_last
       assign ram_wdata[group][RAM_W-1:ZSUM_LSB] = {
         {(RAM_W - EXP_LSB - EXP_W) {1'b0}},
         wbuf_exponent_q,
@@ -533,14 +556,19 @@ module sdw_ctx_merge
     );
 
     for (genvar i = 0; i < CTX_GROUP_ENTRIES; i++) begin : g_entry
-      if (group * CTX_GROUP_ENTRIES + i < N_UPPER) begin : g_used
+      if (group * CTX_GROUP_ENTRIES + i < ENTRIES) begin : g_used
         assign ram_entry[group*CTX_GROUP_ENTRIES+i] = ram_rdata[group][i*MANT_W+:MANT_W];
       end
     end
   end
 
+  // Pad the last beat
+  for (genvar i = ENTRIES; i < BEATS * MAT_LANES; i++) begin : g_pad
+    assign ram_entry[i] = '0;
+  end
+
   assign ram_beat = ram_entry;
-  assign ram_exponent = ram_rdata[CTX_GROUPS-1][EXP_LSB+:EXP_W];
-  assign ram_zsum = ram_rdata[CTX_GROUPS-1][ZSUM_LSB+:CTX_ZSUM_W];
+  assign ram_exponent = ram_rdata[GROUPS-1][EXP_LSB+:EXP_W];
+  assign ram_zsum = ram_rdata[GROUPS-1][ZSUM_LSB+:CTX_ZSUM_W];
 
 endmodule
