@@ -243,37 +243,99 @@ SymbiYosys proof
 ----------------
 
 The RTL itself is checked by a SymbiYosys proof in ``formal/ctx``
-(``ctx.sby``). CI runs its ``prove`` and ``bmc`` tasks through
-``formal/run.sh`` with the other proofs. The proof top
-``sdw_ctx_formal`` instantiates the whole ``sdw_ctx`` as written, at the
-package sizes (64 sets of four ways, sixteen RAMs), with ``TICK_CYCLES`` = 2
-and ``SWEEP_LOG2`` = 4, so a wrap sweep comes every 32 cycles. The merge
-arithmetic, the matrix RAMs and the scale divider do not reach any property,
-so Yosys drops them, and only the control logic, the tag RAMs and the flop
-tables are left.
+(``ctx.sby``), which CI runs through ``formal/run.sh`` with the other proofs.
+The proof top ``sdw_ctx_formal`` instantiates the whole ``sdw_ctx`` as written,
+with 64 sets of four ways, ``TICK_CYCLES`` = 2 and ``SWEEP_LOG2`` = 5, so a wrap
+sweep comes every 64 cycles. The matrix is set by the parameter ``MATRIX_N``.
+The main tasks use a 4 by 4 matrix, whose ten entries take two input beats,
+one diagonal issue step, two trace levels and two RAM groups, both written in
+the last of two write-back beats. A job then spends two cycles on input, five
+on lookup and about 40 on merge and write-back, 19 of them in the scale
+divider, so the third job of one tag can reach its merge at step 94. The
+``_full`` tasks repeat the proofs at the product's 16 by 16 matrix. The merge
+arithmetic, the matrix RAM data and the scale divider do not reach any
+property, so Yosys drops them, and only the control logic, the tag RAMs and
+the flop tables are left.
 
-Data is abstracted to a stamp. The property module ``sdw_ctx_prop`` numbers
-every lookup commit and keeps, per tag, the stamp of its latest lookup. It
-follows the stamps of the front job, the back job and the merge buffer, stamps
-every matrix word written by write-back (per way and per group), and copies
-the stamps of the words read by the matrix read. A merge is then correct when
-the stamps it takes are those of the tag's previous lookup.
+Data is abstracted to freshness flags of one watched tag. The tag is a free
+input that is held for the whole run, so the proof holds for every tag. The
+property module ``sdw_ctx_prop`` marks a copy fresh when it holds the watched
+tag's latest merged matrix. The merge buffer becomes fresh when a merge of the
+watched tag completes, a matrix word when write-back writes it from a fresh
+buffer, and the read data when the matrix read takes fresh words. A completed
+merge of the watched tag makes every older copy stale, in the RAM and in the
+read data, and an abort during a merge leaves the buffer stale. A merging job
+of the watched tag must then take a fresh copy, from the merge buffer when it
+forwards and from every word read otherwise. An earlier form of the proof
+numbered the lookups with 4-bit stamps and compared the stamps a merge takes
+with the tag's previous lookup. PDR did not close that form in 15 minutes.
 
 Reductions
 ~~~~~~~~~~
 
 - Every device address folds to set 0, and it carries a 3-bit tag number, so
   eight tags compete for the four ways of one set. The other sets are never
-  addressed.
+  addressed. Yosys folds the set index to the constant 0, which reduces
+  ``a_write_in_set`` to true.
 - Timestamps are 0, so a way is stale only by its epoch. The epoch has two
-  free bits per job table slot, bit 15 (the jobs of epoch 0xFFFF at a wrap) and bit 0.
+  free bits per job table slot, bit 15 (the jobs of epoch 0xFFFF at a wrap)
+  and bit 0.
 - The minimum count is 0, so ``force_acc`` alone decides whether a job
   solves. The channel scales are 0.
 - Reset is applied in the first cycle only.
-- The two tag RAMs start at 0. Their contents before the first write of a
-  way cannot be seen, because every valid bit is reset.
+- The two tag RAMs start at 0. Their contents before the first write of a way
+  cannot be seen, because every valid bit is reset.
 - Input beats, the abort, the epoch wrap, jac's ready and the job table
   fields are free in every cycle.
+
+Tasks and run time
+~~~~~~~~~~~~~~~~~~
+
+The proof is split in two. PDR proves the twelve assertions of the table
+below marked PDR in seconds, but it did not close the merge ordering. The
+ordering is proved by k-induction with helper invariants, and the induction
+takes the twelve as assumptions (``chformal -assert2assume``). That is sound,
+because the PDR task shows that each of them holds in every reachable state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Checks
+     - Run time
+   * - ``prove`` (CI)
+     - abc pdr, unbounded
+     - the twelve assertions marked PDR, at ``MATRIX_N`` = 4
+     - 16 s
+   * - ``induct`` (CI)
+     - smtbmc yices, k-induction at depth 4
+     - ``a_merge_reads_latest`` and its 29 helper invariants, at
+       ``MATRIX_N`` = 4
+     - 4 s
+   * - ``prove_full`` (CI)
+     - abc pdr, unbounded
+     - as ``prove``, at ``MATRIX_N`` = 16
+     - 33 s
+   * - ``induct_full`` (CI)
+     - smtbmc yices, k-induction at depth 4
+     - as ``induct``, at ``MATRIX_N`` = 16
+     - 7 s
+   * - ``cover`` (CI)
+     - smtbmc yices, to step 56
+     - the four early covers below
+     - 37 s
+   * - ``cover_deep`` (CI)
+     - smtbmc yices, steps 94 to 96 only
+     - the two late covers below
+     - 23 s
+   * - ``bmc`` (by hand)
+     - abc bmc3, to step 100
+     - every assertion, for the counterexamples of planted faults
+     - see Planted faults
+
+The times were taken on the shared 8-core host at a load of about 15, one
+task at a time as CI runs them.
 
 Properties
 ~~~~~~~~~~
@@ -285,11 +347,10 @@ Properties
      - Statement
      - Result
    * - ``a_merge_reads_latest``
-     - A merging job (h = 1) takes, in every cycle in which it uses the old
-       context, the stamp of its tag's previous lookup, from the merge
-       buffer when it forwards and from every one of the fourteen words read
-       otherwise.
-     - bounded, depth 112
+     - A merging job of the watched tag takes, in every cycle in which it uses
+       the old context, the tag's latest merged matrix, from the merge buffer
+       when it forwards and from every word read otherwise.
+     - proved (k-induction)
    * - ``a_pinned_same_tag``
      - A lookup that commits to the way pinned by the job in merge or
        write-back has that job's tag.
@@ -310,7 +371,7 @@ Properties
      - proved (PDR)
    * - ``a_abort_finish_bound``
      - A write-back that had started at an abort ends, and releases its pin,
-       within 17 cycles.
+       within as many cycles as it has beats.
      - proved (PDR)
    * - ``a_abort_drops_front``, ``a_abort_drops_back``
      - After an abort, the context of a job between lookup and merge, and of a
@@ -324,109 +385,173 @@ Properties
        started.
      - proved (PDR)
    * - ``a_read_in_set``, ``a_write_in_set``
-     - The matrix read and the write-back stay in set 0, so the stamps cover
+     - The matrix read and the write-back stay in set 0, so the flags cover
        every word.
-     - proved (PDR)
+     - proved (PDR), and reduced to true by Yosys
 
-Every proved assertion is proved under the reductions above. The checker
-``sdw_ctx_chk`` carries the concurrent form that runs in every unit test:
-``a_pinned_not_victim`` for both pinning assertions, ``a_abort_drops_front``,
-``a_abort_drops_back``, ``a_read_port_free``, ``a_wait_on_pin``,
-``a_wait_ends`` and ``a_abort_finish_bound`` under the same names,
-``a_abort_unpins_front`` and ``a_abort_unpins_back`` as one-cycle
-implications, and ``a_same_tag_forward`` (a merging job whose read was taken while the
-write-back of its context was pending forwards) for the forwarding decision
-of ``a_merge_reads_latest``. The stamp comparison itself is not in the
-checker, and the two set assertions only guard the reduction.
+Every result holds under the reductions above, at both matrix sizes. The
+checker ``sdw_ctx_chk`` carries the concurrent form that runs in every unit
+test: ``a_pinned_not_victim`` for both pinning assertions,
+``a_abort_drops_front``, ``a_abort_drops_back``, ``a_read_port_free``,
+``a_wait_on_pin``, ``a_wait_ends`` and ``a_abort_finish_bound`` under the same
+names, ``a_abort_unpins_front`` and ``a_abort_unpins_back`` as one-cycle
+implications, and ``a_same_tag_forward`` (a merging job whose read was taken
+while the write-back of its context was pending forwards) for the forwarding
+decision of ``a_merge_reads_latest``. The freshness comparison itself is not
+in the checker, and the two set assertions only guard the reduction.
 ``a_front_not_evicted`` has no concurrent form of its own, because the
 checker's ``a_front_not_victim`` forbids a wider event (any commit on a way
 pinned by the front job that is not a hit). A separate PDR run, not kept in
 ``ctx.sby``, proved that the front pin the lookup sees equals
-``front_pinned`` and ``front_index_q``, which the checker reads. A BMC run with the front pin
-asserted never set fails at step 25, so the pin is reached and the proof
-of ``a_front_not_evicted`` is not vacuous.
+``front_pinned`` and ``front_index_q``, which the checker reads.
 
-Tasks and run time
-~~~~~~~~~~~~~~~~~~
+Helper invariants
+~~~~~~~~~~~~~~~~~
+
+The induction needs the invariants below, each proved in the same run as
+``a_merge_reads_latest``. Those that read the tag RAM words or the sequencer
+states directly are in ``sdw_ctx_formal``. The others are in
+``sdw_ctx_prop``, which keeps a ghost tag per way, written at every commit. The helpers reach into three
+submodules, so they have no concurrent form in the checker and do not run in
+simulation.
 
 .. list-table::
    :header-rows: 1
 
-   * - Task
-     - Engine
-     - Assertions
-     - Run time
-   * - ``prove`` (CI)
-     - abc pdr, unbounded
-     - every one marked proved
-     - 141 s, and 131 s after ``a_front_not_evicted`` was added (beside
-       ``bmc``, load of about 14)
-   * - ``bmc`` (CI)
-     - smtbmc yices, depth 48
-     - all
-     - 68 s, and 57 s after ``a_front_not_evicted`` was added
-   * - ``deep`` (run by hand)
-     - abc bmc3, depth 112
-     - all
-     - 12 minutes before the victim rule changed. After it, passed in 40
-       minutes on a loaded host (18 minutes of processor time)
-   * - ``cover`` (run by hand)
-     - smtbmc yices, depth 96
-     - cover ``c_wait``, a lookup waiting on a pinned victim
-     - reached at step 74 in 252 s
+   * - Group
+     - Invariants
+   * - Tag RAM
+     - A valid way's stored address has the folded form and the way's ghost
+       tag (``a_stored_addr_form``, ``a_stored_tag``). From compare to commit
+       the read words equal the stored words (``a_read_word_held``), and the
+       match flags equal the address compare of the read words
+       (``a_match_read``). A lookup's address has the folded form
+       (``a_lookup_addr_form``).
+   * - Sequencers
+     - The front, lookup and merge sequencers stay in their legal states and
+       step ranges (``a_front_state_legal``, ``a_lookup_state_legal``,
+       ``a_merge_steps``). The lookup runs exactly while the front job is in
+       its lookup state (``a_lookup_with_front``). The front job holds its
+       packet exactly while the merge still issues it
+       (``a_held_in_merge``, ``a_held_while_issuing``), so no matrix read
+       comes while a merge uses the read data (``a_read_after_issue``). The
+       property module's merge flag follows the merge sequencer
+       (``a_merging_state``), and the merge buffer is invalid during a merge
+       and valid after it (``a_buffer_valid_after_merge``).
+   * - Ghost tags
+     - A hit commits to a way of its own tag (``a_hit_own_way``), and a miss
+       outside a wrap finds no valid way of its tag (``a_miss_no_way``). Valid
+       ways have distinct tags (``a_ways_unique``). The ways of the front and
+       back jobs carry their tags (``a_front_way_tag``, ``a_back_way_tag``) and
+       are the only valid ways of those tags, apart from a restarting front job
+       (``a_front_unique``, ``a_back_unique``). A merging front job of the back
+       job's tag uses the back job's way (``a_front_back_same_way``), and a
+       merging front job on the back job's way has its tag
+       (``a_forward_same_tag``).
+   * - Freshness
+     - A valid way of the watched tag with no job in flight on it is fresh
+       (``a_ways_fresh``). The merge buffer is fresh exactly when its last
+       merge was of the watched tag (``a_buffer_fresh``), and the groups
+       written back so far carry its flag (``a_writeback_fresh``). A merging
+       front job of the watched tag reads fresh words or waits on the back
+       job's write-back of its way (``a_front_read_fresh``), and after the
+       read it holds fresh data or the merge buffer will serve it
+       (``a_front_wait_fresh``). The back job takes a fresh source for its
+       whole issue (``a_back_source_fresh``).
 
-The times were taken on an 8-core host shared with other builds, with
-``prove`` and ``bmc`` running in parallel at a load of about 27.
+``a_writeback_fresh`` is needed only at the product size, where the groups are
+written in different beats. Without it the induction at ``MATRIX_N`` = 16
+failed on ``a_front_read_fresh``.
 
-The first merge that takes a context from an earlier lookup of its tag can
-happen at step 101, because a job spends 17 cycles on input, five on lookup
-and 73 on merge and write-back. The CI depth of 48 therefore checks only
-the first job, and ``a_merge_reads_latest`` holds there without being
-exercised. It is checked to depth 112 by the ``deep`` task, which you run
-with ``sby -f ctx.sby deep``. That covers one pair of jobs of a tag, with
-any interleaving of other tags, aborts, wraps and sweeps, but not a third
-job that reaches merge. A k-induction of it was not attempted, and PDR did
-not close it in 12 minutes.
+Covers
+~~~~~~
+
+Each cover fails its task when it is not reached. The cover tasks assume that
+no abort comes and that jac is always ready, which keeps the search short. A
+cover reached under these assumptions is reachable without them. The epoch
+wrap stays free, and the waiting lookup of ``c_wait`` comes from a wrap, which
+makes every way a miss while the first job still holds way 0. ``cover_deep``
+checks only steps 94 to 96, a step taken from a simulation of the proof top
+with the same inputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Event
+     - Task
+     - Step
+   * - ``c_wait``
+     - a lookup waits on a victim pinned by the job in merge or write-back
+     - ``cover``
+     - 28
+   * - ``c_evict_in_flight``
+     - that lookup then evicts the context it waited on, whose merge was in
+       flight when the wait began
+     - ``cover``
+     - 52
+   * - ``c_second_merge``
+     - the second job in a row of one tag merges
+     - ``cover``
+     - 53
+   * - ``c_forward``
+     - a merge takes its context from the merge buffer
+     - ``cover``
+     - 53
+   * - ``c_third_merge``
+     - the third job in a row of one tag merges
+     - ``cover_deep``
+     - 94
+   * - ``c_read``
+     - a merge takes its context from the RAM (tags A, B, A)
+     - ``cover_deep``
+     - 94
+
+A sweep every 32 cycles, as the proof used before, invalidates the context of
+tag A while tag B's job runs, so the merge from the RAM could then be reached
+only with an abort. With a sweep every 64 cycles it is reached without one.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each fault was put into a copy of the RTL and run against the proof. The
-first two were run before the victim rule changed and have not been run
-again since.
+Each fault is a deliberate test bug, put into a copy of the RTL under the
+build folder and run against the proof.
 
 .. list-table::
    :header-rows: 1
 
    * - Fault
-     - Failing assertion
-     - Step
+     - Result
    * - No forwarding (``forward_q`` set to 0)
-     - ``a_merge_reads_latest``
-     - 101 (abc bmc3)
+     - ``induct`` fails on ``a_merge_reads_latest`` and
+       ``a_back_source_fresh``, and ``bmc`` finds them failing at step 53,
+       the second job of a tag, which read its context before the first
+       job's write-back
    * - Abort does not drop the back job's context (``drop_back_valid`` 0)
-     - ``a_abort_drops_back``
-     - 32 (abc pdr)
+     - ``prove`` fails on ``a_abort_drops_back`` at step 13
    * - Lookup commits on a pinned victim instead of waiting (``waiting``
        left out of the commit)
-     - ``a_pinned_not_victim``, ``a_pinned_same_tag``
-     - 75 (abc pdr, 175 s)
+     - ``prove`` fails on ``a_pinned_not_victim`` and ``a_pinned_same_tag``
+       at step 31
 
-In the counterexample of the forwarding fault the second job of a tag reads
-its context while the first job's write-back is at its last beats, and
-merges once that write-back is done, so without forwarding it takes words
-that predate the first job's merge. The forwarding fault lies beyond the CI
-depth and was found with the ``deep`` settings. The waiting fault also lies
-beyond the ``bmc`` depth, and only ``prove`` finds it in CI.
+A fourth change, forwarding without the merge buffer's valid flag, was also
+tried. ``induct`` then fails, but ``bmc`` found no counterexample in 75
+steps. The flag is clear only before the first merge and after an abort
+during a merge, and in both cases no later job can merge from the buffer's
+way before another merge fills it, because the abort invalidates that way.
+The change is therefore probably equivalent, and it is not counted as a
+caught fault.
 
 What the proof leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - More than one set, ages and timestamps, counts and the solve threshold.
-- The merge data. The stamps show which copy a merge takes, not that the
+- The merge data. The flags show which copy a merge takes, not that the
   merge reads every entry of the merge buffer before it overwrites it.
 - The RAM wrapper holding its read data across writes, which the RTL relies
-  on. The read stamps change only at a matrix read, as the simulation model
+  on. The read flags change only at a matrix read, as the simulation model
   of the wrapper does.
 - A reset after the first cycle.
-- A third job of one tag, and any run longer than 112 cycles.
+- Matrix sizes other than 4 and 16.
+- Covers with aborts or with jac not ready. The assertions are proved with
+  both free.

@@ -84,16 +84,18 @@ Verification
 - No search case reaches the worst-case cycle count of the zooms (591 zoom
   points). The case ``walk_cycle_bound`` has 481 at most, so the 2,600-cycle
   limit is checked on jobs up to about 110 cycles short of the worst case.
-- The context store's read-modify-write ordering property
-  (``a_merge_reads_latest``) is checked in CI only to depth 48, which does
-  not reach the first merge of a second job of one tag (step 101). The
-  ``deep`` task, run by hand after the victim rule changed, passes at depth
-  112, which covers one pair of jobs of a tag but not a third job that
-  reaches merge.
-- The formal stage has been timed only on the shared host at a load of 25 to
-  30. One run passed in 6 minutes 21 seconds, and an earlier one failed
-  because the context store's ``prove`` task reached the 600-second limit,
-  so a busy host can fail the stage by time-out.
+- The covers of the formal stage are searched under assumptions that leave
+  out aborts (context store and Jacobi controller) and keep jac or the output
+  ready, so no cover trace shows an abort next to a merge. The assertions are
+  proved with every input free.
+- ``ctx.sby cover_deep`` and the Jacobi controller's ``cover_done`` and
+  ``cover_stall`` search only the steps at which their events first come (94,
+  300 and 297). A change that moves those events by a cycle fails these tasks
+  until the steps in the ``.sby`` files are moved with it.
+- The context store's 29 helper invariants reach into three submodules, so
+  they have no concurrent SVA form and do not run in simulation.
+- The formal stage has been timed only on the shared host, at a load of about
+  15, and not on two cores.
 - ``top drop_mode`` does not check at the ports that a dropped job's entry is
   free from the cycle after ``RING_DROPS`` counts it. It shows only that
   every packet of a back-to-back group retires while the ring stays full,

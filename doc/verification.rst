@@ -1432,11 +1432,13 @@ Proofs
 ``make formal`` runs the SymbiYosys tasks listed in ``formal/proofs.list``
 through ``formal/run.sh``, up to ``JOBS`` of them at a time. A task passes
 only when SymbiYosys reports PASS for it. A failed or undecided result, an
-error, or a task that runs longer than 600 seconds fails the target. Every
-property is also written as concurrent SVA in the bound checker of its unit
-(``rtl/check``) and runs in every simulation. Verilator and the SymbiYosys
-front end accept different assertion forms, so each checker carries the
-one-expression form for the proofs in its ``FORMAL`` branch.
+unreached cover, an error, or a task that runs longer than 600 seconds fails
+the target. The script prints the step at which each cover was reached and
+names every cover left unreached. Every property of the units is also written
+as concurrent SVA in the bound checker of its unit (``rtl/check``) and runs in
+every simulation. Verilator and the SymbiYosys front end accept different
+assertion forms, so each checker carries the one-expression form for the
+proofs in its ``FORMAL`` branch.
 
 .. list-table:: Proofs run by CI
    :header-rows: 1
@@ -1449,17 +1451,17 @@ one-expression form for the proofs in its ``FORMAL`` branch.
      - ``formal/jac/jac_ctrl.sby prove``
      - smtbmc with yices, k-induction
      - unbounded (induction depth 8)
-   * - Same-tag read-modify-write ordering, with the pinning, waiting, abort
-       and port assertions
-     - ``formal/ctx/ctx.sby prove``
+   * - Context store pinning, waiting, abort and port assertions, with a 4 by
+       4 matrix and with the product's 16 by 16 matrix
+     - ``formal/ctx/ctx.sby prove`` and ``prove_full``
      - abc pdr
      - unbounded
-   * - Same-tag read-modify-write ordering, with the merge taking the stamps
-       of the tag's previous lookup (``a_merge_reads_latest``) and every
-       other context store assertion
-     - ``formal/ctx/ctx.sby bmc``
-     - smtbmc with yices
-     - bounded, 48 cycles
+   * - Same-tag read-modify-write ordering (``a_merge_reads_latest``), with
+       its helper invariants and the PDR assertions assumed, at both matrix
+       sizes
+     - ``formal/ctx/ctx.sby induct`` and ``induct_full``
+     - smtbmc with yices, k-induction
+     - unbounded (induction depth 4)
    * - Exactly one record per accepted packet, no job reading two epochs,
        ring pointers never overrunning
      - ``formal/ctrl/ctrl.sby prove``
@@ -1475,10 +1477,51 @@ not inductive on their own, so the proof adds ten helper invariants
 loader to the bank states, and the sampled ring occupancies to HEAD and TAIL.
 Each helper is an assertion proved in the same run, and the induction fails
 at its depth without any one of them. The helpers are not written as
-concurrent SVA, because they reach into three units. The ``bmc`` task checks
-the same assertions, helpers included, to 40 cycles with the bank image
-shortened to two beats, which reaches a retired record (step 25), jobs of both
-banks in flight (step 19) and two records in the ring (step 38).
+concurrent SVA, because they reach into three units. The context store's
+ordering is proved the same way, with 29 helper invariants
+(:doc:`ctx_ordering`).
+
+Every proof in CI also runs cover properties for the events its properties
+are about, and an unreached cover fails the run. Some cover tasks add
+assumptions that leave one schedule or few choices, so that a deep event is
+found in seconds. An event reached under such assumptions is reachable
+without them, and the assertions are proved with every input free.
+
+.. list-table:: Covers run by CI
+   :header-rows: 1
+
+   * - Task
+     - Covers and the step each was reached at
+     - Assumptions of the search
+   * - ``formal/ctrl/ctrl.sby cover``
+     - commit flip with a job of the old bank in flight (17), record retired
+       (25), record held by a full ring (28)
+     - bank image of two beats, as in the ``bmc`` task
+   * - ``formal/ctx/ctx.sby cover``
+     - lookup waiting on a pinned victim (28), eviction of the context it
+       waited on, whose merge was in flight (52), second job of one tag at
+       merge (53), forwarded merge (53)
+     - no abort, jac ready
+   * - ``formal/ctx/ctx.sby cover_deep``
+     - third job of one tag at merge (94), merge from the RAM (94)
+     - no abort, jac ready, steps 94 to 96 only
+   * - ``formal/jac/jac_ctrl.sby cover_done``
+     - job finished (300)
+     - every job offered at once with four sweeps, no abort, output ready,
+       step 300 only
+   * - ``formal/jac/jac_ctrl.sby cover_stall``
+     - output beat stalled, which the bound does not count (297)
+     - as ``cover_done`` with the output never ready, step 297 only
+   * - ``formal/jac/jac_ctrl.sby cover_abort``
+     - abort of a running job (7)
+     - none
+
+The first job of the Jacobi controller finishes at step 300 and its first
+output beat can stall at step 297. An earlier search that checked every step
+from 296 with the abort left free reached the stall at 297 and the finished
+job at 300, and that search took over six minutes, so CI searches only those
+steps. The step of the third merge and of the merge from the RAM was taken from a
+simulation of the proof top with the same inputs.
 
 .. list-table:: Tasks run by hand
    :header-rows: 1
@@ -1486,36 +1529,25 @@ banks in flight (step 19) and two records in the ring (step 38).
    * - Task
      - Purpose
      - Last result
-   * - ``formal/ctx/ctx.sby deep``
-     - ``a_merge_reads_latest`` to 112 cycles (abc bmc3), past the first
-       merge of a tag's second job at step 101
-     - passed at depth 112 after the victim rule changed, in 40 minutes on
-       the shared host (18 minutes of processor time)
-   * - ``formal/ctx/ctx.sby cover``
-     - A lookup waiting on a pinned victim
-     - reached at step 74, as :doc:`ctx_ordering` records, not run again
-       here
-   * - ``formal/ctrl/ctrl.sby cover``
-     - Reachability of the control-plane states above (depth 60)
-     - every cover reached, at steps 19, 25 and 38, in 24 minutes on the
-       shared host, with the helper invariants in place
+   * - ``formal/ctx/ctx.sby bmc``
+     - every context store assertion to 100 cycles (abc bmc3), for the
+       counterexamples of planted faults
+     - found the missing forwarding at step 53, as :doc:`ctx_ordering`
+       records
    * - ``formal/ctrl/ctrl.sby bmc``
      - Control-plane properties and helpers to 40 cycles (abc bmc3)
      - passed in 38 s on the shared host, with the helpers
 
 Run a task by hand from its folder, for example
-``sby -f ctx.sby --prefix /tmp/ctx deep``.
+``sby -f ctx.sby --prefix /tmp/ctx bmc``.
 
-The stage was last run with ``JOBS=1``, one task after another, on the shared
-8-core host at a load of about 18. Every task passed in 257 s of wall time:
-the control-plane proof in 27 s, the context store's ``prove`` task in 179 s
-and its ``bmc`` task in 48 s, and the Jacobi proof in 3 s. Before the
-control-plane proof replaced its 40-cycle ``bmc`` task in CI, a run with
-``JOBS=2`` at a load of 25 to 30 took 6 minutes 21 seconds, 224 s of them in
-that task, and a run with ``JOBS=3`` failed because the context store's
-``prove`` task reached the 600-second limit. The stage has not been timed on an
-idle host, so the budget of 8 minutes on 8 cores and 25 on two is met only as
-far as these runs show.
+The stage was last run with ``JOBS=1``, one task after another as CI runs it,
+on the shared 8-core host at a load of about 15. All twelve lines passed in
+208 s of task time: the control-plane proof in 6 s and its covers in 50 s,
+the context store's ``prove`` in 16 s, ``induct`` in 4 s, ``prove_full`` in
+33 s, ``induct_full`` in 7 s, ``cover`` in 37 s and ``cover_deep`` in 23 s,
+and the Jacobi proof in 1 s with its covers in 8, 22 and 1 s. The stage has
+not been timed on an idle host or on two cores.
 
 Mutants
 -------

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Run the SymbiYosys tasks of proofs.list; any result other than PASS fails
+# Run the SymbiYosys tasks of proofs.list; any result other than PASS fails, an unreached cover
+# included
 set -uo pipefail
 cd "$(dirname "$0")"
 export TMPDIR=/tmp
@@ -23,6 +24,26 @@ run_one() {
   rc=$?
   passes=$(grep -c "DONE (PASS" "$log")
   wanted=$(echo $tasks | wc -w)
+  # Report the step at which each cover was reached, and every cover left unreached
+  awk -v line="formal: $sby_file ($tasks)" '
+    / summary: +reached cover statement / {
+      split($0, part, "reached cover statement ")
+      split(part[2], field, " ")
+      name = field[1]
+      sub(/.*\./, "", name)
+      print line " " name " reached at step " field[5]
+    }
+    / summary: unreached cover statements:/ { unreached = 1; next }
+    unreached && / summary:   [^ ]+ at / {
+      split($0, part, "summary:   ")
+      split(part[2], field, " ")
+      name = field[1]
+      sub(/.*\./, "", name)
+      print line " " name " NOT reached"
+      next
+    }
+    { unreached = 0 }
+  ' "$log"
   if [ "$rc" -eq 0 ] && [ "$passes" -eq "$wanted" ] && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
     echo "formal: $sby_file ($tasks) PASS ($((SECONDS - start)) s)" | tee "$build/$name.verdict"
   else

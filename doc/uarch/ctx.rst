@@ -115,7 +115,13 @@ Ports
      - abort pulse
 
 The module parameters ``TICK_CYCLES`` (default 400) and ``SWEEP_LOG2``
-(default 30) set the wrap sweep described below.
+(default 30) set the wrap sweep described below. ``MATRIX_N`` (default
+``N_ELEM``, 16) sets the side of the stored matrix, which must be a power of
+two from 2 to 16. The entry count, the input and write-back beats, the RAM
+groups, the diagonal issue steps and the trace tree follow from it, and the
+ports keep their widths. The product uses the default. The SymbiYosys proof
+also runs at ``MATRIX_N`` = 4, with ten entries in two beats and two RAM
+groups (:doc:`../ctx_ordering`).
 
 Job flow
 --------

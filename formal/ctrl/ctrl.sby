@@ -14,7 +14,7 @@ cover: depth 60
 [engines]
 bmc: abc bmc3
 prove: smtbmc yices
-cover: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 # bmc and cover shorten the bank image to two beats so that loads and commits fit their depth

@@ -45,6 +45,8 @@ module sdw_ctrl_formal
     input logic                  m_axi_rlast
 );
 
+  localparam logic [2:0] WR_WAIT = 3'd2;
+
   logic                             sched_ingest_alloc_gnt;
   logic            [     JOB_W-1:0] sched_ingest_alloc_slot;
   logic            [     SEQ_W-1:0] sched_ingest_alloc_seq;
@@ -101,10 +103,14 @@ module sdw_ctrl_formal
   always @(posedge clk) started_q <= 1'b1;
   always @* if (!started_q) assume (!rst_n);
 
-  // Reach a retirement, jobs of both banks in flight and two ring records
-  always @(posedge clk) if (rst_n) cover (wr_sched_retire);
-  always @(posedge clk) if (rst_n) cover (sched_cfg_stat.bank_busy == 2'b11);
-  always @(posedge clk) if (rst_n) cover (wr_cfg_stat.head == 32'd2);
+  // Reach a retired record, a commit flip with a job of the old bank in flight, and a record
+  // held by a full ring
+  always @(posedge clk) if (rst_n) c_retire : cover (wr_sched_retire);
+  always @(posedge clk)
+    if (rst_n)
+      c_flip_in_flight :
+      cover (u_cfg.flip && u_cfg.active_valid_q && sched_cfg_stat.bank_busy[u_cfg.active_bank_q]);
+  always @(posedge clk) if (rst_n) c_ring_full : cover (u_wr.state_q == WR_WAIT && u_wr.ring_full);
 
   sdw_sched u_sched (
       .clk                     (clk),

@@ -72,6 +72,19 @@ module sdw_jac_ctrl_formal
     if (!started_q) assume (!rst_n);
   end
 
+`ifdef COVER_SHORTEST
+  // Offer every job at once with the fewest sweeps and no abort, and hold the output ready high
+  // or low, so that the search for a finished or stalled job follows one schedule
+  always_comb begin
+    assume (in_valid && in_sweeps == SWEEP_W'(SWEEP_MIN) && !sched_all_abort);
+`ifdef COVER_STALL
+    assume (!out_ready);
+`else
+    assume (out_ready);
+`endif
+  end
+`endif
+
 endmodule
 
 bind sdw_jac_ctrl sdw_jac_ctrl_prop #(

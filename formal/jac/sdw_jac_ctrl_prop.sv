@@ -142,4 +142,14 @@ module sdw_jac_ctrl_prop
   a_state_legal :
   assert property (@(posedge clk) !rst_n || state_q <= ST_UNLOAD);
 
+  // Reach a completed job, an output stall the bound does not count, and an abort mid-run
+  c_job_done :
+  cover property (@(posedge clk) rst_n && active_q && out_last && !sched_all_abort);
+
+  c_output_stall :
+  cover property (@(posedge clk) rst_n && active_q && stall);
+
+  c_abort_running :
+  cover property (@(posedge clk) rst_n && active_q && state_q == ST_RUN && sched_all_abort);
+
 endmodule

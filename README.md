@@ -122,7 +122,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 501 cycles refused inside packets 2 to 4, missed (a known failure) | no refused beat inside a packet while a job entry is free | `make ci` (top iq_throughput) |
 | Coverage of `rtl/` over the 221 cases of `dv/tests.list` | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 25 killed, 2 waived (proved equivalent), 3 listed survivors (two of them proved equivalent); M20 proved with eqy, M09, M13 and M26 with property proofs, eqy not yet passing for them | every fault killed, at most two waived | `make mutants` |
-| Proofs: read-modify-write order (depth 48 in CI, 112 by hand), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded) | every property passes at its depth | each property proved at a stated depth | `make formal` |
+| Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded); covers of the events of each property | every property proved; every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME | 7.3 minutes, 272 passed, 0 failed | under 30 minutes | `bash .ci/run` |
 | CI on 2 cores of the loaded shared host, fresh clone, empty HOME, before the three stress cases | 49.9 minutes (coverage on one core 49.9, mutants on the other 16.3) | under CI's limit of 120 minutes | `taskset -c 6,7 bash .ci/run` |
