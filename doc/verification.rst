@@ -1434,7 +1434,9 @@ through ``formal/run.sh``, up to ``JOBS`` of them at a time. A task passes
 only when SymbiYosys reports PASS for it. A failed or undecided result, an
 unreached cover, an error, or a task that runs longer than 600 seconds fails
 the target. The script prints the step at which each cover was reached and
-names every cover left unreached. Every property of the units is also written
+names every cover left unreached. A cover task (one whose name begins with
+``cover``) that reaches no cover fails as well, because SymbiYosys passes a
+cover task whose covers were all removed. Every property of the units is also written
 as concurrent SVA in the bound checker of its unit (``rtl/check``) and runs in
 every simulation. Verilator and the SymbiYosys front end accept different
 assertion forms, so each checker carries the one-expression form for the

@@ -10,7 +10,7 @@ mkdir -p "$build"
 
 # Run one line of proofs.list and leave its verdict in a file
 run_one() {
-  local sby_file="$1" tasks="$2" name dir log start rc passes wanted
+  local sby_file="$1" tasks="$2" name dir log start rc passes wanted reached covers_ok
   name="${sby_file%.sby}_${tasks// /_}"
   name="${name//\//_}"
   dir="$(dirname "$sby_file")"
@@ -44,7 +44,14 @@ run_one() {
     }
     { unreached = 0 }
   ' "$log"
-  if [ "$rc" -eq 0 ] && [ "$passes" -eq "$wanted" ] && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
+  # A cover task that reached nothing has lost its covers, which is a failure too
+  reached=$(grep -Ec " summary: +reached cover statement " "$log")
+  covers_ok=1
+  case "$tasks" in
+    cover*) [ "$reached" -gt 0 ] || covers_ok=0 ;;
+  esac
+  if [ "$rc" -eq 0 ] && [ "$passes" -eq "$wanted" ] && [ "$covers_ok" -eq 1 ] &&
+    ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
     echo "formal: $sby_file ($tasks) PASS ($((SECONDS - start)) s)" | tee "$build/$name.verdict"
   else
     echo "formal: $sby_file ($tasks) FAILED (rc $rc, log $log)" | tee "$build/$name.verdict"
