@@ -268,7 +268,7 @@ read data, and an abort during a merge leaves the buffer stale. A merging job
 of the watched tag must then take a fresh copy, from the merge buffer when it
 forwards and from every word read otherwise. An earlier form of the proof
 numbered the lookups with 4-bit stamps and compared the stamps a merge takes
-with the tag's previous lookup. PDR did not close that form in 15 minutes.
+with the tag's previous lookup.
 
 Reductions
 ~~~~~~~~~~
@@ -292,7 +292,9 @@ Tasks and run time
 ~~~~~~~~~~~~~~~~~~
 
 The proof is split in two. PDR proves the twelve assertions of the table
-below marked PDR in seconds, but it did not close the merge ordering. The
+below marked PDR in seconds, but it did not close the merge ordering at
+``MATRIX_N`` = 4, neither with stamps in 15 minutes nor with freshness flags in
+6 minutes. The
 ordering is proved by k-induction with helper invariants, and the induction
 takes the twelve as assumptions (``chformal -assert2assume``). That is sound,
 because the PDR task shows that each of them holds in every reachable state.
