@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Run the SymbiYosys tasks of proofs.list; any result other than PASS fails
+# Run the SymbiYosys tasks of proofs.list; any result other than PASS fails, an unreached cover
+# included
 set -uo pipefail
 cd "$(dirname "$0")"
 export TMPDIR=/tmp
@@ -9,7 +10,7 @@ mkdir -p "$build"
 
 # Run one line of proofs.list and leave its verdict in a file
 run_one() {
-  local sby_file="$1" tasks="$2" name dir log start rc passes wanted
+  local sby_file="$1" tasks="$2" name dir log start rc passes wanted reached covers_ok
   name="${sby_file%.sby}_${tasks// /_}"
   name="${name//\//_}"
   dir="$(dirname "$sby_file")"
@@ -23,7 +24,34 @@ run_one() {
   rc=$?
   passes=$(grep -c "DONE (PASS" "$log")
   wanted=$(echo $tasks | wc -w)
-  if [ "$rc" -eq 0 ] && [ "$passes" -eq "$wanted" ] && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
+  # Report the step at which each cover was reached, and every cover left unreached
+  awk -v line="formal: $sby_file ($tasks)" '
+    / summary: +reached cover statement / {
+      split($0, part, "reached cover statement ")
+      split(part[2], field, " ")
+      name = field[1]
+      sub(/.*\./, "", name)
+      print line " " name " reached at step " field[5]
+    }
+    / summary: unreached cover statements:/ { unreached = 1; next }
+    unreached && / summary:   [^ ]+ at / {
+      split($0, part, "summary:   ")
+      split(part[2], field, " ")
+      name = field[1]
+      sub(/.*\./, "", name)
+      print line " " name " NOT reached"
+      next
+    }
+    { unreached = 0 }
+  ' "$log"
+  # A cover task that reached nothing has lost its covers, which is a failure too
+  reached=$(grep -Ec " summary: +reached cover statement " "$log")
+  covers_ok=1
+  case "$tasks" in
+    cover*) [ "$reached" -gt 0 ] || covers_ok=0 ;;
+  esac
+  if [ "$rc" -eq 0 ] && [ "$passes" -eq "$wanted" ] && [ "$covers_ok" -eq 1 ] &&
+    ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" "$log"; then
     echo "formal: $sby_file ($tasks) PASS ($((SECONDS - start)) s)" | tee "$build/$name.verdict"
   else
     echo "formal: $sby_file ($tasks) FAILED (rc $rc, log $log)" | tee "$build/$name.verdict"
