@@ -101,18 +101,14 @@ def read_records(path):
 
 # Truth
 
-class GridMusic(music.Music):
-    """MUSIC whose peaks are the 0.05 degree grid minima, without the continuous refinement."""
+def truth_peaks(cte, n_sources, smooth=False):
+    """MUSIC peaks (el, az, cost) of a packet, best first, from the true offset and exact calibration.
 
-    def refine(self, el_deg, az_deg):
-        return float(el_deg), float(az_deg), float(self.cost(el_deg, az_deg))
-
-
-def truth_peaks(cte, n_sources, grid="fast", refined=False, smooth=False):
-    """MUSIC peaks (el, az, cost) of a packet, best first, from the true offset and exact calibration."""
+    The peaks are the n_sources lowest local minima of the 0.05 degree grid
+    under the neighbour rules of search, and fewer when the grid has fewer.
+    """
     real = music.real_transform(music.covariance(scenario.truth_snapshots(cte)), smooth)
-    kind = music.Music if refined else GridMusic
-    return music.find_peaks(kind(real, n_sources, cte.scale, smooth=smooth), n_sources, grid=grid)
+    return music.lowest_minima(music.Music(real, n_sources, cte.scale, smooth=smooth), n_sources)
 
 
 def errors(found, truth):

@@ -47,7 +47,8 @@ def judge(cte, record, index):
     row = {"index": index, "true": (source.el, source.az), "truth": truth[:2], "snr": cte.snr_db,
            "channel": cte.channel, "cte_len": cte.cte_len, "slot_us": cte.slot_us, "step": cte.step,
            "status": record["status_name"], "n_src": record["n_src"], "n_snap": record["n_snap"],
-           "found": None, "el_error": None, "az_error": None, "raw_az_error": None, "passed": False}
+           "found": None, "el_error": None, "az_error": None, "raw_az_error": None, "passed": False,
+           "music_true": max(measure.errors(truth, (source.el, source.az))) <= 1.0}
     if record["status"] == measure.STATUS["ST_OK"] and record["n_src"] >= 1:
         found = record["peaks"][0][:2]
         el_error, az_error = measure.errors(found, truth)
@@ -124,8 +125,11 @@ def summarize(rows, label):
         print("%s: %d snapshots: %d cases, %d misses" % (label, snapshots, len(inside), lost))
     rate = (len(rows) - len(misses)) / max(1, len(rows))
     passed = bool(rows) and rate >= TARGET
-    print("%s: %d of %d within %.2f degree (%.2f%%), %d misses, target %.0f%%" % (
-        label, len(rows) - len(misses), len(rows), TOLERANCE, 100 * rate, len(misses), 100 * TARGET))
+    music_true = sum(1 for row in rows if row["music_true"])
+    print("%s: %d of %d within %.2f degree (%.2f%%), %d misses, target %.0f%%; MUSIC itself within 1 degree "
+          "of the true direction in %d of %d (for information)" % (
+              label, len(rows) - len(misses), len(rows), TOLERANCE, 100 * rate, len(misses), 100 * TARGET,
+              music_true, len(rows)))
     print("%s %s" % ("PASS" if passed else "FAIL", label))
     return passed
 

@@ -89,11 +89,12 @@ def judge(cte, record, index, smooth):
     if found:
         engine_cte = dataclasses.replace(cte, step=record["offset_step"] / STEP_SCALE)
         engine_truth = measure.truth_peaks(engine_cte, len(cte.sources), smooth=smooth)
-        engine_passed = within(pair_errors(found, engine_truth))
+        engine_passed = len(engine_truth) == len(sources) and within(pair_errors(found, engine_truth))
     return {"index": index, "true": sources, "truth": [peak[:2] for peak in truth], "found": found,
             "status": record["status_name"], "n_src": record["n_src"], "channel": cte.channel,
             "step": cte.step, "step_error": record["offset_step"] / STEP_SCALE - cte.step,
-            "music_rows": against_music, "passed": within(against_music),
+            "music_rows": against_music, "truth_short": len(truth) < len(sources),
+            "passed": len(truth) == len(sources) and within(against_music),
             "true_passed": within(against_true), "engine_step_passed": engine_passed,
             "music_true_passed": within(pair_errors(truth, sources))}
 
@@ -107,8 +108,8 @@ def subspace_peaks(engine, smooth):
     lanes = order.SMOOTH_LANES if smooth else list(range(16))
     vectors = [[sub["vec"][d][lane] / 65536.0 for lane in lanes] for d in range(sub["n_src"])]
     projector = sum(np.outer(vector, vector) for vector in vectors)
-    reference = measure.GridMusic(projector, sub["n_src"], sub["scale"] / 16384.0, smooth=smooth)
-    return music.find_peaks(reference, sub["n_src"])
+    reference = music.Music(projector, sub["n_src"], sub["scale"] / 16384.0, smooth=smooth)
+    return music.lowest_minima(reference, sub["n_src"])
 
 
 def evaluate(task):
@@ -137,6 +138,8 @@ def describe(row):
             text += "peak el %.1f az %.1f, error el %.2f az along the sphere %.2f" % (
                 pair[0][0], pair[0][1], pair[1], pair[2])
         parts.append(text)
+    if row["truth_short"]:
+        parts.append("MUSIC has only %d local minima for %d paths" % (len(row["truth"]), len(row["true"])))
     true_text = ", ".join("el %.2f az %.2f" % direction for direction in row["true"])
     return "packet %d: %s with %d sources; %s; true %s; channel %d, offset %+.4f turn/us, step error %+.1e" % (
         row["index"], row["status"], row["n_src"], "; ".join(parts), true_text, row["channel"],
@@ -204,17 +207,20 @@ def summarize(rows, label, target=True, total=None):
     raw_azimuth(rows, label)
     breakdown(rows, misses, label)
     true_rate = sum(1 for row in rows if row["true_passed"]) / max(1, len(rows))
-    music_rate = sum(1 for row in rows if row["music_true_passed"]) / max(1, len(rows))
-    print("%s: every path within %.1f degree of the true directions in %.2f%%, MUSIC itself in %.2f%% "
-          "(for information)" % (label, TOLERANCE, 100 * true_rate, 100 * music_rate))
+    music_true = sum(1 for row in rows if row["music_true_passed"])
+    print("%s: every path within %.1f degree of the true directions in %.2f%% (for information)" % (
+        label, TOLERANCE, 100 * true_rate))
+    short = sum(1 for row in rows if row["truth_short"])
+    print("%s: MUSIC has fewer local minima than paths in %d packets, which count as misses" % (label, short))
     total = len(rows) if total is None else total
     if total > len(rows):
         print("%s: %d packets have no record and count as misses" % (label, total - len(rows)))
     passes = len(rows) - len(misses)
     rate = passes / max(1, total)
-    print("%s: %d of %d with every path within %.1f degree of MUSIC (%.2f%%), %d misses%s" % (
-        label, passes, total, TOLERANCE, 100 * rate, total - passes,
-        ", target %.0f%%" % (100 * TARGET) if target else ", no target"))
+    print("%s: %d of %d with every path within %.1f degree of MUSIC (%.2f%%), %d misses%s; "
+          "MUSIC itself has every path within %.1f degree of the true directions in %d of %d (for information)" % (
+              label, passes, total, TOLERANCE, 100 * rate, total - passes,
+              ", target %.0f%%" % (100 * TARGET) if target else ", no target", TOLERANCE, music_true, len(rows)))
     if not target:
         print("MEASURED %s" % label)
         return True

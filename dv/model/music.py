@@ -234,6 +234,95 @@ def find_peaks(music, n_peaks, grid="fast", candidates=8, separation=1.0):
     return peaks[:n_peaks]
 
 
+FINE_ROWS = 1800
+FINE_COLUMNS = 7200
+
+
+def fine_grid(music):
+    """Cost on the 0.05 degree grid: row 0 the zenith, rows 1 to 1800, 7200 azimuths a row.
+
+    Each row is costed for azimuths below 180 degrees only, because the point
+    (el, az + 180) negates every psi, which keeps the cosines and negates the
+    sines.
+    """
+    half = FINE_COLUMNS // 2
+    az = np.radians(np.arange(half) * FINE_STEP)
+    radial = np.multiply.outer(np.cos(az), music.pos_x) + np.multiply.outer(np.sin(az), music.pos_y)
+    out = np.empty((FINE_ROWS + 1, FINE_COLUMNS))
+    for start in range(0, FINE_ROWS + 1, 64):
+        rows = np.arange(start, min(start + 64, FINE_ROWS + 1))
+        sine = np.sin(np.radians(rows * FINE_STEP))
+        psi = math.pi * music.scale * sine[:, None, None] * radial[None, :, :]
+        cos_part = np.cos(psi) @ music.cos_part + music.centre
+        sin_part = np.sin(psi) @ music.sin_part
+        out[rows, :half] = 1.0 - np.sum((cos_part + sin_part) ** 2, axis=-1) / music.norm
+        out[rows, half:] = 1.0 - np.sum((cos_part - sin_part) ** 2, axis=-1) / music.norm
+    out[0] = out[0, 0]
+    return out
+
+
+def search_minima(cost):
+    """Local minima of a fine grid under the neighbour rules of search: [(cost, row, column)], in order.
+
+    Points are ordered by cost and then by raster index (zenith, then row by
+    row).  The zenith is one point whose neighbours are all of row 1, azimuth
+    wraps, and the last row has no neighbour below it.  A point is a minimum
+    when it precedes each of its neighbours.
+    """
+    body = cost[1:]
+    rows, columns = body.shape
+
+    # Same row first: the left neighbour has the smaller index except across azimuth 0
+    left = np.roll(body, 1, axis=1)
+    right = np.roll(body, -1, axis=1)
+    column_index = np.arange(columns)[None, :]
+    is_min = (body < left) | ((body == left) & (column_index == 0))
+    is_min &= (body < right) | ((body == right) & (column_index != columns - 1))
+
+    # Then the rows above and below, which precede and follow on equal cost
+    row_at, column_at = np.nonzero(is_min)
+    keep = np.ones(len(row_at), dtype=bool)
+    value = body[row_at, column_at]
+    for shift in (-1, 0, 1):
+        column = (column_at + shift) % columns
+        upper = row_at > 0
+        keep[upper] &= value[upper] < body[row_at[upper] - 1, column[upper]]
+        lower = row_at < rows - 1
+        keep[lower] &= value[lower] <= body[row_at[lower] + 1, column[lower]]
+    top = row_at == 0
+    keep[top] &= value[top] < cost[0, 0]
+    row_at, column_at = row_at[keep], column_at[keep]
+
+    found = [(float(body[r, c]), int(r) + 1, int(c)) for r, c in zip(row_at, column_at)]
+    if cost[0, 0] <= np.min(body[0]):
+        found.append((float(cost[0, 0]), 0, 0))
+    found.sort(key=lambda item: (item[0], 0 if item[1] == 0 else 1 + columns * (item[1] - 1) + item[2]))
+    return found
+
+
+def lowest_minima(music, n_peaks, merge=FINE_STEP):
+    """The n_peaks lowest local minima of the spectrum as (el, az, cost) on the 0.05 degree grid.
+
+    A narrow valley that runs obliquely to the grid can hold several grid
+    minima of one minimum of the spectrum, a few grid steps apart and equal
+    in cost to about 1e-6.  Every grid minimum is therefore refined without
+    the grid, and one whose refinement lies within `merge` degrees of that of
+    a lower grid minimum is the same minimum and is passed over.  Fewer than
+    n_peaks are returned when the spectrum has fewer minima.
+    """
+    peaks, refined = [], []
+    for value, row, column in search_minima(fine_grid(music)):
+        el, az = round(row * FINE_STEP, 2), round(column * FINE_STEP, 2)
+        point = music.refine(el, az)
+        if any(angular_distance(point[0], point[1], other[0], other[1]) <= merge for other in refined):
+            continue
+        peaks.append((el, az, value))
+        refined.append(point)
+        if len(peaks) == n_peaks:
+            break
+    return peaks
+
+
 def music_truth(cte, n_sources=None, grid="fast", smooth=False):
     """MUSIC angles of a scenario packet: list of (el, az, cost), best first."""
     if n_sources is None:
