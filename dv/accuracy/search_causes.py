@@ -1,22 +1,8 @@
 #!/usr/bin/env python3
-"""Search variants on the use case 4 packets
-
-Every packet goes through the bit-true model once, and the subspace payload
-that search received is kept.  Search is then run again on that payload
-under each variant: (a) the coarse point nearest each MUSIC peak zoomed in
-place of the minima, (b) windows re-centred on a border best point, (c) a
-double-precision cost on the same grid and zoom points, (d) every kept
-minimum zoomed and ranked after zoom 2, and combinations of them.  The
-baseline is the rule before re-centring (first D minima, one window a zoom),
-written out here.  Each variant is judged against MUSIC as use case 4 judges
-the model, and the script prints how many of the baseline's misses it
-recovers and how many of its passes it loses.  It also checks that the
-chosen variant gives the peaks of the bit-true model that ran the packets.
-
-    search_causes.py [--count 500] [--seed-name two_path_walk] [--jobs 3] [--packets FILE] [--variants a,b]
-"""
+"""Search variants and miss causes on the use case 4 packets"""
 
 import argparse
+import collections
 import math
 import os
 import pickle
@@ -32,6 +18,8 @@ from sdw_model import search, steer  # noqa: E402
 
 CAPTURE = {}
 SELECTED = set()
+NEAR_START = 3.0
+FLAT_EL = 75.0
 
 
 # Keep the payload that search receives
@@ -48,7 +36,7 @@ search.run = capture
 
 
 class FixedCost:
-    """The model's cost arithmetic and steering vectors."""
+    """The model's cost arithmetic and steering vectors, counting the zoom points asked for."""
 
     def __init__(self, job):
         sub = job["sub"]
@@ -61,62 +49,34 @@ class FixedCost:
         self.rows = search.field_rows(job["el_steps"])
         self.vector = search.steering(self.smooth)
         self.known = {}
-
-    def grid(self):
-        return search.coarse_scan(self.vec, self.constants, self.rows, self.smooth)
+        self.count = 0
 
     def point(self, el, az):
+        self.count += 1
         if (el, az) not in self.known:
-            self.known[el, az] = self.evaluate(el, az)
+            cos_psi, sin_psi = self.vector(el, az, self.constants)
+            self.known[el, az] = search.costs(self.vec, cos_psi, sin_psi)[0]
         return self.known[el, az]
 
-    def evaluate(self, el, az):
-        cos_psi, sin_psi = self.vector(el, az, self.constants)
-        return search.costs(self.vec, cos_psi, sin_psi)[0]
+
+def factor(table, el):
+    value = 1
+    for bound, scale in table or ():
+        if el >= bound:
+            value = scale
+    return value
 
 
-class FloatCost(FixedCost):
-    """Double-precision cost from the same eigenvectors and job constants, exact sines."""
+def zoom(cost, centre, step, recentre, limit, el_table=None, az_table=None):
+    """Best (el, az, cost) of a zoom with steps scaled from the start elevation by the tables.
 
-    def __init__(self, job):
-        super().__init__(job)
-        lanes = [0, 1, 2, 3, 8, 9, 10, 11] if self.smooth else list(range(16))
-        half = len(lanes) // 2
-        n_src = job["sub"]["n_src"]
-        self.cos_part = np.array([[self.vec[d][lane] / 65536.0 for d in range(n_src)] for lane in lanes[:half]])
-        self.sin_part = np.array([[self.vec[d][lane] / 65536.0 for d in range(n_src)] for lane in lanes[half:]])
-        self.centre = np.array([self.vec[d][4] / 65536.0 / math.sqrt(2.0) for d in range(n_src)]) \
-            if self.smooth else np.zeros(n_src)
-        self.norm = half + (0.5 if self.smooth else 0.0)
-        gx, gy = self.constants
-        self.gx = np.array(gx[:half], dtype=float)
-        self.gy = np.array(gy[:half], dtype=float)
-
-    def cost_array(self, el, az):
-        el = np.radians(np.asarray(el, dtype=float) / 10.0)
-        az = np.radians(np.asarray(az, dtype=float) / 10.0)
-        u, v = np.sin(el) * np.cos(az), np.sin(el) * np.sin(az)
-        psi = 2.0 * math.pi * (np.multiply.outer(u, self.gx) + np.multiply.outer(v, self.gy)) / 2.0 ** 18
-        projection = np.cos(psi) @ self.cos_part + np.sin(psi) @ self.sin_part + self.centre
-        return self.norm - np.sum(projection ** 2, axis=-1)
-
-    def grid(self):
-        el = [0] + [search.COARSE * row for row in range(1, self.rows + 1) for _ in range(search.ROW)]
-        az = [0] + [search.COARSE * column for _ in range(self.rows) for column in range(search.ROW)]
-        return list(self.cost_array(el, az))
-
-    def evaluate(self, el, az):
-        return float(self.cost_array([el], [az])[0])
-
-
-def zoom(cost, centre, step, recentre, limit):
-    """Best (el, az, cost) of a zoom and its re-centring count, windows re-centred at most `recentre` times.
-
-    The window walks in (el, az) without normalizing its centre, the points of
-    the window just visited are not visited again, and the best changes only on
-    a strictly lower cost.
+    The azimuth table is looked up with the negated start elevation, so that
+    its bounds count down toward the zenith.  A clamped centre moves by the
+    largest whole number of elevation steps that keeps it within the limit.
     """
-    el_c, az_c = min(centre[0], limit - 3 * step), centre[1]
+    el_step = step * factor(el_table, centre[0])
+    az_step = step * factor(az_table, -centre[0])
+    el_c, az_c = min(centre[0], limit - 3 * el_step), centre[1]
     best = None
     shift = None
     walks = 0
@@ -125,28 +85,41 @@ def zoom(cost, centre, step, recentre, limit):
             for j in range(7):
                 if shift is not None and 0 <= i + shift[0] <= 6 and 0 <= j + shift[1] <= 6:
                     continue
-                el, az = search.norm(el_c + step * (i - 3), az_c + step * (j - 3))
+                el, az = search.norm(el_c + el_step * (i - 3), az_c + az_step * (j - 3))
                 value = cost.point(el, az)
                 if best is None or value < best[2]:
                     best = [el, az, value, i, j]
         if not (best[3] in (0, 6) or best[4] in (0, 6)) or walks >= recentre:
-            return tuple(best[:3]), walks
-        el_n = min(el_c + step * (best[3] - 3), limit - 3 * step)
-        shift = ((el_n - el_c) // step, best[4] - 3)
+            return tuple(best[:3])
+        shift_el = best[3] - 3
+        while shift_el > 0 and el_c + el_step * shift_el > limit - 3 * el_step:
+            shift_el -= 1
+        shift = (shift_el, best[4] - 3)
         if shift == (0, 0):
-            return tuple(best[:3]), walks
-        el_c, az_c = el_n, (az_c + step * shift[1]) % 3600
+            return tuple(best[:3])
+        el_c, az_c = el_c + el_step * shift_el, (az_c + az_step * shift[1]) % 3600
         best[3] -= shift[0]
         best[4] -= shift[1]
         walks += 1
 
 
-def close(first, second, limit):
-    """Elevation within `limit` and azimuth within `limit`, or both within `limit` of zenith (0.1 degree)."""
-    d_el = abs(first[0] - second[0])
-    d_az = abs(first[1] - second[1]) % 3600
-    d_az = min(d_az, 3600 - d_az)
-    return d_el <= limit and (d_az <= limit or max(first[0], second[0]) <= limit)
+def axis_minima(grid, rows):
+    """Coarse points that precede both neighbours in azimuth or both in elevation, in (cost, raster) order."""
+    def key(index):
+        return (grid[index], index)
+
+    found = [0] if all(key(0) < key(search.raster(1, a)) for a in range(search.ROW)) else []
+    for row in range(1, rows + 1):
+        for column in range(search.ROW):
+            index = search.raster(row, column)
+            left = search.raster(row, (column - 1) % search.ROW)
+            right = search.raster(row, (column + 1) % search.ROW)
+            above = search.raster(row - 1, column) if row > 1 else 0
+            in_azimuth = key(index) < key(left) and key(index) < key(right)
+            in_elevation = key(index) < key(above) and (row == rows or key(index) < key(search.raster(row + 1, column)))
+            if in_azimuth or in_elevation:
+                found.append(index)
+    return sorted(found, key=key)
 
 
 def nearest_cell(direction, rows):
@@ -159,61 +132,133 @@ def nearest_cell(direction, rows):
     return int(np.argmax(cells @ target))
 
 
-def run_variant(cost, grid, minima, d, truth, oracle=False, recentre=(0, 0), zoom_all=False, separation=None):
-    """Peaks (el, az, cost) in degrees, ranked, and the most re-centrings of one candidate in each stage."""
+def run_variant(packet, candidates=3, pool="minima", oracle=False, spread=None, outside=None, prune=None,
+                el_table=None, az_table=None, el_table_2=None, walks=search.WALKS, separation=search.SEPARATION):
+    """(peaks in degrees, zoom points, starts, refined points) of one variant on one packet."""
+    job, grid = packet["job"], packet["job"]["grid"]
+    cost = FixedCost(job)
     rows = cost.rows
+    d = job["sub"]["n_src"]
+    limit = search.el_limit(rows)
     row_one = min(range(1, 1 + search.ROW), key=lambda index: (grid[index], index))
     az_b = search.point_of(row_one)[1]
-    limit = min(900, search.COARSE * rows + 15)
+
+    def start(index):
+        return (15, az_b) if index == 0 else search.point_of(index)
+
+    # Pick the start points
     if oracle:
-        picks = [nearest_cell(direction, rows) for direction in truth[:d]]
-    elif zoom_all:
-        picks = minima
+        order = [nearest_cell(direction, rows) for direction in packet["truth"][:d]]
+    elif pool == "axis":
+        order = axis_minima(grid, rows)
     else:
-        picks = minima[:d]
+        order = search.local_minima(grid, rows)
+    starts = []
+    for index in order:
+        point = start(index)
+        if spread is None or not any(search.close(point, other) for other in starts):
+            starts.append(point)
+        if len(starts) == candidates:
+            break
+    if outside is not None:
+        first = zoom(cost, starts[0], search.ZOOM_STEPS[0], walks[0], limit, el_table, az_table)
+        ranked = sorted(range(len(grid)), key=lambda index: (grid[index], index))
+        for index in ranked:
+            point = start(index)
+            gap = max(abs(point[0] - first[0]), min(abs(point[1] - first[1]), 3600 - abs(point[1] - first[1])))
+            if gap > outside and point not in starts:
+                starts = starts[:candidates - 1] + [point]
+                break
 
-    # Zoom twice from every pick
+    # Zoom 1 from every start, optionally ranked and thinned before zoom 2
+    firsts = []
+    for rank, point in enumerate(starts):
+        result = zoom(cost, point, search.ZOOM_STEPS[0], walks[0], limit, el_table, az_table)
+        firsts.append((result[2], rank, result))
+    if prune is not None:
+        kept = []
+        for item in sorted(firsts, key=lambda item: (item[0], item[1])):
+            if not any(search.close(item[2], other[2]) for other in kept):
+                kept.append(item)
+        firsts = kept[:prune]
+
+    # Zoom 2, rank and drop points close to a better one
     found = []
-    walks = [0, 0]
-    for rank, index in enumerate(picks):
-        centre = (15, az_b) if index == 0 else search.point_of(index)
-        first, walks_first = zoom(cost, centre, search.ZOOM_STEPS[0], recentre[0], limit)
-        second, walks_second = zoom(cost, first[:2], search.ZOOM_STEPS[1], recentre[1], limit)
-        walks = [max(walks[0], walks_first), max(walks[1], walks_second)]
-        found.append((second[2], rank, second))
-    found.sort(key=lambda item: (item[0], item[1]))
-
-    # Drop a point close to a better one
+    for _, rank, first in firsts:
+        result = zoom(cost, first[:2], search.ZOOM_STEPS[1], walks[1], limit, el_table_2)
+        found.append((result[2], rank, result))
     kept = []
-    for _, _, peak in found:
-        if separation is None or not any(close(peak, other, separation) for other in kept):
-            kept.append(peak)
-    return [(peak[0] / 10.0, peak[1] / 10.0, peak[2]) for peak in kept[:min(d, len(kept))]], walks
+    for _, _, point in sorted(found, key=lambda item: (item[0], item[1])):
+        if separation is None or not any(search.close(point, other) for other in kept):
+            kept.append(point)
+    peaks = [(point[0] / 10.0, point[1] / 10.0, point[2]) for point in kept[:min(d, len(kept))]]
+    refined = [(point[0] / 10.0, point[1] / 10.0) for _, _, point in found]
+    return peaks, cost.count, [(el / 10.0, az / 10.0) for el, az in starts], refined
 
 
-CHOSEN = "bd_2_1"
+def passes(packet, peaks):
+    truth = packet["truth"]
+    return len(truth) == packet["paths"] and use_case_4.within(use_case_4.pair_errors(peaks, truth))
+
+
+def cause(packet, options):
+    """Cause of a miss under a variant, or None when the packet passes."""
+    if not packet["solved"]:
+        return "no solve (drift coherence error)"
+    if len(packet["truth"]) < packet["paths"]:
+        return "MUSIC has fewer minima than paths"
+    peaks, _, starts, refined = run_variant(packet, **options)
+    if passes(packet, peaks):
+        return None
+    if packet["job"]["sub"]["n_src"] < packet["paths"]:
+        return "source count"
+    missing = [truth for truth in packet["truth"]
+               if not any(max(measure.errors(point, truth)) <= use_case_4.TOLERANCE for point in refined)]
+    if not missing:
+        return "ranking and separation"
+    if not all(any(measure.distance(point, truth) <= NEAR_START for point in starts) for truth in missing):
+        text = "no start within %.0f degrees of a MUSIC peak" % NEAR_START
+    else:
+        text = "zoom reach"
+    if any(truth[0] > FLAT_EL for truth in missing):
+        text += ", the path above %.0f degrees" % FLAT_EL
+    return text
+
+
+SEP = search.SEPARATION
+SCALED = ((600, 2), (750, 4))
+CHOSEN = "scale_2_4"
+BEFORE = "before"
 VARIANTS = [
-    ("model", "first D minima, one window a zoom (the rule before)", "fixed", {}),
-    ("a_oracle", "(a) coarse point nearest each MUSIC peak in place of the minima", "fixed", {"oracle": True}),
-    ("b_walk", "(b) windows re-centred up to 8 and 8 times", "fixed", {"recentre": (8, 8)}),
-    ("c_float", "(c) double-precision cost", "float", {}),
-    ("d_all", "(d) all three minima zoomed, ranked, 5 degree separation", "fixed",
-     {"zoom_all": True, "separation": 50}),
-    ("bd_8_8", "(b) 8 and 8 times with (d)", "fixed", {"recentre": (8, 8), "zoom_all": True, "separation": 50}),
-    ("bd_4_2", "(b) 4 and 2 times with (d)", "fixed", {"recentre": (4, 2), "zoom_all": True, "separation": 50}),
-    ("bd_2_2", "(b) 2 and 2 times with (d)", "fixed", {"recentre": (2, 2), "zoom_all": True, "separation": 50}),
-    ("bd_2_1", "(b) 2 and 1 times with (d), the rule chosen", "fixed",
-     {"recentre": (2, 1), "zoom_all": True, "separation": 50}),
-    ("bd_1_1", "(b) 1 and 1 time with (d)", "fixed", {"recentre": (1, 1), "zoom_all": True, "separation": 50}),
-    ("b_2_1", "(b) 2 and 1 times without (d)", "fixed", {"recentre": (2, 1), "separation": 50}),
-    ("bd_2_1_sep20", "(b) 2 and 1 times with (d), 2 degree separation", "fixed",
-     {"recentre": (2, 1), "zoom_all": True, "separation": 20}),
-    ("bd_2_1_nosep", "(b) 2 and 1 times with (d), no separation", "fixed",
-     {"recentre": (2, 1), "zoom_all": True}),
-    ("ab_8_8", "(a) with (b) 8 and 8 times", "fixed", {"oracle": True, "recentre": (8, 8), "separation": 50}),
-    ("bcd_8_8", "(b) 8 and 8 times, (c) and (d)", "float",
-     {"recentre": (8, 8), "zoom_all": True, "separation": 50}),
+    ("before", "three minima, windows re-centred 2 and 1 times (the rule before)", {}),
+    ("oracle", "coarse point nearest each MUSIC peak in place of the minima", {"oracle": True}),
+    ("minima_4", "four minima zoomed at 0.5 degree, best three apart zoomed at 0.1", {"candidates": 4, "prune": 3}),
+    ("minima_6", "six minima zoomed at 0.5 degree, best three apart zoomed at 0.1", {"candidates": 6, "prune": 3}),
+    ("minima_6_all", "six minima zoomed twice", {"candidates": 6}),
+    ("axis_6", "six minima along one axis zoomed at 0.5, best three apart at 0.1",
+     {"pool": "axis", "candidates": 6, "prune": 3}),
+    ("axis_6_apart", "six minima along one axis, 5 degrees apart, best three apart at 0.1",
+     {"pool": "axis", "candidates": 6, "prune": 3, "spread": True}),
+    ("outside_5", "third candidate the lowest coarse point over 5 degrees from zoom 1 of the first",
+     {"outside": 50}),
+    ("outside_8", "the same over 8 degrees", {"outside": 80}),
+    ("outside_12", "the same over 12 degrees", {"outside": 120}),
+    ("scale_2_4", "zoom 1 elevation step x2 from 60 and x4 from 75 degrees (the rule chosen)",
+     {"el_table": SCALED}),
+    ("scale_2", "zoom 1 elevation step x2 from 60 degrees", {"el_table": ((600, 2),)}),
+    ("scale_4", "zoom 1 elevation step x4 from 75 degrees", {"el_table": ((750, 4),)}),
+    ("scale_2_4_45", "zoom 1 elevation step x2 from 45 and x4 from 75 degrees", {"el_table": ((450, 2), (750, 4))}),
+    ("scale_2_4_8", "zoom 1 elevation step x2 from 60, x4 from 75 and x8 from 84 degrees",
+     {"el_table": ((600, 2), (750, 4), (840, 8))}),
+    ("scale_both", "the chosen scale in zoom 1 and zoom 2", {"el_table": SCALED, "el_table_2": SCALED}),
+    ("scale_azimuth", "the chosen scale, zoom 1 azimuth step x2 within 15 and x4 within 6 degrees of zenith",
+     {"el_table": SCALED, "az_table": ((-150, 2), (-60, 4))}),
+    ("scale_minima_6", "the chosen scale with six minima, best three apart at 0.1",
+     {"el_table": SCALED, "candidates": 6, "prune": 3}),
+    ("scale_walk_2_2", "the chosen scale, zoom 2 re-centred twice", {"el_table": SCALED, "walks": (2, 2)}),
+    ("scale_walk_1_1", "the chosen scale, zoom 1 re-centred once", {"el_table": SCALED, "walks": (1, 1)}),
 ]
+OPTIONS = {name: options for name, _, options in VARIANTS}
 
 
 def gather(task):
@@ -226,33 +271,31 @@ def gather(task):
     row = use_case_4.judge(cte, record, index, True)
     solved = bool(row["found"]) and bool(CAPTURE)
     return {"index": index, "passed": row["passed"], "solved": solved, "truth": row["truth"],
-            "found": row["found"], "job": dict(CAPTURE) if solved else None}
+            "paths": len(cte.sources), "found": row["found"], "job": dict(CAPTURE) if solved else None}
 
 
 def evaluate(packet):
-    """Verdict of every variant on one gathered packet."""
+    """Verdict, zoom points and cause of every variant on one gathered packet."""
     out = {"index": packet["index"], "passed": packet["passed"], "solved": packet["solved"], "variants": {},
-           "walks": {}, "same_peaks": None}
-    if not packet["solved"]:
-        return out
-    job, truth = packet["job"], packet["truth"]
-    d = job["sub"]["n_src"]
-    costs = {"fixed": FixedCost(job), "float": FloatCost(job)}
-    grids = {"fixed": job["grid"], "float": costs["float"].grid()}
-    minima = {kind: search.local_minima(grid, costs[kind].rows)[:search.MAX_SRC] for kind, grid in grids.items()}
-    for name, _, kind, options in VARIANTS:
-        if SELECTED and name not in SELECTED:
+           "points": {}, "causes": {}, "same_peaks": None}
+    for name, _, options in VARIANTS:
+        if SELECTED and name not in SELECTED and name not in (BEFORE, CHOSEN):
             continue
-        peaks, walks = run_variant(costs[kind], grids[kind], minima[kind], d, truth, **options)
-        out["variants"][name] = use_case_4.within(use_case_4.pair_errors(peaks, truth))
-        out["walks"][name] = walks
-        if name == CHOSEN and "found" in packet:
+        if name in (BEFORE, CHOSEN):
+            out["causes"][name] = cause(packet, options)
+        if not packet["solved"]:
+            out["variants"][name] = False
+            continue
+        peaks, points, _, _ = run_variant(packet, **options)
+        out["variants"][name] = passes(packet, peaks)
+        out["points"][name] = points
+        if name == CHOSEN:
             out["same_peaks"] = [peak[:2] for peak in peaks] == [peak[:2] for peak in packet["found"]]
     return out
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Search variants on the use case 4 packets.")
+    parser = argparse.ArgumentParser(description="Search variants and miss causes on the use case 4 packets.")
     parser.add_argument("--count", type=int, default=500)
     parser.add_argument("--seed-name", default="two_path_walk")
     parser.add_argument("--jobs", type=int, default=3)
@@ -280,39 +323,33 @@ def main():
 
     # Count recovered misses and lost passes per variant, against the rule before
     solved = [row for row in rows if row["solved"]]
-    misses = [row for row in solved if not row["variants"]["model"]]
-    print("search variants: %d packets, %d solved, %d solved misses under the rule before" % (
-        len(rows), len(solved), len(misses)))
-    print("%-14s %9s %6s %6s %6s  %s" % ("variant", "recovered", "lost", "pass", "walks", "change"))
-    for name, label, _, _ in VARIANTS:
-        if SELECTED and name not in SELECTED:
+    print("search variants: %d packets, %d solved, %d pass under the rule before" % (
+        len(rows), len(solved), sum(1 for row in rows if row["variants"][BEFORE])))
+    print("%-15s %6s %9s %6s %7s  %s" % ("variant", "pass", "recovered", "lost", "points", "change"))
+    for name, label, _ in VARIANTS:
+        if SELECTED and name not in SELECTED and name not in (BEFORE, CHOSEN):
             continue
-        recovered = sum(1 for row in misses if row["variants"][name])
-        lost = sum(1 for row in solved if row["variants"]["model"] and not row["variants"][name])
-        passing = sum(1 for row in solved if row["variants"][name])
-        walks = "%d/%d" % tuple(max(row["walks"][name][stage] for row in solved) for stage in (0, 1))
-        print("%-14s %9d %6d %6d %6s  %s" % (name, recovered, lost, passing, walks, label))
+        passing = sum(1 for row in rows if row["variants"][name])
+        recovered = sum(1 for row in rows if row["variants"][name] and not row["variants"][BEFORE])
+        lost = sum(1 for row in rows if row["variants"][BEFORE] and not row["variants"][name])
+        points = max(row["points"][name] for row in solved)
+        print("%-15s %6d %9d %6d %7d  %s" % (name, passing, recovered, lost, points, label))
+
+    # Give the cause of every miss under the rule before and the rule chosen
+    for name in (BEFORE, CHOSEN):
+        counts = collections.Counter(row["causes"][name] for row in rows if row["causes"][name])
+        print("search causes: %s, %d misses: %s" % (name, sum(counts.values()), "; ".join(
+            "%s %d" % item for item in sorted(counts.items(), key=lambda item: (-item[1], item[0])))))
+        for row in rows:
+            if row["causes"][name]:
+                print("search causes: %s packet %d: %s" % (name, row["index"], row["causes"][name]))
 
     # Compare the chosen variant with the bit-true model that ran the packets
     compared = [row for row in solved if row["same_peaks"] is not None]
     same = sum(1 for row in compared if row["same_peaks"])
-    if compared:
-        print("search variants: %s gives the bit-true model's peaks in %d of %d solved packets" % (
-            CHOSEN, same, len(compared)))
-    else:
-        print("FAIL search variants: the packets carry no model peaks, so %s is not compared with the model"
-              % CHOSEN)
-        return 1
-
-    # Show how far the unbounded walks go
-    for stage in (0, 1) if not SELECTED or "bd_8_8" in SELECTED else ():
-        counts = {}
-        for row in solved:
-            walks = row["walks"]["bd_8_8"][stage]
-            counts[walks] = counts.get(walks, 0) + 1
-        print("search variants: bd_8_8 stage %d, packets by most re-centred zooms of one candidate: %s" % (
-            stage + 1, ", ".join("%d in %d" % item for item in sorted(counts.items()))))
-    if same != len(compared):
+    print("search variants: %s gives the bit-true model's peaks in %d of %d solved packets" % (
+        CHOSEN, same, len(compared)))
+    if not compared or same != len(compared):
         print("FAIL search variants: %s differs from the bit-true model" % CHOSEN)
         return 1
     print("PASS search variants: %s equals the bit-true model" % CHOSEN)
