@@ -6,8 +6,10 @@ subspace. It scans a 3 degree grid over the job's elevation field of view and
 the full azimuth circle and keeps the three lowest local minima. It refines
 every one of them with a zoom at 0.5 degree and a zoom at 0.1 degree, each a
 7x7 window that is re-centred a bounded number of times when its best point
-lies on its border. It then ranks the refined points by cost, drops any point
-close to a better one and reports the first D. It gets its steering vectors
+lies on its border. Toward the horizon the first zoom takes a coarser
+elevation step, so that its window reaches as far along a valley there as it
+does at lower elevations. It then ranks the refined points by cost, drops any
+point close to a better one and reports the first D. It gets its steering vectors
 from ``sdw_steer`` and returns one ``sdw_result_t`` for every subspace
 payload, including those with D = 0.
 
@@ -187,8 +189,35 @@ During the scan search also keeps the first point of row 1 in the same order,
 Zooms
 -----
 
-Every candidate is refined by two zooms, the first of step h = 5 (0.5 degree)
-and the second of step h = 1 (0.1 degree). A zoom is a series of 7x7 windows.
+Every candidate is refined by two zooms. A zoom has an azimuth step h and an
+elevation step v, in 0.1 degree units. Zoom 1 has h = 5 (0.5 degree) and v =
+5k, with the factor k taken from the elevation el_s of its start point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start elevation el_s
+     - k
+     - v of zoom 1
+   * - below 600 (coarse rows 1 to 19, and the zenith candidate)
+     - 1
+     - 5
+   * - 600 to 749 (rows 20 to 24)
+     - 2
+     - 10
+   * - 750 and more (rows 25 to 30)
+     - 4
+     - 20
+
+Zoom 2 has h = v = 1 (0.1 degree) everywhere. k is fixed for the whole of
+zoom 1 and is held with the candidate, and v = 5k is formed by shifting, so
+no multiplier is needed. The elevation term of the steering phase scales with
+the cosine of the elevation, so near the horizon a valley of the cost is
+several times longer in elevation than in azimuth, and a window of 0.5 degree
+steps often ends on its border long before the minimum. The factor keeps the
+final resolution, because zoom 2 still steps 0.1 degree.
+
+A zoom is a series of 7x7 windows.
 The first window is placed around the zoom's start point, and when the best
 point of a window lies on its border, the next window is placed around that
 point, up to a bound. The zooms of one candidate depend on no other
@@ -197,10 +226,10 @@ candidate.
 Windows
 ~~~~~~~
 
-A window of step h around a centre (el_c, az_c), in 0.1 degree units, holds
-the 49 points ``norm(el_c + h (i - 3), az_c + h (j - 3))`` at the positions (i,
-j), i and j from 0 to 6. It visits them in this order: for i = 0 to 6, and
-within that for j = 0 to 6. The centre azimuth is always in 0 to 3599. The
+A window of steps h and v around a centre (el_c, az_c), in 0.1 degree units,
+holds the 49 points ``norm(el_c + v (i - 3), az_c + h (j - 3))`` at the
+positions (i, j), i and j from 0 to 6. It visits them in this order: for i =
+0 to 6, and within that for j = 0 to 6. The centre azimuth is always in 0 to 3599. The
 centre elevation is a signed value, and it is negative when a window has
 walked across the zenith. ``norm(el, az)`` reflects and wraps the point onto
 the grid of directions:
@@ -211,13 +240,15 @@ the grid of directions:
 
 With the bounds below no window point has an elevation below -45 or an
 azimuth outside -15 to 3614 before ``norm``, so one reflection and one wrap
-are enough.
+are enough. A window with v above 5 starts at el_s of 600 or more and walks
+at most 2 x 3 steps of v down, so it never reaches the zenith.
 
-Every centre elevation is limited to ``L - 3h``, where ``L = min(900, 30 E +
+Every centre elevation is limited to ``L - 3v``, where ``L = min(900, 30 E +
 15)`` is the elevation limit of the job's grid: the horizon, or half a coarse
 step past the last row of a smaller field of view. A window therefore ends at
-L instead of folding back over the horizon or reaching far past the field of
-view. At E = 30 the limits are 885 for step 5 and 897 for step 1. E, and
+or below L instead of folding back over the horizon or reaching far past the
+field of view. At E = 30 the limits are 885 for v = 5, 870 for v = 10, 840
+for v = 20 and 897 for v = 1. E, and
 so L, is captured when the payload is accepted and held until the result is
 accepted or the job is aborted. A job's bank cannot be loaded while the job
 is in the table, so the capture only guards against a later change of the
@@ -233,11 +264,14 @@ Start points
 ~~~~~~~~~~~~
 
 - Zoom 1 of a candidate starts around its coarse point (30r, 30a), or around
-  (15, az_b) when the candidate is the zenith.
+  (15, az_b) when the candidate is the zenith. This start point is (el_s,
+  az_s).
 - Zoom 2 of a candidate starts around the final best point of its zoom 1, as
   the normalized (el, az).
 
-The limit of the centre elevation applies to the start point as well.
+The first centre is ``(min(el_s, L - 3v), az_s)``, so the limit applies to the
+start point as well. Every later centre elevation of the zoom is that first
+one plus a whole number of steps v.
 
 Re-centring
 ~~~~~~~~~~~
@@ -245,18 +279,24 @@ Re-centring
 When a window has been visited, its best point is on the border if its
 position has i or j equal to 0 or 6. A zoom ends with that window when the
 best point is not on the border, or when the zoom has already been re-centred
-``WALK_1`` = 2 times (step 5) or ``WALK_2`` = 1 time (step 1). Otherwise it
+``WALK_1`` = 2 times (zoom 1) or ``WALK_2`` = 1 time (zoom 2). Otherwise it
 computes the next centre from the best position (i_b, j_b):
 
-- ``el_n = min(el_c + h (i_b - 3), L - 3h)``;
-- ``az_n = az_c + h (j_b - 3)``, plus 3600 if negative, less 3600 if 3600
-  or more.
+- ``s_i = i_b - 3`` when that is 0 or less; otherwise s_i is the largest s
+  of 0 to i_b - 3 with ``el_c + v s <= L - 3v``;
+- ``s_j = j_b - 3``;
+- ``el_n = el_c + v s_i``;
+- ``az_n = az_c + h s_j``, plus 3600 if negative, less 3600 if 3600 or more.
 
-The shift of the window is ``s_i = (el_n - el_c) / h`` and ``s_j = j_b - 3``
-(whole numbers from -3 to 3, as every centre elevation of a zoom is a
-multiple of h). When both are zero, which happens only at the elevation
-limit, the zoom ends. Otherwise the next window is placed at (el_n, az_n),
-the best point stays and its position becomes (i_b - s_i, j_b - s_j), and
+s_i and s_j are whole numbers from -3 to 3. s_i is found by comparing ``el_c
++ v``, ``el_c + 2v`` and ``el_c + 3v`` with ``L - 3v``, with no divider. With
+v = 5 or 1 every centre elevation and ``L - 3v`` are multiples of v, so a
+clamped centre lands exactly on ``L - 3v``. With v = 10 or 20 the lattice of
+the first centre need not meet ``L - 3v``, and a clamped centre then stays
+up to v - 5 below it (a start at 750 with v = 20 stops at 830, and its top
+row at 890). When s_i and s_j are both zero, which happens only at the
+elevation limit, the zoom ends. Otherwise the next window is placed at (el_n,
+az_n), the best point stays and its position becomes (i_b - s_i, j_b - s_j), and
 the re-centring count of the zoom goes up by one.
 
 The next window visits only its positions (i, j) for which (i + s_i, j +
@@ -302,7 +342,8 @@ Zoom and ranking hardware
 -------------------------
 
 ``sdw_search_zoom`` holds the zoom state of the three candidates: the zoom
-(1 or 2), the re-centring count, the centre, the shift of the window from the
+(1 or 2), the factor k of zoom 1 (2 bits, set from el_s when zoom 1 starts),
+the re-centring count, the centre, the shift of the window from the
 one before and the best point with its position. Every request carries the
 candidate, the zoom, the window position (i, j) and a last-point flag in its
 steer info field, so the costs need no other record of what was asked.
@@ -333,11 +374,13 @@ one idle cycle between two windows.
 
 In the decide state the candidate tests the border, its bound and the
 elevation limit, and moves the window or ends the zoom in one cycle. A
-clamped window moves by the whole steps between its centre and ``L - 3h``,
-which is 0, 1 or 2 steps, so the shift is found by comparison and no divider
-is needed. The last cost of a window reaches the candidate 22 cycles after
-the point is issued, and its next window can start issuing 26 cycles after
-that point.
+clamped window moves by the largest whole number of steps v that keeps its
+centre at or below ``L - 3v``, which is 0, 1 or 2 steps, so the shift is
+found by three comparisons and no divider is needed. The products v (i - 3),
+v s and 3v take v = 5k in zoom 1, which is 5 shifted left by 0, 1 or 2
+bits, and v = 1 in zoom 2. The last cost of a window reaches the candidate
+22 cycles after the point is issued, and its next window can start issuing
+26 cycles after that point.
 
 When every candidate is done, the refined points are ordered by cost in one
 cycle and registered, and ``sdw_search_pick`` applies the separation rule to
@@ -361,8 +404,9 @@ other candidate, and the ranking waits for every zoom to end.
 
 The worst case is a job with D = 3, E = 30 and three candidates, in which
 every zoom is re-centred to its bound and every re-centred window holds 33
-new points. With steer handling one azimuth pair a cycle on the coarse grid,
-it takes:
+new points. The elevation factor of zoom 1 changes neither the number of
+windows nor the points of a window, so it leaves the worst case as it is.
+With steer handling one azimuth pair a cycle on the coarse grid, it takes:
 
 .. list-table::
    :header-rows: 1

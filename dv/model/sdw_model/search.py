@@ -15,6 +15,7 @@ ROW = 120
 COARSE = 30
 ZOOM_STEPS = (5, 1)
 WALKS = (2, 1)
+EL_SCALE = ((600, 2), (750, 4))
 SEPARATION = 50
 WINDOW = 7
 HALF = 3
@@ -112,13 +113,24 @@ def el_limit(rows):
     return min(900, COARSE * rows + 15)
 
 
-def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None):
+def el_scale(el):
+    """Elevation step factor of a zoom 1 that starts at elevation `el`."""
+    factor = 1
+    for bound, value in EL_SCALE:
+        if el >= bound:
+            factor = value
+    return factor
+
+
+def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None, el_step=None):
     """Best (el, az, cost) of a zoom of `step` from `centre`, re-centred at most `walks` times.
 
-    ``windows`` collects (el_c, az_c, visited points, best el, best az) for every window.
+    ``el_step`` is the elevation step of the windows, `step` when left out.
+    ``windows`` collects (el_c, az_c, visited points, best el, best az, el step) for every window.
     """
     vector = steering(smooth)
-    el_c, az_c = min(centre[0], limit - HALF * step), centre[1]
+    el_step = step if el_step is None else el_step
+    el_c, az_c = min(centre[0], limit - HALF * el_step), centre[1]
     best = None
     shift = None
     count = 0
@@ -130,27 +142,37 @@ def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None):
                 # Skip the points of the window just visited
                 if shift is not None and 0 <= i + shift[0] < WINDOW and 0 <= j + shift[1] < WINDOW:
                     continue
-                el, az = norm(el_c + step * (i - HALF), az_c + step * (j - HALF))
+                el, az = norm(el_c + el_step * (i - HALF), az_c + step * (j - HALF))
                 cos_psi, sin_psi = vector(el, az, constants)
                 cost = costs(vec, cos_psi, sin_psi)[0]
                 visited += 1
                 if best is None or cost < best[2]:
                     best = [el, az, cost, i, j]
         if windows is not None:
-            windows.append((el_c, az_c, visited, best[0], best[1]))
+            windows.append((el_c, az_c, visited, best[0], best[1], el_step))
 
         # Re-centre on a border best point while the bound allows
         border = best[3] in (0, WINDOW - 1) or best[4] in (0, WINDOW - 1)
         if not border or count == walks:
             return tuple(best[:3])
-        el_n = min(el_c + step * (best[3] - HALF), limit - HALF * step)
-        shift = ((el_n - el_c) // step, best[4] - HALF)
+        shift_el = best[3] - HALF
+        while shift_el > 0 and el_c + el_step * shift_el > limit - HALF * el_step:
+            shift_el -= 1
+        shift = (shift_el, best[4] - HALF)
         if shift == (0, 0):
             return tuple(best[:3])
-        el_c, az_c = el_n, (az_c + step * shift[1]) % 3600
+        el_c, az_c = el_c + el_step * shift_el, (az_c + step * shift[1]) % 3600
         best[3] -= shift[0]
         best[4] -= shift[1]
         count += 1
+
+
+def refine(vec, constants, centre, limit, smooth=0, windows=([], [])):
+    """Zoom 1, with its elevation step scaled from the start elevation, then zoom 2 from its result."""
+    first = zoom(vec, constants, centre, ZOOM_STEPS[0], WALKS[0], limit, smooth, windows[0],
+                 ZOOM_STEPS[0] * el_scale(centre[0]))
+    second = zoom(vec, constants, first[:2], ZOOM_STEPS[1], WALKS[1], limit, smooth, windows[1])
+    return first, second
 
 
 def close(first, second):
@@ -208,8 +230,7 @@ def run(sub, el_steps, pos_x, pos_y, trace=None, sub_x=None, sub_y=None):
     for rank, index in enumerate(minima):
         centre = (15, az_b) if index == 0 else point_of(index)
         windows = ([], [])
-        first = zoom(vec, constants, centre, ZOOM_STEPS[0], WALKS[0], limit, smooth, windows[0])
-        second = zoom(vec, constants, first[:2], ZOOM_STEPS[1], WALKS[1], limit, smooth, windows[1])
+        first, second = refine(vec, constants, centre, limit, smooth, windows)
         refined.append((second[2], rank, second))
         if trace is not None:
             trace.append({"rank": rank, "minimum": index, "zoom1": first, "zoom2": second,

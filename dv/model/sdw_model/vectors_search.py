@@ -42,6 +42,12 @@ WALK_CASES = {
     "walk_one_cell": "two sources inside one coarse cell, 1 to 2 degrees apart",
     "walk_into_other": "a zoom that walked from its own minimum onto another candidate's point",
     "walk_cycle_bound": "the jobs with the most zoom points of 24 draws of two and three sources",
+    "walk_el_scaled": "two coherent paths near the horizon, a re-centred zoom 1 window of scaled elevation step "
+                      "that found a lower point",
+    "walk_part_step": "three sources above 60 degrees at 10 dB, a scaled window that stops part of a step "
+                      "below its limit",
+    "merged_valleys": "two coherent paths 25 degrees apart, one above 75 degrees, no coarse minimum within "
+                      "3 degrees of a path that a reported peak finds",
 }
 CASES.update(WALK_CASES)
 
@@ -59,6 +65,9 @@ SMOOTH_BANKS = {
     "walk_dropped": (1, 1),
     "walk_into_other": (1, 1),
     "walk_cycle_bound": (1, 1),
+    "walk_el_scaled": (1, 1),
+    "merged_valleys": (1, 1),
+    "walk_part_step": (1, 1),
 }
 STAND_IN = "_stand_in"
 for _name in list(SMOOTH_BANKS):
@@ -262,8 +271,7 @@ def reversed_coarse_peaks(sub, bank):
     refined = []
     for rank, index in enumerate(minima):
         centre = (15, search.point_of(row_one)[1]) if index == 0 else search.point_of(index)
-        first = search.zoom(sub["vec"], constants, centre, search.ZOOM_STEPS[0], search.WALKS[0], limit)
-        second = search.zoom(sub["vec"], constants, first[:2], search.ZOOM_STEPS[1], search.WALKS[1], limit)
+        _, second = search.refine(sub["vec"], constants, centre, limit, windows=([], []))
         refined.append((second[2], rank, second))
     kept, _ = search.rank_points(refined)
     return [point[:2] for point in kept[:min(sub["n_src"], len(kept))]]
@@ -356,26 +364,31 @@ def walk_summary(trace, el_steps, result):
     limit = search.el_limit(search.field_rows(el_steps))
     reported = [(peak["el"], peak["az"]) for peak in result["peak"][:result["n_src"]]]
     info = {"points": 0, "recentred": False, "lower": False, "zenith": False, "wrap": False, "limit": False,
+            "scaled": False, "part_step": False, "minima": [],
             "dropped": [], "refined": [], "starts": {}, "walks": [0, 0]}
     for item in trace:
         if "dropped" in item:
             info["dropped"].append((item["dropped"], item["point"]))
             continue
         info["refined"].append(item["zoom2"])
+        info["minima"].append(search.point_of(item["minimum"]))
         info["starts"][item["rank"]] = search.point_of(item["minimum"])
         shown = item["zoom2"][:2] in reported
-        for stage, (key, step) in enumerate((("windows1", search.ZOOM_STEPS[0]),
-                                             ("windows2", search.ZOOM_STEPS[1]))):
+        for stage, key in enumerate(("windows1", "windows2")):
             windows = item[key]
             info["points"] += sum(window[2] for window in windows)
             info["walks"][stage] = max(info["walks"][stage], len(windows) - 1)
-            for before, (el_c, az_c, _, best_el, best_az) in zip(windows, windows[1:]) if shown else ():
+            step = search.ZOOM_STEPS[stage]
+            for before, (el_c, az_c, _, best_el, best_az, el_step) in zip(windows, windows[1:]) if shown else ():
                 lower = (best_el, best_az) != before[3:5]
                 info["recentred"] = True
                 info["lower"] |= lower
-                info["zenith"] |= lower and el_c - search.HALF * step < 0
+                info["zenith"] |= lower and el_c - search.HALF * el_step < 0
                 info["wrap"] |= az_c - search.HALF * step < 0 or az_c + search.HALF * step >= 3600
-                info["limit"] |= el_c == limit - search.HALF * step
+                info["limit"] |= el_c + el_step > limit - search.HALF * el_step
+                info["scaled"] |= lower and el_step > step
+                info["part_step"] |= el_c + el_step > limit - search.HALF * el_step and \
+                    el_c != limit - search.HALF * el_step
     return info
 
 
@@ -393,6 +406,41 @@ def near_separation(info):
     gaps = [separation_gap(first, second) for number, first in enumerate(info["refined"])
             for second in info["refined"][number + 1:]]
     return any(abs(gap - search.SEPARATION) <= 15 for gap in gaps)
+
+
+def degrees_apart(first, second):
+    """Great-circle distance in degrees of two (el, az) in degrees."""
+    return music.angular_distance(first[0], first[1], second[0], second[1])
+
+
+def pair_apart(generator, separation, high):
+    """Two directions `separation` degrees apart, the first at `high` degrees of elevation or more."""
+    while True:
+        el = float(generator.uniform(high, 89.0))
+        az = float(generator.uniform(0.0, 360.0))
+        bearing = float(generator.uniform(0.0, 2.0 * np.pi))
+        point = np.array([np.sin(np.radians(el)) * np.cos(np.radians(az)),
+                          np.sin(np.radians(el)) * np.sin(np.radians(az)), np.cos(np.radians(el))])
+        east = np.cross([0.0, 0.0, 1.0], point)
+        east /= np.linalg.norm(east)
+        north = np.cross(point, east)
+        turn = np.radians(separation)
+        other = np.cos(turn) * point + np.sin(turn) * (np.cos(bearing) * east + np.sin(bearing) * north)
+        if other[2] >= 0.0:
+            second = (float(np.degrees(np.arccos(min(1.0, other[2])))),
+                      float(np.degrees(np.arctan2(other[1], other[0]))) % 360.0)
+            return [(el, az, 1.0), (second[0], second[1], 1.0)]
+
+
+def merged_valley(info):
+    """A path with no kept coarse minimum within 3 degrees that a reported peak finds within 1 degree."""
+    minima = [(el / 10.0, az / 10.0) for el, az in info["minima"]]
+    for source in info["sources"]:
+        if any(degrees_apart(source[:2], point) <= 3.0 for point in minima):
+            continue
+        if any(degrees_apart(source[:2], peak) <= 1.0 for peak in info["reported"]):
+            return True
+    return False
 
 
 def two_paths(generator):
@@ -424,6 +472,13 @@ def _walk_draw(case, generator, bank):
         az = 3.0 * int(generator.integers(0, 120)) + float(generator.uniform(0.3, 1.2))
         return [(el, az, 1.0), (el + float(generator.uniform(0.5, 1.4)), az + float(generator.uniform(0.5, 1.4)),
                                 1.0)], 30.0
+    if case == "walk_el_scaled":
+        return pair_apart(generator, float(generator.uniform(10.0, 25.0)), 65.0), 20.0
+    if case == "walk_part_step":
+        return [(float(generator.uniform(60.0, 90.0)), float(generator.uniform(0.0, 360.0)), 1.0)
+                for _ in range(3)], 10.0
+    if case == "merged_valleys":
+        return pair_apart(generator, 25.0, 75.0), 30.0
     if case == "walk_cycle_bound":
         if generator.integers(0, 2):
             return two_paths(generator), 15.0
@@ -441,9 +496,12 @@ WALK_KEEP = {
     "walk_separation": near_separation,
     "walk_one_cell": lambda info: True,
     "walk_into_other": walked_into_other,
+    "walk_el_scaled": lambda info: info["scaled"],
+    "walk_part_step": lambda info: info["part_step"],
+    "merged_valleys": merged_valley,
 }
 WALK_WANTED = 4
-WALK_DRAWS = {"walk_el_limit": 80}
+WALK_DRAWS = {"walk_el_limit": 80, "walk_part_step": 320}
 BOUND_DRAWS = 24
 WALK_SLOTS = (0, 2, 1, 3)
 
@@ -461,6 +519,8 @@ def walk_subspaces(case, generator, banks, descs):
         result, _ = search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"], trace=trace,
                                sub_x=bank["sub_x"], sub_y=bank["sub_y"])
         info = walk_summary(trace, bank["el_steps"], result)
+        info["sources"] = sources
+        info["reported"] = [(peak["el"] / 10.0, peak["az"] / 10.0) for peak in result["peak"][:result["n_src"]]]
         if case == "walk_cycle_bound":
             found.append((info["points"], number, sub))
         elif WALK_KEEP[case](info):

@@ -25,27 +25,28 @@ def wrapped(az):
     return (az + 1800) % 3600 - 1800
 
 
-def reference_zoom(function, centre, step, walks, limit):
+def reference_zoom(function, centre, step, walks, limit, el_step=None):
     """The zoom of the search specification with every window visited whole.
 
     The best point is tracked in window coordinates before normalization, so
     its position in a new window follows from the centres alone.
     """
-    el_c, az_c = min(centre[0], limit - 3 * step), centre[1]
+    el_step = step if el_step is None else el_step
+    el_c, az_c = min(centre[0], limit - 3 * el_step), centre[1]
     best = None
     count = 0
     while True:
         for i in range(7):
             for j in range(7):
-                el, az = el_c + step * (i - 3), az_c + step * (j - 3)
+                el, az = el_c + el_step * (i - 3), az_c + step * (j - 3)
                 cost = function(*search.norm(el, az))
                 if best is None or cost < best[0]:
                     best = (cost, el, az)
-        i_b = (best[1] - el_c) // step + 3
+        i_b = (best[1] - el_c) // el_step + 3
         j_b = wrapped(best[2] - az_c) // step + 3
         if not (i_b in (0, 6) or j_b in (0, 6)) or count == walks:
             break
-        el_n = min(el_c + step * (i_b - 3), limit - 3 * step)
+        el_n = el_c + el_step * min(i_b - 3, (limit - 3 * el_step - el_c) // el_step)
         if el_n == el_c and j_b == 3:
             break
         el_c, az_c = el_n, (az_c + step * (j_b - 3)) % 3600
@@ -82,17 +83,19 @@ def test_zoom_matches_whole_windows(monkeypatch):
         rows = int(generator.choice([30, 30, 10, 1]))
         limit = search.el_limit(rows)
         centre = (int(generator.integers(0, rows + 1)) * 30, int(generator.integers(0, 120)) * 30)
-        for step, walks in ((5, search.WALKS[0]), (1, search.WALKS[1]), (5, 8), (1, 8)):
+        for step, walks, el_step in ((5, search.WALKS[0], 5), (1, search.WALKS[1], 1), (5, 8, 5), (1, 8, 1),
+                                     (5, search.WALKS[0], 10), (5, search.WALKS[0], 20), (5, 8, 20)):
             windows = []
-            found = search.zoom(None, None, centre, step, walks, limit, windows=windows)
-            expected, count = reference_zoom(function, centre, step, walks, limit)
-            assert found == expected, (centre, step, walks, found, expected)
+            found = search.zoom(None, None, centre, step, walks, limit, windows=windows, el_step=el_step)
+            expected, count = reference_zoom(function, centre, step, walks, limit, el_step)
+            assert found == expected, (centre, step, walks, el_step, found, expected)
             assert len(windows) == count + 1
             walked += count > 0
 
             # Every re-centred window visits the points outside the one before it
             for before, after in zip(windows, windows[1:]):
-                shift_el = (after[0] - before[0]) // step
+                assert after[0] <= limit - 3 * el_step
+                shift_el = (after[0] - before[0]) // el_step
                 shift_az = wrapped(after[1] - before[1]) // step
                 assert after[2] == 49 - (7 - abs(shift_el)) * (7 - abs(shift_az))
                 assert 7 <= after[2] <= 33
@@ -137,6 +140,20 @@ def test_walk_stops_at_the_elevation_limit(monkeypatch):
     assert limit == 315
     assert [window[0] for window in windows] == [300]
     assert best[0] == 315
+
+
+def test_scaled_window_stops_below_the_limit(monkeypatch):
+    landscape(monkeypatch, lambda el, az: -el * 4000 + abs(wrapped(az - 300)))
+    windows = []
+    best = search.zoom(None, None, (750, 300), 5, 2, 900, windows=windows, el_step=20)
+    print("scaled towards the horizon: windows %s, best %s" % (windows, best))
+    assert [window[0] for window in windows] == [750, 810, 830]
+    assert [window[2] for window in windows] == [49, 21, 7]
+    assert best[0] == 890
+
+
+def test_zoom_one_step_scale():
+    assert [search.el_scale(el) for el in (15, 570, 600, 720, 750, 900)] == [1, 1, 2, 2, 4, 4]
 
 
 def test_close_rule():
