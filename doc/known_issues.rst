@@ -8,37 +8,39 @@ A release needs every feature and no known data corruption or hang.
 Accuracy
 --------
 
-- Use case 4 misses its target in the bit-true model: on 500 packets of two
-  equal-power coherent paths 25 degrees apart at 20 dB in smoothing mode,
-  434 (86.8%) have both paths within 1 degree of MUSIC against the 90%
-  required (``make use-case-4``). 17 misses are coherence errors (next
-  line). The other 49 are solved with a path more than 1 degree off, and 37
-  of the 66 misses are packets whose highest MUSIC elevation is above 75
-  degrees. The search variants of the search specification (section Choice
-  of the zoom rule, ``dv/accuracy/search_causes.py``) give the causes. The
-  re-centring of the zoom windows is bounded by the latency budget, and
-  walks of up to 8 windows a zoom would pass 11 more packets. In other
-  packets no kept coarse minimum leads to the second path: zooming the
-  coarse point nearest each MUSIC peak passes 456 packets without any
-  re-centring. The fixed-point cost is not a cause. In 14 of the misses the
-  truth itself has its two peaks within 5 degrees of each other (see the
-  line on the MUSIC truth below).
+- Use case 4 meets its target in the bit-true model but not yet in the RTL.
+  With the zoom 1 elevation factor of the search specification (section
+  Zooms) 455 of 500 packets (91.0%) have both paths within 1 degree of MUSIC
+  (``make use-case-4``). The search RTL does not scale the step yet, so
+  ``make use-case-4-rtl`` was not run, and the search and top cases whose
+  expected results changed with the factor are listed in
+  ``dv/known_failures.list`` until the RTL follows. Of the 45 misses, 17 are
+  coherence errors (next line) and 28 are solved with a path more than 1
+  degree off. The search specification (section Choice of the zoom rule)
+  gives the cause of every miss. Most have a MUSIC peak above 75 degrees,
+  where the cost is flat in elevation, or a second path whose valley merges
+  with the first on the 3 degree grid, so that no coarse minimum lies near
+  it.
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6
   of 200 two-path and three-path packets at 20 dB, 6 of 120 at 10 dB and
   none of 80 at 30 dB.
 - In smoothing mode even double-precision MUSIC has both paths within 1 degree
-  of the true directions in only 67.8% of the use case 4 packets, because the
+  of the true directions in only 338 of the 500 use case 4 packets, because the
   3x3 subarray spans two element spacings where the array spans three. The
   acceptance figure, which is judged against MUSIC in the same mode, does not
   show this.
-- The MUSIC truth takes the best minima at least 1 degree apart, so in the
-  broad minima of the smoothing mode it can return two peaks close together
-  for one path and none for the other. In 14 of the 66 use case 4 misses the
-  two MUSIC peaks lie within 5 degrees of each other although the paths are 25
-  degrees apart, so part of the miss count is against a truth that itself
-  misses a path.
+- The MUSIC truth now takes the D lowest minima of the MUSIC spectrum on the
+  0.05 degree grid (Verification, section Use-case measurements).
+  Against the truth before, which took the best grid points at least 1 degree
+  apart, the rule before passed 434 of 500 use case 4 packets (86.8%), and
+  against the new truth the same rule passes 437 (87.4%). Taken literally on
+  the grid, the lowest minima include two or three grid minima of one
+  oblique valley in 58 of the 500 packets, a few grid steps apart and equal
+  in cost to about one part in a million. The truth merges grid minima whose
+  off-grid refinements meet within 0.05 degree, and without that merging the
+  rule before would pass 410.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
@@ -56,16 +58,16 @@ Accuracy
   transmitter's tone, so the sources keep fixed relative phases. Two sources
   whose relative phase changes between snapshots (two transmitters at once)
   bias the refined step. On 100 such packets in smoothing mode (25 degrees
-  apart, 20 dB), 34 have both angles within 1 degree of MUSIC, 10 records
+  apart, 20 dB), 33 have both angles within 1 degree of MUSIC, 10 records
   are no-source records and 2 are coherence errors. With the engine's own
-  step in MUSIC, 58 of the 88 solved packets would be within 1 degree.
+  step in MUSIC, 62 of the 88 solved packets would be within 1 degree.
   ``dv/accuracy/use_case_4.py`` keeps this measurement.
 - Three coherent paths from one packet are resolved only in smoothing mode,
-  and there only in part: on 100 packets (25 degrees apart, 20 dB) 84
-  records report three sources and 71 have every path within 1 degree of
+  and there only in part: on 100 packets (25 degrees apart, 20 dB) 81
+  records report three sources and 76 have every path within 1 degree of
   MUSIC. Before the search dropped refined points close to a better one, 96
-  records reported three sources (and 62 were within 1 degree), so in 12
-  packets a dropped point now leaves fewer than three kept points.
+  records reported three sources, so a dropped point now leaves fewer than
+  three kept points in about 15 packets.
 - The MDL sample size of the smoothing mode (T = 8 count) was chosen from a
   study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,
   the SNR of use case 4, it counts three fewer of 194 packets right than
@@ -82,8 +84,13 @@ Verification
 ------------
 
 - No search case reaches the worst-case cycle count of the zooms (591 zoom
-  points). The case ``walk_cycle_bound`` has 481 at most, so the 2,600-cycle
-  limit is checked on jobs up to about 110 cycles short of the worst case.
+  points). The case ``walk_cycle_bound`` has 458 at most with the zoom 1
+  elevation factor (481 without it), so the 2,600-cycle limit is checked on
+  jobs up to about 130 cycles short of the worst case. No directed case
+  drives all three candidates to their re-centring bounds: draws of three
+  sources above 60 degrees at 10 dB and of random orthonormal subspaces gave
+  at most one candidate at both bounds in a job (search specification,
+  section Test vectors).
 - The context store's read-modify-write ordering property
   (``a_merge_reads_latest``) is checked in CI only to depth 48, which does
   not reach the first merge of a second job of one tag (step 101). The

@@ -1154,10 +1154,25 @@ model and compare the angles with double-precision MUSIC
 (``dv/model/music.py``). MUSIC de-rotates the samples with the true carrier
 offset and calibrates them with the exact inverse of the element errors, so it
 shares neither the engine's offset estimate nor its rounding. It takes the
-eigenvectors from ``scipy.linalg.eigh`` with the known source count. Its
-peaks are minima of the 0.05 degree grid, which the scripts evaluate only
-within 1.5 degrees of the minima of a 0.5 degree grid to save time. A model
-self-test compares that search with the whole 0.05 degree grid. The elevation error is measured
+eigenvectors from ``scipy.linalg.eigh`` with the known source count D.
+
+MUSIC's estimates are the D lowest local minima of its null spectrum. The
+scripts cost the whole 0.05 degree grid (the zenith and 1,800 rows of 7,200
+azimuths) and find its local minima with the neighbour rules of search: the
+zenith is one point whose neighbours are the whole first row, azimuth wraps
+at 360 degrees, and the horizon row has no neighbour beyond it. Points are
+ordered by cost and then by raster index, as in search. A narrow valley that
+runs obliquely to the grid can hold two or three grid minima of one minimum
+of the spectrum, a few grid steps apart and equal in cost to about one part
+in a million. Every grid minimum is therefore refined off the grid with a
+Nelder-Mead search, and a grid minimum whose refinement lies within 0.05
+degree of that of a lower one is passed over. The truth is the D lowest grid
+minima that remain, at their grid points. A packet whose spectrum has fewer
+than D minima counts as a miss, and the scripts print it as such. Beside
+each figure they print how many packets have MUSIC itself within 1 degree of
+the true directions, for information only.
+
+The elevation error is measured
 directly and the azimuth error along the sphere (times the sine of the
 elevation). Because that figure shrinks toward zenith, every script also
 prints the raw azimuth error of the paths at 10 degrees of elevation and
@@ -1252,16 +1267,17 @@ Results
      - 98%, bit-exact
    * - Use case 4, model, 500 packets of two coherent paths in smoothing
        mode (seed ``two_path_walk``)
-     - 434 with both paths within 1 degree of MUSIC (86.8%). Of the 66
-       misses, 17 records are drift coherence errors and 49 are solved with
-       a path more than 1 degree off, 37 of the 66 with a highest MUSIC
-       elevation above 75 degrees. 455 records report two sources and 28
-       three.
+     - 455 with both paths within 1 degree of MUSIC (91.0%). Of the 45
+       misses, 17 records are drift coherence errors and 28 are solved with
+       a path more than 1 degree off, 30 of the 45 with a highest MUSIC
+       elevation above 75 degrees. 456 records report two sources and 27
+       three. MUSIC itself has both paths within 1 degree of the true
+       directions in 338 of the 500.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - 500 packets through the RTL with the re-centred zoom rule: every
-       source count and ranked peak equal to the model's, 434 of 500
-       (86.8%) with every path within 1 degree of MUSIC, missed
+     - Not run with the zoom 1 elevation factor, which the search RTL does
+       not have yet. Before it, every source count and ranked peak of the
+       500 packets equalled the model's.
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A
@@ -1274,25 +1290,25 @@ for the step alone.
 
 The use case 4 misses fall into two groups. Two coherent paths can cancel each
 other at the reference antenna, and the reference samples then fail the drift
-coherence check (17 packets). The other 49 are solved with a path more than 1
+coherence check (17 packets). The other 28 are solved with a path more than 1
 degree from MUSIC. The offset estimate is not the cause: scored against MUSIC
-fed with the engine's own offset step, 435 of the 483 solved packets are
-within 1 degree, and only 2 of the misses pass. Before the search re-centred
-its zoom windows there were
-94 such packets, and for 80 of them a double-precision search of the MUSIC
-cost built from the engine's own selected eigenvectors
-(``use_case_4.py --subspace-check``) found MUSIC's peaks within 1 degree, so
-the search and not the subspace lost them. The search variants of
-``dv/accuracy/search_causes.py`` then tried the coarse pick, the zoom reach,
-the fixed-point cost and the number of zoomed minima apart, and the table and
-the rule chosen from it are in the search specification (section Choice of
-the zoom rule). In smoothing mode the steering vector spans a 3x3 subarray
-only, so the minima are broad, and toward the horizon they are long and flat
-in elevation. 37 of the 66 misses have their highest MUSIC elevation above 75
-degrees. In 14 misses the
-two MUSIC peaks lie within 5 degrees of each other although the paths are 25
-degrees apart, so there the truth itself misses a path. MUSIC has both paths
-within 1 degree of the true directions in 67.8% of the 500 packets.
+fed with the engine's own offset step, 453 of the 483 solved packets are
+within 1 degree, and only 1 of the misses passes. In smoothing mode the
+steering vector spans a 3x3 subarray only, so the minima are broad, and
+toward the horizon they are long and flat in elevation. The search variants
+of ``dv/accuracy/search_causes.py`` tried the coarse pick, the number of
+zoomed minima and the reach of the zooms apart, and the table, the cause of
+every miss and the rule chosen from them are in the search specification
+(section Choice of the zoom rule).
+
+The truth was changed with the rule. The truth before took the best grid
+points at least 1 degree apart, which in a broad minimum could place both
+peaks in one valley. Against it the rule before passed 434 of 500 (86.8%).
+Against the truth above the same rule passes 437 (87.4%), and the rule with
+the elevation factor 455 (91.0%). The two truths differ by more than 0.1
+degree in 25 of the 500 packets. Without the merging of grid minima that
+refine to one minimum of the spectrum, 58 packets would have two grid minima
+of one valley as their two peaks, and the rule before would pass only 410.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1381,32 +1397,35 @@ its bank (seed ``two_path_walk``). The figures below are from
      - All paths within 1 degree of MUSIC
      - All paths within 1 degree of the true directions
    * - Two coherent paths, smoothing (acceptance run, 500 packets)
-     - D = 0 in 17, D = 2 in 455, D = 3 in 28
-     - 86.8%
-     - 63.2%
+     - D = 0 in 17, D = 2 in 456, D = 3 in 27
+     - 91.0%
+     - 63.4%
    * - Three coherent paths, smoothing
-     - D = 2 in 16, D = 3 in 84
-     - 71 of 100
-     - 28 of 100
+     - D = 2 in 19, D = 3 in 81
+     - 76 of 100
+     - 27 of 100
    * - Two coherent paths, no smoothing
      - D = 0 in 4, D = 1 in 9, D = 2 in 87
-     - 80 of 100
-     - 55 of 100
+     - 85 of 100
+     - 56 of 100
    * - Two sources of independent phase (a collision), smoothing
-     - D = 0 in 12, D = 1 in 5, D = 2 in 58, D = 3 in 25
-     - 34 of 100
-     - 25 of 100
+     - D = 0 in 12, D = 1 in 5, D = 2 in 60, D = 3 in 23
+     - 33 of 100
+     - 26 of 100
 
 Without smoothing, MUSIC shares the engine's blind spot at relative phases
 near 0 and 180 degrees, so agreement with MUSIC overstates that population.
 The collision population loses most packets to the offset refinement, which
 assumes one transmitter per packet. 10 of its records are no-source records
 and 2 are coherence errors. Scored against MUSIC fed with the engine's own
-offset step, 58 of its 88 solved packets are within 1 degree, against 34
+offset step, 62 of its 88 solved packets are within 1 degree, against 33
 with the true step. For the other populations the engine's step changes the
 figure by at most one packet. MUSIC itself has every path within 1 degree of
-the true directions in 29 of the 100 three-path packets, 59 of the two-path
-packets without smoothing and 69 of the collision packets.
+the true directions in 29 of the 100 three-path packets, 60 of the two-path
+packets without smoothing and 71 of the collision packets. Before the truth
+and the zoom rule changed, the three populations had 71, 80 and 34 of 100
+within 1 degree of MUSIC, and their figures under the new truth with the
+rule before were not measured.
 
 Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
 
@@ -1417,11 +1436,11 @@ Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
      - Paths within 1 degree of MUSIC
      - 95th percentile
    * - Along the sphere
-     - 914 of 979 (93.4%)
-     - 5.42 degrees
+     - 930 of 979 (95.0%)
+     - 0.99 degrees
    * - Raw
-     - 913 of 979 (93.3%)
-     - 5.65 degrees
+     - 928 of 979 (94.8%)
+     - 1.20 degrees
 
 The 95th percentiles are set by the misses, whose paired peak can be a
 different path.

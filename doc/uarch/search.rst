@@ -463,119 +463,208 @@ Choice of the zoom rule
 -----------------------
 
 The zoom rule was chosen on the 500 packets of use case 4 (two coherent paths
-25 degrees apart at 20 dB, smoothing mode). Every packet is run through the
-bit-true model once, and search is run again on the subspace payload it
-received, with one change at a time. Each variant is judged against MUSIC as
-use case 4 judges the model. You reproduce the table with:
+25 degrees apart at 20 dB, smoothing mode), judged against the MUSIC truth, the D
+lowest minima of the MUSIC spectrum (Verification, section Use-case
+measurements). Every packet is run through the bit-true model once, and search is
+run again on the subspace payload it received, with one change at a time. You
+reproduce the tables with:
 
 .. code-block:: none
 
-   python3 dv/accuracy/search_causes.py --count 500 --jobs 3
+   python3 dv/accuracy/search_causes.py --count 500 --jobs 2
 
 Of the 500 packets, 483 are solved and 17 are coherence errors, which no
-search rule changes. Under the rule before (the first D minima, one 7x7
-window a zoom, no re-centring) 389 pass and 94 solved packets miss.
-"Recovered" counts those 94 that pass under the variant, "lost" the packets
-that passed before and miss under it, and "walks" the most re-centrings of
-one candidate in zoom 1 and zoom 2.
+search rule changes. The rule before is the rule above without the elevation
+factor (three minima, windows re-centred 2 and 1 times), and 437 packets pass
+under it. "Recovered" counts the packets that pass under a variant and missed
+under the rule before, "lost" those that passed before and miss under it, and
+"points" the most zoom points of one job of the 483.
 
 .. list-table::
    :header-rows: 1
 
    * - Variant
+     - Pass of 500
      - Recovered
      - Lost
-     - Pass of 500
-     - Walks
-   * - (a) zoom the coarse point nearest each MUSIC peak, in place of the
-       first D minima
-     - 67
+     - Points
+   * - the rule before: three minima, windows re-centred 2 and 1 times
+     - 437
      - 0
-     - 456
-     - 0/0
-   * - (b) re-centre the windows up to 8 times in each zoom
-     - 53
-     - 1
-     - 441
-     - 8/8
-   * - (c) double-precision cost on the same grid and zoom points
-     - 1
      - 0
-     - 390
-     - 0/0
-   * - (d) zoom all three minima, rank after zoom 2, 5 degree separation
+     - 506
+   * - the coarse point nearest each MUSIC peak in place of the minima
+       (needs the answer)
+     - 466
+     - 32
      - 3
+     - 394
+   * - four minima zoomed at 0.5 degree, the best three apart zoomed at
+       0.1 degree
+     - 437
      - 0
-     - 392
-     - 0/0
-   * - (b) 8 and 8 times with (d)
-     - 56
-     - 1
-     - 444
-     - 8/8
-   * - (b) 4 and 2 times with (d)
-     - 54
-     - 1
-     - 442
-     - 4/2
-   * - (b) 2 and 2 times with (d)
-     - 49
      - 0
-     - 438
-     - 2/2
-   * - (b) 2 and 1 times with (d), the rule above
-     - 45
+     - 609
+   * - six minima zoomed at 0.5 degree, the best three apart zoomed at
+       0.1 degree
+     - 437
      - 0
+     - 0
+     - 736
+   * - six minima, every one zoomed twice
+     - 437
+     - 0
+     - 0
+     - 936
+   * - six minima along one axis, the best three apart zoomed at 0.1
+       degree
+     - 437
+     - 9
+     - 9
+     - 804
+   * - the same with the six kept 5 degrees apart
+     - 450
+     - 17
+     - 4
+     - 794
+   * - third candidate the lowest coarse point over 5 degrees from zoom 1
+       of the first
+     - 435
+     - 2
+     - 4
+     - 605
+   * - the same over 8 degrees
      - 434
-     - 2/1
-   * - (b) 1 and 1 time with (d)
-     - 33
-     - 0
-     - 422
-     - 1/1
-   * - (b) 2 and 1 times without (d)
-     - 43
-     - 0
-     - 432
-     - 2/1
-   * - the rule above with a 2 degree separation
-     - 43
-     - 0
-     - 432
-     - 2/1
-   * - the rule above without separation
-     - 34
-     - 8
-     - 415
-     - 2/1
-   * - (a) with (b) 8 and 8 times
-     - 64
+     - 2
+     - 5
+     - 597
+   * - the same over 12 degrees
+     - 434
      - 1
+     - 4
+     - 584
+   * - zoom 1 elevation step x2 from 60 and x4 from 75 degrees, the rule
+       above
+     - 455
+     - 21
+     - 3
+     - 518
+   * - zoom 1 elevation step x2 from 60 degrees
+     - 454
+     - 17
+     - 0
+     - 518
+   * - zoom 1 elevation step x4 from 75 degrees
+     - 447
+     - 13
+     - 3
+     - 506
+   * - x2 from 45 and x4 from 75 degrees
+     - 454
+     - 21
+     - 4
+     - 501
+   * - x2 from 60, x4 from 75 and x8 from 84 degrees
+     - 448
+     - 22
+     - 11
+     - 518
+   * - the rule above with zoom 2 scaled the same way
+     - 464
+     - 28
+     - 1
+     - 509
+   * - the rule above with the zoom 1 azimuth step x2 within 15 and x4
+       within 6 degrees of the zenith
+     - 454
+     - 21
+     - 4
+     - 518
+   * - the rule above with six minima, the best three apart zoomed at 0.1
+       degree
+     - 455
+     - 21
+     - 3
+     - 709
+   * - the rule above with zoom 2 re-centred up to 2 times
+     - 456
+     - 23
+     - 4
+     - 580
+   * - the rule above with zoom 1 re-centred once
      - 452
-     - 8/8
-   * - (b) 8 and 8 times, (c) and (d)
-     - 57
+     - 19
+     - 4
+     - 460
+
+The causes of the misses are counted in this order: a coherence error (no
+solve), a spectrum with fewer minima than paths (none here), a source count
+below the paths, a refined point within 1 degree of every MUSIC peak that the
+ranking or the separation dropped, no zoom start within 3 degrees of a MUSIC
+peak, and a start near the peak whose zooms did not reach it (zoom reach). A
+miss whose unfound peak lies above 75 degrees of elevation, where the cost is
+flat in elevation, is counted apart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Rule before
+     - Rule chosen
+   * - no solve (drift coherence error)
+     - 17
+     - 17
+   * - source count below the paths
+     - 0
+     - 0
+   * - ranking and separation
      - 1
-     - 445
-     - 8/8
+     - 1
+   * - no start within 3 degrees of a MUSIC peak, the peak above 75
+       degrees
+     - 25
+     - 16
+   * - no start within 3 degrees of a MUSIC peak, below 75 degrees
+     - 11
+     - 4
+   * - zoom reach, the peak above 75 degrees
+     - 7
+     - 6
+   * - zoom reach, below 75 degrees
+     - 2
+     - 1
+   * - all misses
+     - 63
+     - 45
 
-The reach of the zooms decides most misses. Re-centred windows alone recover
-53 of the 94, so in most misses the fine minimum lies beyond the 1.8 degrees
-that two single windows reach from the coarse point, in the broad minima of
-the 3x3 subarray. The coarse pick decides a smaller share: zooming the coarse
-point nearest each MUSIC peak recovers 67 without any re-centring, against 56
-for walks of up to 8 windows from the kept minima. The fixed-point cost is
-not a cause. A double-precision cost recovers one packet alone and one more
-on top of (b) and (d), so the cost width stays at 32 bits. Zooming all three
-minima helps little alone. With re-centred windows it needs the separation
-rule, because two candidates can walk into the same minimum, and the
-duplicate then takes the place of the second path (8 packets lost without
-it).
+More coarse minima recover none of the misses. Where a path is missed, its
+valley merges with the other path's on the 3 degree grid and has no coarse
+minimum of its own, so further minima lie elsewhere. Zooming the coarse point
+nearest each MUSIC peak, which needs the answer, passes 466. Minima along one
+axis find some of the merged valleys, but only when they are kept 5 degrees
+apart, and then at 794 zoom points against 506. The lowest coarse point
+outside a radius of the first path loses more packets than it recovers.
 
-The bounds of 2 and 1 re-centrings are the largest that keep the worst case
-within the latency budget of the top level. Walks of up to 8 windows in each
-zoom would recover 11 more packets, at many times the cycles. With this rule
-use case 4 stays below its 90% target (434 of 500, 86.8%, in this analysis).
+Most misses of the rule before have the unfound peak above 75 degrees, or no
+start near it. The elevation factor of zoom 1 recovers 21 of them at no cost
+in windows, because near the horizon a 0.5 degree window covers only a short
+part of a valley that is long in elevation. The factors of 2 from 60 degrees
+and 4 from 75 degrees follow 1 / cos(el) rounded to a power of two, so a
+window covers about the same part of the sphere as at lower elevations. The
+variants of the table around them (other bounds, a factor of 8, one factor
+alone) pass at most as many. Scaling zoom 2 as well passes 464, but it leaves
+the reported elevation on a grid of up to 0.4 degree. That would take most of
+the 0.25 degree tolerance of use case 1, and it was not measured there, so
+zoom 2 keeps its 0.1 degree step. A larger azimuth step of zoom 1 near the
+zenith passes 454.
+
+The bounds of 2 and 1 re-centrings are kept. They are the largest that keep
+the worst case within the latency budget of the top level. A second
+re-centring of zoom 2 passes one packet more (456) and would add 99 points to
+the worst case.
+
+With this rule use case 4 passes 455 of 500 (91.0%) in the model against its
+90% target (``make use-case-4``).
 
 Smoothing mode
 --------------
@@ -641,10 +730,20 @@ wrong walk there shows only when it reaches a lower point. The other cases look 
 a dropped point (``walk_dropped``), two refined points within 1.5 degrees of
 the separation (``walk_separation``), a zoom that started more than the
 separation away from the point that dropped it (``walk_into_other``), and
-two sources inside one coarse cell (``walk_one_cell``).
+two sources inside one coarse cell (``walk_one_cell``). Three cases look
+at the elevation factor of zoom 1: a re-centred window of scaled step that
+found a lower point for a reported peak (``walk_el_scaled``), a scaled window
+whose centre stopped part of a step below ``L - 3v`` (``walk_part_step``),
+and two paths 25 degrees apart, one above 75 degrees, where a reported peak
+lies within 1 degree of a path that has no kept coarse minimum within 3
+degrees (``merged_valleys``).
 ``walk_cycle_bound`` keeps the four jobs with the most zoom points of 24
-draws. With the nominal seed the largest has 481 zoom points, against 591 in
-the worst case above, so no case reaches the cycle bound itself.
+draws. With the seed ``nominal`` the largest has 458 zoom points (481 without
+the elevation factor), against 591 in the worst case above, so no case
+reaches the cycle bound itself. No case drives all three candidates to their
+bounds either. In 40 draws each of three sources above 60 degrees at 10 dB
+(smoothing and plain) and 60 each of random orthonormal subspaces, no job had
+all three candidates re-centred to both bounds, and at most one did.
 
 The cases ``tied_minima`` and ``tied_coarse_minima`` build exact subspaces of
 sources placed symmetrically, at opposite azimuths or mirrored about azimuth

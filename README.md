@@ -118,7 +118,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
 | Randomized stress, 200 seeds of about 80 packets mixing malformed packets, commits, aborts, resets, drain, parameter changes and ring, memory and IQ backpressure | all 200 passed: 15,147 records and 6,498 context write-backs equal to the model, 323,718 register probe reads, no hang | every record equal, no hang | `make stress SEEDS=150`, then seeds 151 to 200 on the same build |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
-| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets | 86.8% (434) with both paths within 1 degree of MUSIC, missed; through the RTL every source count and ranked peak equal to the model | 90% | `make use-case-4`, `make use-case-4-rtl` |
+| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC; not yet through the RTL, whose search lacks the zoom 1 elevation factor (see known issues) | 90% | `make use-case-4` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 501 cycles refused inside packets 2 to 4, missed (a known failure) | no refused beat inside a packet while a job entry is free | `make ci` (top iq_throughput) |
 | Coverage of `rtl/` over the 221 cases of `dv/tests.list` | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 25 killed, 2 waived (proved equivalent), 3 listed survivors (two of them proved equivalent); M20 proved with eqy, M09, M13 and M26 with property proofs, eqy not yet passing for them | every fault killed, at most two waived | `make mutants` |
