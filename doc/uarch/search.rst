@@ -211,14 +211,13 @@ elevation step v, in 0.1 degree units. Zoom 1 has h = 5 (0.5 degree) and v =
 
 Zoom 2 has h = v = 1 (0.1 degree) everywhere. k is fixed for the whole of
 zoom 1 and is held with the candidate, and v = 5k is formed by shifting, so
-no multiplier is needed. The elevation term of the steering phase scales with
-the cosine of the elevation, so near the horizon a valley of the cost is
-several times longer in elevation than in azimuth, and a window of 0.5 degree
-steps often ends on its border long before the minimum. The factor keeps the
-final resolution, because zoom 2 still steps 0.1 degree.
+no multiplier is needed. The steering phase changes with elevation in
+proportion to the cosine of the elevation, so near the horizon a valley of
+the cost is several times longer in elevation than in azimuth, and a window
+of 0.5 degree steps often ends on its border long before the minimum. The
+final resolution is unchanged, because zoom 2 still steps 0.1 degree.
 
-A zoom is a series of 7x7 windows.
-The first window is placed around the zoom's start point, and when the best
+A zoom is a series of 7x7 windows. The first window is placed around the zoom's start point, and when the best
 point of a window lies on its border, the next window is placed around that
 point, up to a bound. The zooms of one candidate depend on no other
 candidate.
@@ -229,8 +228,8 @@ Windows
 A window of steps h and v around a centre (el_c, az_c), in 0.1 degree units,
 holds the 49 points ``norm(el_c + v (i - 3), az_c + h (j - 3))`` at the
 positions (i, j), i and j from 0 to 6. It visits them in this order: for i =
-0 to 6, and within that for j = 0 to 6. The centre azimuth is always in 0 to 3599. The
-centre elevation is a signed value, and it is negative when a window has
+0 to 6, and within that for j = 0 to 6. The centre azimuth is always in 0 to
+3599. The centre elevation is a signed value, and it is negative when a window has
 walked across the zenith. ``norm(el, az)`` reflects and wraps the point onto
 the grid of directions:
 

@@ -116,7 +116,8 @@ def axis_minima(grid, rows):
             right = search.raster(row, (column + 1) % search.ROW)
             above = search.raster(row - 1, column) if row > 1 else 0
             in_azimuth = key(index) < key(left) and key(index) < key(right)
-            in_elevation = key(index) < key(above) and (row == rows or key(index) < key(search.raster(row + 1, column)))
+            below = search.raster(row + 1, column) if row < rows else None
+            in_elevation = key(index) < key(above) and (below is None or key(index) < key(below))
             if in_azimuth or in_elevation:
                 found.append(index)
     return sorted(found, key=key)
