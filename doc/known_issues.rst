@@ -14,7 +14,13 @@ Accuracy
   (``make use-case-4``). The search RTL does not scale the step yet, so
   ``make use-case-4-rtl`` was not run, and the search and top cases whose
   expected results changed with the factor are listed in
-  ``dv/known_failures.list`` until the RTL follows. Of the 45 misses, 17 are
+  ``dv/known_failures.list`` until the RTL follows: 27 search cases (3 of
+  them new) and 12 top cases, besides ``iq_throughput``, which was listed
+  already. The check ran each case's vector writer with and without the
+  factor and compared the search results of the model. It saw no search
+  call in 15 top cases (the ``stress`` seeds, the epoch, commit, abort and
+  reset cases, ``iq_spaced_stream`` and ``smooth_paths``), so whether their
+  records change was not determined. No RTL case was run. Of the 45 misses, 17 are
   coherence errors (next line) and 28 are solved with a path more than 1
   degree off. The search specification (section Choice of the zoom rule)
   gives the cause of every miss. Most have a MUSIC peak above 75 degrees,
