@@ -1425,7 +1425,9 @@ the true directions in 29 of the 100 three-path packets, 60 of the two-path
 packets without smoothing and 71 of the collision packets. Before the truth
 and the zoom rule changed, the three populations had 71, 80 and 34 of 100
 within 1 degree of MUSIC, and their figures under the new truth with the
-rule before were not measured.
+rule before were not measured. The population without smoothing was
+measured with the zoom 1 elevation factor in every mode, before the factor
+was limited to smoothing jobs, and was not run again since.
 
 Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
 

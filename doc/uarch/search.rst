@@ -6,9 +6,9 @@ subspace. It scans a 3 degree grid over the job's elevation field of view and
 the full azimuth circle and keeps the three lowest local minima. It refines
 every one of them with a zoom at 0.5 degree and a zoom at 0.1 degree, each a
 7x7 window that is re-centred a bounded number of times when its best point
-lies on its border. Toward the horizon the first zoom takes a coarser
-elevation step, so that its window reaches as far along a valley there as it
-does at lower elevations. It then ranks the refined points by cost, drops any
+lies on its border. In smoothing mode the first zoom takes a coarser
+elevation step toward the horizon, so that its window reaches as far along a
+valley there as it does at lower elevations. It then ranks the refined points by cost, drops any
 point close to a better one and reports the first D. It gets its steering vectors
 from ``sdw_steer`` and returns one ``sdw_result_t`` for every subspace
 payload, including those with D = 0.
@@ -191,7 +191,8 @@ Zooms
 
 Every candidate is refined by two zooms. A zoom has an azimuth step h and an
 elevation step v, in 0.1 degree units. Zoom 1 has h = 5 (0.5 degree) and v =
-5k, with the factor k taken from the elevation el_s of its start point:
+5k. In a job with ``smooth`` set, the factor k is taken from the elevation
+el_s of the start point of zoom 1, and in every other job k = 1:
 
 .. list-table::
    :header-rows: 1
@@ -214,8 +215,13 @@ zoom 1 and is held with the candidate, and v = 5k is formed by shifting, so
 no multiplier is needed. The steering phase changes with elevation in
 proportion to the cosine of the elevation, so near the horizon a valley of
 the cost is several times longer in elevation than in azimuth, and a window
-of 0.5 degree steps often ends on its border long before the minimum. The
-final resolution is unchanged, because zoom 2 still steps 0.1 degree.
+of 0.5 degree steps often ends on its border long before the minimum. Zoom 2
+keeps its 0.1 degree step, but it reaches only 0.6 degree from the result of
+zoom 1, which a factor of 4 leaves on a 2 degree lattice. That is enough for
+the 1 degree tolerance of the smoothing mode but not for the 0.25 degree
+tolerance of use case 1, whose jobs have no smoothing: with the factor in
+every mode, 284 of 300 use case 1 packets were within 0.25 degree, and all
+16 misses were elevation errors of 0.3 to 1.05 degrees above 60 degrees.
 
 A zoom is a series of 7x7 windows. The first window is placed around the zoom's start point, and when the best
 point of a window lies on its border, the next window is placed around that
@@ -341,7 +347,8 @@ Zoom and ranking hardware
 -------------------------
 
 ``sdw_search_zoom`` holds the zoom state of the three candidates: the zoom
-(1 or 2), the factor k of zoom 1 (2 bits, set from el_s when zoom 1 starts),
+(1 or 2), the factor k of zoom 1 (2 bits, set from el_s and the job's
+``smooth`` bit when zoom 1 starts),
 the re-centring count, the centre, the shift of the window from the
 one before and the best point with its position. Every request carries the
 candidate, the zoom, the window position (i, j) and a last-point flag in its
@@ -651,11 +658,15 @@ part of a valley that is long in elevation. The factors of 2 from 60 degrees
 and 4 from 75 degrees follow 1 / cos(el) rounded to a power of two, so a
 window covers about the same part of the sphere as at lower elevations. The
 variants of the table around them (other bounds, a factor of 8, one factor
-alone) pass at most as many. Scaling zoom 2 as well passes 464, but it leaves
-the reported elevation on a grid of up to 0.4 degree. That would take most of
-the 0.25 degree tolerance of use case 1, and it was not measured there, so
-zoom 2 keeps its 0.1 degree step. A larger azimuth step of zoom 1 near the
-zenith passes 454.
+alone) pass at most as many. Scaling zoom 2 as well passes 464 in this
+analysis, but it leaves the reported elevation on a grid of up to 0.4
+degree, and it was neither modelled nor run on the other populations, so it
+is not part of the rule. A larger azimuth step of zoom 1 near the zenith passes 454.
+
+The factor was first measured in every mode. Use case 1 then lost packets
+(section Zooms), so the factor is limited to smoothing jobs, which leaves every use
+case 4 figure of this section unchanged, because all its jobs are smoothing
+jobs.
 
 The bounds of 2 and 1 re-centrings are kept. They are the largest that keep
 the worst case within the latency budget of the top level. A second

@@ -168,9 +168,9 @@ def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None, el_
 
 
 def refine(vec, constants, centre, limit, smooth=0, windows=([], [])):
-    """Zoom 1, with its elevation step scaled from the start elevation, then zoom 2 from its result."""
-    first = zoom(vec, constants, centre, ZOOM_STEPS[0], WALKS[0], limit, smooth, windows[0],
-                 ZOOM_STEPS[0] * el_scale(centre[0]))
+    """Zoom 1, its elevation step scaled from the start elevation in smoothing mode, then zoom 2 from its result."""
+    factor = el_scale(centre[0]) if smooth else 1
+    first = zoom(vec, constants, centre, ZOOM_STEPS[0], WALKS[0], limit, smooth, windows[0], ZOOM_STEPS[0] * factor)
     second = zoom(vec, constants, first[:2], ZOOM_STEPS[1], WALKS[1], limit, smooth, windows[1])
     return first, second
 
