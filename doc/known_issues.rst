@@ -9,24 +9,23 @@ Accuracy
 --------
 
 - Use case 4 meets its target in the bit-true model but not yet in the RTL.
-  With the zoom 1 elevation factor of the search specification (section
-  Zooms) 455 of 500 packets (91.0%) have both paths within 1 degree of MUSIC
-  (``make use-case-4``). The search RTL does not scale the step yet, so
+  With the zoom 1 elevation factor of smoothing jobs (search specification,
+  section Zooms) 455 of 500 packets (91.0%) have both paths within 1 degree of
+  MUSIC (``make use-case-4``). The search RTL does not scale the step yet, so
   ``make use-case-4-rtl`` was not run, and the search and top cases whose
   expected results changed with the factor are listed in
-  ``dv/known_failures.list`` until the RTL follows: 27 search cases (3 of
-  them new) and 12 top cases, besides ``iq_throughput``, which was listed
-  already. The check ran each case's vector writer with and without the
-  factor and compared the search results of the model. It saw no search
-  call in 15 top cases (the ``stress`` seeds, the epoch, commit, abort and
-  reset cases, ``iq_spaced_stream`` and ``smooth_paths``), so whether their
-  records change was not determined. No RTL case was run. Of the 45 misses, 17 are
-  coherence errors (next line) and 28 are solved with a path more than 1
-  degree off. The search specification (section Choice of the zoom rule)
-  gives the cause of every miss. Most have a MUSIC peak above 75 degrees,
-  where the cost is flat in elevation, or a second path whose valley merges
-  with the first on the 3 degree grid, so that no coarse minimum lies near
-  it.
+  ``dv/known_failures.list`` until the RTL follows: 19 search cases (3 of them
+  new) and the top case ``no_source_smooth``. The check ran each case's vector
+  writer with and without the factor and compared the search results of the
+  model. It saw no search call in 15 top cases (the ``stress`` seeds, the
+  epoch, commit, abort and reset cases, ``iq_spaced_stream`` and
+  ``smooth_paths``), so whether their records change was not determined. No
+  RTL case was run. Of the 45 misses, 17 are coherence errors (next line) and
+  28 are solved with a path more than 1 degree off. The search specification
+  (section Choice of the zoom rule) gives the cause of every miss. Most have a
+  MUSIC peak above 75 degrees, where the cost is flat in elevation, or a
+  second path whose valley merges with the first on the 3 degree grid, so that
+  no coarse minimum lies near it.
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6
@@ -48,7 +47,11 @@ Accuracy
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
-  packets of 160 us). With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
+  packets of 160 us, before the truth change). With the new truth and the
+  zoom 1 elevation factor of smoothing jobs, the first 200 packets of the
+  same seed give 196 within 0.25 degree (98.0%, ``make use-case-1
+  COUNT=200``). The 2,000-packet run and ``make use-case-1-rtl`` were not
+  repeated. With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
   next line. Every miss of the full-length run is an elevation error between
   75 and 90 degrees, where a residual offset step of about 1e-4 turn/us moves
