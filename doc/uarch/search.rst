@@ -693,9 +693,9 @@ Nothing else changes. p and q are formed from the same lanes, and the centre
 entry sits in a cos lane, which the point (el, az + 180) leaves unchanged, so
 that point still negates only q and one vector gives both costs of the pair.
 A is computed from the values that arrive, so it is close to 4.5 in place of
-8 with the same 34 fraction bits. The grid, minima and result are the same in both
-modes, and the zooms differ only in the elevation factor of zoom 1 (section
-Zooms).
+8 with the same 34 fraction bits. The grid, minima and result are the same
+in both modes, and the zooms differ only in the elevation factor of zoom 1
+(section Zooms).
 
 Test vectors
 ------------
