@@ -289,3 +289,133 @@ held. The faults below were shown.
      - ambiguity
      - Written as (-30, az) and (30, az + 1800).
      - none needed
+
+Review of the zoom 1 elevation factor
+-------------------------------------
+
+The search's candidate rule was changed again. In smoothing jobs zoom 1 now
+takes an elevation step of 0.5, 1 or 2 degrees, chosen from the elevation of
+its start point. One reviewer read the requirements and the changed search
+description only, without the RTL, the model or the tests, and worked the
+named cases through the rule. Angles below are in degrees, and elevation is
+measured from the zenith as in the search description. Where a case needed
+costs, they came from a floating-point version of the rule as described,
+written for this review and not kept in the repository. It assumes a 4x4
+array at half-wavelength spacing, 3x3 subarray smoothing with
+forward-backward averaging and the exact covariance of coherent paths at 20
+dB, so its minima lie exactly on the paths. Its figures show how the rule
+behaves and are not the model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Two coherent paths at (64.43, 125.71) and (89.35, 123.63), relative
+       phase 0.484 rad, whose valleys merge into one shallow trough along
+       the arc between them. The coarse minimum of the second path is (90,
+       123), so k = 4 and the first window is centred at (84, 123) with
+       rows from 78 to 90. Its lowest point is (80.0, 124.0) in the trough,
+       at position (1, 5), so zoom 1 ends without re-centring, and zoom 2
+       reports (80.6, 123.9), 8.75 degrees from the path. With k = 1 the
+       same candidate ends 0.66 degree from it. A second pair, (81.47,
+       35.80) and (57.28, 42.62), ends zoom 1 at (85.0, 35.5) inside its
+       first window and reports a point 2.93 degrees off. The description
+       argues that a 2 degree lattice and the 0.6 degree reach of zoom 2
+       are enough for 1 degree, which holds only when zoom 1 ends on the
+       lattice point nearest the minimum. Near the horizon the floor of a
+       merged valley slants across the 0.5 degree azimuth columns, and each
+       column meets it at a different elevation. Of 1,000 pairs 25 degrees
+       apart the factor lost 8 that k = 1 found and recovered 30.
+     - wrong result (a path found without the factor is lost)
+     - Replace the argument by the mechanism and the measured loss, and
+       list the loss in :doc:`known_issues`. Add the first pair as a
+       directed case with the model's answer as the expected value. The
+       one alternative tried here, a first window at 0.5 degree followed by
+       scaled re-centred windows, passed 930 of the 1,000 pairs against 936
+       and needs full re-centred windows, so no rule change is proposed.
+     - not yet covered (``merged_valleys`` keeps only jobs in which the
+       factor found the path)
+   * - One source at (85.0, 123.4) in a smoothing job. Its coarse minimum
+       is (84, 123), so k = 4 and zoom 1 has rows at 84 and 86. Zoom 1
+       ends at (86.0, 123.5), and zoom 2, which reaches 0.6 degree, reports
+       (85.4, 123.4), 0.40 degree off. With k = 1 the error is below 0.01
+       degree. Every source midway between two rows of the 2 degree lattice
+       ends 0.4 degree off, and of 363 single sources from 60 to 90
+       degrees, 30 missed 0.25 degree, all with k = 4 and from 74 degrees
+       on. The requirements ask for 0.25 degree on one-source fixes (use
+       case 1) and give 1 degree only to the two-path population of use
+       case 4, while the description calls 1 degree the tolerance of the
+       smoothing mode. Nothing in the description keeps one-source packets
+       out of a smoothing bank.
+     - missed target (one-source fixes of a smoothing bank from 74 degrees)
+     - Take k above 1 only when D is 2 or more as well as ``smooth`` is
+       set. D is known when zoom 1 starts, and every solved packet of use
+       case 4 has D of 2 or more, so its figures stay as they are.
+       Otherwise state the 0.4 degree limit for one source in a smoothing
+       bank and list it as a missed target.
+     - not yet covered
+   * - The worst-case table adds 1,801 + 44 + 120 + 294 + 297 + 8 = 2,564
+       cycles but leaves out the idle cycle between two windows, 14 cycles
+       for the 15 windows of three candidates at their bounds. The hardware
+       count includes them (606 zoom cycles), but its total of about 2,521
+       leaves about 60 cycles for the suppression, not 120. Taken together
+       the bound is 2,578 cycles, 22 inside the 2,600-cycle limit. A count
+       through the issue order over every mix of walk counts and window
+       sizes (7, 13, 21 and 33 points) for one to three candidates gave at
+       most 605 zoom cycles, only with three candidates at both bounds and
+       33-point windows, so the factor does not change the bound. No test
+       reaches that case.
+     - ambiguity (cycle budget, 22 cycles of margin)
+     - Add the idle cycles to the table and give one figure for the
+       suppression. A directed job that drives three candidates to both
+       bounds would measure the limit itself.
+     - not yet covered (``walk_cycle_bound`` reaches 458 of the 591 zoom
+       points)
+   * - The description measures el from the zenith (el 0 is the zenith and
+       900 the horizon) but calls it elevation, and the section on the
+       choice of the rule speaks of peaks above 75 degrees of elevation for
+       peaks near the horizon. A reader who takes elevation up from the
+       horizon, as is usual, reads the factor table upside down and scales
+       the windows near the zenith.
+     - ambiguity
+     - State in the coarse grid section that el is the angle from the
+       zenith, and write zenith angles in the section on the choice of the
+       rule.
+     - not yet covered
+   * - k depends on "the job's smooth bit". One designer takes it from the
+       payload, which the smoothing section describes as having ``smooth``
+       set, and another from the bank table, whose port row lists only
+       ``el_steps``. Both give the same bit while the bank cannot be
+       loaded, so no result differs, but the two builds have different
+       inputs.
+     - ambiguity (no result change)
+     - Name the payload's ``smooth`` bit in the zoom and hardware sections.
+     - not yet covered
+
+The other named cases were checked and found sound. At the zenith k is 1 for
+the zenith candidate and for rows 1 to 19, and the lowest row of a scaled
+window is at 49.5 degrees (E = 20, v = 1 degree, two walks down), so the
+reflection across the zenith never meets a scaled step. Sources at 0.3, 2.0
+and 4.5 degrees gave the same results with and without the factor. Near the
+horizon at E = 30 every scaled window reaches 90 degrees except those started
+on rows 25 and 27, whose clamped centre stays at 83 and tops out at 89, as the
+description states, and with a smaller field of view the top row stays at most
+1.5 degrees below L. Every shift is a whole number of steps v, so the skipped
+positions of a re-centred window are exactly points of the window before it.
+The factor touches no azimuth, so across azimuth 0/360 the window azimuths
+still stay within -1.5 to 361.4 degrees before ``norm``, and sources at
+359.83, 0.17 and 359.99 degrees near the horizon wrapped correctly (with the
+0.4 degree error of the second row). D = 0 is unchanged, D = 1 changes only
+through the second row, and of 400 draws of three coherent paths at least 20
+degrees apart the rule found all three in 349 against 340 with k = 1, and it
+lost one that k = 1 found, a path at 86.1 degrees reported 1.3 degrees off.
+Three candidates walking to both bounds take at most 2,578 cycles (third row).
+Search's share of the 14,000-cycle latency is its 2,600-cycle limit, which the
+factor leaves as it is. The top-level budget was not recomputed, because the
+search description does not carry it. The counts of the zoom rule tables
+(passes, recovered and lost, and the causes of the misses) are consistent with
+each other.
