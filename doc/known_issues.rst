@@ -123,12 +123,24 @@ Verification
   coherence check and 2 of them also the offset check
   (``dv/unit/drift/coherence_study.py``). Those 2 reach the source count,
   which was not run on them.
-- The stress cases (``top stress``) leave out drop mode, write and read error
-  responses, parameter writes while jobs are in flight, rings of more than
-  eight records, the epoch wrap, interrupt sources other than
-  ``COMMIT_DONE`` and ``s_axis_tvalid`` driven between edges, and they set
-  no latency limit. A fault that shows only there is left to the directed
-  cases.
+- The stress cases (``top stress``) leave out the epoch wrap, a bank whose
+  reference antenna is not mapped, aborts, resets and commits while drop
+  mode is set, a change of ``DROP_MODE`` while a record waits on the full
+  ring, an abort or reset while a write error halts the writer, and
+  parameter writes in flight other than those placed against a first beat.
+  A fault that shows only there is left to the directed cases.
+- The stress cases do not time a record whose interval from TLAST to write
+  response overlaps a full ring in stall mode or a write error, nor the
+  record of a packet shorter than three beats. With one- and two-record
+  rings most records of a seed fall under the first rule, so the
+  14,000-cycle limit is checked mainly in the seeds with larger rings. The
+  interrupt counts of a part that a reset ends are upper bounds only.
+- In the stress cases every interrupt source is enabled, so a flip that the
+  handler reads together with another source, or while ``irq`` is already
+  high, is known only between two bounds (570 of 2,442 flips in
+  ``make stress SEEDS=200``). The epoch of a record still decides its flip
+  count, but the check that a flip waited for the TLAST of every open packet
+  then uses the later bound and can miss a flip a few cycles early.
 - The two-core CI time (49.9 minutes, ``taskset -c 6,7 bash .ci/run`` in a
   fresh clone with an empty HOME, 269 passed and 0 failed) was measured on
   the shared 8-core host at a load of 11 to 18, so the two pinned cores were

@@ -88,7 +88,10 @@ a burst that crosses 4 KB, a burst type other than INCR, or a misplaced WLAST.
 Every record written is compared with the model's, at the ring address the
 model expects. In a case that allows drops, the expected records before the
 one whose sequence number a written record carries are counted as dropped,
-and such a case must end with a written record. The latency of every record,
+and such a case must end with a written record. A burst that the memory
+model answers with SLVERR is not handed to the record check. The next burst
+with an OKAY response must go to the same address with the same eight beats,
+or the test fails. The latency of every record,
 from the accepted TLAST of its packet to the write response of its record, is
 measured and checked against the limit that the case sets.
 
@@ -156,7 +159,12 @@ The testbench reads these files from the case's vector folder:
        ``REC_COUNT`` and ``RING_HEAD`` must equal the records written since
        the last reset, ``ERR_COUNT`` the error records among them,
        ``RING_DROPS`` must be zero in stall mode, and ``STATUS`` must show no
-       job, open packet, abort or write error).
+       job, open packet, abort or write error). In a replayed case with
+       ``allow_drops``, ``PKT_COUNT`` and ``REC_COUNT`` must equal the
+       records written and dropped, ``RING_DROPS`` the drops and ``ERR_COUNT``
+       lie between the error records written and that number plus the
+       drops. ``irq_handler 1`` starts the interrupt handler of the stress
+       cases, and ``write_errors 1`` allows ``WRITE_ERR`` in the probe.
    * - ``cmd.txt``
      - The software sequence, one command a line, run in order.
 
@@ -186,10 +194,17 @@ The testbench reads these files from the case's vector folder:
      - Wait until N packets are sent or N records are checked.
    * - ``wait_done``
      - Wait until every packet sent has its record or was lost to a reset.
+       With ``allow_drops`` in a replayed case, first wait until two reads of
+       ``STATUS`` in a row show no job, no open packet and ``ACCEPTING``, and
+       count the granted packets after the last record written as dropped.
    * - ``wait_irq``
      - Wait for the interrupt.
    * - ``consumer PERIOD``
      - Every PERIOD cycles, read HEAD and write it to TAIL (0 stops).
+   * - ``consumer_partial 0|1``
+     - With 1, the consumer waits 1 to 2 x PERIOD cycles, drawn each time,
+       and moves TAIL forward by a random number of the records written, at
+       least one.
    * - ``write_error_next``, ``read_error_next``
      - Answer the next write or read burst with SLVERR.
    * - ``irq LEVEL``
@@ -259,7 +274,21 @@ that prints ``REPLAY PASSED``. You can run it by hand on any such folder.
      - The write response of the Nth record is accepted
    * - ``flip CYCLE``
      - ``irq`` is seen high with only ``COMMIT_DONE`` enabled, after which
-       the testbench clears the bit
+       the testbench clears the bit. With the interrupt handler, ``irq`` rose
+       at CYCLE and ``COMMIT_DONE`` was the only enabled source set
+   * - ``flip_between LOW HIGH``
+     - The interrupt handler read ``COMMIT_DONE`` together with another
+       source, or while ``irq`` was already high, so the flip would have been
+       seen between LOW and HIGH
+   * - ``irq VALUE CYCLE``
+     - The interrupt handler read VALUE from ``IRQ_STATUS`` and cleared those
+       bits
+   * - ``tail VALUE CYCLE``, ``ctrl VALUE CYCLE``
+     - The consumer wrote TAIL, or a write of ``CTRL`` was performed
+   * - ``werr CYCLE``
+     - The memory model's SLVERR write response was accepted
+   * - ``errcount VALUE CYCLE``
+     - ``ERR_COUNT`` read at the end of a case with ``check_counters``
    * - ``abort CYCLE``
      - The first access cycle of the write to ``ABORT``
    * - ``reset CYCLE``
@@ -269,8 +298,12 @@ The replay cuts the log at each reset and treats every part as a fresh
 engine. A beat or a write response taken at the edge that asserts reset
 belongs to the part before it, so the testbench logs it with that edge's
 cycle, and the replay files every event of the reset's cycle before the
-reset. Within a part, records are matched with granted packets in order.
-Grants without a record are allowed only before a reset. For every record, the
+reset. Within a part, a record is matched with the granted packet that its
+sequence number names, and the sequence numbers must rise. A grant without
+a record is allowed for a packet of a drop range of the case
+(``drop_ranges`` in ``replay.json``), where the replay runs the packet
+through the model as a normal job at the one epoch its grant allows, and
+otherwise only at the end of a part cut by a reset. For every record, the
 checker confirms the following:
 
 - The epoch equals, modulo 2^16, a number of flips between those logged by
@@ -719,16 +752,26 @@ Each seed draws its own setting:
    * - Setting
      - Range
    * - Ring
-     - 1, 2, 4 or 8 records, stall mode
+     - 1, 2, 4, 8, 16, 64, 256 or 1,024 records, in stall mode except in
+       the ``drop_phase`` event
+   * - ``RING_WATERMARK``
+     - 0 (off) in three segments of ten, otherwise 1 to the ring size or 6,
+       whichever is smaller, drawn at every reset
    * - Consumer (``consumer``)
      - HEAD copied to TAIL every 150, 1,500, 3,000 or 6,000 cycles, paused
-       for 3,000 to 30,000 cycles once
+       for 3,000 to 30,000 cycles once. In half of the seeds
+       (``consumer_partial``) each pass comes after a random 1 to 2 periods
+       and frees a random part of the records written
    * - Memory ready share
      - 25% to 100% on each channel, redrawn from 20% to 100% before about
        three events in ten
    * - IQ source valid share
      - 50% to 100%, redrawn from 40% to 100% in the same way, and gaps of up
-       to 4,000 cycles before one packet in five
+       to 4,000 cycles before one packet in five. In three seeds of ten the
+       source drives the port a quarter cycle after the edge (``mid_cycle``)
+   * - Interrupts
+     - Every source enabled in ``IRQ_ENABLE`` and served by the interrupt
+       handler described below
    * - Register probe (``probe``)
      - A random register about every 40, 200 or 800 cycles
    * - Parameters
@@ -831,6 +874,29 @@ ends the run.
    * - ``parameters``
      - Once every record is in, new parameter values and ``CTRL`` bits,
        which the replay applies from the next packet
+   * - ``parameters_in_flight``
+     - One to three packets whose jobs stay in flight, then one to three
+       writes of a parameter register or of ``FORCE_ACC`` and
+       ``THRESH_MODE``, each placed by ``write_at_grant`` 1 cycle before to
+       2 cycles after the port takes the first beat of the next packet. The
+       replay applies a write placed at -1 or 0 from that packet and one
+       placed at 1 or 2 from the packet after it (interface specification,
+       Parameters)
+   * - ``drop_phase``
+     - Once every record is in, ``DROP_MODE`` set, the consumer stopped in
+       seven phases of ten, three to eight packets, the consumer restarted
+       after a random packet and delay, and ``DROP_MODE`` cleared once every
+       packet has retired. The packets of the phase form a drop range of the
+       replay
+   * - ``write_error``
+     - One or two record bursts answered with SLVERR, under one to three
+       packets. The interrupt handler clears ``WRITE_ERR``, and the writer
+       must send the same record to the same slot again
+   * - ``failed_load``
+     - A load of the free bank whose read burst 4 to 34 is answered with
+       SLVERR, under one or two packets, and in half of them a ``COMMIT`` of
+       that bank while it loads. ``BANK_STATUS`` must then show the bank FREE,
+       no load or commit pending and cause 2
    * - ``wait_done``
      - Wait for every record
 
@@ -842,12 +908,13 @@ checks:
 - The register probe reads a random register of ``ID``, ``VERSION``,
   ``CTRL``, ``STATUS``, ``EPOCH``, ``IRQ_STATUS``, ``BANK_STATUS``, the ring
   registers and the three counters. Fixed values and reserved bits must be
-  as the register map gives them. ``STATUS`` must show at most four jobs and
-  no ``WRITE_ERR``, and ``DRAINED`` only with no job and no open packet.
-  ``BANK_STATUS`` must show states 0 to 4, and while ``ACTIVE_VALID`` is
-  set exactly one ACTIVE bank, the one ``ACTIVE_BANK`` names, and none
-  otherwise. ``RING_DROPS``
-  and ``IRQ_STATUS.DROP`` must stay zero in stall mode.
+  as the register map gives them. ``STATUS`` must show at most four jobs
+  and ``DRAINED`` only with no job and no open packet. ``BANK_STATUS`` must
+  show states 0 to 4, and while ``ACTIVE_VALID`` is set exactly one ACTIVE
+  bank, the one ``ACTIVE_BANK`` names, and none otherwise. Every seed holds
+  the ``drop_phase`` and ``write_error`` events, so the probe leaves
+  ``RING_DROPS``, ``DROP`` and ``WRITE_ERR`` to the final counters and the
+  interrupt counts below.
 - Between resets, ``EPOCH``, HEAD, TAIL and every counter must never fall
   from one read to the next. ``REC_COUNT`` must be at least the
   ``ERR_COUNT``, and ``PKT_COUNT`` at least the ``REC_COUNT``, read before
@@ -861,15 +928,70 @@ checks:
   passing seed of the last run, and every poll fails after 400,000 cycles.
   A hang therefore fails the seed.
 
-The stress cases leave out, by design: drop mode, write and read error
-responses, parameter writes while jobs are in flight (the replay applies
-parameters at a packet, so they are written only when the engine is idle),
-latency limits (a slow consumer sets the latency), rings above eight
-records, the epoch wrap, interrupt sources other than ``COMMIT_DONE``, a
-bank whose reference antenna is not mapped and ``s_axis_tvalid`` driven
-between edges. Packets are drawn on the active bank's map, so a packet that
-a flip moves to a bank with another map gets an antenna error record, which
-the model then expects.
+The interrupt handler of the testbench waits for ``irq``, reads
+``IRQ_STATUS`` and writes the bits it read back to clear them. ``irq`` high
+with no enabled source set fails the seed. ``WATERMARK`` is set again in
+every cycle the ring stays at the mark, so the handler masks it in
+``IRQ_ENABLE`` once seen, and the consumer clears and enables it again after
+a pass that leaves the ring below the mark. The handler logs every read
+and the flips (see the event lines above), and the replay then checks these
+counts in every part between resets:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - Times seen
+   * - ``LOAD_DONE``, ``LOAD_ERR``, ``COMMIT_DONE``, ``COMMIT_ERR``,
+       ``DRAINED``
+     - Exactly the loads completed, the loads failed, the commits, the
+       commits dropped with a failed load, and the ``drain`` and
+       ``abort_in_drain`` events of the part
+   * - ``WRITE_ERR``
+     - Exactly the error responses injected, which must also equal the error
+       responses logged
+   * - ``DROP``
+     - At most the records dropped, and at least once if any was dropped
+   * - ``WATERMARK``
+     - Never if the occupancy, worked out from the record and TAIL logs with
+       8 cycles of slack, cannot have reached the mark, and at least once if
+       it surely did
+
+In a part that a reset ends, every count is an upper bound only, because
+the reset can come before the handler has read an event.
+
+The replay also checks, in the last part, that ``ERR_COUNT`` equals the
+error records written plus the dropped jobs that the model gives an error
+status, and it times every record against the 14,000-cycle limit of the
+interface specification (section Drift hold and latency), from the TLAST
+logged for its packet to the record's line of the log, which comes at most
+one cycle after the write response. These records are not timed, and the
+replay prints how many of each kind it left out:
+
+- Records whose interval from TLAST to write response overlaps a time when
+  the ring was full or within 8 cycles of it outside drop mode. The writer
+  then waits on software, and the engine stalls behind it (interface
+  specification, The ring).
+- Records whose interval holds a write error response. The writer is halted
+  until software clears ``WRITE_ERR`` (same section).
+- Records of packets shorter than three beats. Their TLAST can enter the
+  port stage while the first beat still waits for its grant, which
+  ``ENABLE``, ``DRAIN``, an abort or a commit hold can hold back (sections
+  Flow control and the grant and Job control).
+
+The stress cases leave out, by design, the epoch wrap, which needs 65,536
+commits and has ``make epoch-wrap`` of its own, and a bank whose reference
+antenna is not mapped. Drop mode is set only from one idle engine to the
+next, with no abort, reset or commit inside, because the replay could not
+tell a dropped ABORTED job, whose context the abort invalidates, from a
+normal one. A record that waits on a full ring when ``DROP_MODE`` is set is
+therefore never seen. Write errors come with no abort or reset before the
+retry, so an abort of a halted writer is not drawn. Parameter writes in
+flight are only the placed ones, each seen from a packet that the placement
+fixes, so a write while a first beat waits in the port stage is not drawn.
+Packets are drawn on the active bank's map, so a packet that a flip moves to
+a bank with another map gets an antenna error record, which the model then
+expects.
 
 .. list-table:: Stress runs
    :header-rows: 1
@@ -877,8 +999,26 @@ the model then expects.
    * - Run
      - Seeds
      - Outcome
+   * - ``make stress SEEDS=200``
+     - ``stress_walk_001`` to ``stress_walk_200``
+     - Every seed passed. 18,116 records of 19,575 packets equal the model
+       (5,505 ``OK``, 181 ``NO_SOURCE``, 1,769 ``ACCUMULATED``, 3,247
+       ``ABORTED`` and 7,414 error records of all eight error statuses) and
+       345 dropped, with 546 resets, 2,442 flips, 8,553 context write-backs
+       equal to the model's merge, 760 placed parameter writes and 264,329
+       probe reads. The handler saw ``WATERMARK`` 5,052 times, ``LOAD_DONE``
+       2,442, ``LOAD_ERR`` 359, ``COMMIT_DONE`` 2,442, ``COMMIT_ERR`` 191,
+       ``DRAINED`` 569, ``WRITE_ERR`` 576 and ``DROP`` 281 times. Of the
+       records, 10,946 were timed, at most 13,752 cycles
+       (``stress_walk_085``), and 5,099 were not because of a full ring,
+       615 because of a write error and 1,456 as packets under three beats.
+       A seed ran for at most about 561,000 cycles and took at most 16
+       seconds with its vectors and replay
    * - ``make stress SEEDS=150``, then ``stress_walk_151`` to
-       ``stress_walk_200`` by ``dv/run_tests.py`` on the same build
+       ``stress_walk_200`` by ``dv/run_tests.py`` on the same build, before
+       the ``drop_phase``, ``write_error``, ``failed_load`` and
+       ``parameters_in_flight`` events, the interrupt handler and the
+       latency check were added
      - ``stress_walk_001`` to ``stress_walk_200``
      - Every seed passed. 15,147 records of 16,530 packets equal the model
        (3,880 ``OK``, 149 ``NO_SOURCE``, 1,412 ``ACCUMULATED``, 3,602
@@ -895,15 +1035,21 @@ the model then expects.
        reads, counted over 193 of the passing seeds. Three seeds failed on
        faults of the checking, listed below, and passed on their own
        vectors after the fixes
-   * - ``dv/tests.list``
-     - ``mixed_walk``, ``stress_walk_010``, ``stress_walk_047``
-     - Passed, in 23 to 32 seconds each on the shared host, vectors and
-       replay included
+   * - ``python3 dv/run_tests.py --unit top --jobs 2``
+     - ``mixed_walk``, ``stress_walk_010``, ``stress_walk_047`` of
+       ``dv/tests.list``
+     - Passed, in 7 to 8 seconds each on the shared host, vectors and
+       replay included, together with the other 44 top-level cases on the
+       same testbench
 
 No run found a record or a write-back that differs from the model, a
-broken register rule or a hang, so no stress case is listed in
-``dv/known_failures.list``. The failures were all in the checking, and
-each was fixed:
+broken register rule, a wrong interrupt count, a latency above the limit or
+a hang, so no stress case is listed in ``dv/known_failures.list``. The
+replay's new checks were tried on the vectors and logs of passing seeds:
+with one ``LOAD_DONE`` more expected, with the limit lowered to 12,000
+cycles (on ``stress_walk_085``) and with the drop ranges removed (on
+``stress_walk_005``), each replay failed with the matching message. The
+earlier failures were all in the checking, and each was fixed:
 
 - The replay judged an ABORTED record against every abort after its grant,
   so a record of one abort that retired just after a second abort looked

@@ -36,6 +36,20 @@ FLIP_SLACK = 8
 # upper bound on its grant
 NEVER = float("inf")
 
+# Latency limit of the interface specification (section Drift hold and latency)
+LATENCY_LIMIT = 14000
+
+# Cycles added on each side of a full-ring interval and a write error, since
+# the testbench logs TAIL writes and write responses a cycle or two late
+LATENCY_MARGIN = 8
+
+# A packet shorter than this can have its TLAST taken into the port stage before its grant
+TIMED_BEATS = 3
+
+IRQ_BITS = {"watermark": 0, "load_done": 1, "load_err": 2, "commit_done": 3, "commit_err": 4, "drained": 5,
+            "write_err": 6, "drop": 7}
+CTRL_DROP_MODE = 1 << 4
+
 
 class Failure(Exception):
     pass
@@ -91,10 +105,13 @@ def read_events(path):
             if not fields:
                 continue
             kind = fields[0]
-            if kind in ("grant", "beat2", "cut", "record", "tlast") and len(fields) == 3:
+            if kind in ("grant", "beat2", "cut", "record", "tlast", "irq", "tail", "ctrl", "errcount") \
+                    and len(fields) == 3:
                 events.append((kind, int(fields[2]), int(fields[1])))
-            elif kind in ("flip", "reset", "abort") and len(fields) == 2:
+            elif kind in ("flip", "reset", "abort", "werr") and len(fields) == 2:
                 events.append((kind, int(fields[1]), None))
+            elif kind == "flip_between" and len(fields) == 3:
+                events.append((kind, int(fields[2]), int(fields[1])))
             else:
                 raise Failure("events.txt line %d not understood: %s" % (number, line.strip()))
     return events
@@ -150,7 +167,8 @@ def fields(words):
 def split_segments(events):
     """Cut the event log at each reset; every event keeps its cycle."""
     def fresh():
-        return {"grants": [], "flips": [], "records": [], "aborts": [], "cuts": [], "tlasts": {}, "beat2": {}}
+        return {"grants": [], "flips": [], "records": [], "aborts": [], "cuts": [], "tlasts": {}, "beat2": {},
+                "irqs": [], "tails": [], "ctrls": [], "werrs": [], "errcount": None}
 
     segments = [fresh()]
     reset_cycle = None
@@ -170,7 +188,19 @@ def split_segments(events):
         elif kind == "beat2":
             segment["beat2"][value] = cycle
         elif kind == "flip":
-            segment["flips"].append(cycle)
+            segment["flips"].append((cycle, cycle))
+        elif kind == "flip_between":
+            segment["flips"].append((value, cycle))
+        elif kind == "irq":
+            segment["irqs"].append((value, cycle))
+        elif kind == "tail":
+            segment["tails"].append((value, cycle))
+        elif kind == "ctrl":
+            segment["ctrls"].append((value, cycle))
+        elif kind == "werr":
+            segment["werrs"].append(cycle)
+        elif kind == "errcount":
+            segment["errcount"] = value
         elif kind == "record":
             segment["records"].append((value, cycle))
         elif kind == "abort":
@@ -194,20 +224,183 @@ def smoothing_modelled(packets, image_plain, image_smooth):
     return False
 
 
+def pair_records(number, grants, writes, records, drop_ranges, final):
+    """Match records with grants by sequence number; a grant without a record is dropped or lost."""
+    by_seq = {}
+    last_seq = -1
+    for record_number, done in writes:
+        seq = fields(records[record_number])["seq"]
+        if seq <= last_seq:
+            raise Failure("segment %d: record %d carries sequence number %d after %d" % (number, record_number,
+                                                                                        seq, last_seq))
+        if seq >= len(grants):
+            raise Failure("segment %d: record %d carries sequence number %d, but %d packets were granted"
+                          % (number, record_number, seq, len(grants)))
+        by_seq[seq] = (record_number, done)
+        last_seq = seq
+    pairs, dropped, lost = [], [], 0
+    for position, (packet_index, granted) in enumerate(grants):
+        entry = by_seq.get(position)
+        if entry is not None:
+            pairs.append((entry[0], entry[1], packet_index, granted))
+            continue
+        if any(first <= packet_index < last for first, last in drop_ranges):
+            dropped.append(position)
+            pairs.append((None, None, packet_index, granted))
+            continue
+        if final:
+            raise Failure("segment %d: no record for packet %d (sequence number %d), so a job was lost"
+                          % (number, packet_index, position))
+        if last_seq > position:
+            raise Failure("segment %d: no record for packet %d (sequence number %d) outside drop mode, "
+                          "before the record of sequence number %d" % (number, packet_index, position, last_seq))
+        lost += 1
+    return pairs, dropped, lost
+
+
+def full_ring_intervals(segment, size):
+    """Cycles in which HEAD - TAIL may have equalled the ring size, from the record and TAIL logs."""
+    timeline = [(cycle, 0, None) for _, cycle in segment["records"]]
+    timeline += [(cycle, 1, value) for value, cycle in segment["tails"]]
+    head = tail = 0
+    start = None
+    intervals = []
+    for cycle, kind, value in sorted(timeline, key=lambda item: (item[0], item[1])):
+        if kind == 0:
+            head += 1
+        else:
+            tail = value
+        full = head - tail >= size
+        if full and start is None:
+            start = cycle
+        elif not full and start is not None:
+            intervals.append((start - LATENCY_MARGIN, cycle + LATENCY_MARGIN))
+            start = None
+    if start is not None:
+        intervals.append((start - LATENCY_MARGIN, NEVER))
+    return intervals
+
+
+def drop_mode_intervals(segment):
+    """Cycles with DROP_MODE set, from the CTRL writes logged."""
+    intervals = []
+    start = None
+    for value, cycle in segment["ctrls"]:
+        if value & CTRL_DROP_MODE and start is None:
+            start = cycle
+        elif not value & CTRL_DROP_MODE and start is not None:
+            intervals.append((start, cycle))
+            start = None
+    if start is not None:
+        intervals.append((start, NEVER))
+    return intervals
+
+
+def occupancy_bounds(segment):
+    """Largest ring occupancy that surely and that possibly occurred, from the record and TAIL logs."""
+    tails = sorted((cycle, value) for value, cycle in segment["tails"])
+    sure = possible = 0
+    for head, (_, cycle) in enumerate(segment["records"], 1):
+        early = [value for tail_cycle, value in tails if tail_cycle <= cycle + LATENCY_MARGIN]
+        late = [value for tail_cycle, value in tails if tail_cycle <= cycle - LATENCY_MARGIN]
+        sure = max(sure, head - (early[-1] if early else 0))
+        possible = max(possible, head - (late[-1] if late else 0))
+    return sure, possible
+
+
+def check_latency(number, pairs, segment, packets, plan, records, log):
+    """Latency of every timed record against the interface specification's limit."""
+    size = 1 << plan["ring_log2"]
+    drops_on = drop_mode_intervals(segment)
+    stalls = [(low, high) for low, high in full_ring_intervals(segment, size)
+              if not any(on <= low + LATENCY_MARGIN and high - LATENCY_MARGIN <= off for on, off in drops_on)]
+    werrs = segment["werrs"]
+    timed = exempt_full = exempt_error = short = 0
+    worst = (0, None)
+    over = []
+    for record_number, done, packet_index, _ in pairs:
+        if record_number is None:
+            continue
+        tlast = segment["tlasts"].get(packet_index)
+        if tlast is None:
+            raise Failure("segment %d: record %d has no TLAST logged for packet %d" % (number, record_number,
+                                                                                     packet_index))
+        if len(packets[packet_index]) < TIMED_BEATS:
+            short += 1
+            continue
+        if any(low <= done and tlast <= high for low, high in stalls):
+            exempt_full += 1
+            continue
+        if any(tlast - LATENCY_MARGIN <= cycle <= done + LATENCY_MARGIN for cycle in werrs):
+            exempt_error += 1
+            continue
+        latency = done - tlast
+        timed += 1
+        if latency > worst[0]:
+            worst = (latency, packet_index)
+        if latency > LATENCY_LIMIT:
+            over.append("packet %d (sequence number %d, status 0x%02x) %d cycles"
+                        % (packet_index, fields(records[record_number])["seq"],
+                           fields(records[record_number])["status"], latency))
+    log("segment %d: latency of %d records within %d cycles (at most %d, packet %s); not timed: %d while the "
+        "ring was full in stall mode, %d across a write error, %d of packets under %d beats"
+        % (number, timed, LATENCY_LIMIT, worst[0], worst[1], exempt_full, exempt_error, short, TIMED_BEATS))
+    return over, {"timed": timed, "full": exempt_full, "error": exempt_error, "short": short,
+                  "worst": worst[0]}
+
+
+def check_interrupts(number, segment, plan, final, dropped, lost, log):
+    """Interrupt sources the handler saw against the events of the segment."""
+    want = plan.get("irq")
+    if want is None:
+        return {}
+    seen = {name: sum(1 for value, _ in segment["irqs"] if value >> bit & 1) for name, bit in IRQ_BITS.items()}
+    exact = dict(want)
+    exact["commit_done"] = len(plan["commits"])
+    problems = []
+    for name, count in sorted(exact.items()):
+        if (final and seen[name] != count) or seen[name] > count:
+            problems.append("%s seen %d times, %s %d" % (name.upper(), seen[name],
+                                                          "expected" if final else "at most", count))
+    werrs = len(segment["werrs"])
+    if (final and werrs != want["write_err"]) or werrs > want["write_err"]:
+        problems.append("%d write error responses logged, %d injected" % (werrs, want["write_err"]))
+
+    # DROP can merge several drops, and WATERMARK is set every cycle at the mark
+    drops = len(dropped)
+    if seen["drop"] > drops + lost or (final and drops and not seen["drop"]):
+        problems.append("DROP seen %d times for %d drops" % (seen["drop"], drops))
+    mark = plan.get("watermark", 0)
+    sure, possible = occupancy_bounds(segment)
+    if mark and final and sure >= mark and not seen["watermark"]:
+        problems.append("WATERMARK never seen, though the occupancy reached %d with the mark at %d" % (sure, mark))
+    if seen["watermark"] and (not mark or possible < mark):
+        problems.append("WATERMARK seen %d times, though the occupancy stayed at or below %d with the mark at %d"
+                        % (seen["watermark"], possible, mark))
+    log("segment %d: interrupts seen %s; occupancy at most %d to %d, mark %d"
+        % (number, ", ".join("%s %d" % (name, seen[name]) for name in IRQ_BITS), sure, possible, mark))
+    if problems:
+        raise Failure("segment %d: %s" % (number, "; ".join(problems)))
+    return seen
+
+
 def check_segment(number, segment, plan, packets, memory, records, final, log, writebacks):
     """Replay one reset segment; returns counts of the record kinds seen."""
     grants, flips, writes = segment["grants"], segment["flips"], segment["records"]
     commits = plan["commits"]
     if len(writes) > len(grants):
         raise Failure("segment %d: %d records for %d granted packets" % (number, len(writes), len(grants)))
-    if final and len(writes) != len(grants):
-        raise Failure("segment %d: %d records for %d granted packets, so a job was lost"
-                      % (number, len(writes), len(grants)))
+    pairs, dropped, lost = pair_records(number, grants, writes, records, plan.get("drop_ranges", []), final)
     if len(flips) != len(commits):
         raise Failure("segment %d: %d flips logged for %d commits" % (number, len(flips), len(commits)))
     for index in range(1, len(flips)):
-        if flips[index] <= flips[index - 1]:
+        if flips[index][1] <= flips[index - 1][1] or flips[index][0] < flips[index - 1][0]:
             raise Failure("segment %d: flip log out of order" % number)
+
+    # A flip logged exactly has both bounds equal; one logged by the
+    # interrupt handler among other sources lies between its two bounds
+    flip_low = [low for low, _ in flips]
+    flip_high = [high for _, high in flips]
 
     # Check that every flip waited for the TLAST of each packet surely granted before it
     for packet_index, _ in grants:
@@ -215,10 +408,10 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
         if second is None:
             continue
         tlast = segment["tlasts"].get(packet_index)
-        for flip in flips[bisect.bisect_right(flips, second + FLIP_SLACK):]:
-            if tlast is None or tlast >= flip:
-                raise Failure("segment %d: flip seen at cycle %d while packet %d, whose beat 2 was taken at "
-                              "cycle %d, was open" % (number, flip, packet_index, second))
+        for low, high in flips[bisect.bisect_right(flip_low, second + FLIP_SLACK):]:
+            if tlast is None or tlast >= high:
+                raise Failure("segment %d: flip seen by cycle %d while packet %d, whose beat 2 was taken at "
+                              "cycle %d, was open" % (number, high, packet_index, second))
             break
 
     engine = top.Engine(defer=True)
@@ -227,8 +420,10 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
     committed = 0
     expected = []
     last_epoch_of_tag = {}
-    counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": len(grants) - len(writes),
+    dropped_errors = 0
+    counts = {"ok": 0, "aborted": {}, "restart_after_flip": 0, "lost": lost, "dropped": len(dropped),
               "done_after_abort": 0, "lookup_flags": []}
+    written = [pair for pair in pairs if pair[0] is not None]
 
     # Only the record whose write address was out may finish after an abort.
     # The abort is logged at the first access cycle of its write. A packet
@@ -237,7 +432,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
     # one in between may go either way.
     for abort in segment["aborts"]:
         normal = aborted = 0
-        for (record_number, done), (packet_index, granted) in zip(writes, grants):
+        for record_number, done, packet_index, granted in written:
             second = segment["beat2"].get(packet_index, NEVER)
             if done <= abort or granted >= abort:
                 continue
@@ -267,20 +462,39 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
             % (number, abort, normal, aborted))
 
     changes = list(plan.get("changes", []))
-    for position, ((record_number, _), (packet_index, granted)) in enumerate(zip(writes, grants)):
-        words = records[record_number]
-        got = fields(words)
-
-        # Apply the parameter writes that software made while the engine was idle before this packet
+    for position, (record_number, _, packet_index, granted) in enumerate(pairs):
+        # Apply the parameter writes that the packet sees
         while changes and changes[0]["packet"] <= packet_index:
             engine.set_param(**changes.pop(0)["fields"])
-        where = "segment %d record %d (packet %d, granted at cycle %d)" % (number, position, packet_index,
+        where = "segment %d record %s (packet %d, granted at cycle %d)" % (number, position, packet_index,
                                                                            granted)
 
         # Find the flips before the grant from the flip log
         second = segment["beat2"].get(packet_index, NEVER)
-        lowest = bisect.bisect_right(flips, granted + 1)
-        highest = bisect.bisect_left(flips, second + FLIP_SLACK - 1)
+        lowest = bisect.bisect_right(flip_high, granted + 1)
+        highest = bisect.bisect_left(flip_low, second + FLIP_SLACK - 1)
+
+        # Replay a dropped job as a normal one, at the only epoch its grant allows
+        if record_number is None:
+            if max(lowest, committed) != highest:
+                raise Failure("%s: dropped, and its grant allows %d to %d flips" % (where, lowest, highest))
+            while committed < highest:
+                commit = commits[committed]
+                committed += 1
+                if not (engine.load(commit["bank"], cached_image(id(memory), commit["address"]))
+                        and engine.commit(commit["bank"])):
+                    raise Failure("%s: the model refuses the image of epoch %d" % (where, commit["epoch"]))
+            want = engine.packet(packets[packet_index])
+            job = engine.trace[-1]
+            if want is not None and fields(want)["status"] >= 0x10:
+                dropped_errors += 1
+            if job["stat"]["ctx_lookup"]:
+                last_epoch_of_tag[job["desc"]["hdr"]["dev_addr"]] = job["desc"]["epoch"]
+            expected.append(None)
+            continue
+
+        words = records[record_number]
+        got = fields(words)
         matching = [count for count in range(max(lowest, committed), highest + 1)
                     if count % EPOCHS == got["epoch"]]
         if not matching:
@@ -347,7 +561,9 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
     # Solve the deferred jobs and compare every word
     solved = engine.finish()
     mismatches = 0
-    for position, ((record_number, _), want) in enumerate(zip(writes, expected)):
+    for position, ((record_number, _, _, _), want) in enumerate(zip(pairs, expected)):
+        if record_number is None:
+            continue
         if want is None and fields(records[record_number])["status"] == ST["ST_ABORTED"]:
             continue
         words = records[record_number]
@@ -362,6 +578,23 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
     if mismatches:
         raise Failure("segment %d: %d records differ from the model" % (number, mismatches))
     counts["writebacks"] = check_writebacks(number, writebacks, engine, counts["lost"], log)
+    if dropped:
+        log("segment %d: %d records dropped (sequence numbers %s), %d of them with an error status"
+            % (number, len(dropped), " ".join(str(seq) for seq in dropped), dropped_errors))
+
+    # Check ERR_COUNT, which counts dropped error records too
+    if final and segment["errcount"] is not None:
+        errors = sum(1 for pair in written if fields(records[pair[0]])["status"] >= 0x10) + dropped_errors
+        if segment["errcount"] != errors:
+            raise Failure("segment %d: ERR_COUNT %d, but %d error records were written or dropped"
+                          % (number, segment["errcount"], errors))
+
+    # Check the interrupt counts and the latency
+    counts["irq"] = check_interrupts(number, segment, plan, final, dropped, lost, log)
+    if "ring_log2" in plan:
+        over, counts["latency"] = check_latency(number, pairs, segment, packets, plan, records, log)
+        if over:
+            raise Failure("segment %d: latency above %d cycles: %s" % (number, LATENCY_LIMIT, "; ".join(over)))
     return counts
 
 
@@ -410,7 +643,8 @@ def main():
                           "smoothing mode to check against")
 
         # Replay each segment
-        totals = {"records": 0, "aborted": {}, "lost": 0, "restart_after_flip": 0, "done_after_abort": 0}
+        totals = {"records": 0, "aborted": {}, "lost": 0, "restart_after_flip": 0, "done_after_abort": 0,
+                  "dropped": 0, "timed": 0, "full": 0, "error": 0, "short": 0, "worst": 0}
         all_counts = []
         for number, (segment, segment_plan) in enumerate(zip(segments, plan["segments"])):
             counts = check_segment(number, segment, segment_plan, packets, memory, records,
@@ -420,6 +654,9 @@ def main():
             totals["lost"] += counts["lost"]
             totals["restart_after_flip"] += counts["restart_after_flip"]
             totals["done_after_abort"] += counts["done_after_abort"]
+            totals["dropped"] += counts["dropped"]
+            for key, value in counts.get("latency", {}).items():
+                totals[key] = max(totals[key], value) if key == "worst" else totals[key] + value
             for key, value in counts["aborted"].items():
                 totals["aborted"][key] = totals["aborted"].get(key, 0) + value
             log("segment %d: %d records equal the model, %d aborted, %d lost to reset, %d commits, "
@@ -434,8 +671,13 @@ def main():
             by_status[name] = by_status.get(name, 0) + 1
         log("records by status: %s" % ", ".join("%s %d" % item for item in sorted(by_status.items())))
         log("aborted records by context flags: %s" % (totals["aborted"] or "none"))
-        log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset"
-            % (totals["restart_after_flip"], cut))
+        log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset, %d records dropped"
+            % (totals["restart_after_flip"], cut, totals["dropped"]))
+        if totals["timed"] or totals["full"] or totals["error"] or totals["short"]:
+            log("latency: %d records timed, at most %d cycles against %d; not timed: %d while the ring was full "
+                "in stall mode, %d across a write error, %d of packets under %d beats"
+                % (totals["timed"], totals["worst"], LATENCY_LIMIT, totals["full"], totals["error"],
+                   totals["short"], TIMED_BEATS))
 
         # Require the lookup-edge sweep to see the flag change between two aborts a cycle apart
         if "one_cycle_rounds" in plan:

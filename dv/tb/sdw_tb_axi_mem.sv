@@ -73,6 +73,12 @@ module sdw_tb_axi_mem
   longint unsigned       cycle = 0;
   logic [AXI_ADDR_W-1:0] pending_addr;
 
+  // Error responses given, and the burst they refused, which the retry must repeat
+  longint unsigned       error_time[$];
+  logic                  retry_pending = 1'b0;
+  logic [AXI_ADDR_W-1:0] retry_addr;
+  logic [AXI_DATA_W-1:0] retry_data[$];
+
   // A stray B and R offered in the first cycles after the block's reset, as
   // from a subordinate that drops its transfers a few cycles late
   localparam int unsigned STRAY_CYCLES = 3;
@@ -137,6 +143,7 @@ module sdw_tb_axi_mem
       bresp   <= RESP_OKAY;
       w_active = 1'b0;
       b_pending = 1'b0;
+      retry_pending = 1'b0;
       aw_queue.delete();
       write_rng = seed | 32'h1;
       stray_b_start = stray_armed ? 2 : 0;
@@ -214,9 +221,23 @@ module sdw_tb_axi_mem
         end
       end
 
-      // Hand the burst to the checker at its write response
-      if (bvalid && bready) begin
+      // Hand the burst to the checker at an OKAY response. Keep a refused
+      // burst instead, because the writer must send the same record to the
+      // same slot again.
+      if (bvalid && bready && bresp != RESP_OKAY) begin
         bvalid <= 1'b0;
+        error_time.push_back(cycle);
+        retry_pending = 1'b1;
+        retry_addr = pending_addr;
+        retry_data = w_collect;
+      end else if (bvalid && bready) begin
+        bvalid <= 1'b0;
+        if (retry_pending) begin
+          if (pending_addr != retry_addr || w_collect != retry_data)
+            $fatal(1, "TEST FAILED top: the burst after an error response went to %h with other data, not %h",
+                   pending_addr, retry_addr);
+          retry_pending = 1'b0;
+        end
         foreach (w_collect[i]) done_data.push_back(w_collect[i]);
         done_addr.push_back(pending_addr);
         done_time.push_back(cycle);

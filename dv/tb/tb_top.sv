@@ -300,6 +300,21 @@ module tb_top;
   int unsigned        error_records = 0;
   int unsigned        error_records_reset = 0;
 
+  // Drops found from sequence gaps, write errors and the interrupt handler
+  int unsigned        drops_total = 0;
+  int unsigned        drops_at_reset = 0;
+  logic [15:0]        seq_next = '0;
+  logic               allow_write_errors = 1'b0;
+  logic               irq_handler_on = 1'b0;
+  logic               irq_busy = 1'b0;
+  logic [7:0]         irq_enable_shadow = '0;
+  logic               watermark_masked = 1'b0;
+  logic [31:0]        watermark_shadow = '0;
+  logic [31:0]        tail_shadow = '0;
+  logic               consumer_partial = 1'b0;
+  int unsigned        consumer_rng;
+  longint unsigned    irq_seen[8] = '{default: 0};
+
   // Give the IQ source and the register probe states of their own, because
   // they draw in the same cycles in an order of the simulator's choosing
   function automatic int unsigned iq_random();
@@ -310,6 +325,11 @@ module tb_top;
   function automatic int unsigned probe_random();
     probe_rng = probe_rng * 32'd1103515245 + 32'd12345;
     return probe_rng >> 8;
+  endfunction
+
+  function automatic int unsigned consumer_random();
+    consumer_rng = consumer_rng * 32'd1103515245 + 32'd12345;
+    return consumer_rng >> 8;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -383,6 +403,8 @@ module tb_top;
           "max_solve_interval": max_solve_interval = value;
           "contiguous_sequence": contiguous_sequence = (value != 0);
           "check_counters": check_counters = (value != 0);
+          "write_errors": allow_write_errors = (value != 0);
+          "irq_handler": irq_handler_on = (value != 0);
           default: $fatal(1, "TEST FAILED top: unknown expect key %s", key);
         endcase
       end
@@ -423,6 +445,13 @@ module tb_top;
     @(posedge clk);
     psel    <= 1'b0;
     penable <= 1'b0;
+
+    // Follow the registers that the interrupt handler and the consumer need
+    if (write && !error) begin
+      if (addr == REG_IRQ_ENABLE) irq_enable_shadow = wdata[7:0];
+      if (addr == REG_RING_WATERMARK) watermark_shadow = wdata;
+      if (addr == REG_CTRL && event_fd != 0) $fdisplay(event_fd, "ctrl %0d %0d", wdata, cycle - 1);
+    end
   endtask
 
 
@@ -574,6 +603,15 @@ module tb_top;
     dump_fd = $fopen({vec_dir, "/records_out.hex"}, "w");
     forever begin
       @(posedge clk);
+      while (u_mem.error_time.size() != 0) begin
+        done = u_mem.error_time.pop_front();
+        if (!allow_write_errors) begin
+          $display("TEST FAILED top %s: write error response at cycle %0d in a case without them", vec_dir,
+                   done);
+          $fatal(1);
+        end
+        if (event_fd != 0) $fdisplay(event_fd, "werr %0d", done);
+      end
       while (u_mem.done_addr.size() != 0) begin
         addr = u_mem.done_addr.pop_front();
         done = u_mem.done_time.pop_front();
@@ -593,8 +631,17 @@ module tb_top;
           if (b == 0) record_status = beat[23:16];
           $fdisplay(dump_fd, "%016h", beat);
           $fflush(dump_fd);
+          // Count the records dropped before this one from its sequence number
+          if (b == 0 && replay_mode) begin
+            if (allow_drops && beat[15:0] != seq_next) begin
+              drops_total += int'(16'(beat[15:0] - seq_next));
+              records_expected -= int'(16'(beat[15:0] - seq_next));
+            end
+            seq_next = beat[15:0] + 16'd1;
+          end
+
           // Skip records the engine dropped in drop mode
-          if (b == 0 && allow_drops) begin
+          if (b == 0 && allow_drops && !replay_mode) begin
             while (expected_index < records_expected &&
                    exp_record[expected_index * RECORD_BEATS][15:0] != beat[15:0]) begin
               expected_index++;
@@ -645,30 +692,49 @@ module tb_top;
     end
   end
 
-  // Software consumer: frees the ring by moving TAIL up to HEAD
+  // Software consumer: frees the ring by moving TAIL up to HEAD, or in
+  // partial mode by a random share of the records written, at random times
   initial begin
     logic [APB_DATA_W-1:0] head;
+    logic [APB_DATA_W-1:0] tail;
     logic [APB_DATA_W-1:0] unused;
     logic                  error;
     int unsigned           resets_before;
+    consumer_rng = seed ^ 32'h6B43_A9B5;
     wait (tb_ready);
     forever begin
       if (!consumer_on) begin
         @(posedge clk);
         continue;
       end
-      repeat (consumer_period) @(posedge clk);
+      if (consumer_partial) repeat (1 + consumer_random() % (2 * consumer_period)) @(posedge clk);
+      else repeat (consumer_period) @(posedge clk);
       resets_before = reset_count;
       apb_read(REG_RING_HEAD, head);
 
       // Skip the write when a reset came between, because HEAD is zero again
       apb_lock.get();
       error = 1'b0;
-      if (reset_count == resets_before) apb_access(1'b1, REG_RING_TAIL, head, unused, error);
+      tail = head;
+      if (consumer_partial && head != tail_shadow) tail = tail_shadow + 1 + consumer_random() % (head - tail_shadow);
+      if (reset_count == resets_before) begin
+        apb_access(1'b1, REG_RING_TAIL, tail, unused, error);
+        if (!error) begin
+          tail_shadow = tail;
+          if (event_fd != 0) $fdisplay(event_fd, "tail %0d %0d", tail, cycle - 1);
+        end
+
+        // Enable WATERMARK again, cleared first, once the ring is below the mark
+        if (!error && irq_handler_on && watermark_masked && head - tail < watermark_shadow) begin
+          apb_access(1'b1, REG_IRQ_STATUS, 32'h1, unused, error);
+          if (!error) apb_access(1'b1, REG_IRQ_ENABLE, {24'd0, irq_enable_shadow | 8'h1}, unused, error);
+          watermark_masked = 1'b0;
+        end
+      end
       apb_lock.put();
       if (error) begin
         $display("TEST FAILED top %s: APB write %h <= %h pslverr 1, expected 0", vec_dir,
-                 REG_RING_TAIL, head);
+                 REG_RING_TAIL, tail);
         $fatal(1);
       end
     end
@@ -745,12 +811,12 @@ module tb_top;
           if (data[31:10] != 0) probe_fail(addr, data, "reserved bits set");
           if (data[5:3] > 3'd4) probe_fail(addr, data, "more than four jobs");
           if (data[1] && (data[5:3] != 0 || data[2])) probe_fail(addr, data, "DRAINED with jobs or a packet open");
-          if (data[7]) probe_fail(addr, data, "WRITE_ERR without an error response");
+          if (data[7] && !allow_write_errors) probe_fail(addr, data, "WRITE_ERR without an error response");
         end
         REG_EPOCH: if (data[31:16] != 0) probe_fail(addr, data, "reserved bits set");
         REG_IRQ_STATUS: begin
           if (data[31:8] != 0) probe_fail(addr, data, "reserved bits set");
-          if (data[6]) probe_fail(addr, data, "WRITE_ERR without an error response");
+          if (data[6] && !allow_write_errors) probe_fail(addr, data, "WRITE_ERR without an error response");
           if (data[7] && !allow_drops) probe_fail(addr, data, "DROP in stall mode");
         end
         REG_BANK_STATUS: begin
@@ -791,6 +857,78 @@ module tb_top;
         probe_fail(addr, data, $sformatf("more than the ring size behind the HEAD %h read before",
                                          last[REG_RING_HEAD]));
       last[addr] = data;
+    end
+  end
+
+  // Interrupt handler: reads IRQ_STATUS when irq is high, clears the bits it
+  // read and logs them. A flip is logged at the cycle irq rose when
+  // COMMIT_DONE was the only enabled source set, and otherwise between the
+  // last sight of irq low or the last read and this read. WATERMARK is
+  // masked once seen, because it is set again every cycle the ring stays at
+  // the mark, and the consumer enables it again below the mark.
+  initial begin
+    logic [APB_DATA_W-1:0] status;
+    logic [APB_DATA_W-1:0] unused;
+    logic                  error;
+    logic [7:0]            enabled;
+    longint unsigned       last_low;
+    longint unsigned       last_read;
+    longint unsigned       seen;
+    longint unsigned       read_at;
+    logic                  rise;
+    int unsigned           resets_before;
+    last_low  = 0;
+    last_read = 0;
+    wait (tb_ready);
+    forever begin
+      @(posedge clk);
+      if (!irq_handler_on) continue;
+      if (irq !== 1'b1 || rst_n !== 1'b1) begin
+        last_low = cycle;
+        continue;
+      end
+      seen = cycle;
+      rise = (last_low + 1 == seen);
+      irq_busy = 1'b1;
+      resets_before = reset_count;
+      apb_lock.get();
+      if (reset_count != resets_before) begin
+        apb_lock.put();
+        irq_busy = 1'b0;
+        last_low = cycle;
+        continue;
+      end
+      enabled = irq_enable_shadow;
+      apb_access(1'b0, REG_IRQ_STATUS, '0, status, error);
+      read_at = cycle - 1;
+      if (error || (status[7:0] & enabled) == 0) begin
+        $display("TEST FAILED top %s: irq high from cycle %0d, IRQ_STATUS %h with enables %h at cycle %0d",
+                 vec_dir, seen, status, enabled, read_at);
+        $fatal(1);
+      end
+      apb_access(1'b1, REG_IRQ_STATUS, status, unused, error);
+      if (!error && status[0] && enabled[0]) begin
+        apb_access(1'b1, REG_IRQ_ENABLE, {24'd0, enabled & 8'hFE}, unused, error);
+        watermark_masked = 1'b1;
+      end
+      apb_lock.put();
+      if (error) begin
+        $display("TEST FAILED top %s: the interrupt handler's write gave pslverr", vec_dir);
+        $fatal(1);
+      end
+      for (int source = 0; source < 8; source++) if (status[source]) irq_seen[source]++;
+      $fdisplay(event_fd, "irq %0d %0d", status[7:0], read_at);
+      if (status[3]) begin
+        if (rise && (status[7:0] & enabled) == 8'h08) $fdisplay(event_fd, "flip %0d", seen);
+        else $fdisplay(event_fd, "flip_between %0d %0d", last_low > last_read ? last_low : last_read,
+                       read_at + 3);
+      end
+      last_read = read_at;
+
+      // Give irq time to fall after the clear
+      repeat (3) @(posedge clk);
+      irq_busy = 1'b0;
+      last_low = (irq !== 1'b1) ? cycle : last_low;
     end
   end
 
@@ -1007,11 +1145,17 @@ module tb_top;
 
     // Drop the packets whose records the reset lost
     repeat (2) @(posedge clk);
-    records_expected -= packets_granted - records_seen;
-    lost_to_reset += packets_granted - records_seen;
-    packets_granted = records_seen;
+    records_expected -= packets_granted - records_seen - drops_total;
+    lost_to_reset += packets_granted - records_seen - drops_total;
+    packets_granted = records_seen + drops_total;
     ring_slot_reset = records_seen;
     error_records_reset = error_records;
+    drops_at_reset = drops_total;
+    seq_next = '0;
+    tail_shadow = '0;
+    irq_enable_shadow = '0;
+    watermark_shadow = '0;
+    watermark_masked = 1'b0;
     repeat (low_cycles) @(posedge clk);
 
     // Release, then start the read with its setup phase at the chosen edge
@@ -1068,11 +1212,17 @@ module tb_top;
     $display("top: reset at cycle %0d, %0d packets granted, %0d records", cycle, packets_granted,
              records_seen);
     repeat (2) @(posedge clk);
-    records_expected -= packets_granted - records_seen;
-    lost_to_reset += packets_granted - records_seen;
-    packets_granted = records_seen;
+    records_expected -= packets_granted - records_seen - drops_total;
+    lost_to_reset += packets_granted - records_seen - drops_total;
+    packets_granted = records_seen + drops_total;
     ring_slot_reset = records_seen;
     error_records_reset = error_records;
+    drops_at_reset = drops_total;
+    seq_next = '0;
+    tail_shadow = '0;
+    irq_enable_shadow = '0;
+    watermark_shadow = '0;
+    watermark_masked = 1'b0;
     u_mem.stray_armed = 1'b1;
     repeat (low_cycles) @(posedge clk);
 
@@ -1274,6 +1424,41 @@ module tb_top;
     end
   endtask
 
+  // Wait until every released packet has retired, then count the records
+  // dropped after the last one written. Two reads of STATUS in a row must show
+  // no job, no open packet and ACCEPTING, so that no first beat waits in the
+  // port stage.
+  task automatic settle_drops();
+    logic [APB_DATA_W-1:0] status;
+    longint unsigned       start;
+    int unsigned           idle_reads;
+    int unsigned           trailing;
+    while (packets_sent < packets_released) @(posedge clk);
+    start = cycle;
+    idle_reads = 0;
+    while (idle_reads < 2) begin
+      apb_read(REG_STATUS, status);
+      if (status[5:3] == 0 && !status[2] && status[0]) idle_reads++;
+      else idle_reads = 0;
+      if (cycle - start > 400000) begin
+        $display("TEST FAILED top %s: the engine did not become idle to count drops", vec_dir);
+        $fatal(1);
+      end
+    end
+    repeat (8) @(posedge clk);
+    if (packets_granted < records_seen + drops_total) begin
+      $display("TEST FAILED top %s: %0d records and %0d drops for %0d first beats taken", vec_dir, records_seen,
+               drops_total, packets_granted);
+      $fatal(1);
+    end
+    trailing = packets_granted - records_seen - drops_total;
+    drops_total += trailing;
+    records_expected -= trailing;
+    seq_next += 16'(trailing);
+    $display("top: idle at cycle %0d, %0d records dropped in all, %0d of them after the last record written",
+             cycle, drops_total, trailing);
+  endtask
+
   // Command script
   task automatic run_commands();
     int fd;
@@ -1364,7 +1549,12 @@ module tb_top;
           while (records_seen < count) @(posedge clk);
         end
         "wait_done": begin
-          while (records_seen + lost_to_reset < packets_sent) @(posedge clk);
+          if (allow_drops) settle_drops();
+          while (records_seen + drops_total + lost_to_reset < packets_sent) @(posedge clk);
+        end
+        "consumer_partial": begin
+          void'($fscanf(fd, "%d", count));
+          consumer_partial = (count != 0);
         end
         "wait_irq": begin
           while (irq !== 1'b1) @(posedge clk);
@@ -1511,24 +1701,34 @@ module tb_top;
     logic [APB_DATA_W-1:0] data;
     int unsigned           records;
     int unsigned           errors;
+    int unsigned           drops;
     records = records_seen - ring_slot_reset;
     errors  = error_records - error_records_reset;
+    drops   = replay_mode ? drops_total - drops_at_reset : 0;
     probe_period = 0;
     apb_read(REG_PKT_COUNT, data);
-    if (data != records) probe_fail(REG_PKT_COUNT, data, $sformatf("after %0d records", records));
+    if (data != records + drops)
+      probe_fail(REG_PKT_COUNT, data, $sformatf("after %0d records and %0d drops", records, drops));
     apb_read(REG_REC_COUNT, data);
-    if (data != records) probe_fail(REG_REC_COUNT, data, $sformatf("after %0d records", records));
+    if (data != records + drops)
+      probe_fail(REG_REC_COUNT, data, $sformatf("after %0d records and %0d drops", records, drops));
+
+    // A dropped record counts in ERR_COUNT by its status, which only the replay knows
     apb_read(REG_ERR_COUNT, data);
-    if (data != errors) probe_fail(REG_ERR_COUNT, data, $sformatf("after %0d error records", errors));
+    if (data < errors || data > errors + drops)
+      probe_fail(REG_ERR_COUNT, data, $sformatf("after %0d error records and %0d drops", errors, drops));
+    if (event_fd != 0) $fdisplay(event_fd, "errcount %0d %0d", data, cycle);
     apb_read(REG_RING_HEAD, data);
     if (data != records) probe_fail(REG_RING_HEAD, data, $sformatf("after %0d records", records));
     apb_read(REG_RING_DROPS, data);
     if (data != 0 && !allow_drops) probe_fail(REG_RING_DROPS, data, "in stall mode");
+    if (replay_mode && allow_drops && data != drops)
+      probe_fail(REG_RING_DROPS, data, $sformatf("after %0d drops", drops));
     apb_read(REG_STATUS, data);
     if (data[5:3] != 0 || data[2] || data[9] || data[7])
       probe_fail(REG_STATUS, data, "jobs, a packet, an abort or a write error left at the end");
-    $display("top: %0d register reads of the probe passed; the last segment's %0d records, %0d of them errors, match PKT_COUNT, REC_COUNT, ERR_COUNT and RING_HEAD",
-             probe_reads, records, errors);
+    $display("top: %0d register reads of the probe passed; the last segment's %0d records, %0d of them errors, and %0d drops match PKT_COUNT, REC_COUNT, ERR_COUNT, RING_HEAD and RING_DROPS",
+             probe_reads, records, errors, drops);
   endtask
 
   // Main sequence
@@ -1586,7 +1786,7 @@ module tb_top;
       $display("TEST FAILED top %s: %0d of %0d packets sent", vec_dir, packets_sent, packets_total);
       $fatal(1);
     end
-    if (records_seen != 0) begin
+    if (records_seen != 0 && !replay_mode) begin
       $display("top: latency max %0d cycles, mean %0d cycles over %0d records", latency_max,
                latency_sum / records_seen, records_seen);
     end
@@ -1596,7 +1796,12 @@ module tb_top;
                drops_expected);
       $fatal(1);
     end
-    if (event_fd != 0) $fclose(event_fd);
+    if (irq_handler_on) begin
+      while (irq_busy || irq === 1'b1) @(posedge clk);
+      $display("top: interrupt handler saw WATERMARK %0d, LOAD_DONE %0d, LOAD_ERR %0d, COMMIT_DONE %0d, COMMIT_ERR %0d, DRAINED %0d, WRITE_ERR %0d, DROP %0d times",
+               irq_seen[0], irq_seen[1], irq_seen[2], irq_seen[3], irq_seen[4], irq_seen[5], irq_seen[6],
+               irq_seen[7]);
+    end
     $display("top: ingest stalled for %0d cycles", ingest_stall_cycles);
     $display("top: %0d write responses, each with PRDATA zero", write_responses);
 
@@ -1612,6 +1817,7 @@ module tb_top;
 
     // Check the counters of the last reset segment against the records seen
     if (check_counters) check_final_counters();
+    if (event_fd != 0) $fclose(event_fd);
 
     // Check the solve interval over the sustained window
     if (max_solve_interval != 0) begin

@@ -8,7 +8,8 @@ from .vectors_top_epochs import (CTRL_DRAIN, CTRL_ENABLE, LOAD_BUSY, STATUS_ABOR
                                  BankConfig, Plan)
 
 CASES = {
-    "stress": "random mix of good and malformed packets, commits, aborts, resets, drain and backpressure",
+    "stress": "random mix of good and malformed packets, commits, aborts, resets, drain, drop mode, error "
+              "responses, parameter writes in flight and backpressure",
 }
 
 N_REF = 8
@@ -18,6 +19,18 @@ FLAG_MASK = HDR | REF | SW
 RESET_VALUE = {"ID": 0x53445741, "FORGET_SHIFT": 3}
 CTRL_FORCE_ACC = 1 << 2
 CTRL_THRESH_MODE = 1 << 3
+CTRL_DROP_MODE = 1 << 4
+IRQ_ALL = 0xFF
+LOAD_CAUSE_BUS = 2 << 14
+COMMIT_PENDING = 1 << 10
+RING_LOG2 = [0, 1, 2, 3, 4, 6, 8, 10]
+PARAM_CHOICES = {"FORGET_SHIFT": [1, 2, 4, 6, 8], "MIN_COUNT": [0x000, 0x200, 0x400], "AGE_LIMIT": [20000, 6000],
+                 "THRESHOLD": [0x200, 0x500], "POWER_MIN": [0x40, 0x1000000, 0x3000000],
+                 "OFFSET_MAX": [0x1000, 0x4000], "COHERENCE_MIN": [0x4000, 0xC000, 0xE000]}
+
+# Read bursts of a bank image, of which the failed load refuses one (not the first
+# few, so that a COMMIT written after the start still finds the bank LOADING)
+IMAGE_BURSTS = range(3, 34)
 
 # CTE lengths of each snapshot count, by slot duration in microseconds
 LENGTHS = {
@@ -35,10 +48,12 @@ SHORT = ["tlast_beat0", "tlast_beat1", "truncated_early"]
 # Every seed holds each event at least once
 EVENTS = ["commit_after_tlast", "commit_mid_packet", "commit_during_load", "commit_load_mid_packet", "abort",
           "abort_with_commit", "reset", "drain", "enable_toggle", "consumer_pause", "parameters", "burst_abort",
-          "abort_in_drain", "abort_then_reset", "short_packets"]
+          "abort_in_drain", "abort_then_reset", "short_packets", "drop_phase", "write_error", "failed_load",
+          "parameters_in_flight"]
 EXTRA = 14
 EXTRA_EVENTS = ["none", "none", "none", "wait_done", "reset", "abort", "commit_after_tlast", "commit_mid_packet",
-                "commit_during_load", "drain", "parameters", "burst_abort", "short_packets"]
+                "commit_during_load", "drain", "parameters", "burst_abort", "short_packets", "drop_phase",
+                "write_error", "failed_load", "parameters_in_flight"]
 
 
 def with_beat(beats, position, tdata=None, tuser=None, tlast=None):
@@ -128,8 +143,11 @@ class Stress:
         self.generator = rng("top_stress", name)
         self.name = name
         generator = self.generator
-        self.plan.ring_log2 = int(generator.choice([0, 1, 2, 3]))
+        self.plan.ring_log2 = int(generator.choice(RING_LOG2))
         self.consumer = int(generator.choice([150, 1500, 3000, 6000]))
+        self.consumer_partial = bool(generator.random() < 0.5)
+        self.mid_cycle = bool(generator.random() < 0.3)
+        self.uses_drops = False
         self.mem_ready = int(generator.integers(25, 101))
         self.stream_ready = int(generator.integers(50, 101))
         self.probe = int(generator.choice([40, 200, 800]))
@@ -166,12 +184,13 @@ class Stress:
     def enable(self):
         self.plan.write("CTRL", CTRL_ENABLE | self.ctrl_bits)
 
+    def expect_irq(self, source, count=1):
+        self.plan.segments[-1]["irq"][source] += count
+
     def draw_parameters(self):
         """Parameter registers and the FORCE_ACC and THRESH_MODE bits, drawn around their reset values."""
         generator = self.generator
-        choices = {"FORGET_SHIFT": [1, 2, 4, 6, 8], "MIN_COUNT": [0x000, 0x200, 0x400], "AGE_LIMIT": [20000, 6000],
-                   "THRESHOLD": [0x200, 0x500], "POWER_MIN": [0x40, 0x1000000, 0x3000000],
-                   "OFFSET_MAX": [0x1000, 0x4000], "COHERENCE_MIN": [0x4000, 0xC000, 0xE000]}
+        choices = PARAM_CHOICES
 
         # Keep each reset value half of the time
         param = {}
@@ -195,10 +214,18 @@ class Stress:
         param, _ = self.draw_parameters()
         self.ctrl_bits = 0
         self.plan.setup(param)
-        self.plan.segments[-1]["changes"] = []
-        self.plan.note(" stress segment: %s" % ", ".join("%s %d" % item for item in param.items()))
+        size = 1 << self.plan.ring_log2
+        mark = 0 if generator.random() < 0.3 else int(generator.integers(1, min(size, 6) + 1))
+        self.plan.write("RING_WATERMARK", mark)
+        self.plan.write("IRQ_ENABLE", IRQ_ALL)
+        segment = self.plan.segments[-1]
+        segment.update(changes=[], drop_ranges=[], watermark=mark, ring_log2=self.plan.ring_log2,
+                       irq={"load_done": 0, "load_err": 0, "commit_err": 0, "drained": 0, "write_err": 0})
+        self.plan.note(" stress segment: %s, watermark %d" % (", ".join("%s %d" % item for item in param.items()),
+                                                             mark))
         self.bank = self.new_bank()
         self.plan.first_bank(self.bank, index=int(generator.integers(2)))
+        self.expect_irq("load_done")
         self.plan.note(" epoch %d: %s" % (self.plan.epoch, self.bank.describe()))
         self.plan.enable()
         self.plan.cmds.append("consumer %d" % self.consumer)
@@ -299,6 +326,7 @@ class Stress:
         plan.note(" stress %s, epoch %d: %s" % (kind, plan.epoch + 1, bank.describe()))
         plan.wait_free(index)
         last = plan.packets
+        self.expect_irq("load_done")
         if kind == "commit_after_tlast":
             address = plan.start_load(index, bank)
             plan.wait_ready(index)
@@ -346,6 +374,7 @@ class Stress:
             plan.wait_free(index)
             address = plan.start_load(index, bank)
             plan.wait_ready(index)
+            self.expect_irq("load_done")
         self.moment(first)
         if with_commit:
             plan.commit(index, address, bank)
@@ -374,6 +403,9 @@ class Stress:
         else:
             self.moment(first)
             self.count("reset in traffic")
+
+        # Let the interrupt handler take what is pending, so that the part before the reset logs it
+        plan.wait(20)
         plan.note(" stress reset")
         plan.cmds.append("reset %d %d %03x %x" % (int(generator.integers(1, 8)), setup_offset, REG[register],
                                                    RESET_VALUE[register]))
@@ -386,6 +418,7 @@ class Stress:
         plan.write("CTRL", CTRL_ENABLE | CTRL_DRAIN | self.ctrl_bits)
         plan.poll("STATUS", STATUS_DRAINED, STATUS_DRAINED | (7 << 3))
         plan.enable()
+        self.expect_irq("drained")
         self.count("drain")
 
     def abort_in_drain(self, first):
@@ -398,6 +431,7 @@ class Stress:
         plan.cmds.append("abort")
         plan.poll("STATUS", STATUS_DRAINED, STATUS_DRAINED | (7 << 3))
         plan.enable()
+        self.expect_irq("drained")
         self.count("abort while draining")
 
     def abort_then_reset(self, first):
@@ -451,6 +485,7 @@ class Stress:
             plan.wait_free(index)
             address = plan.start_load(index, bank)
             plan.wait_ready(index)
+            self.expect_irq("load_done")
         plan.cmds.append("stream_ready 100")
         first = plan.packets
         for _ in range(int(generator.integers(4, 9))):
@@ -497,6 +532,110 @@ class Stress:
             "%s %d" % item for item in sorted(changed.items()))))
         self.count("parameter changes")
 
+    def parameters_in_flight(self):
+        """Parameter or CTRL writes placed against the first beats of packets while earlier jobs run.
+
+        The writes are placed as in ``param_at_grant``, so the packet that
+        first sees each one follows from the placement (Parameters).
+        """
+        generator = self.generator
+        plan = self.plan
+        self.settle_commit()
+        self.batch(1, 4)
+        for _ in range(int(generator.integers(1, 4))):
+            placed = plan.packets
+            plan.wait_sent(placed)
+            self.packet(gap_allowed=False)
+            registers = sorted(PARAM_CHOICES) + ["CTRL"]
+            register = registers[int(generator.integers(len(registers)))]
+            if register == "CTRL":
+                _, bits = self.draw_parameters()
+                self.ctrl_bits = bits
+                value = CTRL_ENABLE | bits
+                changed = {"force_acc": int(bool(bits & CTRL_FORCE_ACC)),
+                           "src_threshold": int(bool(bits & CTRL_THRESH_MODE))}
+            else:
+                choices = PARAM_CHOICES[register] + [SETUP_PARAM[register]]
+                value = int(choices[int(generator.integers(len(choices)))])
+                changed = {PARAM_FIELD[register]: value}
+                if register == "AGE_LIMIT":
+                    self.age_limit = value
+
+            # A write whose first access cycle is the cycle that takes the first beat is seen, one a cycle later is not
+            offset = int(generator.integers(-1, 3))
+            plan.cmds.append("write_at_grant %03x %x %d %d" % (REG[register], value, offset, plan.packets))
+            first_seen = placed if offset <= 0 else placed + 1
+            plan.segments[-1]["changes"].append({"packet": first_seen, "fields": changed})
+            plan.note(" stress %s %x placed %d cycles after the first beat of packet %d, seen from packet %d"
+                      % (register, value, offset, placed, first_seen))
+        self.packet()
+        plan.send()
+        self.count("parameter writes in flight")
+
+    def drop_phase(self):
+        """DROP_MODE set from one idle engine to the next, with the consumer paused for a while."""
+        generator = self.generator
+        plan = self.plan
+        self.settle_commit()
+        plan.wait_sent(plan.packets)
+        plan.cmds.append("wait_done")
+        plan.note(" stress drop mode")
+        self.ctrl_bits |= CTRL_DROP_MODE
+        self.enable()
+        pause = generator.random() < 0.7
+        if pause:
+            plan.cmds.append("consumer 0")
+        first = plan.packets
+        for _ in range(int(generator.integers(3, 9))):
+            self.packet()
+        plan.send()
+        if pause:
+            plan.wait_sent(first + int(generator.integers(0, plan.packets - first + 1)))
+            plan.wait(int(generator.integers(0, 9000)))
+            plan.cmds.append("consumer %d" % self.consumer)
+        plan.wait_sent(plan.packets)
+        plan.cmds.append("wait_done")
+        self.ctrl_bits &= ~CTRL_DROP_MODE
+        self.enable()
+        plan.segments[-1]["drop_ranges"].append([first, plan.packets])
+        self.uses_drops = True
+        self.count("drop mode with the consumer paused" if pause else "drop mode")
+
+    def write_error(self):
+        """One or two record writes answered with SLVERR, each released by the interrupt handler."""
+        generator = self.generator
+        plan = self.plan
+        errors = int(generator.integers(1, 3))
+        plan.note(" stress %d write error response%s" % (errors, "" if errors == 1 else "s"))
+        plan.cmds.extend(["write_error_next"] * errors)
+        self.batch(1, 4)
+        plan.wait_sent(plan.packets)
+        plan.cmds.append("wait_done")
+        self.expect_irq("write_err", errors)
+        self.count("write error responses")
+
+    def failed_load(self):
+        """A load refused by a read error on a drawn burst, under traffic, with or without a COMMIT of it."""
+        generator = self.generator
+        plan = self.plan
+        self.settle_commit()
+        index = 1 - plan.active
+        plan.wait_free(index)
+        burst = int(generator.choice(IMAGE_BURSTS))
+        with_commit = generator.random() < 0.5
+        plan.note(" stress load of bank %d failing on read burst %d%s" % (index, burst + 1,
+                                                                         ", committed" if with_commit else ""))
+        plan.cmds.append("read_error_after %d" % burst)
+        plan.start_load(index, self.new_bank())
+        if with_commit:
+            plan.write("COMMIT", index)
+        self.batch(1, 3)
+        plan.poll("BANK_STATUS", LOAD_CAUSE_BUS, (3 << 14) | LOAD_BUSY | COMMIT_PENDING | (7 << (4 * index)))
+        self.expect_irq("load_err")
+        if with_commit:
+            self.expect_irq("commit_err")
+        self.count("failed load with a commit" if with_commit else "failed load")
+
     def enable_toggle(self, first):
         plan = self.plan
         self.moment(first)
@@ -517,6 +656,10 @@ class Stress:
         plan = self.plan
         events = EVENTS + [EXTRA_EVENTS[int(generator.integers(len(EXTRA_EVENTS)))] for _ in range(extra)]
         events = [events[int(index)] for index in generator.permutation(len(events))]
+        if self.consumer_partial:
+            plan.cmds.append("consumer_partial 1")
+        if self.mid_cycle:
+            plan.cmds.append("mid_cycle 1")
         self.start_segment()
 
         for event in events:
@@ -538,6 +681,18 @@ class Stress:
             if event == "short_packets":
                 self.short_packets()
                 continue
+            if event == "parameters_in_flight":
+                self.parameters_in_flight()
+                continue
+            if event == "drop_phase":
+                self.drop_phase()
+                continue
+            if event == "write_error":
+                self.write_error()
+                continue
+            if event == "failed_load":
+                self.failed_load()
+                continue
             first = self.batch()
             if event in ("abort", "abort_with_commit"):
                 self.abort(first, event == "abort_with_commit")
@@ -558,8 +713,10 @@ class Stress:
                 plan.wait_sent(plan.packets)
                 plan.cmds.append("wait_done")
 
-        # Send the last traffic
+        # Send the last traffic, and count drops up to the end
         self.batch(3, 6)
+        plan.wait_sent(plan.packets)
+        plan.cmds.append("wait_done")
         plan.note(" stress plan: %d packets, %s" % (plan.packets, ", ".join(
             "%s %d" % item for item in sorted(self.counts.items()))))
 
@@ -577,5 +734,12 @@ def write(case, out_dir, seed):
     # Grow the watchdog with the traffic, because every packet may wait for a slow consumer
     watchdog = 1_500_000 + plan.packets * (8_000 + stress.consumer)
     plan.files(out_dir, mem_ready=stress.mem_ready, stream_ready=stress.stream_ready, watchdog=watchdog)
-    with open(out_dir + "/expect.txt", "a") as handle:
-        handle.write("check_counters 1\n")
+
+    # The interrupt handler logs the flips in place of the COMMIT_DONE logger
+    path = out_dir + "/expect.txt"
+    with open(path) as handle:
+        text = handle.read()
+    text = text.replace("log_flips 1\n", "log_flips 0\n")
+    text = text.replace("allow_drops 0\n", "allow_drops %d\n" % int(stress.uses_drops))
+    with open(path, "w") as handle:
+        handle.write(text + "check_counters 1\nirq_handler 1\nwrite_errors 1\n")

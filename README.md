@@ -92,8 +92,8 @@ Targets outside CI: `make use-case-1`, `make use-case-1-rtl`,
 (2,000 packets of 256 tags through the RTL), `make epoch-wrap` (65,536
 commits through the RTL and a wrap of the epoch with jobs in flight, about
 60 million cycles), `make stress SEEDS=N` (N randomized top-level runs
-that mix traffic, malformed packets, commits, aborts, resets and
-backpressure, two at a time), `make model` (Murphi models), `make synth` and
+that mix traffic, malformed packets, commits, aborts, resets, drop mode,
+error responses and backpressure, two at a time), `make model` (Murphi models), `make synth` and
 `make pnr` (OpenROAD flow), and `make gls` (gate-level checks of the
 netlist of `make synth`, described under Gate-level simulation in
 Implementation).
@@ -116,7 +116,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree, latency 13,563 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
-| Randomized stress, 200 seeds of about 80 packets mixing malformed packets, commits, aborts, resets, drain, parameter changes and ring, memory and IQ backpressure | all 200 passed: 15,147 records and 6,498 context write-backs equal to the model, 323,718 register probe reads, no hang | every record equal, no hang | `make stress SEEDS=150`, then seeds 151 to 200 on the same build |
+| Randomized stress, 200 seeds of about 100 packets mixing malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,116 records and 8,553 context write-backs equal to the model, 345 records dropped, every interrupt count as expected, 264,329 register probe reads, no hang; 10,946 records timed at 13,752 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets | 86.8% (434) with both paths within 1 degree of MUSIC, missed; through the RTL every source count and ranked peak equal to the model | 90% | `make use-case-4`, `make use-case-4-rtl` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 cycles refused inside each of packets 2 to 4 (501 in all), each packet starting one cycle after the last beat before it | refusals only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
