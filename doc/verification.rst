@@ -303,7 +303,9 @@ sequence number names, and the sequence numbers must rise. A grant without
 a record is allowed for a packet of a drop range of the case
 (``drop_ranges`` in ``replay.json``), where the replay runs the packet
 through the model as a normal job at the one epoch its grant allows, and
-otherwise only at the end of a part cut by a reset. For every record, the
+otherwise only at the end of a part cut by a reset. Every packet of a drop
+range has retired before the ``CTRL`` write that clears ``DROP_MODE``, so
+that write also bounds the grant of a dropped packet. For every record, the
 checker confirms the following:
 
 - The epoch equals, modulo 2^16, a number of flips between those logged by
@@ -342,9 +344,10 @@ checker confirms the following:
   first beat was taken, because a later abort, written while it still
   waited to retire, did not take it.
 
-If a case holds a smoothing bank, the replay first confirms that the model's
-record of some packet changes with ``SMOOTH``. If it does not, the model has no
-smoothing mode and the case fails.
+If a solve or accumulate record of a case was made under a smoothing bank,
+the replay first confirms that the model's record of some packet changes
+with ``SMOOTH``. If it does not, the model has no smoothing mode and the case
+fails.
 
 .. list-table:: Commands for these cases
    :header-rows: 1
@@ -1014,6 +1017,15 @@ expects.
        615 because of a write error and 1,456 as packets under three beats.
        A seed ran for at most about 561,000 cycles and took at most 16
        seconds with its vectors and replay
+   * - ``dv/run_tests.py --jobs 2`` on a list of ``stress_walk_201`` to
+       ``stress_walk_400``
+     - ``stress_walk_201`` to ``stress_walk_400``
+     - 197 passed. Three failed on faults of the replay, listed below, and
+       passed when the fixed replay was run again on their folders, as did
+       the folders of the 200-seed run and of every other replayed
+       top-level case. Over the 197, 17,760 records equal the model and 405
+       were dropped, 10,310 records were timed at 13,854 cycles at most
+       (``stress_walk_273``), and a seed took at most 20 seconds
    * - ``make stress SEEDS=150``, then ``stress_walk_151`` to
        ``stress_walk_200`` by ``dv/run_tests.py`` on the same build, before
        the ``drop_phase``, ``write_error``, ``failed_load`` and
@@ -1050,6 +1062,17 @@ with one ``LOAD_DONE`` more expected, with the limit lowered to 12,000
 cycles (on ``stress_walk_085``) and with the drop ranges removed (on
 ``stress_walk_005``), each replay failed with the matching message. The
 earlier failures were all in the checking, and each was fixed:
+
+- The replay bounded the grant of a dropped packet shorter than three beats
+  only by the next beat taken, which came after a later flip, so the epoch
+  of the dropped job looked ambiguous (``stress_walk_257``,
+  ``stress_walk_305``). The ``CTRL`` write that ends the drop range now
+  bounds it too.
+- The replay refused a case with a smoothing bank when no packet of the
+  case gave a different model record with ``SMOOTH`` set and clear, which
+  happened when the only packet granted under the one smoothing bank of
+  the seed was malformed (``stress_walk_392``). The test now runs only when
+  some solve or accumulate record was made under a smoothing bank.
 
 - The replay judged an ABORTED record against every abort after its grant,
   so a record of one abort that retired just after a second abort looked

@@ -474,8 +474,14 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
         lowest = bisect.bisect_right(flip_high, granted + 1)
         highest = bisect.bisect_left(flip_low, second + FLIP_SLACK - 1)
 
-        # Replay a dropped job as a normal one, at the only epoch its grant allows
+        # Replay a dropped job as a normal one, at the only epoch its grant
+        # allows. Every packet of a drop range has retired before the CTRL
+        # write that clears DROP_MODE, which bounds the grant of a packet
+        # shorter than three beats whose next beat came much later.
         if record_number is None:
+            clears = [cycle for value, cycle in segment["ctrls"] if cycle > granted and not value & CTRL_DROP_MODE]
+            if clears and clears[0] < second:
+                highest = bisect.bisect_left(flip_low, clears[0] + FLIP_SLACK - 1)
             if max(lowest, committed) != highest:
                 raise Failure("%s: dropped, and its grant allows %d to %d flips" % (where, lowest, highest))
             while committed < highest:
@@ -630,6 +636,19 @@ def main():
         # Refuse to judge smoothing banks with a model that ignores SMOOTH. Try each smoothing
         # bank, because packets drawn on another bank's map fail its antenna check.
         smooth = [c for s in plan["segments"] for c in s["commits"] if "smooth 1" in c["describe"]]
+
+        # Skip the test when no record that depends on the covariance was made under a smoothing bank
+        computed = [ST["ST_OK"], ST["ST_NO_SOURCE"], ST["ST_ACCUMULATED"]]
+        smooth_records = 0
+        for segment, segment_plan in zip(segments, plan["segments"]):
+            epochs = {c["epoch"] % EPOCHS for c in segment_plan["commits"] if "smooth 1" in c["describe"]}
+            smooth_records += sum(1 for record_number, _ in segment["records"]
+                                  if record_number < len(records)
+                                  and fields(records[record_number])["epoch"] in epochs
+                                  and fields(records[record_number])["status"] in computed)
+        if smooth and not smooth_records:
+            log("no solve or accumulate record came from a smoothing bank, so SMOOTH is not tested in the model")
+            smooth = []
         modelled = False
         for commit in smooth:
             image = bytearray(image_at(memory, commit["address"]))
