@@ -4,7 +4,7 @@ import os
 
 import numpy as np
 
-from . import jac, order, pack, rng, search, steer
+from . import jac, order, pack, rng, search, steer, vectors_search_worst
 from .vectors_jac import bank_tab, default_desc, music, scenario, scenario_matrix
 
 N_JOBS = 4
@@ -44,6 +44,7 @@ WALK_CASES = {
     "walk_cycle_bound": "the jobs with the most zoom points of 24 draws of two and three sources",
 }
 CASES.update(WALK_CASES)
+CASES.update(vectors_search_worst.CASES)
 
 SMOOTH_BANKS = {
     "smooth_one_source": (1, 1),
@@ -148,7 +149,7 @@ def _jobs(case, generator):
         el, az = direction()
         jobs = [(0, [(el, az, 1.0)], 20.0, 0), (1, [(el, az, 1.0)], 20.0, None), (2, [(30.0, 30.0, 1.0)], 20.0, 0)]
         return 30, 30, jobs
-    if case in ("chain_from_jac", "tied_minima", "tied_coarse_minima"):
+    if case in ("chain_from_jac", "tied_minima", "tied_coarse_minima") or case in vectors_search_worst.CASES:
         return 30, 30, []
     if case == "horizon_sweep":
         index = 0
@@ -501,6 +502,8 @@ def write(case, out_dir, seed="nominal"):
         subs = tied_subspaces(generator, banks, descs)
     elif case == "tied_coarse_minima":
         subs = coarse_tied_subspaces(generator, banks, descs)
+    elif case in vectors_search_worst.CASES:
+        subs = vectors_search_worst.subspaces(case, banks, descs)
     else:
         subs = [subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, n_src=n_src,
                          smooth=banks[descs[slot]["bank"]]["smooth"])

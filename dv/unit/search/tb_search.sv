@@ -406,6 +406,7 @@ module tb_search;
         int unsigned taken;
         result_seen = 1'b1;
         taken = cycle - start_cycle[checked];
+        $display("job %0d: result valid after %0d cycles", checked, taken);
         if (taken > worst_cycles) worst_cycles = taken;
         if (taken > BUDGET) begin
           fail($sformatf("job %0d took %0d cycles, budget %0d", checked, taken, BUDGET));
