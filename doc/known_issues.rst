@@ -90,9 +90,15 @@ Accuracy
 Verification
 ------------
 
-- No search case reaches the worst-case cycle count of the zooms (591 zoom
-  points). The case ``walk_cycle_bound`` has 481 at most, so the 2,600-cycle
-  limit is checked on jobs up to about 110 cycles short of the worst case.
+- No search case reaches the 591 zoom points of the worst case in the
+  search specification. In ``walk_worst`` every candidate of six jobs walks
+  both zooms to their re-centring bounds, but the jobs have 535 to 543 zoom
+  points, so the 2,600-cycle limit is checked on jobs up to 48 points short
+  of that worst case. No candidate had both later windows of zoom 1 on a
+  corner, and for a candidate that is neither the zenith nor in row 30 the
+  zoom rule excludes this (:doc:`verification`, section Search at the zoom
+  bound), which caps three such candidates at 579 points. That argument was
+  not checked by a tool.
 - The context store's read-modify-write ordering property
   (``a_merge_reads_latest``) is checked in CI only to depth 48, which does
   not reach the first merge of a second job of one tag (step 101). The
@@ -324,7 +330,9 @@ Implementation
 - The worst case of a search job with three candidates that all walk to
   their bound, about 2,521 cycles against the limit of 2,600, is a count
   over the issue order and was not measured. The longest job of the unit
-  cases took 2,447 cycles (``walk_border``).
+  cases took 2,473 cycles (``walk_worst``, 543 zoom points). Every job of
+  that case took exactly 1,930 cycles more than its zoom points, which gives
+  the same 2,521 cycles for 591 points.
 - The latency cases of the top level leave little room under 14,000 cycles
   with one azimuth pair a cycle and the re-centred zooms: 13,602 cycles in
   ``top four_back_to_back``, 13,587 in ``top steady_stream`` and 13,577 in

@@ -76,6 +76,102 @@ These unit cases set up orderings that random traffic reaches rarely:
        fourth, which decides the third candidate. Each is kept only if the
        model's result changes when the coarse ranking breaks the tie the
        other way
+   * - ``search walk_worst``
+     - Six jobs with D = 3, 3, 3, 2, 1 and 3 and the full field of view, in
+       which all three candidates walk zoom 1 twice and zoom 2 once. The
+       payloads are orthonormal vectors in the 16 lanes, not subspaces of
+       real directions, found by a hill climb on the zoom counts of the
+       model's trace and stored in ``dv/model/sdw_model/search_worst_table.py``
+       (Search at the zoom bound, below)
+
+Search at the zoom bound
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search specification (section Cycle behaviour) limits a search job to
+2,600 cycles after the payload is accepted. Its worst case has three
+candidates whose zooms are all re-centred to their bounds, with 33 new points
+in every re-centred window, which makes 591 zoom points. Subspaces of real
+directions seldom walk that far (the 24 draws of ``walk_cycle_bound`` reach
+481 points), so the payloads of ``walk_worst`` are built for it. You
+regenerate them from ``dv/model`` with:
+
+.. code-block:: none
+
+   python3 -m sdw_model.vectors_search_worst --search
+
+The climb starts from the best of 40 random orthonormal sets of D vectors,
+rounded to 16 fraction bits, and keeps a random change of the entries when
+the model's trace shows no fewer candidates at both bounds, re-centrings or
+zoom points. It reads only the trace of the model's search, so it follows
+whatever candidates the search rule keeps. The six jobs take about 15
+minutes on two cores. When the case writes its vectors, it runs every stored
+payload through the model, prints the windows of each candidate against the
+bound of 197 points a candidate, and fails if a candidate stops short of
+either bound.
+
+The cycles below are from acceptance to a valid result, as the unit
+testbench prints them, measured with ``dv/run_tests.py`` on the case
+``search walk_worst nominal``. Job 3 was aborted once and sent again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - D
+     - Zoom points of the three candidates
+     - Zoom points
+     - Cycles
+   * - 0
+     - 3
+     - 177, 181, 185
+     - 543
+     - 2,473
+   * - 1
+     - 3
+     - 177, 181, 185
+     - 543
+     - 2,473
+   * - 2
+     - 3
+     - 181, 181, 181
+     - 543
+     - 2,473
+   * - 3
+     - 2
+     - 177, 181, 181
+     - 539
+     - 2,469
+   * - 4
+     - 1
+     - 181, 181, 181
+     - 543
+     - 2,473
+   * - 5
+     - 3
+     - 173, 181, 181
+     - 535
+     - 2,465
+
+Every job took exactly 1,930 cycles more than its zoom points. At that rate
+a job of 591 points would take 2,521 cycles, which is the count of the
+specification, but no job of 591 points was run.
+
+The climb never put more than 185 points into one candidate (windows of 49,
+33 and 21 points in zoom 1, 49 and 33 in zoom 2), and no candidate had both
+later windows of zoom 1 on a corner. This follows from the rule for most
+candidates. When the first window is centred on the coarse point and its best
+point is a corner, the new corners of the second window are coarse
+neighbours of the candidate. Those cost more than the candidate and so more
+than the best point, so the second window's best point cannot be a corner and
+the third window holds at most 29 new points. Such a candidate has at most
+193 zoom points, and three of them 579. The argument does not cover the
+zenith candidate, whose first window is centred at 1.5 degrees, or a candidate
+in row 30, whose first window is clamped at the horizon. It also assumes that
+a coarse cost equals the zoom cost of the same point, which holds for the
+zenith and columns 0 to 59. In columns 60 to 119 the coarse cost is
+``cost_minus`` and differs from the zoom's ``cost_plus`` by rounding (up to
+6,164 LSB in one payload), so a near tie there could still give such a
+corner. The argument was made by reasoning and was not checked by a tool.
 
 Top-level testbench
 -------------------
