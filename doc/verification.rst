@@ -103,15 +103,18 @@ The climb starts from the best of 40 random orthonormal sets of D vectors,
 rounded to 16 fraction bits, and keeps a random change of the entries when
 the model's trace shows no fewer candidates at both bounds, re-centrings or
 zoom points. It reads only the trace of the model's search, so it follows
-whatever candidates the search rule keeps. The six jobs take about 15
+whatever candidates the search rule keeps. The six jobs take about 10
 minutes on two cores. When the case writes its vectors, it runs every stored
-payload through the model, prints the windows of each candidate against the
-bound of 197 points a candidate, and fails if a candidate stops short of
-either bound.
+payload through the model, prints the elevation step and the windows of each
+candidate against the bound of 197 points a candidate, and fails if a
+candidate stops short of either bound.
 
 The cycles below are from acceptance to a valid result, as the unit
 testbench prints them, measured with ``dv/run_tests.py`` on the case
-``search walk_worst nominal``. Job 3 was aborted once and sent again.
+``search walk_worst nominal``. Job 3 was aborted once and sent again. Every
+candidate starts below 60 degrees, so zoom 1 has the elevation step 5
+throughout, and the results are those of the rule with and without the
+scaled elevation step.
 
 .. list-table::
    :header-rows: 1
@@ -123,9 +126,9 @@ testbench prints them, measured with ``dv/run_tests.py`` on the case
      - Cycles
    * - 0
      - 3
-     - 177, 181, 185
-     - 543
-     - 2,473
+     - 181, 181, 185
+     - 547
+     - 2,477
    * - 1
      - 3
      - 177, 181, 185
@@ -133,14 +136,14 @@ testbench prints them, measured with ``dv/run_tests.py`` on the case
      - 2,473
    * - 2
      - 3
-     - 181, 181, 181
+     - 177, 181, 185
      - 543
      - 2,473
    * - 3
      - 2
-     - 177, 181, 181
-     - 539
-     - 2,469
+     - 177, 177, 181
+     - 535
+     - 2,465
    * - 4
      - 1
      - 181, 181, 181
@@ -148,30 +151,40 @@ testbench prints them, measured with ``dv/run_tests.py`` on the case
      - 2,473
    * - 5
      - 3
-     - 173, 181, 181
-     - 535
-     - 2,465
+     - 181, 177, 181
+     - 539
+     - 2,469
 
 Every job took exactly 1,930 cycles more than its zoom points. At that rate
 a job of 591 points would take 2,521 cycles, which is the count of the
 specification, but no job of 591 points was run.
 
-The climb never put more than 185 points into one candidate (windows of 49,
-33 and 21 points in zoom 1, 49 and 33 in zoom 2), and no candidate had both
-later windows of zoom 1 on a corner. This follows from the rule for most
-candidates. When the first window is centred on the coarse point and its best
-point is a corner, the new corners of the second window are coarse
-neighbours of the candidate. Those cost more than the candidate and so more
-than the best point, so the second window's best point cannot be a corner and
-the third window holds at most 29 new points. Such a candidate has at most
-193 zoom points, and three of them 579. The argument does not cover the
-zenith candidate, whose first window is centred at 1.5 degrees, or a candidate
-in row 30, whose first window is clamped at the horizon. It also assumes that
-a coarse cost equals the zoom cost of the same point, which holds for the
-zenith and columns 0 to 59. In columns 60 to 119 the coarse cost is
-``cost_minus`` and differs from the zoom's ``cost_plus`` by rounding (up to
-6,164 LSB in one payload), so a near tie there could still give such a
-corner. The argument was made by reasoning and was not checked by a tool.
+The climb never put more than 185 points into one candidate, and no
+candidate had both later windows of zoom 1 on a corner. For a candidate whose
+zoom 1 has the elevation step 5 and whose first window is centred on its
+coarse point, the zoom rule excludes this. When the first window's best point
+is a corner, the new corners of the second window are coarse neighbours of
+the candidate. Those cost more than the candidate and so more than the best
+point, so the second window's best point cannot be a corner. The two later
+windows then hold at most 33 and 29 new points, the candidate at most 193
+zoom points, and three such candidates 579. The argument does not cover the
+zenith candidate, whose first window is centred at 1.5 degrees, a candidate
+whose first window is clamped at the elevation limit, or a zoom 1 with the
+elevation step 10 or 20, whose second window has its new corners two rows
+from the candidate. It also assumes that a coarse cost equals the zoom cost
+of the same point, which holds for the zenith and columns 0 to 59. In
+columns 60 to 119 the coarse cost is ``cost_minus`` and differs from the
+zoom's ``cost_plus`` by rounding (up to 6,164 LSB in one payload), so a near
+tie there could still give such a corner. The argument was made by reasoning
+and was not checked by a tool.
+
+Climbs started from the steering vectors of directions between 61 and 85
+degrees, where zoom 1 takes the elevation step 10 or 20, were tried and not
+kept. Three jobs of five attempts and one of twelve, each attempt of up to
+2,500 steps, brought single candidates of those steps to the bound of zoom 1,
+but none walked all three candidates to both bounds. The case therefore has
+no candidate with a scaled elevation step, and whether such a candidate can
+reach 197 zoom points was not settled.
 
 Top-level testbench
 -------------------

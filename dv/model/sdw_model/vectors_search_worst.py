@@ -78,7 +78,7 @@ def zoom_counts(trace):
         if "rank" not in item:
             continue
         windows = (item["windows1"], item["windows2"])
-        found.append({"rank": item["rank"], "minimum": item["minimum"],
+        found.append({"rank": item["rank"], "minimum": item["minimum"], "el_step": windows[0][0][5],
                       "walks": tuple(len(zoom) - 1 for zoom in windows),
                       "points": tuple(tuple(window[2] for window in zoom) for zoom in windows)})
     return found
@@ -173,8 +173,8 @@ def describe(number, sub, result, counts, log=print):
         % (number, sub["n_src"], result["n_src"], len(counts), total_points(counts), bound * len(counts), bound))
     for candidate in counts:
         el, az = search.point_of(candidate["minimum"])
-        log("  rank %d at (%d, %d): walks %d/%d of %d/%d, windows %s and %s, %d points%s"
-            % (candidate["rank"], el, az, candidate["walks"][0], candidate["walks"][1],
+        log("  rank %d at (%d, %d), zoom 1 elevation step %d: walks %d/%d of %d/%d, windows %s and %s, %d points%s"
+            % (candidate["rank"], el, az, candidate["el_step"], candidate["walks"][0], candidate["walks"][1],
                search.WALKS[0], search.WALKS[1], "+".join(str(n) for n in candidate["points"][0]),
                "+".join(str(n) for n in candidate["points"][1]),
                sum(sum(zoom) for zoom in candidate["points"]), "" if at_bound(candidate) else ", short of the bound"))
@@ -207,6 +207,11 @@ def subspaces(case, banks, descs, log=print):
     return subs
 
 
+def stored_entry(sub):
+    return {"slot": sub["tag"]["slot"], "n_src": sub["n_src"], "scale": sub["scale"], "quality": sub["quality"],
+            "vec": sub["vec"]}
+
+
 def write_table(jobs, path=TABLE):
     lines = ['"""Payloads of the search case walk_worst"""', "",
              "# Generated from dv/model by python3 -m sdw_model.vectors_search_worst --search (seed %s), do not edit"
@@ -214,7 +219,7 @@ def write_table(jobs, path=TABLE):
              "JOBS = ["]
     for job in jobs:
         lines.append("    {")
-        lines.append('        "slot": %d, "n_src": %d, "scale": %d,' % (job["tag"]["slot"], job["n_src"], job["scale"]))
+        lines.append('        "slot": %d, "n_src": %d, "scale": %d,' % (job["slot"], job["n_src"], job["scale"]))
         lines.append('        "quality": %r,' % (job["quality"],))
         lines.append('        "vec": [')
         for entries in job["vec"]:
@@ -255,15 +260,20 @@ def search_all(numbers, workers=WORKERS):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--search", action="store_true", help="climb every job and rewrite the table")
-    parser.add_argument("--job", type=int, action="append", help="climb only these jobs, print without writing")
+    parser.add_argument("--job", type=int, action="append",
+                        help="climb only these jobs, and with --search replace only them in the table")
     parser.add_argument("--workers", type=int, default=WORKERS)
     args = parser.parse_args()
+    if args.search:
+        numbers = args.job or list(range(len(PLAN)))
+        jobs = list(stored_payloads()) if args.job else [None] * len(PLAN)
+        for number, sub in zip(numbers, search_all(numbers, args.workers)):
+            jobs[number] = stored_entry(sub)
+        write_table(jobs)
+        print("wrote %s" % TABLE)
+        return
     if args.job:
         search_all(args.job, args.workers)
-        return
-    if args.search:
-        write_table(search_all(list(range(len(PLAN))), args.workers))
-        print("wrote %s" % TABLE)
         return
 
     # Check the stored payloads
