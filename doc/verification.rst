@@ -100,9 +100,12 @@ regenerate them from ``dv/model`` with:
    python3 -m sdw_model.vectors_search_worst --search
 
 The climb starts from the best of 40 random orthonormal sets of D vectors,
-rounded to 16 fraction bits, and keeps a random change of the entries when
-the model's trace shows no fewer candidates at both bounds, re-centrings or
-zoom points. It reads only the trace of the model's search, so it follows
+rounded to 16 fraction bits. It keeps a random change of the entries when
+the score does not drop, which compares the candidates at both bounds, then
+the re-centrings, then the zoom points. A climb that has not brought every
+candidate to both bounds after 2,500 steps starts again, up to five times,
+and one that has goes on for 3,000 steps to raise the zoom points. The score
+is read only from the trace of the model's search, so the climb follows
 whatever candidates the search rule keeps. The six jobs take about 10
 minutes on two cores. When the case writes its vectors, it runs every stored
 payload through the model, prints the elevation step and the windows of each
@@ -111,10 +114,8 @@ candidate stops short of either bound.
 
 The cycles below are from acceptance to a valid result, as the unit
 testbench prints them, measured with ``dv/run_tests.py`` on the case
-``search walk_worst nominal``. Job 3 was aborted once and sent again. Every
-candidate starts below 60 degrees, so zoom 1 has the elevation step 5
-throughout, and the results are those of the rule with and without the
-scaled elevation step.
+``search walk_worst nominal``. Job 3 was aborted once and sent again. No
+job is in smoothing mode, so zoom 1 has the elevation step 5 throughout.
 
 .. list-table::
    :header-rows: 1
@@ -126,9 +127,9 @@ scaled elevation step.
      - Cycles
    * - 0
      - 3
-     - 181, 181, 185
-     - 547
-     - 2,477
+     - 177, 181, 185
+     - 543
+     - 2,473
    * - 1
      - 3
      - 177, 181, 185
@@ -136,14 +137,14 @@ scaled elevation step.
      - 2,473
    * - 2
      - 3
-     - 177, 181, 185
+     - 181, 181, 181
      - 543
      - 2,473
    * - 3
      - 2
-     - 177, 177, 181
-     - 535
-     - 2,465
+     - 177, 181, 181
+     - 539
+     - 2,469
    * - 4
      - 1
      - 181, 181, 181
@@ -151,9 +152,9 @@ scaled elevation step.
      - 2,473
    * - 5
      - 3
-     - 181, 177, 181
-     - 539
-     - 2,469
+     - 173, 181, 181
+     - 535
+     - 2,465
 
 Every job took exactly 1,930 cycles more than its zoom points. At that rate
 a job of 591 points would take 2,521 cycles, which is the count of the
@@ -178,13 +179,15 @@ zoom's ``cost_plus`` by rounding (up to 6,164 LSB in one payload), so a near
 tie there could still give such a corner. The argument was made by reasoning
 and was not checked by a tool.
 
-Climbs started from the steering vectors of directions between 61 and 85
-degrees, where zoom 1 takes the elevation step 10 or 20, were tried and not
-kept. Three jobs of five attempts and one of twelve, each attempt of up to
-2,500 steps, brought single candidates of those steps to the bound of zoom 1,
-but none walked all three candidates to both bounds. The case therefore has
-no candidate with a scaled elevation step, and whether such a candidate can
-reach 197 zoom points was not settled.
+Before the elevation factor was limited to smoothing jobs, climbs of plain
+payloads started from the steering vectors of directions between 61 and 85
+degrees were tried, with zoom 1 at the elevation step 10 or 20. Two jobs
+of five attempts and one of twelve, each attempt of up to 2,500 steps,
+brought single candidates of those steps to the bound of zoom 1, but none
+walked all three candidates to both bounds, and they were not kept. No
+smoothing job was climbed, so the case has no window of scaled elevation
+step, and whether such a candidate can reach 197 zoom points was not
+settled.
 
 Top-level testbench
 -------------------

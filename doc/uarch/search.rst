@@ -757,7 +757,7 @@ degrees at 10 dB (smoothing and plain) and 60 each of random orthonormal
 subspaces, no job had all three candidates re-centred to both bounds, and at
 most one did. ``walk_worst`` takes six payloads from a hill climb on the
 model's zoom counts, in which every candidate walks both zooms to their
-bounds, with up to 547 zoom points (Verification, section Search at the zoom
+bounds, with up to 543 zoom points (Verification, section Search at the zoom
 bound).
 
 The cases ``tied_minima`` and ``tied_coarse_minima`` build exact subspaces of
