@@ -8,7 +8,8 @@ import time
 
 import numpy as np
 
-from . import rng, search, steer
+from . import rng, search, search_worst_table, steer
+from .vectors_jac import bank_tab, default_desc
 
 CASES = {
     "walk_worst": "payloads built from the model's zoom counts, every candidate walked to its re-centring bounds",
@@ -162,7 +163,6 @@ def climb(generator, d, tag, bank, log=print):
 # Stored payloads and the case
 
 def default_bank():
-    from .vectors_jac import bank_tab
     return bank_tab(el_steps=EL_STEPS)
 
 
@@ -181,7 +181,6 @@ def describe(number, sub, result, counts, log=print):
 
 
 def stored_payloads():
-    from . import search_worst_table
     return search_worst_table.JOBS
 
 
@@ -278,7 +277,6 @@ def main():
 
     # Check the stored payloads
     bank = default_bank()
-    from .vectors_jac import default_desc
     descs = [default_desc(slot, 0 if slot < 2 else 1) for slot in range(4)]
     subspaces("walk_worst", [bank, bank], descs)
 
