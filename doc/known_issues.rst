@@ -102,16 +102,17 @@ Verification
 ------------
 
 - No search case reaches the 591 zoom points of the worst case in the
-  search specification. In ``walk_worst`` every candidate of six jobs walks
-  both zooms to their re-centring bounds, but the jobs have 535 to 543 zoom
-  points, so the 2,600-cycle limit is checked on jobs up to 48 points short
-  of that worst case. No candidate had both later windows of zoom 1 on a
+  search specification. In ``walk_worst`` and ``walk_worst_smooth`` every
+  candidate of eight jobs walks both zooms to their re-centring bounds, but
+  the jobs have 523 to 547 zoom points, so the 2,600-cycle limit is checked
+  on jobs at least 44 points short of that worst case. No candidate had both later windows of zoom 1 on a
   corner, and for a candidate with the elevation step 5 that is neither the
   zenith nor clamped at the elevation limit the zoom rule excludes this
   (:doc:`verification`, section Search at the zoom bound), which caps three
   such candidates at 579 points. That argument was not checked by a tool.
-  The case has no smoothing job, so no window of the scaled elevation step
-  of zoom 1 is walked to the bound.
+  Every candidate of both cases starts below 60 degrees, so no window of
+  the scaled elevation step of zoom 1 is walked to the bound, although a
+  trial climb brought one such candidate to the full 197 points.
 - The covers of the formal stage are searched under assumptions that leave
   out aborts (context store and Jacobi controller) and keep jac or the output
   ready, so no cover trace shows an abort next to a merge. The assertions are
@@ -360,9 +361,10 @@ Implementation
 - The worst case of a search job with three candidates that all walk to
   their bound, about 2,521 cycles against the limit of 2,600, is a count
   over the issue order and was not measured. The longest job of the unit
-  cases took 2,473 cycles (``walk_worst``, 543 zoom points). Every job of
-  that case took exactly 1,930 cycles more than its zoom points, which gives
-  the same 2,521 cycles for 591 points.
+  cases took 2,477 cycles (``walk_worst_smooth``, 547 zoom points). Every
+  job of ``walk_worst`` and ``walk_worst_smooth`` took exactly 1,930 cycles
+  more than its zoom points, which gives the same 2,521 cycles for 591
+  points.
 - The latency cases of the top level leave little room under 14,000 cycles
   with one azimuth pair a cycle and the re-centred zooms: 13,602 cycles in
   ``top four_back_to_back``, 13,587 in ``top steady_stream`` and 13,577 in

@@ -76,13 +76,15 @@ These unit cases set up orderings that random traffic reaches rarely:
        fourth, which decides the third candidate. Each is kept only if the
        model's result changes when the coarse ranking breaks the tie the
        other way
-   * - ``search walk_worst``
-     - Six jobs with D = 3, 3, 3, 2, 1 and 3 and the full field of view, in
-       which all three candidates walk zoom 1 twice and zoom 2 once. The
-       payloads are orthonormal vectors in the 16 lanes, not subspaces of
-       real directions, found by a hill climb on the zoom counts of the
-       model's trace and stored in ``dv/model/sdw_model/search_worst_table.py``
-       (Search at the zoom bound, below)
+   * - ``search walk_worst``, ``search walk_worst_smooth``
+     - Six plain jobs with D = 3, 3, 3, 2, 1 and 3, and two smoothing jobs
+       with D = 3, all with the full field of view, in which all three
+       candidates walk zoom 1 twice and zoom 2 once. The payloads are
+       orthonormal vectors in the 16 lanes (9 in smoothing mode), not
+       subspaces of real directions, found by a hill climb on the zoom counts
+       of the model's trace and stored in
+       ``dv/model/sdw_model/search_worst_table.py`` (Search at the zoom
+       bound, below)
 
 Search at the zoom bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -92,8 +94,8 @@ The search specification (section Cycle behaviour) limits a search job to
 candidates whose zooms are all re-centred to their bounds, with 33 new points
 in every re-centred window, which makes 591 zoom points. Subspaces of real
 directions seldom walk that far (the 24 draws of ``walk_cycle_bound`` reach
-481 points), so the payloads of ``walk_worst`` are built for it. You
-regenerate them from ``dv/model`` with:
+481 points), so the payloads of ``walk_worst`` and ``walk_worst_smooth``
+are built for it. You regenerate them from ``dv/model`` with:
 
 .. code-block:: none
 
@@ -104,18 +106,21 @@ rounded to 16 fraction bits. It keeps a random change of the entries when
 the score does not drop, which compares the candidates at both bounds, then
 the re-centrings, then the zoom points. A climb that has not brought every
 candidate to both bounds after 2,500 steps starts again, up to five times,
-and one that has goes on for 3,000 steps to raise the zoom points. The score
+and one that has goes on for 3,000 steps to raise the zoom points. For the
+smoothing jobs all six attempts run and the best is kept. The score
 is read only from the trace of the model's search, so the climb follows
-whatever candidates the search rule keeps. The six jobs take about 10
-minutes on two cores. When the case writes its vectors, it runs every stored
+whatever candidates the search rule keeps. The plain jobs take about 10
+minutes on two cores and the smoothing jobs about 11. When the case writes its vectors, it runs every stored
 payload through the model, prints the elevation step and the windows of each
 candidate against the bound of 197 points a candidate, and fails if a
 candidate stops short of either bound.
 
 The cycles below are from acceptance to a valid result, as the unit
 testbench prints them, measured with ``dv/run_tests.py`` on the case
-``search walk_worst nominal``. Job 3 was aborted once and sent again. No
-job is in smoothing mode, so zoom 1 has the elevation step 5 throughout.
+``search walk_worst nominal`` and ``search walk_worst_smooth nominal``.
+Job 3 was aborted once and sent again. Every candidate starts below 60
+degrees, so zoom 1 has the elevation step 5 throughout, also in the
+smoothing jobs.
 
 .. list-table::
    :header-rows: 1
@@ -155,13 +160,23 @@ job is in smoothing mode, so zoom 1 has the elevation step 5 throughout.
      - 173, 181, 181
      - 535
      - 2,465
+   * - smoothing 0
+     - 3
+     - 181, 181, 185
+     - 547
+     - 2,477
+   * - smoothing 1
+     - 3
+     - 177, 173, 173
+     - 523
+     - 2,453
 
 Every job took exactly 1,930 cycles more than its zoom points. At that rate
 a job of 591 points would take 2,521 cycles, which is the count of the
 specification, but no job of 591 points was run.
 
-The climb never put more than 185 points into one candidate, and no
-candidate had both later windows of zoom 1 on a corner. For a candidate whose
+No candidate of the two cases has more than 185 zoom points, and none has
+both later windows of zoom 1 on a corner. For a candidate whose
 zoom 1 has the elevation step 5 and whose first window is centred on its
 coarse point, the zoom rule excludes this. When the first window's best point
 is a corner, the new corners of the second window are coarse neighbours of
@@ -181,13 +196,16 @@ and was not checked by a tool.
 
 Before the elevation factor was limited to smoothing jobs, climbs of plain
 payloads started from the steering vectors of directions between 61 and 85
-degrees were tried, with zoom 1 at the elevation step 10 or 20. Two jobs
-of five attempts and one of twelve, each attempt of up to 2,500 steps,
-brought single candidates of those steps to the bound of zoom 1, but none
-walked all three candidates to both bounds, and they were not kept. No
-smoothing job was climbed, so the case has no window of scaled elevation
-step, and whether such a candidate can reach 197 zoom points was not
-settled.
+degrees were tried, with zoom 1 at the elevation step 10 or 20. Two jobs of
+five attempts and one of twelve, each attempt of up to 2,500 steps, brought
+single candidates of those steps to the bound of zoom 1, but none walked all
+three candidates to both bounds, and they were not kept. In a trial climb of
+smoothing payloads from random starts, one candidate at 75 degrees with the
+elevation step 20 reached 197 zoom points (windows of 49, 33 and 33, then 49
+and 33), beside a candidate of step 10 with 193 and one short of its bounds.
+So the windows of a scaled step can reach the bound of the specification,
+but no climb kept for the case put all three candidates of a job there, and
+neither case has a window of scaled elevation step.
 
 Top-level testbench
 -------------------

@@ -755,10 +755,10 @@ reaches the cycle bound itself. Random draws seldom walk all three
 candidates to their bounds. In 40 draws each of three sources above 60
 degrees at 10 dB (smoothing and plain) and 60 each of random orthonormal
 subspaces, no job had all three candidates re-centred to both bounds, and at
-most one did. ``walk_worst`` takes six payloads from a hill climb on the
-model's zoom counts, in which every candidate walks both zooms to their
-bounds, with up to 543 zoom points (Verification, section Search at the zoom
-bound).
+most one did. ``walk_worst`` and ``walk_worst_smooth`` take eight payloads
+from a hill climb on the model's zoom counts, in which every candidate walks
+both zooms to their bounds, with up to 547 zoom points (Verification,
+section Search at the zoom bound).
 
 The cases ``tied_minima`` and ``tied_coarse_minima`` build exact subspaces of
 sources placed symmetrically, at opposite azimuths or mirrored about azimuth

@@ -66,6 +66,7 @@ SMOOTH_BANKS = {
     "walk_dropped": (1, 1),
     "walk_into_other": (1, 1),
     "walk_cycle_bound": (1, 1),
+    "walk_worst_smooth": (1, 1),
     "walk_el_scaled": (1, 1),
     "merged_valleys": (1, 1),
     "walk_part_step": (1, 1),

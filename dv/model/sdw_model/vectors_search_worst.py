@@ -8,22 +8,27 @@ import time
 
 import numpy as np
 
-from . import rng, search, search_worst_table, steer
+from . import order, rng, search, search_worst_table, steer
 from .vectors_jac import bank_tab, default_desc
 
 CASES = {
     "walk_worst": "payloads built from the model's zoom counts, every candidate walked to its re-centring bounds",
+    "walk_worst_smooth": "walk_worst in smoothing mode, where zoom 1 takes the scaled elevation step",
 }
 
 EL_STEPS = 30
 CHANNEL = 19
 SEARCH_SEED = "zoom_bound"
 
-# Jobs of the case: slot and D
-PLAN = ((0, 3), (2, 3), (1, 3), (3, 2), (0, 1), (2, 3))
+# Jobs of each case: slot and D
+PLANS = {
+    "walk_worst": ((0, 3), (2, 3), (1, 3), (3, 2), (0, 1), (2, 3)),
+    "walk_worst_smooth": ((0, 3), (2, 3)),
+}
+SMOOTH = {"walk_worst": 0, "walk_worst_smooth": 1}
 
 START_DRAWS = 40
-ATTEMPTS = 5
+ATTEMPTS = {"walk_worst": 5, "walk_worst_smooth": 6}
 CLIMB_STEPS = 2500
 POLISH_STEPS = 3000
 SPREADS = (0.3, 0.1, 0.03)
@@ -108,31 +113,40 @@ def score(counts):
 
 # Payloads
 
-def payload(matrix, tag, scale):
-    """Subspace payload of the orthonormalized columns of matrix (16 x D)."""
+def lanes(smooth):
+    return len(order.SMOOTH_LANES) if smooth else 16
+
+
+def payload(matrix, tag, scale, smooth=0):
+    """Subspace payload of the orthonormalized columns of matrix (lanes x D)."""
     basis, _ = np.linalg.qr(matrix)
     d = basis.shape[1]
-    vec = [[int(x) for x in np.round(basis[:, src] * 65536.0)] if src < d else [0] * 16
-           for src in range(search.MAX_SRC)]
+    vec = [order.steering_lanes([int(x) for x in np.round(basis[:, src] * 65536.0)], smooth) if src < d
+           else [0] * 16 for src in range(search.MAX_SRC)]
     quality = {name: 0x100 * (number + 1) for number, name in
                enumerate(("log2_lmax", "log2_lnext", "log2_noise", "mdl_margin"))}
-    return {"tag": tag, "n_src": d, "smooth": 0, "scale": scale, "quality": quality, "vec": vec}
+    return {"tag": tag, "n_src": d, "smooth": smooth, "scale": scale, "quality": quality, "vec": vec}
 
 
-def climb(generator, d, tag, bank, log=print):
-    """Hill climb of a D-column matrix on the score of the model's trace, restarted when it stalls."""
+def climb(generator, d, tag, bank, attempts, every_attempt=False, log=print):
+    """Hill climb of a D-column matrix on the score of the model's trace, restarted when it stalls.
+
+    With every_attempt, all attempts run and the best is kept, for a rule
+    under which some candidates can reach more zoom points than others.
+    """
     scale = bank["scale"][CHANNEL]
+    smooth = bank["smooth"]
 
     def judge(matrix):
-        return score(run_model(payload(matrix, tag, scale), bank)[1])
+        return score(run_model(payload(matrix, tag, scale, smooth), bank)[1])
 
     kept, kept_score = None, None
-    for attempt in range(ATTEMPTS):
+    for attempt in range(attempts):
 
         # Start from the best of a few random subspaces
         best, best_score = None, None
         for _ in range(START_DRAWS):
-            matrix = generator.standard_normal((16, d))
+            matrix = generator.standard_normal((lanes(smooth), d))
             value = judge(matrix)
             if best_score is None or value > best_score:
                 best, best_score = matrix, value
@@ -155,15 +169,17 @@ def climb(generator, d, tag, bank, log=print):
                 polish += 1
         if kept_score is None or best_score > kept_score:
             kept, kept_score = best, best_score
-        if polish:
+        if polish and not every_attempt:
             break
-    return payload(kept, tag, scale)
+    return payload(kept, tag, scale, smooth)
 
 
 # Stored payloads and the case
 
-def default_bank():
-    return bank_tab(el_steps=EL_STEPS)
+def default_bank(smooth=0):
+    bank = bank_tab(el_steps=EL_STEPS)
+    bank["smooth"] = smooth
+    return bank
 
 
 def describe(number, sub, result, counts, log=print):
@@ -180,8 +196,8 @@ def describe(number, sub, result, counts, log=print):
                sum(sum(zoom) for zoom in candidate["points"]), "" if at_bound(candidate) else ", short of the bound"))
 
 
-def stored_payloads():
-    return search_worst_table.JOBS
+def stored_payloads(case):
+    return search_worst_table.JOBS[case]
 
 
 def subspaces(case, banks, descs, log=print):
@@ -191,8 +207,8 @@ def subspaces(case, banks, descs, log=print):
     subs = []
     short = []
     with steering_cache():
-        for number, job in enumerate(stored_payloads()):
-            sub = {"tag": {"slot": job["slot"], "seq": number % 16}, "n_src": job["n_src"], "smooth": 0,
+        for number, job in enumerate(stored_payloads(case)):
+            sub = {"tag": {"slot": job["slot"], "seq": number % 16}, "n_src": job["n_src"], "smooth": SMOOTH[case],
                    "scale": job["scale"], "quality": dict(job["quality"]), "vec": [list(v) for v in job["vec"]]}
             bank = banks[descs[job["slot"]]["bank"]]
             result, counts = run_model(sub, bank)
@@ -211,46 +227,51 @@ def stored_entry(sub):
             "vec": sub["vec"]}
 
 
-def write_table(jobs, path=TABLE):
-    lines = ['"""Payloads of the search case walk_worst"""', "",
+def write_table(tables, path=TABLE):
+    lines = ['"""Payloads of the search cases walk_worst and walk_worst_smooth"""', "",
              "# Generated from dv/model by python3 -m sdw_model.vectors_search_worst --search (seed %s), do not edit"
              % SEARCH_SEED, "",
-             "JOBS = ["]
-    for job in jobs:
-        lines.append("    {")
-        lines.append('        "slot": %d, "n_src": %d, "scale": %d,' % (job["slot"], job["n_src"], job["scale"]))
-        lines.append('        "quality": %r,' % (job["quality"],))
-        lines.append('        "vec": [')
-        for entries in job["vec"]:
-            lines.append("            %r," % (entries,))
-        lines.append("        ],")
-        lines.append("    },")
-    lines.append("]")
+             "JOBS = {"]
+    for case in PLANS:
+        lines.append('    "%s": [' % case)
+        for job in tables[case]:
+            lines.append("        {")
+            lines.append('            "slot": %d, "n_src": %d, "scale": %d,' % (job["slot"], job["n_src"], job["scale"]))
+            lines.append('            "quality": %r,' % (job["quality"],))
+            lines.append('            "vec": [')
+            for entries in job["vec"]:
+                lines.append("                %r," % (entries,))
+            lines.append("            ],")
+            lines.append("        },")
+        lines.append("    ],")
+    lines.append("}")
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
 
-def climb_job(number):
-    """Climb one job of the plan, and return its payload and what was printed."""
-    slot, d = PLAN[number]
-    bank = default_bank()
+def climb_job(item):
+    """Climb one job of a case, and return its payload and what was printed."""
+    case, number = item
+    slot, d = PLANS[case][number]
+    bank = default_bank(SMOOTH[case])
     lines = []
     start = time.time()
     with steering_cache():
-        generator = rng("search", "walk_worst", SEARCH_SEED, number)
-        sub = climb(generator, d, {"slot": slot, "seq": number % 16}, bank, log=lines.append)
+        generator = rng("search", case, SEARCH_SEED, number)
+        sub = climb(generator, d, {"slot": slot, "seq": number % 16}, bank, ATTEMPTS[case],
+                    every_attempt=bool(SMOOTH[case]), log=lines.append)
         result, counts = run_model(sub, bank)
         describe(number, sub, result, counts, log=lines.append)
     lines.append("  %.0f s" % (time.time() - start))
     return sub, lines
 
 
-def search_all(numbers, workers=WORKERS):
-    """Climb the jobs on a pool of processes, printing each job's climb when it ends."""
+def search_all(items, workers=WORKERS):
+    """Climb (case, job) items on a pool of processes, printing each climb when it ends."""
     with multiprocessing.Pool(workers) as pool:
         jobs = []
-        for number, (sub, lines) in zip(numbers, pool.imap(climb_job, numbers)):
-            print("climb of job %d (slot %d, D = %d)" % ((number,) + PLAN[number]))
+        for (case, number), (sub, lines) in zip(items, pool.imap(climb_job, items)):
+            print("climb of %s job %d (slot %d, D = %d)" % ((case, number) + PLANS[case][number]))
             print("\n".join(lines), flush=True)
             jobs.append(sub)
     return jobs
@@ -258,27 +279,34 @@ def search_all(numbers, workers=WORKERS):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--search", action="store_true", help="climb every job and rewrite the table")
+    parser.add_argument("--search", action="store_true", help="climb the jobs and rewrite the table")
+    parser.add_argument("--case", action="append", choices=list(PLANS), help="only these cases")
     parser.add_argument("--job", type=int, action="append",
                         help="climb only these jobs, and with --search replace only them in the table")
     parser.add_argument("--workers", type=int, default=WORKERS)
     args = parser.parse_args()
+    cases = args.case or list(PLANS)
+    items = [(case, number) for case in cases for number in range(len(PLANS[case]))
+             if args.job is None or number in args.job]
     if args.search:
-        numbers = args.job or list(range(len(PLAN)))
-        jobs = list(stored_payloads()) if args.job else [None] * len(PLAN)
-        for number, sub in zip(numbers, search_all(numbers, args.workers)):
-            jobs[number] = stored_entry(sub)
-        write_table(jobs)
+        tables = {case: list(stored_payloads(case)) if case in search_worst_table.JOBS else [None] * len(PLANS[case])
+                  for case in PLANS}
+        for (case, number), sub in zip(items, search_all(items, args.workers)):
+            if number >= len(tables[case]):
+                tables[case] += [None] * (number + 1 - len(tables[case]))
+            tables[case][number] = stored_entry(sub)
+        write_table(tables)
         print("wrote %s" % TABLE)
         return
     if args.job:
-        search_all(args.job, args.workers)
+        search_all(items, args.workers)
         return
 
     # Check the stored payloads
-    bank = default_bank()
-    descs = [default_desc(slot, 0 if slot < 2 else 1) for slot in range(4)]
-    subspaces("walk_worst", [bank, bank], descs)
+    for case in cases:
+        banks = [default_bank(SMOOTH[case]) for _ in range(2)]
+        descs = [default_desc(slot, 0 if slot < 2 else 1) for slot in range(4)]
+        subspaces(case, banks, descs)
 
 
 if __name__ == "__main__":
