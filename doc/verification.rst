@@ -76,6 +76,136 @@ These unit cases set up orderings that random traffic reaches rarely:
        fourth, which decides the third candidate. Each is kept only if the
        model's result changes when the coarse ranking breaks the tie the
        other way
+   * - ``search walk_worst``, ``search walk_worst_smooth``
+     - Six plain jobs with D = 3, 3, 3, 2, 1 and 3, and two smoothing jobs
+       with D = 3, all with the full field of view, in which all three
+       candidates walk zoom 1 twice and zoom 2 once. The payloads are
+       orthonormal vectors in the 16 lanes (9 in smoothing mode), not
+       subspaces of real directions, found by a hill climb on the zoom counts
+       of the model's trace and stored in
+       ``dv/model/sdw_model/search_worst_table.py`` (Search at the zoom
+       bound, below)
+
+Search at the zoom bound
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The search specification (section Cycle behaviour) limits a search job to
+2,600 cycles after the payload is accepted. Its worst case has three
+candidates whose zooms are all re-centred to their bounds, with 33 new points
+in every re-centred window, which makes 591 zoom points. Subspaces of real
+directions seldom walk that far (the 24 draws of ``walk_cycle_bound`` reach
+481 points), so the payloads of ``walk_worst`` and ``walk_worst_smooth``
+are built for it. You regenerate them from ``dv/model`` with:
+
+.. code-block:: none
+
+   python3 -m sdw_model.vectors_search_worst --search
+
+The climb starts from the best of 40 random orthonormal sets of D vectors,
+rounded to 16 fraction bits. It keeps a random change of the entries when
+the score does not drop, which compares the candidates at both bounds, then
+the re-centrings, then the zoom points. A climb that has not brought every
+candidate to both bounds after 2,500 steps starts again, up to five times,
+and one that has goes on for 3,000 steps to raise the zoom points. For the
+smoothing jobs all six attempts run and the best is kept. The score
+is read only from the trace of the model's search, so the climb follows
+whatever candidates the search rule keeps. The plain jobs take about 10
+minutes on two cores and the smoothing jobs about 11. When the case writes its vectors, it runs every stored
+payload through the model, prints the elevation step and the windows of each
+candidate against the bound of 197 points a candidate, and fails if a
+candidate stops short of either bound.
+
+The cycles below are from acceptance to a valid result, as the unit
+testbench prints them, measured with ``dv/run_tests.py`` on the case
+``search walk_worst nominal`` and ``search walk_worst_smooth nominal``.
+Job 3 was aborted once and sent again. Every candidate starts below 60
+degrees, so zoom 1 has the elevation step 5 throughout, also in the
+smoothing jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - D
+     - Zoom points of the three candidates
+     - Zoom points
+     - Cycles
+   * - 0
+     - 3
+     - 177, 181, 185
+     - 543
+     - 2,473
+   * - 1
+     - 3
+     - 177, 181, 185
+     - 543
+     - 2,473
+   * - 2
+     - 3
+     - 181, 181, 181
+     - 543
+     - 2,473
+   * - 3
+     - 2
+     - 177, 181, 181
+     - 539
+     - 2,469
+   * - 4
+     - 1
+     - 181, 181, 181
+     - 543
+     - 2,473
+   * - 5
+     - 3
+     - 173, 181, 181
+     - 535
+     - 2,465
+   * - smoothing 0
+     - 3
+     - 181, 181, 185
+     - 547
+     - 2,477
+   * - smoothing 1
+     - 3
+     - 177, 173, 173
+     - 523
+     - 2,453
+
+Every job took exactly 1,930 cycles more than its zoom points. At that rate
+a job of 591 points would take 2,521 cycles, which is the count of the
+specification, but no job of 591 points was run.
+
+No candidate of the two cases has more than 185 zoom points, and none has
+both later windows of zoom 1 on a corner. For a candidate whose
+zoom 1 has the elevation step 5 and whose first window is centred on its
+coarse point, the zoom rule excludes this. When the first window's best point
+is a corner, the new corners of the second window are coarse neighbours of
+the candidate. Those cost more than the candidate and so more than the best
+point, so the second window's best point cannot be a corner. The two later
+windows then hold at most 33 and 29 new points, the candidate at most 193
+zoom points, and three such candidates 579. The argument does not cover the
+zenith candidate, whose first window is centred at 1.5 degrees, a candidate
+whose first window is clamped at the elevation limit, or a zoom 1 with the
+elevation step 10 or 20, whose second window has its new corners two rows
+from the candidate. It also assumes that a coarse cost equals the zoom cost
+of the same point, which holds for the zenith and columns 0 to 59. In
+columns 60 to 119 the coarse cost is ``cost_minus`` and differs from the
+zoom's ``cost_plus`` by rounding (up to 6,164 LSB in one payload), so a near
+tie there could still give such a corner. The argument was made by reasoning
+and was not checked by a tool.
+
+Before the elevation factor was limited to smoothing jobs, climbs of plain
+payloads started from the steering vectors of directions between 61 and 85
+degrees were tried, with zoom 1 at the elevation step 10 or 20. Two jobs of
+five attempts and one of twelve, each attempt of up to 2,500 steps, brought
+single candidates of those steps to the bound of zoom 1, but none walked all
+three candidates to both bounds, and they were not kept. In a trial climb of
+smoothing payloads from random starts, one candidate at 75 degrees with the
+elevation step 20 reached 197 zoom points (windows of 49, 33 and 33, then 49
+and 33), beside a candidate of step 10 with 193 and one short of its bounds.
+So the windows of a scaled step can reach the bound of the specification,
+but no climb kept for the case put all three candidates of a job there, and
+neither case has a window of scaled elevation step.
 
 Top-level testbench
 -------------------
