@@ -331,14 +331,20 @@ behaves and are not the model's.
        column meets it at a different elevation. Of 1,000 pairs 25 degrees
        apart the factor lost 8 that k = 1 found and recovered 30.
      - wrong result (a path found without the factor is lost)
-     - Replace the argument by the mechanism and the measured loss, and
-       list the loss in :doc:`known_issues`. Add the first pair as a
-       directed case with the model's answer as the expected value. The
-       one alternative tried here, a first window at 0.5 degree followed by
-       scaled re-centred windows, passed 930 of the 1,000 pairs against 936
-       and needs full re-centred windows, so no rule change is proposed.
-     - not yet covered (``merged_valleys`` keeps only jobs in which the
-       factor found the path)
+     - The search description (section Zooms) now gives the mechanism and
+       the loss on the 500 use case 4 packets, 21 recovered and 3 lost
+       against k = 1, and :doc:`known_issues` lists it. The rule is kept.
+       The first pair was built through the model's chain as a smoothing
+       job at 20 dB with the relative phase of 0.484 rad. In four draws
+       of that packet the factor passed two and k = 1 none, because
+       smoothing-mode MUSIC of these packets puts the second minimum on
+       the horizon at azimuth 234 to 241 degrees, not at the second path,
+       so the loss did not appear in the model.
+       The directed case therefore holds the lost use case 4 packets
+       instead.
+     - search ``merged_valleys_lost`` (the lost use case 4 packets, each
+       checked to differ from its k = 1 result, the model's answer as
+       expected value)
    * - One source at (85.0, 123.4) in a smoothing job. Its coarse minimum
        is (84, 123), so k = 4 and zoom 1 has rows at 84 and 86. Zoom 1
        ends at (86.0, 123.5), and zoom 2, which reaches 0.6 degree, reports
@@ -352,12 +358,17 @@ behaves and are not the model's.
        smoothing mode. Nothing in the description keeps one-source packets
        out of a smoothing bank.
      - missed target (one-source fixes of a smoothing bank from 74 degrees)
-     - Take k above 1 only when D is 2 or more as well as ``smooth`` is
-       set. D is known when zoom 1 starts, and every solved packet of use
-       case 4 has D of 2 or more, so its figures stay as they are.
-       Otherwise state the 0.4 degree limit for one source in a smoothing
-       bank and list it as a missed target.
-     - not yet covered
+     - k is above 1 only when D is 2 or more as well as ``smooth`` is set
+       (search description, section Zooms, and the bit-true model). Use
+       case 4 gives 455 of 500 with the change, as before (``make use-case-4``).
+       On 120 use case 1 packets through a smoothing bank, 113 were within
+       0.25 degree of smoothing-mode MUSIC before and 118 after, and the
+       largest error went from 0.45 to 0.40 degree. A one-source packet
+       counted as two sources (4 of the 120) still takes the factor, which
+       :doc:`known_issues` lists.
+     - model unit test ``test_zoom_one_scale_needs_smoothing_and_two_sources``
+       and the D = 1 smoothing jobs of the search cases listed in
+       :doc:`known_issues` (RTL not run)
    * - The worst-case table adds 1,801 + 44 + 120 + 294 + 297 + 8 = 2,564
        cycles but leaves out the idle cycle between two windows, 14 cycles
        for the 15 windows of three candidates at their bounds. The hardware
@@ -370,11 +381,13 @@ behaves and are not the model's.
        33-point windows, so the factor does not change the bound. No test
        reaches that case.
      - ambiguity (cycle budget, 22 cycles of margin)
-     - Add the idle cycles to the table and give one figure for the
-       suppression. A directed job that drives three candidates to both
-       bounds would measure the limit itself.
+     - The table now holds the 14 idle cycles and 120 cycles for the
+       suppression, and its total of 2,578 cycles is 22 inside the
+       2,600-cycle limit. The hardware count of the zoom part is given as
+       the 605 cycles of the table. A directed job that drives three
+       candidates to both bounds would measure the limit itself.
      - not yet covered (``walk_cycle_bound`` reaches 458 of the 591 zoom
-       points)
+       points), listed in :doc:`known_issues`
    * - The description measures el from the zenith (el 0 is the zenith and
        900 the horizon) but calls it elevation, and the section on the
        choice of the rule speaks of peaks above 75 degrees of elevation for
@@ -382,10 +395,11 @@ behaves and are not the model's.
        horizon, as is usual, reads the factor table upside down and scales
        the windows near the zenith.
      - ambiguity
-     - State in the coarse grid section that el is the angle from the
-       zenith, and write zenith angles in the section on the choice of the
-       rule.
-     - not yet covered
+     - The coarse grid section defines el as the angle from the zenith, and
+       every use of above or below a number of degrees in the search
+       description and the elevation lines of :doc:`known_issues` is written
+       as a distance from the zenith or as el.
+     - document change, no test
    * - k depends on "the job's smooth bit". One designer takes it from the
        payload, which the smoothing section describes as having ``smooth``
        set, and another from the bank table, whose port row lists only
@@ -393,8 +407,11 @@ behaves and are not the model's.
        loaded, so no result differs, but the two builds have different
        inputs.
      - ambiguity (no result change)
-     - Name the payload's ``smooth`` bit in the zoom and hardware sections.
-     - not yet covered
+     - The ports table, the Zooms section and the hardware section name the
+       ``smooth`` bit of the payload on ``order_search_sub``, which the model
+       reads, and the ports table marks the bank's bit as unused.
+     - document change. No test can tell the two bits apart, because they
+       are equal in every job
 
 The other named cases were checked and found sound. At the zenith k is 1 for
 the zenith candidate and for rows 1 to 19, and the lowest row of a scaled

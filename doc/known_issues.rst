@@ -9,23 +9,29 @@ Accuracy
 --------
 
 - Use case 4 meets its target in the bit-true model but not yet in the RTL.
-  With the zoom 1 elevation factor of smoothing jobs (search specification,
-  section Zooms) 455 of 500 packets (91.0%) have both paths within 1 degree of
-  MUSIC (``make use-case-4``). The search RTL does not scale the step yet, so
-  ``make use-case-4-rtl`` was not run, and the search and top cases whose
-  expected results changed with the factor are listed in
-  ``dv/known_failures.list`` until the RTL follows: 19 search cases (3 of them
-  new) and the top case ``no_source_smooth``. The check ran each case's vector
-  writer with and without the factor and compared the search results of the
-  model. It saw no search call in 15 top cases (the ``stress`` seeds, the
-  epoch, commit, abort and reset cases, ``iq_spaced_stream`` and
-  ``smooth_paths``), so whether their records change was not determined. No
-  RTL case was run. Of the 45 misses, 17 are coherence errors (next line) and
-  28 are solved with a path more than 1 degree off. The search specification
-  (section Choice of the zoom rule) gives the cause of every miss. Most have a
-  MUSIC peak above 75 degrees, where the cost is flat in elevation, or a
-  second path whose valley merges with the first on the 3 degree grid, so that
-  no coarse minimum lies near it.
+  With the zoom 1 elevation factor of smoothing jobs of two or more sources
+  (search specification, section Zooms) 455 of 500 packets (91.0%) have both
+  paths within 1 degree of MUSIC (``make use-case-4``). The search RTL does not
+  scale the step yet, so ``make use-case-4-rtl`` was not run, and the search
+  and top cases whose expected results differ from those without the factor
+  are listed in ``dv/known_failures.list`` until the RTL follows.
+  No RTL case was run. Of the 45 misses, 17 are
+  coherence errors (next line) and 28 are solved with a path more
+  than 1 degree off. The search specification (section Choice of the zoom
+  rule) gives the cause of every miss. Most have a MUSIC peak more than 75
+  degrees from the zenith, where the cost is flat in elevation, or a second
+  path whose valley merges with the first on the 3 degree grid, so that no
+  coarse minimum lies near it.
+- The zoom 1 elevation factor loses paths that zoom 1 with k = 1 finds. Near
+  the horizon the floor of two merged valleys slants across the azimuth
+  columns of the first window, so zoom 1 can end inside its first window on
+  the trough and zoom 2, which reaches 0.6 degree, reports a point several
+  degrees from the path. On the 500 use case 4 packets the factor passes 21
+  packets that k = 1 misses and misses 3 that k = 1 passes (packets 72, 258 and 303 of the seed ``two_path_walk``, each with a path 86
+  to 89 degrees from the zenith reported 1.3 to 2.3 degrees off). The
+  search case ``merged_valleys_lost`` holds the lost packets with the model's
+  results. No rule that keeps the gain without the loss was found (search
+  specification, section Choice of the zoom rule).
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6
@@ -62,9 +68,17 @@ Accuracy
   COUNT=200``). The 2,000-packet run and ``make use-case-1-rtl`` were not
   repeated. With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
   300 packets are within 0.25 degree, because of the one-snapshot limit in the
-  next line. Every miss of the full-length run is an elevation error between
-  75 and 90 degrees, where a residual offset step of about 1e-4 turn/us moves
-  the direction cosine most.
+  next line. Every miss of the full-length run is an elevation error at 75 to
+  90 degrees from the zenith, where a residual offset step of about 1e-4
+  turn/us moves the direction cosine most.
+- One source in a smoothing bank was measured only on 120 use case 1 packets
+  of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the
+  zoom 1 factor limited to D of 2 or more, 118 are within 0.25 degree of
+  smoothing-mode MUSIC, against 113 with the factor for every D, and the
+  largest error is 0.40 degree. The two misses were not analysed. A
+  one-source packet that the source count makes D = 2 (4 of the 120) still
+  takes the factor, so it can end about 0.4 degree off, as a lone source did
+  with the factor for every D.
 
 - A packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to 17 with
   2 us slots) keeps the carrier offset of the eight reference samples, because
@@ -95,8 +109,8 @@ Accuracy
   the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such
   packets stay within 1 degree. At 15 dB and above at least 95.8% do. The
   reference antenna should be switched early in the snapshot.
-- Sources above about 89.6 degrees elevation can be 0.3 to 0.4 degree off,
-  because the cost changes very little there.
+- Sources more than about 89.6 degrees from the zenith can be 0.3 to 0.4
+  degree off, because the cost changes very little there.
 
 Verification
 ------------
@@ -104,11 +118,13 @@ Verification
 - No search case reaches the worst-case cycle count of the zooms (591 zoom
   points). The case ``walk_cycle_bound`` has 458 at most with the zoom 1
   elevation factor (481 without it), so the 2,600-cycle limit is checked on
-  jobs up to about 130 cycles short of the worst case. No directed case
-  drives all three candidates to their re-centring bounds: draws of three
-  sources above 60 degrees at 10 dB and of random orthonormal subspaces gave
-  at most one candidate at both bounds in a job (search specification,
-  section Test vectors).
+  jobs up to about 130 cycles short of the worst case. The worst case itself
+  comes to 2,578 cycles, 22 inside the limit, by a count over the issue order
+  that was not measured (search specification, section Cycle behaviour). No
+  directed case drives all three candidates to their re-centring bounds:
+  draws of three sources 60 degrees or more from the zenith at 10 dB and of
+  random orthonormal subspaces gave at most one candidate at both bounds in a
+  job (search specification, section Test vectors).
 - The covers of the formal stage are searched under assumptions that leave
   out aborts (context store and Jacobi controller) and keep jac or the output
   ready, so no cover trace shows an abort next to a merge. The assertions are

@@ -6,10 +6,11 @@ subspace. It scans a 3 degree grid over the job's elevation field of view and
 the full azimuth circle and keeps the three lowest local minima. It refines
 every one of them with a zoom at 0.5 degree and a zoom at 0.1 degree, each a
 7x7 window that is re-centred a bounded number of times when its best point
-lies on its border. In smoothing mode the first zoom takes a coarser
-elevation step toward the horizon, so that its window reaches as far along a
-valley there as it does at lower elevations. It then ranks the refined points by cost, drops any
-point close to a better one and reports the first D. It gets its steering vectors
+lies on its border. In smoothing jobs of two or more sources the first zoom
+takes a coarser elevation step toward the horizon, so that its window reaches
+as far along a valley there as it does nearer the zenith. It then ranks the
+refined points by cost, drops any point close to a better one and reports the
+first D. It gets its steering vectors
 from ``sdw_steer`` and returns one ``sdw_result_t`` for every subspace
 payload, including those with D = 0.
 
@@ -31,7 +32,8 @@ Ports
    * - ``order_search_valid``, ``search_order_ready``, ``order_search_sub``
      - in, out, in
      - ``sdw_subspace_t``
-     - one payload a job
+     - one payload a job, whose ``n_src`` (D) and ``smooth`` bit select the
+       zoom 1 factor
    * - ``sched_all_desc``
      - in
      - ``sdw_job_desc_t [N_JOBS]``
@@ -39,7 +41,7 @@ Ports
    * - ``cfg_all_tab``
      - in
      - ``sdw_bank_tab_t [N_BANKS]``
-     - ``el_steps`` of the job's bank
+     - ``el_steps`` of the job's bank (its ``smooth`` bit is not used)
    * - steer link
      - out and in
      - see the steering vector specification
@@ -84,7 +86,7 @@ The computed A, rather than the ideal 8, makes the cost the energy of the
 steering vector outside the subspace, which the rounding of the steering
 values changes only to second order. Together with the 17-bit steering values
 and the 24-bit p and q this keeps the cost resolution fine enough near the
-horizon, where the cost changes little per 0.1 degree of elevation.
+horizon, where the cost changes little per 0.1 degree of el.
 
 Cost pipeline
 -------------
@@ -141,6 +143,11 @@ minutes with 3.7 GB in use.
 Coarse grid
 -----------
 
+Elevation el is the angle from the zenith, in 0.1 degree units: el is 0 at
+the zenith and 900 at the horizon. Every elevation in this specification,
+whether in 0.1 degree units or in degrees, is measured this way, so a higher
+elevation lies nearer the horizon.
+
 ``E = min(max(el_steps, 1), 30)``, with ``el_steps`` from
 ``cfg_all_tab[sched_all_desc[tag.slot].bank]``. The grid has the zenith point
 (el 0) and the rows r = 1 to E at elevation 3r degrees. Each row holds 120
@@ -191,8 +198,10 @@ Zooms
 
 Every candidate is refined by two zooms. A zoom has an azimuth step h and an
 elevation step v, in 0.1 degree units. Zoom 1 has h = 5 (0.5 degree) and v =
-5k. In a job with ``smooth`` set, the factor k is taken from the elevation
-el_s of the start point of zoom 1, and in every other job k = 1:
+5k. The factor k is taken from the elevation el_s of the start point of zoom
+1 when the payload on ``order_search_sub`` has its ``smooth`` bit set and
+its ``n_src`` (D) is 2 or more. In every other job k = 1, which includes a
+smoothing job of one source.
 
 .. list-table::
    :header-rows: 1
@@ -212,16 +221,37 @@ el_s of the start point of zoom 1, and in every other job k = 1:
 
 Zoom 2 has h = v = 1 (0.1 degree) everywhere. k is fixed for the whole of
 zoom 1 and is held with the candidate, and v = 5k is formed by shifting, so
-no multiplier is needed. The steering phase changes with elevation in
-proportion to the cosine of the elevation, so near the horizon a valley of
-the cost is several times longer in elevation than in azimuth, and a window
-of 0.5 degree steps often ends on its border long before the minimum. Zoom 2
-keeps its 0.1 degree step, but it reaches only 0.6 degree from the result of
-zoom 1, which a factor of 4 leaves on a 2 degree lattice. That is enough for
-the 1 degree tolerance of the smoothing mode but not for the 0.25 degree
-tolerance of use case 1, whose jobs have no smoothing: with the factor in
-every mode, 284 of 300 use case 1 packets were within 0.25 degree, and all
-16 misses were elevation errors of 0.3 to 1.05 degrees above 60 degrees.
+no multiplier is needed. The steering phase changes with el in proportion to
+cos(el), so near the horizon a valley of the cost is several times longer in
+elevation than in azimuth, and a window of 0.5 degree steps often ends on its
+border long before the minimum.
+
+Zoom 2 keeps its 0.1 degree step and reaches only 0.6 degree from the result
+of zoom 1, which lies on a 2 degree lattice when k = 4. A result within 1
+degree of the minimum therefore needs zoom 1 to end on the lattice point
+nearest it, and the factor does not ensure this. Where the valleys of two
+paths merge near the horizon, the floor of the trough slants across the 0.5
+degree azimuth columns and each column meets it at a different elevation. The
+lowest point of the first window can then lie inside the window on the
+trough, several degrees from either path, so zoom 1 ends without re-centring
+and zoom 2 reports that point. On the 500 packets of use case 4 the factor
+passes 21 packets that k = 1 misses and misses 3 that k = 1 passes (section
+Choice of the zoom rule). The loss is a known issue, and the search case
+``merged_valleys_lost`` holds the three lost packets.
+
+For one source the lattice costs accuracy as well. A source midway between
+two rows of the 2 degree lattice ends about 0.4 degree off, more than the
+0.25 degree that a one-source fix needs. With the factor in every mode, 284
+of 300 use case 1 packets were within 0.25 degree, and all 16 misses were
+elevation errors of 0.3 to 1.05 degrees at el above 60 degrees. The factor
+is therefore limited to smoothing jobs, and within them to D of 2 or more,
+because nothing keeps one-source packets out of a smoothing bank.
+On 120 use case 1 packets of full-length CTEs sent through a smoothing bank,
+113 had the source within 0.25 degree of smoothing-mode MUSIC with the
+factor for every D and 118 with the rule above, and the largest error fell
+from 0.45 to 0.40 degree (``dv/accuracy/one_source_smoothing.py``). Four of
+the 120 packets were counted as two sources, so the factor still applies to
+them.
 
 A zoom is a series of 7x7 windows. The first window is placed around the zoom's start point, and when the best
 point of a window lies on its border, the next window is placed around that
@@ -347,8 +377,8 @@ Zoom and ranking hardware
 -------------------------
 
 ``sdw_search_zoom`` holds the zoom state of the three candidates: the zoom
-(1 or 2), the factor k of zoom 1 (2 bits, set from el_s and the job's
-``smooth`` bit when zoom 1 starts),
+(1 or 2), the factor k of zoom 1 (2 bits, set when zoom 1 starts from el_s,
+the payload's ``smooth`` bit and D),
 the re-centring count, the centre, the shift of the window from the
 one before and the best point with its position. Every request carries the
 candidate, the zoom, the window position (i, j) and a last-point flag in its
@@ -429,13 +459,16 @@ With steer handling one azimuth pair a cycle on the coarse grid, it takes:
      - 294
    * - re-centred windows, 3 x (2 + 1) of at most 33 points
      - 297
+   * - one idle cycle between two of the 15 windows
+     - 14
    * - ranking and drop
      - 8
    * - total
-     - 2,564
+     - 2,578
 
 The result must be valid at most 2,600 cycles after the payload is accepted,
-and the unit testbench checks this limit on every job. When every window
+so the worst case has 22 cycles of margin. The unit testbench checks this
+limit on every job. When every window
 holds 21 points or more, a candidate's next window in turn order starts two
 windows after its previous one, which is longer than the 22 cycles of the
 steer and cost latency, so three walking candidates leave no gap. A window
@@ -447,12 +480,15 @@ the cycle after acceptance.
 
 In the hardware a candidate's next window starts issuing 26 cycles after
 the last point of its previous window, and one cycle passes between two
-windows. Counted through the issue order for every mix of window sizes, the
-zoom part of a job with three candidates takes at most 606 cycles, 306 more
-than the same job without re-centring, so the worst case above comes to
-about 2,521 cycles. This count was made by reasoning over the issue order
-and was not measured. Over the search cases of the unit testbench the
-longest job took 2,447 cycles (case ``walk_border``).
+windows. Counted through the issue order for every mix of walk counts and
+window sizes (7, 13, 21 and 33 points) of one to three candidates, the zoom
+part takes at most 605 cycles, the 591 points and 14 idle cycles of the
+table, and only with three candidates at both bounds and 33-point windows.
+The suppression is taken as 120 cycles, two rows of 60 after the scan, and
+the design must finish it within that. These counts
+were made by reasoning over the issue order and were not measured, and no
+test job reaches the worst case. Over the search cases of the unit testbench
+the longest job took 2,447 cycles (case ``walk_border``).
 
 Against the rule before, which the unit testbench measured at 1,312 cycles
 with two pairs a cycle, the one-pair scan adds 900 cycles and the
@@ -549,28 +585,28 @@ under the rule before, "lost" those that passed before and miss under it, and
      - 1
      - 4
      - 584
-   * - zoom 1 elevation step x2 from 60 and x4 from 75 degrees, the rule
-       above
+   * - zoom 1 elevation step x2 from el 60 and x4 from el 75 degrees, the
+       rule above
      - 455
      - 21
      - 3
      - 518
-   * - zoom 1 elevation step x2 from 60 degrees
+   * - zoom 1 elevation step x2 from el 60 degrees
      - 454
      - 17
      - 0
      - 518
-   * - zoom 1 elevation step x4 from 75 degrees
+   * - zoom 1 elevation step x4 from el 75 degrees
      - 447
      - 13
      - 3
      - 506
-   * - x2 from 45 and x4 from 75 degrees
+   * - x2 from el 45 and x4 from el 75 degrees
      - 454
      - 21
      - 4
      - 501
-   * - x2 from 60, x4 from 75 and x8 from 84 degrees
+   * - x2 from el 60, x4 from el 75 and x8 from el 84 degrees
      - 448
      - 22
      - 11
@@ -608,8 +644,8 @@ solve), a spectrum with fewer minima than paths (none here), a source count
 below the paths, a refined point within 1 degree of every MUSIC peak that the
 ranking or the separation dropped, no zoom start within 3 degrees of a MUSIC
 peak, and a start near the peak whose zooms did not reach it (zoom reach). A
-miss whose unfound peak lies above 75 degrees of elevation, where the cost is
-flat in elevation, is counted apart.
+miss whose unfound peak lies more than 75 degrees from the zenith, where the
+cost is flat in elevation, is counted apart.
 
 .. list-table::
    :header-rows: 1
@@ -626,17 +662,18 @@ flat in elevation, is counted apart.
    * - ranking and separation
      - 1
      - 1
-   * - no start within 3 degrees of a MUSIC peak, the peak above 75
-       degrees
+   * - no start within 3 degrees of a MUSIC peak, the peak more than 75
+       degrees from the zenith
      - 25
      - 16
-   * - no start within 3 degrees of a MUSIC peak, below 75 degrees
+   * - no start within 3 degrees of a MUSIC peak, the peak within 75
+       degrees of the zenith
      - 11
      - 4
-   * - zoom reach, the peak above 75 degrees
+   * - zoom reach, the peak more than 75 degrees from the zenith
      - 7
      - 6
-   * - zoom reach, below 75 degrees
+   * - zoom reach, the peak within 75 degrees of the zenith
      - 2
      - 1
    * - all misses
@@ -651,12 +688,13 @@ axis find some of the merged valleys, but only when they are kept 5 degrees
 apart, and then at 794 zoom points against 506. The lowest coarse point
 outside a radius of the first path loses more packets than it recovers.
 
-Most misses of the rule before have the unfound peak above 75 degrees, or no
-start near it. The elevation factor of zoom 1 recovers 21 of them at no cost
+Most misses of the rule before have the unfound peak more than 75 degrees
+from the zenith, or no start near it. The elevation factor of zoom 1 recovers 21 of them at no cost
 in windows, because near the horizon a 0.5 degree window covers only a short
-part of a valley that is long in elevation. The factors of 2 from 60 degrees
-and 4 from 75 degrees follow 1 / cos(el) rounded to a power of two, so a
-window covers about the same part of the sphere as at lower elevations. The
+part of a valley that is long in elevation. The factors of 2 from el 60
+degrees and 4 from el 75 degrees follow 1 / cos(el) rounded to a power of
+two, so a window covers about the same part of the sphere as nearer the
+zenith. The
 variants of the table around them (other bounds, a factor of 8, one factor
 alone) pass at most as many. Scaling zoom 2 as well passes 464 in this
 analysis, but it leaves the reported elevation on a grid of up to 0.4
@@ -664,9 +702,17 @@ degree, and it was neither modelled nor run on the other populations, so it
 is not part of the rule. A larger azimuth step of zoom 1 near the zenith passes 454.
 
 The factor was first measured in every mode. Use case 1 then lost packets
-(section Zooms), so the factor is limited to smoothing jobs, which leaves every use
-case 4 figure of this section unchanged, because all its jobs are smoothing
-jobs.
+(section Zooms), so the factor is limited to smoothing jobs. A single source
+in a smoothing bank loses accuracy in the same way, so the factor is further
+limited to jobs with D of 2 or more. Every use case 4 job is a smoothing job,
+and every solved use case 4 packet has D of 2 or more, so neither limit
+changes a figure of this section.
+
+The factor loses three packets that k = 1 passes (packets 72, 258 and 303 of
+the seed ``two_path_walk``). In each, a path 86 to 89 degrees from the zenith
+is reported 1.3 to 2.3 degrees off in elevation, where k = 1 comes within 1
+degree of it. These packets are the search case ``merged_valleys_lost``. No
+rule was found that keeps the 21 recovered packets without the loss.
 
 The bounds of 2 and 1 re-centrings are kept. They are the largest that keep
 the worst case within the latency budget of the top level. A second
@@ -741,18 +787,22 @@ wrong walk there shows only when it reaches a lower point. The other cases look 
 a dropped point (``walk_dropped``), two refined points within 1.5 degrees of
 the separation (``walk_separation``), a zoom that started more than the
 separation away from the point that dropped it (``walk_into_other``), and
-two sources inside one coarse cell (``walk_one_cell``). Three cases look
-at the elevation factor of zoom 1: a re-centred window of scaled step that
-found a lower point for a reported peak (``walk_el_scaled``), a scaled window
-whose centre stopped part of a step below ``L - 3v`` (``walk_part_step``),
-and two paths 25 degrees apart, one above 75 degrees, where a reported peak
-lies within 1 degree of a path that has no kept coarse minimum within 3
-degrees (``merged_valleys``).
+two sources inside one coarse cell (``walk_one_cell``). Four cases look at
+the elevation factor of zoom 1: a re-centred window of scaled step that found
+a lower point for a reported peak (``walk_el_scaled``), a scaled window whose
+centre stopped part of a step below ``L - 3v`` (``walk_part_step``), two
+paths 25 degrees apart, one more than 75 degrees from the zenith, where a
+reported peak lies within 1 degree of a path that has no kept coarse minimum
+within 3 degrees (``merged_valleys``), and the use case 4 packets that the
+factor loses against k = 1 (``merged_valleys_lost``). The last case takes the
+payloads that search receives from the bit-true engine, puts the engine's
+steering positions in both banks, and fails when a payload gives the same
+result with k = 1.
 ``walk_cycle_bound`` keeps the four jobs with the most zoom points of 24
 draws. With the seed ``nominal`` the largest has 458 zoom points (481 without
 the elevation factor), against 591 in the worst case above, so no case
 reaches the cycle bound itself. No case drives all three candidates to their
-bounds either. In 40 draws each of three sources above 60 degrees at 10 dB
+bounds either. In 40 draws each of three sources at el 60 degrees or more at 10 dB
 (smoothing and plain) and 60 each of random orthonormal subspaces, no job had
 all three candidates re-centred to both bounds, and at most one did.
 

@@ -141,6 +141,10 @@ def run_variant(packet, candidates=3, pool="minima", oracle=False, spread=None, 
     rows = cost.rows
     d = job["sub"]["n_src"]
     limit = search.el_limit(rows)
+
+    # Scale elevation steps only in jobs of two or more sources, as search does
+    if d < 2:
+        el_table = el_table_2 = None
     row_one = min(range(1, 1 + search.ROW), key=lambda index: (grid[index], index))
     az_b = search.point_of(row_one)[1]
 

@@ -167,9 +167,9 @@ def zoom(vec, constants, centre, step, walks, limit, smooth=0, windows=None, el_
         count += 1
 
 
-def refine(vec, constants, centre, limit, smooth=0, windows=([], [])):
-    """Zoom 1, its elevation step scaled from the start elevation in smoothing mode, then zoom 2 from its result."""
-    factor = el_scale(centre[0]) if smooth else 1
+def refine(vec, constants, centre, limit, smooth=0, windows=([], []), n_src=1):
+    """Zoom 1, its elevation step scaled in smoothing jobs of two or more sources, then zoom 2 from its result."""
+    factor = el_scale(centre[0]) if smooth and n_src >= 2 else 1
     first = zoom(vec, constants, centre, ZOOM_STEPS[0], WALKS[0], limit, smooth, windows[0], ZOOM_STEPS[0] * factor)
     second = zoom(vec, constants, first[:2], ZOOM_STEPS[1], WALKS[1], limit, smooth, windows[1])
     return first, second
@@ -230,7 +230,7 @@ def run(sub, el_steps, pos_x, pos_y, trace=None, sub_x=None, sub_y=None):
     for rank, index in enumerate(minima):
         centre = (15, az_b) if index == 0 else point_of(index)
         windows = ([], [])
-        first, second = refine(vec, constants, centre, limit, smooth, windows)
+        first, second = refine(vec, constants, centre, limit, smooth, windows, d)
         refined.append((second[2], rank, second))
         if trace is not None:
             trace.append({"rank": rank, "minimum": index, "zoom1": first, "zoom2": second,

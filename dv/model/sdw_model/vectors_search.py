@@ -1,6 +1,7 @@
 """Search vectors"""
 
 import os
+import sys
 
 import numpy as np
 
@@ -30,6 +31,7 @@ CASES = {
     "smooth_az_wrap": "smoothing mode, azimuth crossing 0/360 and 180",
     "smooth_zenith": "smoothing mode, elevation 0 to 3 degrees at four azimuths",
     "smooth_mixed": "bank 0 in smoothing mode and bank 1 not, one and two sources on every slot",
+    "merged_valleys_lost": "use case 4 packets whose paths the zoom 1 elevation factor loses, from the model chain",
 }
 
 WALK_CASES = {
@@ -58,6 +60,7 @@ SMOOTH_BANKS = {
     "smooth_az_wrap": (1, 1),
     "smooth_zenith": (1, 1),
     "smooth_mixed": (1, 0),
+    "merged_valleys_lost": (1, 1),
     "walk_border": (1, 1),
     "walk_zenith": (1, 0),
     "walk_az_wrap": (1, 0),
@@ -157,7 +160,7 @@ def _jobs(case, generator):
         el, az = direction()
         jobs = [(0, [(el, az, 1.0)], 20.0, 0), (1, [(el, az, 1.0)], 20.0, None), (2, [(30.0, 30.0, 1.0)], 20.0, 0)]
         return 30, 30, jobs
-    if case in ("chain_from_jac", "tied_minima", "tied_coarse_minima"):
+    if case in ("chain_from_jac", "tied_minima", "tied_coarse_minima", "merged_valleys_lost"):
         return 30, 30, []
     if case == "horizon_sweep":
         index = 0
@@ -341,6 +344,66 @@ def tied_subspaces(generator, banks, descs):
             raise RuntimeError("search case tied_minima: %d of %d jobs with D = %d in %d draws"
                                % (kept, wanted, d, TIE_DRAWS))
     return found
+
+
+# Use case 4 packets lost to the zoom 1 elevation factor
+
+LOST_SEED = "two_path_walk"
+LOST_PACKETS = (72, 258, 303)
+
+
+def without_factor(sub, bank):
+    """Result of search on `sub` with k = 1 in every zoom 1."""
+    refine = search.refine
+    search.refine = lambda vec, constants, centre, limit, smooth=0, windows=([], []), n_src=1: refine(
+        vec, constants, centre, limit, smooth, windows, 1)
+    try:
+        return search.run(sub, bank["el_steps"], bank["pos_x"], bank["pos_y"], sub_x=bank["sub_x"],
+                          sub_y=bank["sub_y"])[0]
+    finally:
+        search.refine = refine
+
+
+def lost_subspaces(banks):
+    """Search payloads of the lost use case 4 packets, run through the bit-true engine.
+
+    The engine's steering positions replace those of both banks, and every
+    payload is checked to give a different result without the factor.
+    """
+    sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "accuracy"))
+    import use_case_4
+
+    captured = []
+    run = search.run
+
+    # Keep the payload of every search call
+    def capture(sub, el_steps, pos_x, pos_y, trace=None, sub_x=None, sub_y=None):
+        captured.append((sub, el_steps, pos_x, pos_y, sub_x, sub_y))
+        return run(sub, el_steps, pos_x, pos_y, trace=trace, sub_x=sub_x, sub_y=sub_y)
+
+    bank_model, engine = use_case_4.engine_for(LOST_SEED, True)
+    search.run = capture
+    try:
+        for index in LOST_PACKETS:
+            engine.packet(list(use_case_4.draw(LOST_SEED, bank_model, index).beats))
+    finally:
+        search.run = run
+    if len(captured) != len(LOST_PACKETS):
+        raise RuntimeError("search case merged_valleys_lost: %d payloads for %d packets"
+                           % (len(captured), len(LOST_PACKETS)))
+
+    # Take the engine's bank table and check each payload against k = 1
+    subs = []
+    for number, (sub, el_steps, pos_x, pos_y, sub_x, sub_y) in enumerate(captured):
+        for bank in banks:
+            bank.update(el_steps=el_steps, pos_x=list(pos_x), pos_y=list(pos_y), sub_x=list(sub_x), sub_y=list(sub_y))
+        sub = dict(sub, tag={"slot": number % 2, "seq": number % 16})
+        result = search.run(sub, el_steps, pos_x, pos_y, sub_x=sub_x, sub_y=sub_y)[0]
+        if result == without_factor(sub, banks[0]):
+            raise RuntimeError("search case merged_valleys_lost: packet %d gives the same result without the factor"
+                               % LOST_PACKETS[number])
+        subs.append(sub)
+    return subs
 
 
 # Zoom behaviour of one job
@@ -561,6 +624,8 @@ def write(case, out_dir, seed="nominal"):
         subs = tied_subspaces(generator, banks, descs)
     elif case == "tied_coarse_minima":
         subs = coarse_tied_subspaces(generator, banks, descs)
+    elif case == "merged_valleys_lost":
+        subs = lost_subspaces(banks)
     else:
         subs = [subspace(generator, sources, snr, {"slot": slot, "seq": number % 16}, n_src=n_src,
                          smooth=banks[descs[slot]["bank"]]["smooth"])

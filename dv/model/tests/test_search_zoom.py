@@ -156,6 +156,23 @@ def test_zoom_one_step_scale():
     assert [search.el_scale(el) for el in (15, 570, 600, 720, 750, 900)] == [1, 1, 2, 2, 4, 4]
 
 
+def test_zoom_one_scale_needs_smoothing_and_two_sources(monkeypatch):
+    steps = []
+
+    # Record the elevation step of every zoom
+    def record(vec, constants, centre, step, walks, limit, smooth=0, windows=None, el_step=None):
+        steps.append(step if el_step is None else el_step)
+        return centre[0], centre[1], 0
+
+    monkeypatch.setattr(search, "zoom", record)
+    for smooth, n_src in ((0, 3), (1, 0), (1, 1), (1, 2), (1, 3)):
+        search.refine(None, None, (780, 100), 900, smooth, ([], []), n_src)
+    first = steps[0::2]
+    print("zoom 1 elevation steps from el 780: %s" % first)
+    assert first == [5, 5, 5, 20, 20]
+    assert steps[1::2] == [1] * 5
+
+
 def test_close_rule():
     sep = search.SEPARATION
     assert search.close((400, 100, 0), (400 + sep, 100 + sep, 0))
