@@ -11,27 +11,41 @@ Accuracy
 - Use case 4 meets its target in the bit-true model but not yet in the RTL.
   With the zoom 1 elevation factor of smoothing jobs of two or more sources
   (search specification, section Zooms) 455 of 500 packets (91.0%) have both
-  paths within 1 degree of MUSIC (``make use-case-4``). The search RTL does not
-  scale the step yet, so ``make use-case-4-rtl`` was not run, and the search
-  and top cases whose expected results differ from those without the factor
-  are listed in ``dv/known_failures.list`` until the RTL follows.
-  No RTL case was run. Of the 45 misses, 17 are
-  coherence errors (next line) and 28 are solved with a path more
-  than 1 degree off. The search specification (section Choice of the zoom
-  rule) gives the cause of every miss. Most have a MUSIC peak more than 75
-  degrees from the zenith, where the cost is flat in elevation, or a second
-  path whose valley merges with the first on the 3 degree grid, so that no
-  coarse minimum lies near it.
+  paths within 1 degree of MUSIC (``make use-case-4``). The search RTL does
+  not scale the step yet, so ``make use-case-4-rtl`` was not run, and the
+  search and top cases whose expected results differ from those without the
+  factor are listed in ``dv/known_failures.list`` until the RTL follows. The
+  check ran the vector writer of every search case in ``dv/tests.list`` except
+  ``walk_separation`` and ``zenith_sweep``, which have no smoothing bank, and
+  of the top case ``no_source_smooth`` (both seeds), and searched each payload
+  with the factor for every D, with the factor for D of 2 or more, and without
+  the factor. The limit to D of 2 or more changed one-source jobs only: one
+  job each of ``smooth_one_source``, ``smooth_az_wrap``, ``smooth_mixed`` and
+  their ``_stand_in`` copies, one of ``walk_az_wrap``, one payload and its
+  result of ``walk_el_limit``, whose draws changed, and two jobs of
+  ``no_source_smooth`` with the seed ``nominal``. The results of these search
+  cases now equal those without the factor, so they are listed as expected to
+  pass against the present search RTL. ``no_source_smooth`` keeps one job that
+  differs. The other top cases were not checked. Their writers make no search
+  call, and only ``smooth_paths``, ``smooth_commits``,
+  ``epoch_commits_smooth`` and the ``stress`` seeds have smoothing banks. No
+  RTL case was run. Of the 45 misses, 17 are coherence errors (next line) and
+  28 are solved with a path more than 1 degree off. The search specification
+  (section Choice of the zoom rule) gives the cause of every miss. Most have a
+  MUSIC peak more than 75 degrees from the zenith, where the cost is flat in
+  elevation, or a second path whose valley merges with the first on the 3
+  degree grid, so that no coarse minimum lies near it.
 - The zoom 1 elevation factor loses paths that zoom 1 with k = 1 finds. Near
   the horizon the floor of two merged valleys slants across the azimuth
   columns of the first window, so zoom 1 can end inside its first window on
   the trough and zoom 2, which reaches 0.6 degree, reports a point several
   degrees from the path. On the 500 use case 4 packets the factor passes 21
-  packets that k = 1 misses and misses 3 that k = 1 passes (packets 72, 258 and 303 of the seed ``two_path_walk``, each with a path 86
-  to 89 degrees from the zenith reported 1.3 to 2.3 degrees off). The
-  search case ``merged_valleys_lost`` holds the lost packets with the model's
-  results. No rule that keeps the gain without the loss was found (search
-  specification, section Choice of the zoom rule).
+  packets that k = 1 misses and misses 3 that k = 1 passes (packets 72, 258
+  and 303 of the seed ``two_path_walk``, each with a path 86 to 89 degrees
+  from the zenith reported 1.3 to 2.3 degrees off). The search case
+  ``merged_valleys_lost`` holds the lost packets with the model's results. No
+  rule that keeps the gain without the loss was found (search specification,
+  section Choice of the zoom rule).
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6
@@ -72,14 +86,13 @@ Accuracy
   90 degrees from the zenith, where a residual offset step of about 1e-4
   turn/us moves the direction cosine most.
 - One source in a smoothing bank was measured only on 120 use case 1 packets
-  of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the
-  zoom 1 factor limited to D of 2 or more, 118 are within 0.25 degree of
+  of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the zoom
+  1 factor limited to D of 2 or more, 118 are within 0.25 degree of
   smoothing-mode MUSIC, against 113 with the factor for every D, and the
-  largest error is 0.40 degree. The two misses were not analysed. A
-  one-source packet that the source count makes D = 2 (4 of the 120) still
-  takes the factor, so it can end about 0.4 degree off, as a lone source did
-  with the factor for every D.
-
+  largest error is 0.40 degree. The two misses were not analysed. A one-source
+  packet that the source count makes D = 2 (4 of the 120) still takes the
+  factor, so it can end about 0.4 degree off, as a lone source did with the
+  factor for every D.
 - A packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to 17 with
   2 us slots) keeps the carrier offset of the eight reference samples, because
   no same-element pair one snapshot apart exists. In a floating-point study of

@@ -468,15 +468,15 @@ With steer handling one azimuth pair a cycle on the coarse grid, it takes:
 
 The result must be valid at most 2,600 cycles after the payload is accepted,
 so the worst case has 22 cycles of margin. The unit testbench checks this
-limit on every job. When every window
-holds 21 points or more, a candidate's next window in turn order starts two
-windows after its previous one, which is longer than the 22 cycles of the
-steer and cost latency, so three walking candidates leave no gap. A window
-clamped at the elevation limit can be as short as 7 points, and a job with
-fewer candidates waits up to that latency between windows, but in both cases
-the waits are shorter than the points they replace. With two azimuth pairs a cycle the scan takes 1 + 30E
-cycles, and the bound is 900 cycles lower. For D = 0 the result is valid in
-the cycle after acceptance.
+limit on every job. When every window holds 21 points or more, a candidate's
+next window in turn order starts two windows after its previous one, which is
+longer than the 22 cycles of the steer and cost latency, so three walking
+candidates leave no gap. A window clamped at the elevation limit can be as
+short as 7 points, and a job with fewer candidates waits up to that latency
+between windows, but in both cases the waits are shorter than the points they
+replace. With two azimuth pairs a cycle the scan takes 1 + 30E cycles, and the
+bound is 900 cycles lower. For D = 0 the result is valid in the cycle after
+acceptance.
 
 In the hardware a candidate's next window starts issuing 26 cycles after
 the last point of its previous window, and one cycle passes between two
@@ -779,30 +779,29 @@ The ``walk_`` cases draw jobs from the scenario generator until the model's
 trace shows what the case is for, and fail when a bounded number of draws
 gives too few. The window cases look only at the zooms of reported peaks: a
 re-centred window that found a lower point (``walk_border``), such a window
-across the zenith (``walk_zenith``), and a re-centred window across azimuth
-0 (``walk_az_wrap``) and at the elevation limit of the horizon
+across the zenith (``walk_zenith``), and a re-centred window across azimuth 0
+(``walk_az_wrap``) and at the elevation limit of the horizon
 (``walk_el_limit``). In the last two the walk finds no lower point with the
 nominal seed, so their results equal those of a zoom of one window, and a
-wrong walk there shows only when it reaches a lower point. The other cases look for
-a dropped point (``walk_dropped``), two refined points within 1.5 degrees of
-the separation (``walk_separation``), a zoom that started more than the
-separation away from the point that dropped it (``walk_into_other``), and
-two sources inside one coarse cell (``walk_one_cell``). Four cases look at
-the elevation factor of zoom 1: a re-centred window of scaled step that found
-a lower point for a reported peak (``walk_el_scaled``), a scaled window whose
-centre stopped part of a step below ``L - 3v`` (``walk_part_step``), two
-paths 25 degrees apart, one more than 75 degrees from the zenith, where a
-reported peak lies within 1 degree of a path that has no kept coarse minimum
-within 3 degrees (``merged_valleys``), and the use case 4 packets that the
-factor loses against k = 1 (``merged_valleys_lost``). The last case takes the
-payloads that search receives from the bit-true engine, puts the engine's
-steering positions in both banks, and fails when a payload gives the same
-result with k = 1.
+wrong walk there shows only when it reaches a lower point. The other cases
+look for a dropped point (``walk_dropped``), two refined points within 1.5
+degrees of the separation (``walk_separation``), a zoom that started more than
+the separation away from the point that dropped it (``walk_into_other``), and
+two sources inside one coarse cell (``walk_one_cell``). Four cases look at the
+elevation factor of zoom 1: a re-centred window of scaled step that found a
+lower point for a reported peak (``walk_el_scaled``), a scaled window whose
+centre stopped part of a step below ``L - 3v`` (``walk_part_step``), two paths
+25 degrees apart, one more than 75 degrees from the zenith, where a reported
+peak lies within 1 degree of a path that has no kept coarse minimum within 3
+degrees (``merged_valleys``), and the use case 4 packets that the factor loses
+against k = 1 (``merged_valleys_lost``). The last case takes the payloads that
+search receives from the bit-true engine, puts the engine's steering positions
+in both banks, and fails when a payload gives the same result with k = 1.
 ``walk_cycle_bound`` keeps the four jobs with the most zoom points of 24
 draws. With the seed ``nominal`` the largest has 458 zoom points (481 without
-the elevation factor), against 591 in the worst case above, so no case
-reaches the cycle bound itself. No case drives all three candidates to their
-bounds either. In 40 draws each of three sources at el 60 degrees or more at 10 dB
+the elevation factor), against 591 in the worst case above, so no case reaches
+the cycle bound itself. No case drives all three candidates to their bounds
+either. In 40 draws each of three sources at el 60 degrees or more at 10 dB
 (smoothing and plain) and 60 each of random orthonormal subspaces, no job had
 all three candidates re-centred to both bounds, and at most one did.
 
