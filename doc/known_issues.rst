@@ -43,9 +43,9 @@ Accuracy
   packets that k = 1 misses and misses 3 that k = 1 passes (packets 72, 258
   and 303 of the seed ``two_path_walk``, each with a path 86 to 89 degrees
   from the zenith reported 1.3 to 2.3 degrees off). The search case
-  ``merged_valleys_lost`` holds the lost packets with the model's results. No
-  rule that keeps the gain without the loss was found (search specification,
-  section Choice of the zoom rule).
+  ``merged_valleys_lost`` holds the lost packets with the model's results. The
+  one variant measured that loses none, the factor of 2 alone, passes 454
+  (search specification, section Choice of the zoom rule).
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6

@@ -711,8 +711,10 @@ changes a figure of this section.
 The factor loses three packets that k = 1 passes (packets 72, 258 and 303 of
 the seed ``two_path_walk``). In each, a path 86 to 89 degrees from the zenith
 is reported 1.3 to 2.3 degrees off in elevation, where k = 1 comes within 1
-degree of it. These packets are the search case ``merged_valleys_lost``. No
-rule was found that keeps the 21 recovered packets without the loss.
+degree of it. These packets are the search case ``merged_valleys_lost``. Of
+the variants in the table, only the factor of 2 alone recovers packets
+without losing any, and it passes 454, one fewer than the rule, so the rule
+is kept.
 
 The bounds of 2 and 1 re-centrings are kept. They are the largest that keep
 the worst case within the latency budget of the top level. A second
