@@ -367,8 +367,8 @@ behaves and are not the model's.
        counted as two sources (4 of the 120) still takes the factor, which
        :doc:`known_issues` lists.
      - model unit test ``test_zoom_one_scale_needs_smoothing_and_two_sources``
-       and the D = 1 smoothing jobs of the search cases listed in
-       :doc:`known_issues` (RTL not run)
+       and the D = 1 smoothing jobs of the search cases named in
+       :doc:`known_issues`, which pass against the present search RTL
    * - The worst-case table adds 1,801 + 44 + 120 + 294 + 297 + 8 = 2,564
        cycles but leaves out the idle cycle between two windows, 14 cycles
        for the 15 windows of three candidates at their bounds. The hardware

@@ -24,17 +24,20 @@ Accuracy
   their ``_stand_in`` copies, one of ``walk_az_wrap``, one payload and its
   result of ``walk_el_limit``, whose draws changed, and two jobs of
   ``no_source_smooth`` with the seed ``nominal``. The results of these search
-  cases now equal those without the factor, so they are listed as expected to
-  pass against the present search RTL. ``no_source_smooth`` keeps one job that
-  differs. The other top cases were not checked. Their writers make no search
-  call, and only ``smooth_paths``, ``smooth_commits``,
-  ``epoch_commits_smooth`` and the ``stress`` seeds have smoothing banks. No
-  RTL case was run. Of the 45 misses, 17 are coherence errors (next line) and
-  28 are solved with a path more than 1 degree off. The search specification
-  (section Choice of the zoom rule) gives the cause of every miss. Most have a
-  MUSIC peak more than 75 degrees from the zenith, where the cost is flat in
-  elevation, or a second path whose valley merges with the first on the 3
-  degree grid, so that no coarse minimum lies near it.
+  cases now equal those without the factor, and all eight pass against the
+  present search RTL (``dv/run_tests.py`` on a list of them), so they are off
+  the list. ``merged_valleys_lost`` and the eleven other search cases of the
+  list were run as well and fail, as expected while the RTL has no factor.
+  ``no_source_smooth`` keeps one job that differs. The other top cases were
+  not checked. Their writers make no search call, and only ``smooth_paths``,
+  ``smooth_commits``, ``epoch_commits_smooth`` and the ``stress`` seeds have
+  smoothing banks. No other RTL case was run. Of the 45 misses, 17 are
+  coherence errors (next line) and 28 are solved with a path more than 1
+  degree off. The search specification (section Choice of the zoom rule) gives
+  the cause of every miss. Most have a MUSIC peak more than 75 degrees from
+  the zenith, where the cost is flat in elevation, or a second path whose
+  valley merges with the first on the 3 degree grid, so that no coarse minimum
+  lies near it.
 - The zoom 1 elevation factor loses paths that zoom 1 with k = 1 finds. Near
   the horizon the floor of two merged valleys slants across the azimuth
   columns of the first window, so zoom 1 can end inside its first window on
