@@ -10,6 +10,7 @@ rtl/check/sdw_order_chk.sv
 rtl/check/sdw_rvt_chk.sv
 rtl/check/sdw_sched_chk.sv
 rtl/check/sdw_search_chk.sv
+rtl/check/sdw_search_zoom_chk.sv
 rtl/check/sdw_wr_chk.sv
 rtl/check/sdw_steer_chk.sv
 rtl/check/sdw_top_cover.sv

@@ -24,9 +24,9 @@ module sdw_search_chk
     input logic                               cost_valid,
     input logic                               sub_smooth_q,
     input sdw_steer_vec_t                     cost_vec,
-    input logic           [SEARCH_WALK_W-1:0] walk_count        [MAX_SRC],
-    input logic                               zoom_second       [MAX_SRC],
-    input logic signed    [             13:0] limit_q           [      2]
+    input logic           [SEARCH_WALK_W-1:0] walk_count        [      MAX_SRC],
+    input logic                               zoom_second       [      MAX_SRC],
+    input logic signed    [             13:0] limit_q           [SEARCH_LIMITS]
 );
 
   localparam int unsigned STEER_LAT = 13;
@@ -245,7 +245,7 @@ module sdw_search_chk
       search_steer_valid[0] && search_steer_req[0].info[STEER_INFO_W-1] |->
       $signed(
       {1'b0, search_steer_req[0].el}
-  ) <= limit_q[1] + 14'sd3);
+  ) <= limit_q[SEARCH_LIMIT_FINE] + 14'sd3);
 
   // Kept peaks are pairwise apart
   for (genvar m = 1; m < MAX_SRC; m++) begin : g_apart

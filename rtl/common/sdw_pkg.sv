@@ -392,6 +392,16 @@ package sdw_pkg;
   localparam int unsigned SEARCH_SEP = 50;
   localparam int unsigned SEARCH_PLACE_W = 3;
 
+  // Zoom 1 elevation factor of smoothing jobs, 2 ** scale
+  localparam int unsigned SEARCH_SCALE_W = 2;
+  localparam int unsigned SEARCH_SCALE_MAX = 2;
+  localparam int unsigned SEARCH_SCALE_EL_2 = 600;
+  localparam int unsigned SEARCH_SCALE_EL_4 = 750;
+
+  // Centre elevation limits: zoom 1 at every scale, then zoom 2
+  localparam int unsigned SEARCH_LIMITS = SEARCH_SCALE_MAX + 2;
+  localparam int unsigned SEARCH_LIMIT_FINE = SEARCH_SCALE_MAX + 1;
+
   // Search request kinds
   typedef enum logic [1:0] {
     SEARCH_ZENITH = 2'd0,

@@ -72,7 +72,7 @@ module sdw_search
   logic             [         ROW_W-1:0]                           job_rows;
   logic             [     EL_STEP_W-1:0]                           job_el_steps;
   angle_t                                                          job_limit;
-  angle_t                                                          limit_q          [      2];
+  angle_t                                                          limit_q          [SEARCH_LIMITS];
   logic                                                            accept;
   logic                                                            awake_q;
 
@@ -101,19 +101,19 @@ module sdw_search
   logic                                                            nms_start;
   logic                                                            nms_in_valid;
   logic                                                            nms_in_zenith;
-  cost_t                                                           nms_in_cost      [      4];
+  cost_t                                                           nms_in_cost      [            4];
   logic                                                            nms_done;
-  logic                                                            min_valid        [MAX_SRC];
-  logic             [         ROW_W-1:0]                           min_row          [MAX_SRC];
-  logic             [         COL_W-1:0]                           min_col          [MAX_SRC];
+  logic                                                            min_valid        [      MAX_SRC];
+  logic             [         ROW_W-1:0]                           min_row          [      MAX_SRC];
+  logic             [         COL_W-1:0]                           min_col          [      MAX_SRC];
   logic             [         COL_W-1:0]                           row1_best_col;
   logic             [         SRC_W-1:0]                           minima_found;
   logic             [         SRC_W-1:0]                           cand_n_q;
 
   // Zooms
   logic                                                            zoom_start;
-  angle_t                                                          zoom_start_el    [MAX_SRC];
-  angle_t                                                          zoom_start_az    [MAX_SRC];
+  angle_t                                                          zoom_start_el    [      MAX_SRC];
+  angle_t                                                          zoom_start_az    [      MAX_SRC];
   logic                                                            zoom_issue_valid;
   logic             [          EL_W-1:0]                           zoom_issue_el;
   logic             [          AZ_W-1:0]                           zoom_issue_az;
@@ -123,11 +123,11 @@ module sdw_search
   logic             [SEARCH_PLACE_W-1:0]                           zoom_issue_pos_i;
   logic             [SEARCH_PLACE_W-1:0]                           zoom_issue_pos_j;
   logic                                                            zoom_done;
-  cost_t                                                           best_cost        [MAX_SRC];
-  logic             [          EL_W-1:0]                           best_el          [MAX_SRC];
-  logic             [          AZ_W-1:0]                           best_az          [MAX_SRC];
-  logic             [ SEARCH_WALK_W-1:0]                           walk_count       [MAX_SRC];
-  logic                                                            zoom_second      [MAX_SRC];
+  cost_t                                                           best_cost        [      MAX_SRC];
+  logic             [          EL_W-1:0]                           best_el          [      MAX_SRC];
+  logic             [          AZ_W-1:0]                           best_az          [      MAX_SRC];
+  logic             [ SEARCH_WALK_W-1:0]                           walk_count       [      MAX_SRC];
+  logic                                                            zoom_second      [      MAX_SRC];
 
   // Result
   logic                                                            result_valid_q;
@@ -195,13 +195,21 @@ module sdw_search
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      sub_tag_q     <= order_search_sub.tag;
-      sub_n_src_q   <= order_search_sub.n_src;
-      sub_quality_q <= order_search_sub.quality;
-      sub_vec_q     <= sub_vec_lanes;
-      rows_q        <= job_rows;
-      limit_q[0]    <= job_limit - angle_t'(ZOOM_HALF * ZOOM1_STEP);
-      limit_q[1]    <= job_limit - angle_t'(ZOOM_HALF * ZOOM2_STEP);
+      sub_tag_q                  <= order_search_sub.tag;
+      sub_n_src_q                <= order_search_sub.n_src;
+      sub_quality_q              <= order_search_sub.quality;
+      sub_vec_q                  <= sub_vec_lanes;
+      rows_q                     <= job_rows;
+      limit_q[SEARCH_LIMIT_FINE] <= job_limit - angle_t'(ZOOM_HALF * ZOOM2_STEP);
+    end
+  end
+
+  // Limit the zoom 1 centres of every elevation step
+  always_ff @(posedge clk) begin
+    for (int scale = 0; scale <= SEARCH_SCALE_MAX; scale++) begin
+      if (accept) begin
+        limit_q[scale] <= job_limit - (angle_t'(ZOOM_HALF * ZOOM1_STEP) <<< scale);
+      end
     end
   end
 
@@ -312,6 +320,7 @@ module sdw_search
       .rst_n      (rst_n),
       .clr        (sched_all_abort || accept),
       .start      (zoom_start),
+      .smooth     (sub_smooth_q),
       .count      (minima_found),
       .start_el   (zoom_start_el),
       .start_az   (zoom_start_az),

@@ -9,10 +9,11 @@ module sdw_search_zoom
     input  logic                                  rst_n,
     input  logic                                  clr,
     input  logic                                  start,
+    input  logic                                  smooth,
     input  logic             [         SRC_W-1:0] count,
-    input  logic signed      [         ANG_W-1:0] start_el   [MAX_SRC],
-    input  logic signed      [         ANG_W-1:0] start_az   [MAX_SRC],
-    input  logic signed      [         ANG_W-1:0] limit_el   [      2],
+    input  logic signed      [         ANG_W-1:0] start_el   [      MAX_SRC],
+    input  logic signed      [         ANG_W-1:0] start_az   [      MAX_SRC],
+    input  logic signed      [         ANG_W-1:0] limit_el   [SEARCH_LIMITS],
     input  logic                                  cost_valid,
     input  sdw_search_kind_e                      cost_kind,
     input  logic             [         SRC_W-1:0] cost_src,
@@ -31,11 +32,11 @@ module sdw_search_zoom
     output logic             [SEARCH_PLACE_W-1:0] issue_pos_i,
     output logic             [SEARCH_PLACE_W-1:0] issue_pos_j,
     output logic                                  done,
-    output logic signed      [        COST_W-1:0] best_cost  [MAX_SRC],
-    output logic             [          EL_W-1:0] best_el    [MAX_SRC],
-    output logic             [          AZ_W-1:0] best_az    [MAX_SRC],
-    output logic             [ SEARCH_WALK_W-1:0] walk_count [MAX_SRC],
-    output logic                                  zoom_second[MAX_SRC]
+    output logic signed      [        COST_W-1:0] best_cost  [      MAX_SRC],
+    output logic             [          EL_W-1:0] best_el    [      MAX_SRC],
+    output logic             [          AZ_W-1:0] best_az    [      MAX_SRC],
+    output logic             [ SEARCH_WALK_W-1:0] walk_count [      MAX_SRC],
+    output logic                                  zoom_second[      MAX_SRC]
 );
 
   localparam int unsigned SIDE = 7;
@@ -48,6 +49,7 @@ module sdw_search_zoom
   typedef logic signed [ANG_W-1:0] angle_t;
   typedef logic signed [SHIFT_W-1:0] shift_t;
   typedef logic signed [SHIFT_W:0] place_t;
+  typedef logic [SEARCH_SCALE_W-1:0] scale_t;
 
   typedef enum logic [2:0] {
     C_DONE   = 3'd0,
@@ -60,6 +62,7 @@ module sdw_search_zoom
   // Candidate windows
   cand_e                           cand_q        [MAX_SRC];
   logic                            second_q      [MAX_SRC];
+  scale_t                          scale_q       [MAX_SRC];
   logic        [SEARCH_WALK_W-1:0] walks_q       [MAX_SRC];
   angle_t                          centre_el_q   [MAX_SRC];
   angle_t                          centre_az_q   [MAX_SRC];
@@ -74,6 +77,10 @@ module sdw_search_zoom
   logic        [         AZ_W-1:0] best_az_q     [MAX_SRC];
   logic        [      PLACE_W-1:0] best_i_q      [MAX_SRC];
   logic        [      PLACE_W-1:0] best_j_q      [MAX_SRC];
+
+  // Zoom 1 start
+  scale_t                          start_scale   [MAX_SRC];
+  angle_t                          start_limit   [MAX_SRC];
 
   // Re-centring decision
   logic                            stop          [MAX_SRC];
@@ -92,6 +99,7 @@ module sdw_search_zoom
   angle_t                          win_el_q;
   angle_t                          win_az_q;
   logic                            win_second_q;
+  scale_t                          win_scale_q;
   shift_t                          win_shift_i_q;
   shift_t                          win_shift_j_q;
   logic                            win_fresh_q;
@@ -113,6 +121,12 @@ module sdw_search_zoom
     angle_t offset;
     offset = angle_t'(count_steps);
     return second ? offset : (offset <<< 2) + offset;
+  endfunction
+
+  // Offset of v steps, v being 5 shifted left by the scale in zoom 1 and 1 in zoom 2
+  function automatic angle_t el_steps(input logic second, input scale_t scale,
+                                      input shift_t count_steps);
+    return second ? steps(1'b1, count_steps) : steps(1'b0, count_steps) <<< scale;
   endfunction
 
   // Position outside the window
@@ -143,37 +157,52 @@ module sdw_search_zoom
     return PLACE_W'(shift_t'(SIDE) - shift_j);
   endfunction
 
+  // Scale the zoom 1 elevation step of a smoothing job from the start elevation
+  always_comb begin
+    for (int c = 0; c < MAX_SRC; c++) begin
+      if (!smooth || start_el[c] < angle_t'(SEARCH_SCALE_EL_2)) begin
+        start_scale[c] = scale_t'(0);
+      end else if (start_el[c] < angle_t'(SEARCH_SCALE_EL_4)) begin
+        start_scale[c] = scale_t'(1);
+      end else begin
+        start_scale[c] = scale_t'(2);
+      end
+      start_limit[c] = limit_el[start_scale[c]];
+    end
+  end
+
   // Decide each candidate's next window
   always_comb begin
     for (int c = 0; c < MAX_SRC; c++) begin
       logic   border;
       logic   bound;
-      logic   clamp;
       shift_t di;
-      angle_t el_step;
+      angle_t reach;
       angle_t az_step;
       angle_t limit;
       border = (best_i_q[c] == '0) || (best_i_q[c] == PLACE_W'(SIDE - 1)) ||
           (best_j_q[c] == '0) || (best_j_q[c] == PLACE_W'(SIDE - 1));
       bound = second_q[c] ? (walks_q[c] == SEARCH_WALK_W'(SEARCH_WALK_2)) :
           (walks_q[c] == SEARCH_WALK_W'(SEARCH_WALK_1));
-      limit = limit_el[second_q[c]];
+      limit = second_q[c] ? limit_el[SEARCH_LIMIT_FINE] : limit_el[scale_q[c]];
       di = shift_t'(best_i_q[c]) - shift_t'(HALF);
-      el_step = centre_el_q[c] + steps(second_q[c], di);
-      clamp = el_step > limit;
 
-      // A clamped centre moves by whole steps up to the limit, which is at most two away
-      if (!clamp) begin
+      // Move up by the most whole steps within the limit
+      // Each of the three steps is compared with the limit in place of a divide. With a step of 10
+      // or 20 the centre can stop short of the limit, because the first centre's lattice need not
+      // meet it.
+      if (di <= 0) begin
         next_shift_i[c] = di;
-        next_el[c] = el_step;
+        next_el[c] = centre_el_q[c] + el_steps(second_q[c], scale_q[c], di);
       end else begin
-        next_el[c] = limit;
-        if (centre_el_q[c] == limit) begin
-          next_shift_i[c] = shift_t'(0);
-        end else if (centre_el_q[c] + steps(second_q[c], shift_t'(1)) == limit) begin
-          next_shift_i[c] = shift_t'(1);
-        end else begin
-          next_shift_i[c] = shift_t'(2);
+        next_shift_i[c] = shift_t'(0);
+        next_el[c] = centre_el_q[c];
+      end
+      for (int n = 1; n <= HALF; n++) begin
+        reach = centre_el_q[c] + el_steps(second_q[c], scale_q[c], shift_t'(n));
+        if (shift_t'(n) <= di && reach <= limit) begin
+          next_shift_i[c] = shift_t'(n);
+          next_el[c] = reach;
         end
       end
       next_shift_j[c] = shift_t'(best_j_q[c]) - shift_t'(HALF);
@@ -188,7 +217,8 @@ module sdw_search_zoom
       end
 
       stop[c] = !border || bound || (next_shift_i[c] == '0 && next_shift_j[c] == '0);
-      zoom2_el[c] = (angle_t'(best_el_q[c]) > limit_el[1]) ? limit_el[1] : angle_t'(best_el_q[c]);
+      zoom2_el[c] = (angle_t'(best_el_q[c]) > limit_el[SEARCH_LIMIT_FINE]) ?
+          limit_el[SEARCH_LIMIT_FINE] : angle_t'(best_el_q[c]);
     end
   end
 
@@ -244,7 +274,9 @@ module sdw_search_zoom
   end
 
   // Place the point and fold it onto the grid of directions
-  assign point_el = win_el_q + steps(win_second_q, shift_t'(pos_i_q) - shift_t'(HALF));
+  assign point_el = win_el_q + el_steps(
+      win_second_q, win_scale_q, shift_t'(pos_i_q) - shift_t'(HALF)
+  );
   assign point_az = win_az_q + steps(win_second_q, shift_t'(pos_j_q) - shift_t'(HALF));
 
   always_comb begin
@@ -300,6 +332,7 @@ module sdw_search_zoom
       win_el_q      <= centre_el_q[pick];
       win_az_q      <= centre_az_q[pick];
       win_second_q  <= second_q[pick];
+      win_scale_q   <= scale_q[pick];
       win_shift_i_q <= shift_i_q[pick];
       win_shift_j_q <= shift_j_q[pick];
       win_fresh_q   <= fresh_q[pick];
@@ -368,7 +401,8 @@ module sdw_search_zoom
   always_ff @(posedge clk) begin
     for (int c = 0; c < MAX_SRC; c++) begin
       if (start) begin
-        centre_el_q[c] <= (start_el[c] > limit_el[0]) ? limit_el[0] : start_el[c];
+        centre_el_q[c] <= (start_el[c] > start_limit[c]) ? start_limit[c] : start_el[c];
+        scale_q[c]     <= start_scale[c];
         centre_az_q[c] <= start_az[c];
         shift_i_q[c]   <= '0;
         shift_j_q[c]   <= '0;

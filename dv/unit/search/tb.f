@@ -15,5 +15,6 @@ rtl/units/sdw_search_square.sv
 rtl/units/sdw_search_cost.sv
 rtl/units/sdw_search.sv
 rtl/check/sdw_search_chk.sv
+rtl/check/sdw_search_zoom_chk.sv
 rtl/check/sdw_search_cover.sv
 dv/unit/search/tb_search.sv
