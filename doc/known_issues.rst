@@ -101,14 +101,17 @@ Accuracy
 Verification
 ------------
 
-- No search case reaches the worst-case cycle count of the zooms (591 zoom
-  points). The case ``walk_cycle_bound`` has 458 at most with the zoom 1
-  elevation factor (481 without it), so the 2,600-cycle limit is checked on
-  jobs up to about 130 cycles short of the worst case. No directed case
-  drives all three candidates to their re-centring bounds: draws of three
-  sources above 60 degrees at 10 dB and of random orthonormal subspaces gave
-  at most one candidate at both bounds in a job (search specification,
-  section Test vectors).
+- No search case reaches the 591 zoom points of the worst case in the
+  search specification. In ``walk_worst`` every candidate of six jobs walks
+  both zooms to their re-centring bounds, but the jobs have 535 to 547 zoom
+  points, so the 2,600-cycle limit is checked on jobs up to 44 points short
+  of that worst case. No candidate had both later windows of zoom 1 on a
+  corner, and for a candidate with the elevation step 5 that is neither the
+  zenith nor clamped at the elevation limit the zoom rule excludes this
+  (:doc:`verification`, section Search at the zoom bound), which caps three
+  such candidates at 579 points. That argument was not checked by a tool.
+  Every candidate of the case starts below 60 degrees, so no job walks
+  windows of the scaled elevation step to the bound.
 - The covers of the formal stage are searched under assumptions that leave
   out aborts (context store and Jacobi controller) and keep jac or the output
   ready, so no cover trace shows an abort next to a merge. The assertions are
@@ -357,7 +360,9 @@ Implementation
 - The worst case of a search job with three candidates that all walk to
   their bound, about 2,521 cycles against the limit of 2,600, is a count
   over the issue order and was not measured. The longest job of the unit
-  cases took 2,447 cycles (``walk_border``).
+  cases took 2,477 cycles (``walk_worst``, 547 zoom points). Every job of
+  that case took exactly 1,930 cycles more than its zoom points, which gives
+  the same 2,521 cycles for 591 points.
 - The latency cases of the top level leave little room under 14,000 cycles
   with one azimuth pair a cycle and the re-centred zooms: 13,602 cycles in
   ``top four_back_to_back``, 13,587 in ``top steady_stream`` and 13,577 in
