@@ -349,6 +349,39 @@ the model of the new rule.
 Steer and search together now take 530,856 cells (62,718 um^2), against
 1,028,750 cells (119,356 um^2) before.
 
+The zoom 1 elevation factor of smoothing jobs (search specification, section
+Zooms) adds a 2-bit factor to every candidate, two more centre limits and
+the three comparisons of the re-centring rule. Both blocks were synthesized
+again alone with ``make -C syn synth-block SDW_BLOCK=<block> NUM_CORES=1``.
+The rows of search in the tables of this document are from before the
+factor.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+     - Worst path
+   * - search
+     - 339,688 (340,351 before)
+     - 41,049 (41,019 before)
+     - 781 (781 before)
+     - ``steer_search_vec[113]`` to ``square_q[30]`` of the folded square of
+       lane 5 in the norm
+   * - ``search_zoom``
+     - 6,194 (4,818 before)
+     - 697
+     - 1,158
+     - ``limit_el``, with the 500 ps input delay, through the choice of the
+       first centre to ``centre_el_q``
+
+The worst path of search stays in the norm, outside the zoom. The factor adds
+no cycle. The longest job of the search cases now takes 2,477 cycles
+(``walk_worst``), and the top-level latency cases gave 5,581, 13,602, 13,587
+and 13,577 cycles, as before.
+
 The figure of 930,867 cells for search given before was out of date. Its
 multipliers were mapped at about 5,100 cells each, against 3,255 to 3,522
 with the Booth map of the flow. The 638,125 cells above

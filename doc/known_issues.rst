@@ -8,24 +8,17 @@ A release needs every feature and no known data corruption or hang.
 Accuracy
 --------
 
-- Use case 4 meets its target in the bit-true model but not yet in the RTL.
-  With the zoom 1 elevation factor of smoothing jobs (search specification,
-  section Zooms) 455 of 500 packets (91.0%) have both paths within 1 degree of
-  MUSIC (``make use-case-4``). The search RTL does not scale the step yet, so
-  ``make use-case-4-rtl`` was not run, and the search and top cases whose
-  expected results changed with the factor are listed in
-  ``dv/known_failures.list`` until the RTL follows: 19 search cases (3 of them
-  new) and the top case ``no_source_smooth``. The check ran each case's vector
-  writer with and without the factor and compared the search results of the
-  model. It saw no search call in 15 top cases (the ``stress`` seeds, the
-  epoch, commit, abort and reset cases, ``iq_spaced_stream`` and
-  ``smooth_paths``), so whether their records change was not determined. No
-  RTL case was run. Of the 45 misses, 17 are coherence errors (next line) and
-  28 are solved with a path more than 1 degree off. The search specification
-  (section Choice of the zoom rule) gives the cause of every miss. Most have a
-  MUSIC peak above 75 degrees, where the cost is flat in elevation, or a
-  second path whose valley merges with the first on the 3 degree grid, so that
-  no coarse minimum lies near it.
+- Use case 4 meets its 90% target by 5 packets. With the zoom 1 elevation
+  factor of smoothing jobs (search specification, section Zooms) 455 of 500
+  packets (91.0%) have both paths within 1 degree of MUSIC, in the bit-true
+  model (``make use-case-4``) and through the RTL (``make use-case-4-rtl``,
+  every source count and ranked peak equal to the model). Of the 45 misses,
+  17 are coherence errors (next line) and 28 are solved with a path more than
+  1 degree off. The search specification (section Choice of the zoom rule)
+  gives the cause of every miss. Most have a MUSIC peak above 75 degrees,
+  where the cost is flat in elevation, or a second path whose valley merges
+  with the first on the 3 degree grid, so that no coarse minimum lies near
+  it.
 - Two coherent paths can cancel at the reference antenna. The reference
   samples then fail the drift coherence check and the packet gets an error
   record: 17 of the 500 use case 4 packets, and in the sample-size study 6

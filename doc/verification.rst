@@ -1411,9 +1411,9 @@ Results
        directions in 338 of the 500.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - Not run with the zoom 1 elevation factor, which the search RTL does
-       not have yet. Before it, every source count and ranked peak of the
-       500 packets equalled the model's.
+     - 455 with both paths within 1 degree of MUSIC (91.0%). Every source
+       count and ranked peak of the 500 records equals the model's. Latency
+       13,574 cycles at most.
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A

@@ -452,7 +452,7 @@ zoom part of a job with three candidates takes at most 606 cycles, 306 more
 than the same job without re-centring, so the worst case above comes to
 about 2,521 cycles. This count was made by reasoning over the issue order
 and was not measured. Over the search cases of the unit testbench the
-longest job took 2,447 cycles (case ``walk_border``).
+longest job took 2,477 cycles (case ``walk_worst``, 547 zoom points).
 
 Against the rule before, which the unit testbench measured at 1,312 cycles
 with two pairs a cycle, the one-pair scan adds 900 cycles and the

@@ -111,14 +111,15 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Latency, steady stream of 12 packets with repeated tags | 13,587 cycles max | 14,000 | `make ci` (top steady_stream) |
 | Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 13,530 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
-| Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,447 cycles (2,521 counted for every window at its bound) | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
+| Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst`, every candidate at both re-centring bounds (2,521 counted for 591 zoom points) | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% within 0.25 degree of MUSIC, against the truth before the D lowest minima; 98.0% (196 of the first 200) against the new truth | 98% | `make use-case-1`, `make use-case-1 COUNT=200` |
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree, latency 13,563 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
 | Randomized stress, 200 seeds of about 80 packets mixing malformed packets, commits, aborts, resets, drain, parameter changes and ring, memory and IQ backpressure | all 200 passed: 15,147 records and 6,498 context write-backs equal to the model, 323,718 register probe reads, no hang | every record equal, no hang | `make stress SEEDS=150`, then seeds 151 to 200 on the same build |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
-| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC; not yet through the RTL, whose search lacks the zoom 1 elevation factor (see known issues) | 90% | `make use-case-4` |
+| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC | 90% | `make use-case-4` |
+| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree, latency 13,574 cycles max | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 cycles refused inside each of packets 2 to 4 (501 in all), each packet starting one cycle after the last beat before it | refusals only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Coverage of `rtl/` over the 221 cases then in `dv/tests.list` (before `no_source_reset`) | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof; the last full run had M20, M26 and M27 as survivors, and those three rows were run alone since | every fault killed, at most two waived | `make mutants` (rows alone with `dv/mutants/run_mutants.py --only`) |
