@@ -779,7 +779,8 @@ block to 20 ps. In wr the clock reached ``full_events_q[22]`` after 80.0 ps
 with the estimate and 65.4 ps extracted, and its path to ``wr_cfg_stat[87]``
 was another 6 ps faster, so repair to 35 ps ended at 13.1 ps (the earlier
 layout of wr with a margin of 20 ps ended at 4 ps). ``order_log2`` ended at
-20.4 ps, ``jac_ope`` at 20.6 ps and ``search_zoom`` at 20.7 ps. The blocks routed before
+20.4 ps, ``jac_ope`` at 20.6 ps and ``search_zoom`` at 19.5 ps (20.7 ps before the zoom 1
+elevation factor). The blocks routed before
 the change keep their figures with the margin of 20 ps and were not laid out
 again.
 
@@ -896,21 +897,28 @@ repair margin of 20 ps, the others with ``NUM_CORES=2`` and 35 ps.
      - 51.0 to 61.4
      - ``make -C syn pnr PNR_BLOCKS=jac_ope NUM_CORES=2``
    * - search_zoom
-     - 5,419
-     - 5,580
+     - 6,809
+     - 7,002
      - 0
-     - 725.7
-     - 60.8
-     - 1,357.8
-     - 20.7
-     - 127.5 to 148.6
-     - 63.6 to 77.4
+     - 817.5
+     - 63.8
+     - 1,371.1
+     - 19.5
+     - 127.3 to 147.8
+     - 63.5 to 76.1
      - ``make -C syn pnr PNR_BLOCKS=search_zoom NUM_CORES=2``
 
 Every block routes without a violation, meets setup and hold at both
 corners and keeps its own clock tree inside the 150 ps budget, so ``tree_latency``
 stays at 150 and no block was timed again. ``search_zoom`` comes closest,
-with 148.6 ps at WC. The worst setup path of every
+with 147.8 ps at WC. ``search_zoom`` was laid out again with the zoom 1
+elevation factor. Before it the block had 5,419 cells, 725.7 ps of setup
+slack at WC, 20.7 ps of hold slack at BC and up to 148.6 ps of insertion
+delay at WC. Its worst setup path now runs from ``pos_j_q`` through the
+point and its reflection at the zenith to the output ``issue_az[8]``, with
+the 500 ps output delay, and its worst path from an input is 822.8 ps
+(``limit_el`` through the re-centring rule to ``centre_az_q[1][11]``). The
+worst setup path of every other
 block starts at an input port and carries the 500 ps input delay
 (``sched_ingest_alloc_bank`` to the skid buffer of ingest,
 ``cfg_sched_ctrl[149]`` to ``sched_all_desc`` in sched, ``sched_all_abort``
@@ -918,8 +926,7 @@ to ``acc_q`` in the controller, ``ctrl_ope_shift[2]`` to ``vpe_all_val_q``
 in the vector PE, ``ctrl_dpe_shift_m1[2]`` to ``y_q[30]`` in the diagonal
 PE, ``ctrl_ope_shift[3]`` to ``ope_all_val_q[121]`` in the off-diagonal PE,
 ``cfg_wr_ring[68]`` to ``drops_q[15]`` in wr, ``in_value[4]`` to
-``norm_mant_q[9]`` in ``order_log2`` and ``limit_el[2]`` to
-``centre_el_q[1][1]`` in ``search_zoom``). ingest has less
+``norm_mant_q[9]`` in ``order_log2``). ingest has less
 setup slack after routing than after synthesis (692 ps against 1,193 ps),
 because its ports are spread over a die made large for its pins. Hold at
 the fast corner is the tightest figure of every block. Every worst hold path

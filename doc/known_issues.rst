@@ -404,14 +404,14 @@ Implementation
   the unit netlists has one of them tied inactive.
 - The port constraints budget 150 ps of clock insertion delay for the flops
   of every block. The routed trees of every block laid out stay inside it at
-  the slow corner, but ``search_zoom`` leaves only 1.4 ps (148.6 ps), sched
+  the slow corner, but ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched
   and wr 15 ps and the diagonal PE 19 ps. The top-level tree must balance every block
   to the budget, and a larger block may need a larger budget, after which
   every block must be timed again.
 - Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
-  PE and 20.7 ps in ``search_zoom``. Every one of these paths runs from a flop to an output port.
+  PE and 19.5 ps in ``search_zoom``. Every one of these paths runs from a flop to an output port.
   Hold repair stops at ``HOLD_SLACK_MARGIN`` on estimated parasitics, and the
   extracted clock tree at BC is faster than the estimate, by 11 ps in the
   diagonal PE and 15 ps in wr. The margin was raised from 20 to 35 ps for the

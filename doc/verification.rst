@@ -1140,6 +1140,12 @@ stage takes on a job.
      - A zoom point lies below 0 degrees of azimuth, or is reflected past the
        zenith to 360 degrees or more. A window that is not reflected ends
        below 359 degrees, because the coarse grid ends at 357 degrees
+   * - ``c_zoom_scale_2``, ``c_zoom_scale_4``
+     - A zoom 1 point of a smoothing job is issued with the elevation step
+       10 or 20
+   * - ``c_zoom_part_step``
+     - A zoom 1 window of step 10 or 20 is re-centred by fewer steps than its
+       best point asks and stops short of ``L - 3v``
 
 Coverage results
 ~~~~~~~~~~~~~~~~

@@ -134,7 +134,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, sched, wr, the log2 of order, the zoom of search and the Jacobi controller and three PE types alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 414 ps (off-diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 148.6 ps (zoom of search, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched wr order_log2 search_zoom jac_ctrl jac_vpe jac_dpe jac_ope"` |
+| Layout of ingest, sched, wr, the log2 of order, the zoom of search and the Jacobi controller and three PE types alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 414 ps (off-diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 147.8 ps (zoom of search, WC, laid out again with the zoom 1 elevation factor) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched wr order_log2 search_zoom jac_ctrl jac_vpe jac_dpe jac_ope"` |
 
 The 8-core CI figure was taken on the development host with no other job
 running, and the 2-core one on two cores of it shared with other jobs. The misses and their causes are
