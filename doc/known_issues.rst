@@ -8,36 +8,17 @@ A release needs every feature and no known data corruption or hang.
 Accuracy
 --------
 
-- Use case 4 meets its target in the bit-true model but not yet in the RTL.
-  With the zoom 1 elevation factor of smoothing jobs of two or more sources
-  (search specification, section Zooms) 455 of 500 packets (91.0%) have both
-  paths within 1 degree of MUSIC (``make use-case-4``). The search RTL does
-  not scale the step yet, so ``make use-case-4-rtl`` was not run, and the
-  search and top cases whose expected results differ from those without the
-  factor are listed in ``dv/known_failures.list`` until the RTL follows. The
-  check ran the vector writer of every search case in ``dv/tests.list`` except
-  ``walk_separation`` and ``zenith_sweep``, which have no smoothing bank, and
-  of the top case ``no_source_smooth`` (both seeds), and searched each payload
-  with the factor for every D, with the factor for D of 2 or more, and without
-  the factor. The limit to D of 2 or more changed one-source jobs only: one
-  job each of ``smooth_one_source``, ``smooth_az_wrap``, ``smooth_mixed`` and
-  their ``_stand_in`` copies, one of ``walk_az_wrap``, one payload and its
-  result of ``walk_el_limit``, whose draws changed, and two jobs of
-  ``no_source_smooth`` with the seed ``nominal``. The results of these search
-  cases now equal those without the factor, and all eight pass against the
-  present search RTL (``dv/run_tests.py`` on a list of them), so they are off
-  the list. ``merged_valleys_lost`` and the eleven other search cases of the
-  list were run as well and fail, as expected while the RTL has no factor.
-  ``no_source_smooth`` keeps one job that differs. The other top cases were
-  not checked. Their writers make no search call, and only ``smooth_paths``,
-  ``smooth_commits``, ``epoch_commits_smooth`` and the ``stress`` seeds have
-  smoothing banks. No other RTL case was run. Of the 45 misses, 17 are
-  coherence errors (next line) and 28 are solved with a path more than 1
-  degree off. The search specification (section Choice of the zoom rule) gives
-  the cause of every miss. Most have a MUSIC peak more than 75 degrees from
-  the zenith, where the cost is flat in elevation, or a second path whose
-  valley merges with the first on the 3 degree grid, so that no coarse minimum
-  lies near it.
+- Use case 4 meets its 90% target by 5 packets. With the zoom 1 elevation
+  factor of smoothing jobs of two or more sources (search specification, section Zooms) 455 of 500
+  packets (91.0%) have both paths within 1 degree of MUSIC, in the bit-true
+  model (``make use-case-4``) and through the RTL (``make use-case-4-rtl``,
+  every source count and ranked peak equal to the model). Of the 45 misses,
+  17 are coherence errors (next line) and 28 are solved with a path more than
+  1 degree off. The search specification (section Choice of the zoom rule)
+  gives the cause of every miss. Most have a MUSIC peak more than 75 degrees from the zenith,
+  where the cost is flat in elevation, or a second path whose valley merges
+  with the first on the 3 degree grid, so that no coarse minimum lies near
+  it.
 - The zoom 1 elevation factor loses paths that zoom 1 with k = 1 finds. Near
   the horizon the floor of two merged valleys slants across the azimuth
   columns of the first window, so zoom 1 can end inside its first window on
@@ -458,14 +439,14 @@ Implementation
   the unit netlists has one of them tied inactive.
 - The port constraints budget 150 ps of clock insertion delay for the flops
   of every block. The routed trees of every block laid out stay inside it at
-  the slow corner, but ``search_zoom`` leaves only 1.4 ps (148.6 ps), sched
+  the slow corner, but ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched
   and wr 15 ps and the diagonal PE 19 ps. The top-level tree must balance every block
   to the budget, and a larger block may need a larger budget, after which
   every block must be timed again.
 - Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
-  PE and 20.7 ps in ``search_zoom``. Every one of these paths runs from a flop to an output port.
+  PE and 19.5 ps in ``search_zoom``. Every one of these paths runs from a flop to an output port.
   Hold repair stops at ``HOLD_SLACK_MARGIN`` on estimated parasitics, and the
   extracted clock tree at BC is faster than the estimate, by 11 ps in the
   diagonal PE and 15 ps in wr. The margin was raised from 20 to 35 ps for the

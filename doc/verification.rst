@@ -1330,6 +1330,12 @@ stage takes on a job.
      - A zoom point lies below 0 degrees of azimuth, or is reflected past the
        zenith to 360 degrees or more. A window that is not reflected ends
        below 359 degrees, because the coarse grid ends at 357 degrees
+   * - ``c_zoom_scale_2``, ``c_zoom_scale_4``
+     - A zoom 1 point of a smoothing job is issued with the elevation step
+       10 or 20
+   * - ``c_zoom_part_step``
+     - A zoom 1 window of step 10 or 20 is re-centred by fewer steps than its
+       best point asks and stops short of ``L - 3v``
 
 Coverage results
 ~~~~~~~~~~~~~~~~
@@ -1601,9 +1607,9 @@ Results
        directions in 338 of the 500.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - Not run with the zoom 1 elevation factor, which the search RTL does
-       not have yet. Before it, every source count and ranked peak of the
-       500 packets equalled the model's.
+     - 455 with both paths within 1 degree of MUSIC (91.0%). Every source
+       count and ranked peak of the 500 records equals the model's. Latency
+       13,574 cycles at most.
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A

@@ -488,7 +488,7 @@ The suppression is taken as 120 cycles, two rows of 60 after the scan, and
 the design must finish it within that. These counts
 were made by reasoning over the issue order and were not measured, and no
 test job reaches the worst case. Over the search cases of the unit testbench
-the longest job took 2,447 cycles (case ``walk_border``).
+the longest job took 2,477 cycles (case ``walk_worst``, 547 zoom points).
 
 Against the rule before, which the unit testbench measured at 1,312 cycles
 with two pairs a cycle, the one-pair scan adds 900 cycles and the

@@ -111,14 +111,15 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Latency, steady stream of 12 packets with repeated tags | 13,587 cycles max | 14,000 | `make ci` (top steady_stream) |
 | Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 13,530 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
-| Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,447 cycles (2,521 counted for every window at its bound) | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
+| Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst`, every candidate at both re-centring bounds (2,521 counted for 591 zoom points) | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% within 0.25 degree of MUSIC, against the truth before the D lowest minima; 98.0% (196 of the first 200) against the new truth | 98% | `make use-case-1`, `make use-case-1 COUNT=200` |
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree, latency 13,563 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
 | Randomized stress, 200 seeds of about 100 packets mixing malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,116 records and 8,553 context write-backs equal to the model, 345 records dropped, every interrupt count as expected, 264,329 register probe reads, no hang; 10,946 records timed at 13,752 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
-| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC; not yet through the RTL, whose search lacks the zoom 1 elevation factor (see known issues) | 90% | `make use-case-4` |
+| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC | 90% | `make use-case-4` |
+| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree, latency 13,574 cycles max | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 cycles refused inside each of packets 2 to 4 (501 in all), each packet starting one cycle after the last beat before it | refusals only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Coverage of `rtl/` over the 221 cases then in `dv/tests.list` (before `no_source_reset`) | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof; the last full run had M20, M26 and M27 as survivors, and those three rows were run alone since | every fault killed, at most two waived | `make mutants` (rows alone with `dv/mutants/run_mutants.py --only`) |
@@ -133,7 +134,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, sched, wr, the log2 of order, the zoom of search and the Jacobi controller and three PE types alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 414 ps (off-diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 148.6 ps (zoom of search, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched wr order_log2 search_zoom jac_ctrl jac_vpe jac_dpe jac_ope"` |
+| Layout of ingest, sched, wr, the log2 of order, the zoom of search and the Jacobi controller and three PE types alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 414 ps (off-diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 147.8 ps (zoom of search, WC, laid out again with the zoom 1 elevation factor) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched wr order_log2 search_zoom jac_ctrl jac_vpe jac_dpe jac_ope"` |
 
 The 8-core CI figure was taken on the development host with no other job
 running, and the 2-core one on two cores of it shared with other jobs. The misses and their causes are
