@@ -60,14 +60,11 @@ Accuracy
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
-  packets of 160 us, before the truth change). With the new truth and the
-  zoom 1 elevation factor of smoothing jobs, the first 200 packets of the
-  same seed give 196 within 0.25 degree (98.0%, ``make use-case-1
-  COUNT=200``). The 2,000-packet run and ``make use-case-1-rtl`` were not
-  repeated. With CTE lengths drawn across 1 to 4 snapshots, 59.0% of
-  300 packets are within 0.25 degree, because of the one-snapshot limit in the
-  next line. Every miss of the full-length run is an elevation error at 75 to
-  90 degrees from the zenith, where a residual offset step of about 1e-4
+  packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
+  4 snapshots, 59.0% of 300 packets are within 0.25 degree, because of the
+  one-snapshot limit in the next line. The mixed-length run was not repeated
+  with the truth of the lowest local minima. Every miss of the full-length
+  run is an elevation error at 60 to 90 degrees from the zenith, where a residual offset step of about 1e-4
   turn/us moves the direction cosine most.
 - One source in a smoothing bank was measured only on 120 use case 1 packets
   of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the zoom

@@ -1570,14 +1570,14 @@ Results
      - Result
      - Target
    * - Use case 1, model, 2,000 packets (seed ``single_source_walk``)
-     - 1,961 within 0.25 degree (98.05%), against the truth before the
-       D lowest minima. With the new truth and the zoom 1 elevation factor,
-       196 of the first 200 packets are within 0.25 degree (``make
-       use-case-1 COUNT=200``). The 39 misses of the 2,000 are all in elevation,
-       at MUSIC elevations from 75 to 90 degrees (26 above 85 degrees). The
-       azimuth error along the sphere is at most 0.13 degree. At 10 degrees
-       of elevation and more, 1,969 of 1,970 raw azimuth errors are within
-       0.25 degree (95th percentile 0.05 degree).
+     - 1,961 within 0.25 degree (98.05%), against the truth of the lowest
+       local minimum of the MUSIC spectrum. The 39 misses are all in
+       elevation, at MUSIC elevations 60 to 90 degrees from the zenith (26 at
+       85 degrees or more). The azimuth error along the sphere is at most
+       0.133 degree. At 10 degrees from the zenith and more, 1,969 of 1,970
+       raw azimuth errors are within 0.25 degree (95th percentile 0.05
+       degree). MUSIC itself is within 1 degree of the true direction in
+       1,728 of the 2,000 (for information).
      - 98%
    * - Use case 1, model, 300 packets of mixed CTE length (seed
        ``mixed_length_walk``)

@@ -112,7 +112,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 13,530 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst`, every candidate at both re-centring bounds (2,521 counted for 591 zoom points) | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
-| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% within 0.25 degree of MUSIC, against the truth before the D lowest minima; 98.0% (196 of the first 200) against the new truth | 98% | `make use-case-1`, `make use-case-1 COUNT=200` |
+| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum; MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree, latency 13,563 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
