@@ -41,7 +41,8 @@ ASAP7 as the reference flow.
 - MDL or threshold source count, up to three sources, and a coarse 3-degree
   search over the three lowest minima, each refined by 7x7 zoom windows at
   0.5 and 0.1 degree that re-centre on a border best point, ranked with a
-  5-degree minimum separation.
+  5-degree minimum separation. In smoothing jobs of two or more sources the
+  first zoom takes a coarser elevation step toward the horizon.
 - Two configuration banks loaded over AXI4 and committed as epochs between
   packets, drain and abort, and a ring writer with stall or drop modes.
 
