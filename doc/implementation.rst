@@ -602,6 +602,9 @@ table of ``syn/pnr_report.py``. It fails when any block fails a check. Run
 one block with ``make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2``. Keep a
 block under about 25,000 cells, because 60,000 cells need 18 GB of the
 24 GB machine and the blocks are laid out two at a time beside other work.
+The detailed router took 6.9 GB for ``ctx_lookup`` (19,664 cells after
+layout, two threads) and 10.4 GB for cfg (28,585 cells with its hold
+buffers, three threads).
 
 Blocks
 ~~~~~~
@@ -718,6 +721,16 @@ utilization of 45% its die would have a perimeter of 111 um, where pin
 placement needs 326 um, so ``config.mk`` gives ingest a utilization of 4%.
 Most of its instances are therefore fillers.
 
+cfg has more port bits (3,850), but its two calibration macros bring it to
+about 5,900 um^2, so its die at 45% has a perimeter of about 460 um and it
+keeps the common utilization. A layout at 20% was tried first and stopped
+in the hold repair after clock tree synthesis, at the buffer limit of the
+resizer (5,375 hold buffers) with 3.1 ps of hold still failing. On the larger
+die its worst hold slack before repair was -208.1 ps, against -135.5 ps at
+45%, and the worst endpoints were flops loaded from the input ports
+(``u_load/beat_data``, ``req_addr_q``). At 45% the same repair passes with
+4,799 buffers.
+
 Hold repair
 ~~~~~~~~~~~
 
@@ -746,19 +759,21 @@ block to 20 ps. In wr the clock reached ``full_events_q[22]`` after 80.0 ps
 with the estimate and 65.4 ps extracted, and its path to ``wr_cfg_stat[87]``
 was another 6 ps faster, so repair to 35 ps ended at 13.1 ps (the earlier
 layout of wr with a margin of 20 ps ended at 4 ps). ``order_log2`` ended at
-20.4 ps, ``jac_ope`` at 20.6 ps and ``search_zoom`` at 20.7 ps. The blocks routed before
+20.4 ps, ``jac_ope`` at 20.6 ps, ``search_zoom`` at 20.7 ps, ``drift_pick``
+at 20.6 ps, ``steer_sine`` at 22.8 ps, ``ctx_lookup`` at 25.4 ps,
+``rvt_root2`` at 27.4 ps, ``order_count`` at 27.9 ps and cfg at 16.3 ps. The blocks routed before
 the change keep their figures with the margin of 20 ps and were not laid out
 again.
 
 Results
 ~~~~~~~
 
-The blocks below were laid out one or two at a time on a shared machine,
+The blocks below were laid out one to three at a time on a shared machine,
 each with the command in the last column. Slack and insertion delay are in
 ps, and the insertion delay is given as minimum and maximum over the flops of
 the rising clock edge. Cells are the instances without fillers and well
-taps. The first five blocks were laid out with ``NUM_CORES=3`` and a hold
-repair margin of 20 ps, the others with ``NUM_CORES=2`` and 35 ps.
+taps. The first five blocks were laid out with a hold repair margin of
+20 ps, the others with 35 ps.
 
 .. list-table::
    :header-rows: 1
@@ -873,24 +888,105 @@ repair margin of 20 ps, the others with ``NUM_CORES=2`` and 35 ps.
      - 127.5 to 148.6
      - 63.6 to 77.4
      - ``make -C syn pnr PNR_BLOCKS=search_zoom NUM_CORES=2``
+   * - rvt_root2
+     - 2,803
+     - 2,845
+     - 0
+     - 1,377.0
+     - 88.9
+     - 1,651.5
+     - 27.4
+     - 102.8 to 125.4
+     - 50.9 to 66.0
+     - ``make -C syn pnr PNR_BLOCKS=rvt_root2 NUM_CORES=1``
+   * - drift_pick
+     - 9,580
+     - 9,638
+     - 0
+     - 987.9
+     - 57.0
+     - 1,463.2
+     - 20.6
+     - 113.1 to 132.4
+     - 62.1 to 76.0
+     - ``make -C syn pnr PNR_BLOCKS=drift_pick NUM_CORES=2``
+   * - steer_sine
+     - 11,870
+     - 11,879
+     - 0
+     - 566.9
+     - 88.6
+     - 1,262.0
+     - 22.8
+     - 104.5 to 121.9
+     - 56.7 to 69.8
+     - ``make -C syn pnr PNR_BLOCKS=steer_sine NUM_CORES=2``
+   * - order_count
+     - 20,343
+     - 20,808
+     - 0
+     - 460.5
+     - 70.4
+     - 1,205.0
+     - 27.9
+     - 148.2 to 184.8
+     - 84.0 to 109.5
+     - ``make -C syn pnr PNR_BLOCKS=order_count NUM_CORES=2``
+   * - ctx_lookup
+     - 19,664
+     - 20,203
+     - 0
+     - 223.5
+     - 81.7
+     - 917.0
+     - 25.4
+     - 191.8 to 238.0
+     - 117.4 to 143.0
+     - ``make -C syn pnr PNR_BLOCKS=ctx_lookup NUM_CORES=2``
+   * - cfg
+     - 28,585
+     - 28,894
+     - 0
+     - 1,015.6
+     - 88.8
+     - 1,527.8
+     - 16.3
+     - 230.4 to 267.3
+     - 133.3 to 161.7
+     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=3``
 
-Every block routes without a violation, meets setup and hold at both
-corners and keeps its own clock tree inside the 150 ps budget, so ``tree_latency``
-stays at 150 and no block was timed again. ``search_zoom`` comes closest,
-with 148.6 ps at WC. The worst setup path of every
-block starts at an input port and carries the 500 ps input delay
-(``sched_ingest_alloc_bank`` to the skid buffer of ingest,
+Every block in the table routes without a violation and meets setup and
+hold at both corners against the 150 ps budget. All but ``order_count``,
+``ctx_lookup`` and cfg keep their own clock tree inside that budget, and
+``search_zoom`` comes closest with 148.6 ps at WC. The trees of
+``order_count`` (184.8 ps), ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps)
+are longer, so these three were timed again with their own figure (see
+Clock trees over the budget). cfg was placed and globally routed with
+``NUM_CORES=1`` and detail routed with ``NUM_CORES=3``, because its detailed
+routing was stopped twice to keep the runs inside their memory budget and
+then resumed from the global route.
+
+The worst setup path of most blocks starts at an input port and carries the
+500 ps input delay (``sched_ingest_alloc_bank`` to the skid buffer of ingest,
 ``cfg_sched_ctrl[149]`` to ``sched_all_desc`` in sched, ``sched_all_abort``
 to ``acc_q`` in the controller, ``ctrl_ope_shift[2]`` to ``vpe_all_val_q``
 in the vector PE, ``ctrl_dpe_shift_m1[2]`` to ``y_q[30]`` in the diagonal
 PE, ``ctrl_ope_shift[3]`` to ``ope_all_val_q[121]`` in the off-diagonal PE,
 ``cfg_wr_ring[68]`` to ``drops_q[15]`` in wr, ``in_value[4]`` to
-``norm_mant_q[9]`` in ``order_log2`` and ``limit_el[2]`` to
-``centre_el_q[1][1]`` in ``search_zoom``). ingest has less
+``norm_mant_q[9]`` in ``order_log2``, ``limit_el[2]`` to
+``centre_el_q[1][1]`` in ``search_zoom``, ``phase[19]`` to
+``table_sin_factor_q[18]`` in ``steer_sine`` and ``count_code[1]`` to
+``prod_t_q[39]`` in ``order_count``). In ``rvt_root2``, ``ctx_lookup`` and
+cfg it ends at an output port with the 500 ps output delay
+(``red_carry_q[31]`` to ``value[23]``, ``set_q[1]`` to ``lookup_solve`` and
+the read register of a calibration macro to ``cfg_drift_cal_coef[1]``), and
+in ``drift_pick`` it runs between two flops (``weight_q[3]`` to ``g_term_s5[34]``). ingest has less
 setup slack after routing than after synthesis (692 ps against 1,193 ps),
 because its ports are spread over a die made large for its pins. Hold at
-the fast corner is the tightest figure of every block. Every worst hold path
-at BC runs from a flop to an output port (see Hold repair).
+the fast corner is the tightest figure of every block. The worst hold path
+at BC runs from a flop to an output port in every block but ``ctx_lookup``
+and cfg, where it ends at an input of a memory macro (the chip enable of a
+tag macro and the address of a calibration macro, see Hold repair).
 
 ingest was laid out before the constraints learned to skip a missing reset
 port. That change leaves the constraints of a block with ``rst_n`` as they
@@ -900,36 +996,86 @@ running ``syn/sta_route.tcl`` on the routed block again
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SDW_BLOCK=ingest
 run RUN_SCRIPT=syn/sta_route.tcl``) after the cell count was added to it.
 
-Not laid out
-~~~~~~~~~~~~
+Clock trees over the budget
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The blocks below have no routed figures from this flow, so ``make pnr`` over
-the whole of ``PNR_BLOCKS`` has not passed.
+The clock trees of ``order_count``, ``ctx_lookup`` and cfg come out longer
+than the 150 ps of ``tree_latency``, because they drive more flops.
+``order_count`` has 1,400 flops and ``ctx_lookup`` 1,948 and its two tag
+macros, and the flow builds three levels below the root buffer for each.
+cfg has 4,243 flops and two calibration macros and gets five levels. The
+432 flops of ``drift_pick`` and the 313 of ``steer_sine`` take one level.
+In ``order_count`` most of the delay is in the buffers, and the clock
+reaches its latest flop (``sum_tail_q[11]``) through four buffers of 36 to
+63 ps each at WC.
+
+Each block was timed again with ``tree_latency`` set to its own figure,
+rounded up to the next ps. ``syn/sta_route.tcl`` was run on a copy of the
+routed block whose ``6_final.sdc`` gives ``io_clock`` that source latency
+(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
+SDW_BLOCK=<block> WORK_HOME=<copy> run RUN_SCRIPT=syn/sta_route.tcl``), and
+``syn/pnr_report.py`` read it with a copy of the constraints holding the same
+``tree_latency``. The constraints file itself keeps 150 ps.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
-     - Reason
+     - ``tree_latency``
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Result
+   * - order_count
+     - 185
+     - 425.5
+     - 87.0
+     - 1,170.0
+     - -7.1
+     - fails hold at BC, ``quality[9]`` to its output port
+   * - ctx_lookup
+     - 238
+     - 264.3
+     - 89.8
+     - 917.0
+     - -10.7
+     - fails hold at BC, ``force_acc_q`` to the output ``lookup_solve``
    * - cfg
-     - Started with ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=2`` and
-       stopped after 64 minutes in the pin access of global routing. wr, at
-       a third of its size, had taken 35 minutes for the first pass of the
-       detailed router on the same loaded machine, so cfg could not have
-       finished in the time left. Placement and clock tree synthesis had
-       passed (4,799 hold buffers inserted).
-   * - ``rvt_root2``
-     - Synthesized only. Not started, because the block of similar size
-       (``order_log2``) had taken 40 minutes on the loaded machine and the
-       run could not have finished in the time given.
-   * - ``order_count``, ``drift_pick``, ``ctx_lookup``, ``steer_sine``
-     - Synthesized only (cells above). Not started, because at 9,385 to
-       19,710 cells none could finish in the time left beside the other
-       blocks.
-   * - cov
-     - No block. No submodule of cov fits (see Blocks).
+     - 268
+     - 978.5
+     - 88.8
+     - 1,409.8
+     - -43.1
+     - fails hold at BC, ``u_tab/cfg_all_tab[2517]`` to its output port
 
-No second attempt was made on cfg in the time left. ``syn/pnr_report.py``
-run on the work folder over the whole of ``PNR_BLOCKS`` passes the nine
-routed blocks and fails the six above, each for its missing
-``route_summary.rpt``.
+A later capturing edge at the far side of every port takes the difference
+off the hold slack of every output and off the setup slack of every input.
+All three then fail output hold at BC, where the latency of ``io_clock``
+is the WC figure while their own trees are 109.5 ps, 143.0 ps and 161.7 ps.
+This check is pessimistic by about the difference (see Known issues), but a
+separate latency per corner was not tried, so none of the three passes at
+its own figure.
+
+A second layout of ``order_count`` at a utilization of 60% and a placement
+density of 0.70 was taken to clock tree synthesis (``make -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SDW_BLOCK=order_count
+CORE_UTILIZATION=60 PLACE_DENSITY=0.70 cts``). The smaller die
+shortens the wires of the tree but keeps its three levels. On placement
+parasitics its tree reaches 211.7 ps at WC, against 237.0 ps for the first
+layout on the same estimate, and the same ratio on the routed 184.8 ps
+gives about 165 ps, still over the budget. It was not routed, because the
+memory budget of these runs was taken by the routing of cfg at the time.
+``ctx_lookup`` had no second layout for the same reason. The second layout
+of cfg is the one above, after the first at 20% (see Blocks).
+
+Open checks
+~~~~~~~~~~~
+
+Every block of ``PNR_BLOCKS`` is routed, and cov is the only unit with no
+block, because no submodule of cov fits (see Blocks). ``make pnr`` has not
+been run over the whole list in one pass. The six blocks laid out last were
+run one by one into one work folder, and ``syn/pnr_report.py`` over that
+folder passes ``rvt_root2``, ``drift_pick`` and ``steer_sine`` and fails
+``order_count``, ``ctx_lookup`` and cfg on the insertion delay budget alone.
+The nine blocks before them passed the same report when they were laid out.

@@ -360,15 +360,29 @@ Implementation
   gives the value of the one still active. Every flop with both inputs in
   the unit netlists has one of them tied inactive.
 - The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block. The routed trees of every block laid out stay inside it at
-  the slow corner, but ``search_zoom`` leaves only 1.4 ps (148.6 ps), sched
-  and wr 15 ps and the diagonal PE 19 ps. The top-level tree must balance every block
-  to the budget, and a larger block may need a larger budget, after which
-  every block must be timed again.
+  of every block. The routed trees of ``order_count`` (184.8 ps),
+  ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps) are over it at the slow
+  corner, so these blocks fail that check of ``syn/pnr_report.py``. Timed
+  again with ``tree_latency`` at their own figure, ``order_count`` fails
+  hold at BC by 7.1 ps, ``ctx_lookup`` by 10.7 ps and cfg by 43.1 ps, each
+  on a path from a flop to an output port (Implementation, section Clock
+  trees over the budget). A second layout of ``order_count`` at 60%
+  utilization was stopped after clock tree synthesis, where its estimated
+  tree was 11% shorter with the same three levels, and ``ctx_lookup`` had no
+  second layout. Of the blocks inside the
+  budget, ``search_zoom`` leaves only 1.4 ps (148.6 ps), sched and wr 15 ps
+  and the diagonal PE 19 ps. The top-level tree must balance every block to
+  one budget, so a larger budget for these blocks means that every block
+  must be timed again.
 - Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
-  PE and 20.7 ps in ``search_zoom``. Every one of these paths runs from a flop to an output port.
+  PE, 20.7 ps in ``search_zoom``, 20.6 ps in ``drift_pick``, 22.8 ps in
+  ``steer_sine``, 25.4 ps in ``ctx_lookup``, 27.4 ps in ``rvt_root2`` and
+  27.9 ps in ``order_count``, and 16.3 ps in cfg. Every one of these paths
+  runs from a flop to an output port, except in ``ctx_lookup`` and cfg,
+  where it ends at the chip enable of a tag macro and the address of a
+  calibration macro.
   Hold repair stops at ``HOLD_SLACK_MARGIN`` on estimated parasitics, and the
   extracted clock tree at BC is faster than the estimate, by 11 ps in the
   diagonal PE and 15 ps in wr. The margin was raised from 20 to 35 ps for the
@@ -376,39 +390,48 @@ Implementation
   13.1 ps but not to 20 ps. The first five blocks were not laid out again
   with it.
 - The ports are timed against ``io_clock`` with the same 150 ps latency at
-  both corners, while the routed trees at BC are 41 to 76 ps. Output hold at
+  both corners, while the routed trees at BC are 41 to 162 ps. Output hold at
   BC is therefore pessimistic and input hold at BC optimistic by about the
   difference, by reasoning. Separate latencies per corner were not tried.
+  This pessimism is what fails output hold at BC in ``order_count``,
+  ``ctx_lookup`` and cfg when they are timed with their own longer trees.
 - The area script of ABC maps every unit. Timing after placement may need
   the speed script on the paths with the least slack (drift at 754 ps,
   order at 829 ps).
 - The steer and search testbenches both instantiate steer, so the steer
   unit is built twice in every test run.
 
-- ``make pnr`` has not completed over its list of blocks. ingest, sched, wr,
-  ``order_log2``, ``search_zoom`` and the four blocks of the Jacobi array at N = 8 (``jac_ctrl``,
-  ``jac_vpe``, ``jac_dpe`` and ``jac_ope``) are routed and pass every check
-  of ``syn/pnr_report.py``. The other blocks are listed below with the reason.
-- cfg (19,641 cells) has no layout. Its run was stopped after 64 minutes in
-  the pin access of global routing, because at the routing speed of the
-  loaded machine it could not have finished in the time given. Placement and
-  clock tree synthesis had passed. No second attempt was made.
+- ``make pnr`` has not passed over its list of blocks, and it has not been
+  run over the whole list in one pass. Every block of the list is routed with every net
+  routed and no routing violation. ingest, sched, wr, ``order_log2``,
+  ``search_zoom``, ``rvt_root2``, ``drift_pick``, ``steer_sine`` and the
+  four blocks of the Jacobi array at N = 8 (``jac_ctrl``, ``jac_vpe``,
+  ``jac_dpe`` and ``jac_ope``) pass every check of ``syn/pnr_report.py``.
+  ``order_count``, ``ctx_lookup`` and cfg fail it on the insertion delay
+  budget alone (see above).
+- cfg (19,641 cells after synthesis, 28,585 after layout with 4,799 hold
+  buffers) is routed at the common utilization of 45%. A layout at 20%,
+  tried for its 3,850 port bits, stopped in the hold repair after clock tree
+  synthesis at the buffer limit of the resizer, with 3.1 ps of hold still
+  failing. Global routing of cfg took 31 minutes with one thread, most of
+  it in pin access.
 - The Jacobi array at N = 8 (``sdw_jac8_top``, 184,650 cells with the
   earlier adder map) is too large to lay out whole, so it is laid out as its
   PE types and its controller, which are all routed. Only one of the four
   off-diagonal PE variants and only the off-diagonal vector PE are defined
   as blocks.
 - order (57,701 cells) is over the size at which a unit is laid out whole.
-  Its count submodule (``order_count``, 19,710 cells with ``order_log2``) was
-  not laid out for lack of time. ``order_log2`` (2,404 cells) is routed and
-  passes every check. The other 38,000 or so cells of order are in ``sdw_order``
+  Its count submodule (``order_count``, 20,343 cells after layout, with
+  ``order_log2``) is routed with no violation and no negative slack, but
+  its clock tree is over the budget (see above). ``order_log2`` (2,404
+  cells) is routed and passes every check. The other 38,000 or so cells of order are in ``sdw_order``
   itself and its output FIFO, so no submodule covers them.
 - drift, rvt, ctx, steer and search are laid out only as one submodule each
   (``drift_pick``, ``rvt_root2``, ``ctx_lookup``, ``steer_sine`` and
   ``search_zoom``), and most of the cells of each unit are outside that
-  submodule. Of these only ``search_zoom`` is routed. ``rvt_root2``,
-  ``drift_pick``, ``ctx_lookup`` and ``steer_sine`` were synthesized but not
-  laid out for lack of time. ``sdw_drift_cal`` (17,275 cells) is larger than
+  submodule. All five are routed. ``search_zoom``, ``rvt_root2``,
+  ``drift_pick`` and ``steer_sine`` pass every check, and ``ctx_lookup``
+  fails only the insertion delay budget (see above). ``sdw_drift_cal`` (17,275 cells) is larger than
   ``drift_pick`` but takes a type parameter from drift, which the flow's
   parameter override cannot pass.
 - cov (243,235 cells) has no layout block, because ``sdw_cov_array`` holds

@@ -133,7 +133,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, sched, wr, the log2 of order, the zoom of search and the Jacobi controller and three PE types alone (`syn/pnr_report.py`) | routed, no routing violation; least setup slack 414 ps (off-diagonal PE, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay at most 148.6 ps (zoom of search, WC) | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS="ingest sched wr order_log2 search_zoom jac_ctrl jac_vpe jac_dpe jac_ope"` |
+| Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 15 blocks with the budgeted 150 ps; least setup slack 223.5 ps (tag lookup of ctx, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay inside 150 ps in 12 blocks and over it in the source count of order (184.8 ps), the tag lookup of ctx (238.0 ps) and cfg (267.3 ps), which fail hold at BC by 7.1, 10.7 and 43.1 ps when timed with those latencies | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS=<block>` for each block (Implementation, section Place and route) |
 
 The 8-core CI figure was taken on the development host with no other job
 running, and the 2-core one on two cores of it shared with other jobs. The misses and their causes are
@@ -150,7 +150,8 @@ the widths they have at N = 8, the source count and log2 of order, the
 whole-turn choice of drift, the sqrt 2 lane of rvt, the tag lookup of ctx, the sine
 lookup of steer and the zoom of search, each with the parameters its unit
 gives it. cov has no submodule that fits, because its CMAC array holds
-nearly all of it. So far ingest, sched, wr, the log2 of order, the zoom of
-search and the four blocks of the Jacobi array have been laid out with the current flow, and `make pnr`
-over its whole list has not completed. The blocks without a layout and the
-reasons are listed in Known issues.
+nearly all of it. Every block of the list is routed. The source count of
+order, the tag lookup of ctx and cfg have clock trees longer than the
+150 ps that the port constraints budget, so `make pnr` does not pass, and
+it has not been run over the whole list in one pass. Known issues gives the
+details.
