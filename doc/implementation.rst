@@ -1057,17 +1057,19 @@ This check is pessimistic by about the difference (see Known issues), but a
 separate latency per corner was not tried, so none of the three passes at
 its own figure.
 
-A second layout of ``order_count`` at a utilization of 60% and a placement
-density of 0.70 was taken to clock tree synthesis (``make -f
-$FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SDW_BLOCK=order_count
-CORE_UTILIZATION=60 PLACE_DENSITY=0.70 cts``). The smaller die
-shortens the wires of the tree but keeps its three levels. On placement
-parasitics its tree reaches 211.7 ps at WC, against 237.0 ps for the first
-layout on the same estimate, and the same ratio on the routed 184.8 ps
-gives about 165 ps, still over the budget. It was not routed, because the
-memory budget of these runs was taken by the routing of cfg at the time.
-``ctx_lookup`` had no second layout for the same reason. The second layout
-of cfg is the one above, after the first at 20% (see Blocks).
+A second layout of ``order_count`` was run at a utilization of 60% and a
+placement density of 0.70 (``make -f $FLOW_HOME/Makefile
+DESIGN_CONFIG=syn/config.mk SDW_BLOCK=order_count CORE_UTILIZATION=60
+PLACE_DENSITY=0.70 finish`` with ``NUM_CORES=4``, then
+``syn/sta_route.tcl``). The smaller die shortens the wires of the tree but
+keeps its three levels, and the tree came out at 176.3 ps at WC against
+184.8 ps, still over the budget. It routes without a violation, and at the
+150 ps budget it has 399.9 ps of setup slack at WC and 24.2 ps of hold slack
+at BC. Timed again at 177 ps, it fails hold at BC by 2.8 ps (``done`` to its
+output port). ``config.mk`` keeps the first layout, whose figures are in the
+tables above. ``ctx_lookup`` had no second layout, because a run of about
+100 minutes could not have finished in the time left. The second layout of
+cfg is the one above, after the first at 20% (see Blocks).
 
 Open checks
 ~~~~~~~~~~~

@@ -367,9 +367,10 @@ Implementation
   hold at BC by 7.1 ps, ``ctx_lookup`` by 10.7 ps and cfg by 43.1 ps, each
   on a path from a flop to an output port (Implementation, section Clock
   trees over the budget). A second layout of ``order_count`` at 60%
-  utilization was stopped after clock tree synthesis, where its estimated
-  tree was 11% shorter with the same three levels, and ``ctx_lookup`` had no
-  second layout. Of the blocks inside the
+  utilization brought its tree to 176.3 ps with the same three levels, and
+  timed at 177 ps it fails hold at BC by 2.8 ps. ``ctx_lookup`` had no
+  second layout, because its first run took 108 minutes and a second could
+  not have finished in the time given. Of the blocks inside the
   budget, ``search_zoom`` leaves only 1.4 ps (148.6 ps), sched and wr 15 ps
   and the diagonal PE 19 ps. The top-level tree must balance every block to
   one budget, so a larger budget for these blocks means that every block
