@@ -263,7 +263,9 @@ held. The faults below were shown.
        4 (best buildable variant 445 of 500).
      - missed target
      - Kept with the one-pair scan, which the area budget needs. The miss
-       is listed with its figure (434 of 500) and causes.
+       was listed with its figure (434 of 500) and causes. The zoom 1
+       elevation factor (review below) later brought use case 4 to 455 of
+       500, which meets the target.
      - ``make use-case-4`` and ``make use-case-4-rtl``.
    * - N_SRC can fall below order's count D (one local minimum with D = 2,
        or three refined points within the separation), while LOG2_LNEXT was
@@ -367,8 +369,8 @@ behaves and are not the model's.
        counted as two sources (4 of the 120) still takes the factor, which
        :doc:`known_issues` lists.
      - model unit test ``test_zoom_one_scale_needs_smoothing_and_two_sources``
-       and the D = 1 smoothing jobs of the search cases named in
-       :doc:`known_issues`, which pass against the present search RTL
+       and the D = 1 jobs of the search smoothing cases (``smooth_``), which
+       pass with the search RTL
    * - The worst-case table adds 1,801 + 44 + 120 + 294 + 297 + 8 = 2,564
        cycles but leaves out the idle cycle between two windows, 14 cycles
        for the 15 windows of three candidates at their bounds. The hardware
@@ -386,8 +388,8 @@ behaves and are not the model's.
        2,600-cycle limit. The hardware count of the zoom part is given as
        the 605 cycles of the table. A directed job that drives three
        candidates to both bounds would measure the limit itself.
-     - not yet covered (``walk_cycle_bound`` reaches 458 of the 591 zoom
-       points), listed in :doc:`known_issues`
+     - not reached by a test (``walk_worst_smooth`` reaches 547 of the 591
+       zoom points), listed in :doc:`known_issues`
    * - The description measures el from the zenith (el 0 is the zenith and
        900 the horizon) but calls it elevation, and the section on the
        choice of the rule speaks of peaks above 75 degrees of elevation for

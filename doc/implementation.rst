@@ -342,7 +342,7 @@ the model of the new rule.
        the separation rule
    * - search cycles of the longest job
      - 1,312 measured (D = 3, E = 30), 1,400 limit
-     - 2,447 measured over the unit cases, about 2,521 counted for three
+     - 2,477 measured over the unit cases, 2,578 counted for three
        candidates walking to their bound, 2,600 limit
      - one pair a cycle (900 cycles more), re-centred windows
 
@@ -379,7 +379,7 @@ factor.
 
 The worst path of search stays in the norm, outside the zoom. The factor adds
 no cycle. The longest job of the search cases now takes 2,477 cycles
-(``walk_worst``), and the top-level latency cases gave 5,581, 13,602, 13,587
+(``walk_worst_smooth``), and the top-level latency cases gave 5,581, 13,602, 13,587
 and 13,577 cycles, as before.
 
 The figure of 930,867 cells for search given before was out of date. Its
@@ -403,7 +403,8 @@ Full design
 -----------
 
 ``make synth`` gave the figures below at the slow corner, with jac at N = 16
-and steer and search in their resized form. The units were synthesized two at
+and steer and search in their resized form, before the zoom 1 elevation
+factor was added to search. The units were synthesized two at
 a time with ``NUM_CORES=2`` by the unit rule of ``syn/Makefile``
 (``make -C syn unit-<unit>``), search ahead of order and steer to shorten the
 run on a shared machine, and ``make -j2 synth NUM_CORES=2`` then found every
@@ -692,7 +693,7 @@ Jacobi array at N = 8 is laid out as its three PE types and its controller.
      - 11,968
    * - ``search_zoom``
      - ``sdw_search_zoom`` (no parameters)
-     - 4,818
+     - 6,194 (4,818 before the zoom 1 elevation factor)
 
 At N = 8 the Jacobi array holds 4 diagonal, 6 off-diagonal and 16 vector
 PEs and one controller, about 134,600 cells with the figures above. The
@@ -1106,8 +1107,8 @@ keeps its three levels, and the tree came out at 176.3 ps at WC against
 150 ps budget it has 399.9 ps of setup slack at WC and 24.2 ps of hold slack
 at BC. Timed again at 177 ps, it fails hold at BC by 2.8 ps (``done`` to its
 output port). ``config.mk`` keeps the first layout, whose figures are in the
-tables above. ``ctx_lookup`` had no second layout, because a run of about
-100 minutes could not have finished in the time left. The second layout of
+tables above. ``ctx_lookup`` was not laid out a second time, and its first
+layout took 108 minutes. The second layout of
 cfg is the one above, after the first at 20% (see Blocks).
 
 Open checks

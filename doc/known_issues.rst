@@ -124,6 +124,11 @@ Verification
   The worst case itself comes to 2,578 cycles, 22 inside the limit, by a
   count over the issue order that was not measured (search specification,
   section Cycle behaviour).
+- ``walk_az_wrap`` and ``walk_el_limit`` find no lower point with the seed
+  ``nominal``, so their re-centred windows across azimuth 0 and at the
+  elevation limit give the result of a single window. A wrong walk there
+  shows only when it reaches a lower point (search specification, section
+  Test vectors).
 - The covers of the formal stage are searched under assumptions that leave
   out aborts (context store and Jacobi controller) and keep jac or the output
   ready, so no cover trace shows an abort next to a merge. The assertions are
@@ -132,8 +137,9 @@ Verification
   ``cover_stall`` search only the steps at which their events first come (94,
   300 and 297). A change that moves those events by a cycle fails these tasks
   until the steps in the ``.sby`` files are moved with it.
-- The context store's 29 helper invariants reach into three submodules, so
-  they have no concurrent SVA form and do not run in simulation.
+- The context store's 29 helper invariants reach into three submodules, and
+  the ten helper invariants of the control-plane proof into sched, cfg and
+  wr, so they have no concurrent SVA form and do not run in simulation.
 - The formal stage has been timed only on the shared host, at a load of about
   15, and not on two cores.
 - ``top drop_mode`` does not check at the ports that a dropped job's entry is
@@ -182,6 +188,16 @@ Verification
   ``make coverage`` runs on one core for the whole run, because the core
   shares are fixed when each target starts, and the other core is idle
   after ``make mutants`` (16.3 minutes) and the short targets end.
+- The coverage figures and the 8-core CI time (7.3 minutes, 272 passed) were
+  measured with the 221 cases then in ``dv/tests.list``. The list now holds
+  230 cases, and neither figure has been measured on it.
+- The last full ``make mutants JOBS=3`` took 36 minutes on the shared host
+  at a load of about 25, and the build of the control-plane copy alone took
+  as long. In the two-core CI run the stage took 16.3 minutes. It does not
+  fit its 10 minutes (Verification, section Mutants), and its time on an
+  idle host was not measured. No full run
+  has been made since M27 got its test and M20 and M26 their waivers. Those
+  rows and M33 were run alone.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to
@@ -260,7 +276,9 @@ Verification
 - The replayed cases place commits and aborts by delays from the last TLAST,
   chosen from the measured single-packet latency. The cover points show
   where they landed (Coverage in :doc:`verification`). With the CI seeds no
-  abort lands while ingest, the context lookup or order holds a job, and the
+  replayed abort lands while ingest or the context lookup holds a job, which
+  only the placed aborts of ``abort_at_grant``, ``abort_no_grant`` and
+  ``abort_lookup_edge`` reach, and the
   commit that ``abort_drain`` places between the EVD and the search of an
   8-sweep job flips while no job is between its EVD and its search.
 - The replay cannot see a grant, only the cycles in which the port took a
@@ -373,21 +391,23 @@ Implementation
   because the octant mirror is a bit inversion. The error is included in the
   0.73 LSB worst case of the steering vector specification.
 - sdw_search maps and meets 2,500 ps before placement (781 ps of
-  slack), but it is 340,351 cells (41,019 um^2). Its 48 product
-  multipliers of 18 by 19 bits take about 156,000 of them. That is far over
-  the size at which a unit is laid out whole, so search has no layout and no
-  routed timing.
+  slack), but with the zoom 1 elevation factor it is 339,688 cells
+  (41,049 um^2). Its 48 product multipliers of 18 by 19 bits take about
+  156,000 of them. That is far over the size at which a unit is laid out
+  whole, so search is laid out only as ``search_zoom`` and the rest of it
+  has no routed timing.
 - The synthesis front end makes one module for every instance, so the 48
   product multipliers, 6 dot products and 6 squares of search are mapped one
   by one. The search synthesis takes about 55
   minutes with two cores on a shared machine.
 - The worst case of a search job with three candidates that all walk to
-  their bound, about 2,521 cycles against the limit of 2,600, is a count
-  over the issue order and was not measured. The longest job of the unit
-  cases took 2,477 cycles (``walk_worst_smooth``, 547 zoom points). Every
-  job of ``walk_worst`` and ``walk_worst_smooth`` took exactly 1,930 cycles
-  more than its zoom points, which gives the same 2,521 cycles for 591
-  points.
+  their bound, 2,578 cycles against the limit of 2,600, is a count over the
+  issue order and was not measured. The longest job of the unit cases took
+  2,477 cycles (``walk_worst_smooth``, 547 zoom points). Every job of
+  ``walk_worst`` and ``walk_worst_smooth`` took exactly 1,930 cycles more
+  than its zoom points, which would give 2,521 cycles for 591 points,
+  because the hardware finishes the suppression in about 60 of the 120
+  cycles that the count allows.
 - The latency cases of the top level leave little room under 14,000 cycles
   with one azimuth pair a cycle and the re-centred zooms: 13,602 cycles in
   ``top four_back_to_back``, 13,587 in ``top steady_stream`` and 13,577 in
@@ -399,13 +419,17 @@ Implementation
   under the top for timing, and no flat run of the whole design was made.
   The figures are taken before placement, with ideal clocks and no wire
   load.
+- ``make synth`` (1,653,750 cells) and the gate-level runs on its netlists
+  were made before the zoom 1 elevation factor was added to search, and
+  they have not been run again with it. Only search and ``search_zoom``
+  were synthesized again with the factor.
 - ``make gls`` has not passed as a whole, because its reset check in Icarus
   has not run. The Icarus compile of the whole netlist (1,653,750 cells) was
   stopped unfinished after 31 minutes at 11.2 GB on the shared machine. So
   no check has shown that every control output is known after a reset from
   an unknown state. The other half of the target, ``single_packet`` in
   Verilator on the whole netlist, jac included, passed with the record and
-  the context write-back equal to the model's. It was run by hand with the
+  the context write-back equal to the model's. It was run with the
   target's commands, six build jobs and a 13 GB limit, because the Icarus
   step comes first in the target, and with the testbench before its random
   states were split. ``GLS_MEMORY`` is now 14 GB, since the build peaked at
@@ -443,9 +467,9 @@ Implementation
   on a path from a flop to an output port (Implementation, section Clock
   trees over the budget). A second layout of ``order_count`` at 60%
   utilization brought its tree to 176.3 ps with the same three levels, and
-  timed at 177 ps it fails hold at BC by 2.8 ps. ``ctx_lookup`` had no
-  second layout, because its first run took 108 minutes and a second could
-  not have finished in the time given. Of the blocks inside the
+  timed at 177 ps it fails hold at BC by 2.8 ps. ``ctx_lookup`` was not
+  laid out a second time (its first layout took 108 minutes). Of the blocks
+  inside the
   budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr 15 ps
   and the diagonal PE 19 ps. The top-level tree must balance every block to
   one budget, so a larger budget for these blocks means that every block

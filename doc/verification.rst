@@ -93,8 +93,8 @@ The search specification (section Cycle behaviour) limits a search job to
 2,600 cycles after the payload is accepted. Its worst case has three
 candidates whose zooms are all re-centred to their bounds, with 33 new points
 in every re-centred window, which makes 591 zoom points. Subspaces of real
-directions seldom walk that far (the 24 draws of ``walk_cycle_bound`` reach
-481 points), so the payloads of ``walk_worst`` and ``walk_worst_smooth``
+directions seldom walk that far (the largest of the 24 draws of
+``walk_cycle_bound`` has 458 points), so the payloads of ``walk_worst`` and ``walk_worst_smooth``
 are built for it. You regenerate them from ``dv/model`` with:
 
 .. code-block:: none
@@ -172,8 +172,9 @@ smoothing jobs.
      - 2,453
 
 Every job took exactly 1,930 cycles more than its zoom points. At that rate
-a job of 591 points would take 2,521 cycles, which is the count of the
-specification, but no job of 591 points was run.
+a job of 591 points would take 2,521 cycles, 57 fewer than the 2,578 cycles
+that the specification counts with 120 cycles for the suppression (search
+specification, section Cycle behaviour). No job of 591 points was run.
 
 No candidate of the two cases has more than 185 zoom points, and none has
 both later windows of zoom 1 on a corner. For a candidate whose
@@ -1218,7 +1219,7 @@ earlier failures were all in the checking, and each was fixed:
   bank's map was sent. A generator fault, a wait for records that a reset
   had dropped, was also found and replaced by ``wait_done``.
 
-The watchdog was tried once by hand on a copy of ``mixed_walk`` whose memory
+The watchdog was tried once on a copy of ``mixed_walk`` whose memory
 is held not ready from the last release of packets on (``mem_ready 0``
 before its last ``send``). The run ended at the watchdog after 2,135,701
 cycles with 64 of 72 records, as a hang should.
@@ -1342,9 +1343,9 @@ Coverage results
 
 ``make coverage``, run by ``.ci/run`` on 8 cores in a fresh clone, passed 220
 of the 221 cases then listed, the other being ``iq_throughput``, then a known
-failure, and gave the figures below. It has not been run again since
-``no_source_reset`` was added and ``iq_throughput`` was given the drift hold
-rule.
+failure, and gave the figures below. It has not been run again since.
+``dv/tests.list`` now holds 230 cases, ``no_source_reset`` among them, and
+``iq_throughput`` has been given the drift hold rule.
 
 .. list-table::
    :header-rows: 1
@@ -1413,8 +1414,8 @@ the CI seeds:
      - ``abort_drift``, ``abort_cov``, ``abort_rvt``, ``abort_ctx_merge``,
        ``abort_ctx_write_back``, ``abort_jac``, ``abort_record_burst``
 
-No case hits an abort in ingest, in the context lookup or in order. The
-commit that ``abort_drain`` places 3,300 cycles after a TLAST, meant to fall
+No replayed case hits an abort in ingest or in the context lookup, which
+only the placed aborts above reach. The commit that ``abort_drain`` places 3,300 cycles after a TLAST, meant to fall
 between the EVD and the search of an 8-sweep job, does not hit
 ``commit_before_search``. Of the 100 commits of the two ``epoch_commits``
 seeds, two land between an EVD and its search and one during a record
@@ -1445,7 +1446,7 @@ exp(+j psi(k)).
        so s_ch is at most 1), numbered row-major (k = 4 row + column), with
        X = column - 1.5 and Y = row - 1.5. Element 15 - k sits at minus the
        position of element k. On the upper channels near the horizon
-       (|u| or |v| above 2 / s_ch - 1) a second direction gives the same
+       (``|u|`` or ``|v|`` above 2 / s_ch - 1) a second direction gives the same
        steering vector up to sign, and no search can resolve it
    * - Timing
      - Reference sample m (0 to 7) at m us on the reference antenna, switched
@@ -1648,9 +1649,9 @@ Latency and throughput
 Latency is counted from the accepted TLAST of a packet to the write response
 of its record, at 8 sweeps and with the memory ready 80% of the time. The
 figures are those of the current design with one azimuth pair a cycle in the
-search. The three top cases were measured after the memory model's write
-and read channels got random states of their own, and the 2,000-packet and
-500-packet runs before. The means of the 2,000-packet and 500-packet runs were not recorded.
+search. The three top cases and the 500-packet run were measured after the
+memory model's write and read channels got random states of their own, and
+the 2,000-packet run before. The means of the 2,000-packet and 500-packet runs were not recorded.
 
 .. list-table::
    :header-rows: 1
@@ -1673,7 +1674,7 @@ and read channels got random states of their own, and the 2,000-packet and
      - 14,000
    * - 500 packets of two coherent paths back to back (``make
        use-case-4-rtl``)
-     - 13,596 at most
+     - 13,574 at most
      - 14,000
 
 The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the

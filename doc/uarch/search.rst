@@ -488,7 +488,8 @@ The suppression is taken as 120 cycles, two rows of 60 after the scan, and
 the design must finish it within that. These counts
 were made by reasoning over the issue order and were not measured, and no
 test job reaches the worst case. Over the search cases of the unit testbench
-the longest job took 2,477 cycles (case ``walk_worst``, 547 zoom points).
+the longest job took 2,477 cycles (case ``walk_worst_smooth``, 547 zoom
+points).
 
 Against the rule before, which the unit testbench measured at 1,312 cycles
 with two pairs a cycle, the one-pair scan adds 900 cycles and the
@@ -848,13 +849,14 @@ constraints.
      - Area (um^2)
      - Worst setup slack (ps)
      - Worst path
-   * - 340,351
-     - 41,019
+   * - 339,688
+     - 41,049
      - 781
-     - ``steer_search_vec[151]`` to ``square_q[27]`` of the folded square of
-       lane 7 in the norm
+     - ``steer_search_vec[113]`` to ``square_q[30]`` of the folded square of
+       lane 5 in the norm
 
-The run took about 55 minutes with two cores on a shared machine. The 48
-product multipliers of 18 by 19 bits take 3,255 cells each, about half of
+The figures include the zoom 1 elevation factor (340,351 cells and
+41,019 um^2 before it). The synthesis before the factor took about 55
+minutes with two cores on a shared machine. The 48 product multipliers of 18 by 19 bits take 3,255 cells each, about half of
 the unit, and the non-maximum suppression with its four row buffers of 120
 costs takes 84,974 cells.

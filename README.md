@@ -50,7 +50,7 @@ ASAP7 as the reference flow.
 
 | Folder | Contents |
 | --- | --- |
-| `rtl/` | RTL, one module per file; `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers and cover checkers) |
+| `rtl/` | RTL, one module per file, with `sdw.f` (full design), `sdw_jac8.f` (Jacobi array at N = 8), `sdw_check.f` (bound checkers and cover checkers) |
 | `dv/` | bit-true model (`dv/model`), unit testbenches (`dv/unit`) and their shared vector-file readers (`dv/common`), top-level testbench (`dv/tb`), mutants, accuracy scripts, test runner and coverage report |
 | `doc/` | specification: `interface.rst` (ports and registers), `units.rst`, `microarchitecture.rst`, verification, design review, known issues |
 | `formal/` | SymbiYosys proofs and the context store's Murphi models |
@@ -86,7 +86,7 @@ A target waits until its cores are free, so no more than `JOBS` processes
 run at once. `make test` runs the model's self-tests and every case without
 coverage. A case listed in `dv/known_failures.list`, or a cover point listed
 in `dv/coverage_shortfalls.list`, runs and is reported but does not fail the
-run; each is also listed in Known issues.
+run. Each is also listed in Known issues.
 
 Targets outside CI: `make use-case-1`, `make use-case-1-rtl`,
 `make use-case-4` and `make use-case-4-rtl` (accuracy), `make use-case-3`
@@ -95,9 +95,9 @@ commits through the RTL and a wrap of the epoch with jobs in flight, about
 60 million cycles), `make stress SEEDS=N` (N randomized top-level runs
 that mix traffic, malformed packets, commits, aborts, resets, drop mode,
 error responses and backpressure, two at a time), `make model` (Murphi models), `make synth` and
-`make pnr` (OpenROAD flow), and `make gls` (gate-level checks of the
-netlist of `make synth`, described under Gate-level simulation in
-Implementation).
+`make pnr` (OpenROAD flow), and `make gls` and `make gls-units` (gate-level
+checks of the netlist of `make synth` and of unit netlists inside the RTL,
+described under Gate-level simulation in Implementation).
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -112,30 +112,30 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Latency, steady stream of 12 packets with repeated tags | 13,587 cycles max | 14,000 | `make ci` (top steady_stream) |
 | Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 13,530 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
-| Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst`, every candidate at both re-centring bounds (2,521 counted for 591 zoom points) | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
-| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum; MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
+| Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
+| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree, latency 13,563 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
-| Randomized stress, 200 seeds of about 100 packets mixing malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,116 records and 8,553 context write-backs equal to the model, 345 records dropped, every interrupt count as expected, 264,329 register probe reads, no hang; 10,946 records timed at 13,752 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
+| Randomized stress, 200 seeds of about 100 packets mixing malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,116 records and 8,553 context write-backs equal to the model, 345 records dropped, every interrupt count as expected, 264,329 register probe reads, no hang. 10,946 records timed at 13,752 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC | 90% | `make use-case-4` |
 | Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree, latency 13,574 cycles max | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 cycles refused inside each of packets 2 to 4 (501 in all), each packet starting one cycle after the last beat before it | refusals only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
-| Coverage of `rtl/` over the 221 cases then in `dv/tests.list` (before `no_source_reset`) | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
-| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof; the last full run had M20, M26 and M27 as survivors, and those three rows were run alone since | every fault killed, at most two waived | `make mutants` (rows alone with `dv/mutants/run_mutants.py --only`) |
-| Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded); covers of the events of each property | every property proved; every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
+| Coverage of `rtl/` over the 221 cases then in `dv/tests.list` (230 now, not measured again) | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof, two waivers over the limit as the requirements word it (see known issues). The last full run had M20, M26 and M27 as survivors, and those three rows and M33, which replaced M03, were run alone since | every fault killed, at most two waived | `make mutants` (rows alone with `dv/mutants/run_mutants.py --only`) |
+| Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME | 7.3 minutes, 272 passed, 0 failed | under 30 minutes | `bash .ci/run` |
-| CI on 2 cores of the loaded shared host, fresh clone, empty HOME, before the three stress cases | 49.9 minutes (coverage on one core 49.9, mutants on the other 16.3) | under CI's limit of 120 minutes | `taskset -c 6,7 bash .ci/run` |
-| Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement) | 530,856 cells together (190,505 and 340,351), slack 1,166 and 781 ps | 2,500 ps (no area target is specified) | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
+| CI on 8 cores, fresh clone, empty HOME, with the 221 cases then in `dv/tests.list` | 7.3 minutes, 272 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 2 cores of the loaded shared host, fresh clone, empty HOME, before the three stress cases | 49.9 minutes (coverage on one core 49.9, mutants on the other 16.3) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement), search with the zoom 1 elevation factor | 530,193 cells together (190,505 and 339,688), slack 1,166 and 781 ps | 2,500 ps (no area target is specified) | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (Implementation, section Synthesis of the units) |
-| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement) | 1,653,750 cells, 240,864 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make synth` |
+| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), before the zoom 1 elevation factor | 1,653,750 cells, 240,864 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make synth` |
 | Gate-level netlist of `make synth` (1,653,750 cells): top single_packet in Verilator, reset from an unknown state in Icarus | single_packet passes, the record and the context write-back equal to the model, latency 5,577 cycles (build 36 minutes, 11.7 GB); the reset check has not run, because the Icarus compile was stopped unfinished at 11.2 GB after 31 minutes (see known issues) | every record equal to the model, every control output known after reset | `make gls` (single_packet by its commands with `GLS_JOBS=6`) |
 | Top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 15 blocks with the budgeted 150 ps; least setup slack 223.5 ps (tag lookup of ctx, WC), least hold slack 6.3 ps (sched, BC); clock insertion delay inside 150 ps in 12 blocks and over it in the source count of order (184.8 ps), the tag lookup of ctx (238.0 ps) and cfg (267.3 ps), which fail hold at BC by 7.1, 10.7 and 43.1 ps when timed with those latencies | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS=<block>` for each block (Implementation, section Place and route) |
+| Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 15 blocks with the budgeted 150 ps. Least setup slack 223.5 ps (tag lookup of ctx, WC), least hold slack 6.3 ps (sched, BC). Clock insertion delay inside 150 ps in 12 blocks and over it in the source count of order (184.8 ps), the tag lookup of ctx (238.0 ps) and cfg (267.3 ps), which fail hold at BC by 7.1, 10.7 and 43.1 ps when timed with those latencies | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS=<block>` for each block (Implementation, section Place and route) |
 
 The 8-core CI figure was taken on the development host with no other job
 running, and the 2-core one on two cores of it shared with other jobs. The misses and their causes are
