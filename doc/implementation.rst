@@ -264,8 +264,8 @@ every unit but cov, rvt and steer the worst path starts at an input port, so it
 includes the 500 ps input delay of the constraints. Inside the full design
 every such input comes from a flop of the sending unit.
 
-Every row was run again with the current RTL, after steer and search were
-resized. Against the runs before, ingest grew from 2,390 to 2,947 cells with
+Every row was run again after steer and search were resized, before the
+zoom 1 elevation factor was added to search. Against the runs before, ingest grew from 2,390 to 2,947 cells with
 the registered IQ port stage and cfg went from 20,074 to 19,641 cells with
 the registered ``pready``. ctx gained 617 cells, order 863 and sched 22, and
 the other units gave the same cell counts as before.
@@ -614,8 +614,8 @@ the shared machine with ``GLS_JOBS=2``.
      - not reached
      - No result. The Icarus compile was stopped unfinished after 31
        minutes at 11.2 GB
-   * - ``make gls``, ``single_packet`` in Verilator (its commands run by
-       hand with ``GLS_JOBS=6``)
+   * - ``make gls``, ``single_packet`` in Verilator (its commands run
+       outside the target with ``GLS_JOBS=6``)
      - 1,653,750
      - 36 minutes, 11.7 GB
      - ``single_packet`` passes in 116 s: the record and the context
@@ -743,7 +743,7 @@ units are outside the block that stands for it.
      - The only submodule. steer holds ten of them (azimuth, elevation and
        the eight element phases), with ``COSINE`` 1 in all but the
        elevation one.
-   * - search (340,351)
+   * - search (340,351 before the zoom 1 elevation factor)
      - ``search_zoom``
      - ``sdw_search_nms`` (84,974 cells), the norm (36,575) and the dot
        products of the cost lane are over the size. The squares (3,907),

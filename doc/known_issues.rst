@@ -338,7 +338,7 @@ Verification
   register-file macros, with a queue of three received jobs, the rotator given
   to the estimate ahead of the emit, and at most three jobs held. It refused
   no beat in either group of ``iq_throughput`` and passed the 16 drift cases.
-  Of the 34 top cases of ``dv/tests.list`` it passed 26, and the other 8
+  Of the 34 top cases then in ``dv/tests.list`` it passed 26, and the other 8
   failed on the latency limit alone (next line). Run with that limit removed,
   ``iq_throughput``, ``four_back_to_back``, ``steady_stream`` and
   ``use_case_3`` gave every record equal to the model and used at most 183

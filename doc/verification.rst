@@ -1879,7 +1879,7 @@ job at 300, and that search took over six minutes, so CI searches only those
 steps. The step of the third merge and of the merge from the RAM was taken from a
 simulation of the proof top with the same inputs.
 
-.. list-table:: Tasks run by hand
+.. list-table:: Tasks outside CI
    :header-rows: 1
 
    * - Task
@@ -1894,7 +1894,7 @@ simulation of the proof top with the same inputs.
      - Control-plane properties and helpers to 40 cycles (abc bmc3)
      - passed in 38 s on the shared host, with the helpers
 
-Run a task by hand from its folder, for example
+Run such a task from its folder, for example
 ``sby -f ctx.sby --prefix /tmp/ctx bmc``.
 
 The stage was last run with ``JOBS=1``, one task after another as CI runs it,
