@@ -94,8 +94,8 @@ The search specification (section Cycle behaviour) limits a search job to
 candidates whose zooms are all re-centred to their bounds, with 33 new points
 in every re-centred window, which makes 591 zoom points. Subspaces of real
 directions seldom walk that far (the largest of the 24 draws of
-``walk_cycle_bound`` has 458 points), so the payloads of ``walk_worst`` and ``walk_worst_smooth``
-are built for it. You regenerate them from ``dv/model`` with:
+``walk_cycle_bound`` takes 2,385 cycles, about 455 zoom points), so the
+payloads of ``walk_worst`` and ``walk_worst_smooth`` are built for it. You regenerate them from ``dv/model`` with:
 
 .. code-block:: none
 

@@ -801,8 +801,9 @@ against k = 1 (``merged_valleys_lost``). The last case takes the payloads that
 search receives from the bit-true engine, puts the engine's steering positions
 in both banks, and fails when a payload gives the same result with k = 1.
 ``walk_cycle_bound`` keeps the four jobs with the most zoom points of 24
-draws. With the seed ``nominal`` the largest has 458 zoom points (481 without
-the elevation factor), against 591 in the worst case above, so no case
+draws. With the seed ``nominal`` its longest job takes 2,385 cycles on the
+RTL, about 455 zoom points at the measured 1,930 cycles plus one a point
+(481 points before the elevation factor), against 591 in the worst case above, so no case
 reaches the cycle bound itself. Random draws seldom walk all three
 candidates to their bounds. In 40 draws each of three sources at el 60
 degrees or more at 10 dB (smoothing and plain) and 60 each of random orthonormal
