@@ -150,7 +150,9 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(BUILD)/pnr
 
-# Gate-level checks of the joined netlist of make synth (outside CI)
+# Gate-level checks of make synth (outside CI): reset from an unknown state on
+# every unit netlist and on the glue in Icarus, then single_packet on the
+# joined netlist in Verilator
 GLS_BUILD := $(BUILD)/gls
 GLS_NETLIST := $(BUILD)/synth/top/joined/results/asap7/sdw_top/base/1_2_yosys.v
 GLS_JOBS ?= 2
@@ -161,27 +163,27 @@ GLS_TB := rtl/common/sdw_pkg.sv rtl/common/sdw_cordic_pkg.sv dv/tb/sdw_tb_axi_me
 	dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv
 GLS_CFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 TIME := /usr/bin/time -v
-# Stop a simulator build that grows past GLS_MEMORY GB, so it fails instead of
-# starving the other jobs of a shared machine
+# Stop a simulator build that grows past GLS_MEMORY GB or runs longer than
+# GLS_TIMEOUT seconds, so it fails instead of starving the other jobs of a
+# shared machine
 GLS_MEMORY ?= 14
-GLS_LIMIT = prlimit --as=$$(( $(GLS_MEMORY) * 1024 * 1024 * 1024 ))
+GLS_TIMEOUT ?= 7200
+GLS_LIMIT = timeout $(GLS_TIMEOUT) prlimit --as=$$(( $(GLS_MEMORY) * 1024 * 1024 * 1024 ))
 
 gls:
 	@test -f $(GLS_NETLIST) || $(MAKE) synth
 	@head -1 $(GLS_NETLIST) | grep -q "Empty units: none" || \
 	  { echo "gls: FAILED, $(GLS_NETLIST) is not a complete netlist: $$(head -1 $(GLS_NETLIST))"; exit 1; }
 	@mkdir -p $(GLS_BUILD)
-	@if [ $(GLS_BUILD)/sdw_top_cells.v -nt $(GLS_NETLIST) ] && [ $(GLS_BUILD)/sdw_top_cells.v -nt syn/liberty_cells.py ]; then \
-	  echo "gls: $(GLS_BUILD)/sdw_top_cells.v is up to date"; \
-	else $(MAKE) -C syn gls-cells GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(GLS_BUILD)/sdw_top_cells.v; fi
 	@status=0; \
-	echo "gls: reset check in Icarus from an unknown state, log in $(GLS_BUILD)/reset.log"; \
-	{ $(TIME) $(GLS_LIMIT) iverilog -g2012 -o $(GLS_BUILD)/reset.vvp $(GLS_SOURCES) dv/gls/tb_gls_reset.sv \
-	  && $(TIME) $(GLS_LIMIT) vvp -n $(GLS_BUILD)/reset.vvp; } > $(GLS_BUILD)/reset.log 2>&1; \
-	grep -E "^(GLS|gls)" $(GLS_BUILD)/reset.log; \
-	grep -E "Elapsed|Maximum resident" $(GLS_BUILD)/reset.log | sed 's/^\s*/gls: icarus /'; \
-	grep -q "GLS RESET PASSED" $(GLS_BUILD)/reset.log || { echo "GLS FAILED reset check"; status=1; }; \
-	echo "gls: building the top-level testbench on the netlist, log in $(GLS_BUILD)/build.log"; \
+	echo "gls: reset checks of the unit netlists and the glue in Icarus, logs in $(GLS_BUILD)/reset"; \
+	$(PYTHON) dv/gls/run_reset.py --synth $(BUILD)/synth --build $(GLS_BUILD) --jobs $(GLS_JOBS) \
+	  --memory $(GLS_MEMORY) --timeout $(GLS_TIMEOUT) || status=1; \
+	if [ $(GLS_BUILD)/sdw_top_cells.v -nt $(GLS_NETLIST) ] && [ $(GLS_BUILD)/sdw_top_cells.v -nt syn/liberty_cells.py ]; then \
+	  echo "gls: $(GLS_BUILD)/sdw_top_cells.v is up to date"; \
+	else $(MAKE) -C syn gls-cells GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(GLS_BUILD)/sdw_top_cells.v GLS_SELF_TEST=0 \
+	  || { echo "gls: FAILED, no cell models of the joined netlist"; status=1; }; fi; \
+	echo "gls: building the top-level testbench on the joined netlist, log in $(GLS_BUILD)/build.log"; \
 	rm -f $(GLS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_BUILD)/obj/top; \
 	$(TIME) $(GLS_LIMIT) verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --quiet \
 	  --x-assign unique --x-initial unique --timescale 1ns/1ps -DSDW_CTX_NETLIST \
@@ -190,7 +192,8 @@ gls:
 	  --Mdir $(GLS_BUILD)/obj/top > $(GLS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
 	grep -E "Elapsed|Maximum resident" $(GLS_BUILD)/build.log | sed 's/^\s*/gls: verilator /'; \
 	if [ -x $(GLS_BUILD)/obj/top/Vtb_top ]; then \
-	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal || status=1; \
+	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
+	    --timeout $(GLS_TIMEOUT) || status=1; \
 	else echo "GLS FAILED top single_packet: no testbench binary"; status=1; fi; \
 	if [ $$status = 0 ]; then echo "gls: passed"; else echo "gls: FAILED"; fi; \
 	exit $$status

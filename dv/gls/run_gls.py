@@ -3,6 +3,7 @@
 
 import argparse
 import pathlib
+import re
 import sys
 import time
 
@@ -29,6 +30,10 @@ def main():
     ok, reason = run_tests.simulate("top", args.case, seed, args.seed_name, build_dir,
                                     args.timeout, None)
     took = time.time() - start
+    log = build_dir / "log" / f"top.{args.case}.{args.seed_name}.log"
+    latency = re.findall(r"^top: latency .*$", log.read_text(), re.M) if log.exists() else []
+    if latency:
+        print(f"gls: {latency[-1]}")
     if ok:
         print(f"GLS PASSED top {args.case} {args.seed_name} on {args.design} ({took:.0f} s)")
         return 0
