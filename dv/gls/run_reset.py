@@ -19,7 +19,10 @@ UNITS = ["ingest", "drift", "cov", "rvt", "ctx", "jac", "order", "steer", "searc
          "cfg", "wr"]
 RULES = ROOT / "dv" / "gls" / "reset_outputs.list"
 MACROS = ROOT / "dv" / "gls" / "sdw_gls_macros.sv"
-RULE_KINDS = {"low_in_reset", "low_first_cycle", "high_after_first", "payload", "not_cleared"}
+RULE_KINDS = {"low_in_reset", "low_first_cycle", "high_after_first", "payload", "not_cleared",
+              "input_payload"}
+QUALIFIED = ("payload", "input_payload")
+EXCLUDED = ("payload", "not_cleared")
 RESET_CYCLES = 4
 RUN_CYCLES = 40
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
@@ -72,32 +75,43 @@ def read_rules(path):
         text = line.split("#", 1)[0].split()
         if not text:
             continue
-        if len(text) < 3 or text[2] not in RULE_KINDS or (text[2] == "payload") != (len(text) == 4) \
-                or (text[2] != "payload" and len(text) != 3):
+        if len(text) < 3 or text[2] not in RULE_KINDS or len(text) != (4 if text[2] in QUALIFIED else 3):
             raise ValueError(f"{path.name} line {number}: unparsed rule {line.strip()!r}")
         unit, port, kind = text[:3]
-        rules.setdefault(unit, []).append((port, kind, text[3] if kind == "payload" else None))
+        rules.setdefault(unit, []).append((port, kind, text[3] if kind in QUALIFIED else None))
     return rules
 
 
 def check_rules(unit, ports, rules):
-    outputs = {name for direction, name, _ in ports if direction == "output"}
     widths = {name: width for _, name, width in ports}
     for port, kind, qualifier in rules:
-        if port not in outputs:
-            raise ValueError(f"{unit}: rule for {port}, which is not an output of the netlist")
-        if qualifier is not None and qualifier not in outputs:
-            raise ValueError(f"{unit}: {port} is qualified by {qualifier}, not an output")
+        direction = "input" if kind == "input_payload" else "output"
+        names = {name for way, name, _ in ports if way == direction}
+        if port not in names:
+            raise ValueError(f"{unit}: rule for {port}, which is not an {direction} of the netlist")
+        if qualifier is not None and qualifier not in names:
+            raise ValueError(f"{unit}: {port} is qualified by {qualifier}, not an {direction}")
         if qualifier is not None and widths[qualifier] != 1:
             raise ValueError(f"{unit}: qualifier {qualifier} of {port} is not one bit")
-        if kind not in ("payload", "not_cleared") and widths[port] != 1:
+        if kind not in EXCLUDED + QUALIFIED and widths[port] != 1:
             raise ValueError(f"{unit}: {kind} rule on {port}, which is not one bit")
-        if qualifier is not None and any(p == qualifier and k in ("payload", "not_cleared") for p, k, _ in rules):
+        if qualifier is not None and any(p == qualifier and k in EXCLUDED for p, k, _ in rules):
             raise ValueError(f"{unit}: qualifier {qualifier} is itself excluded")
 
 
-def harness(module, ports, rules, leave_edges, resets=()):
+def unknown_inputs(unit, ports, rules):
+    # Inputs that another unit or the outside leaves undefined after reset
+    inputs = {name for direction, name, _ in ports if direction == "input"}
+    found = {port for port, kind, _ in rules.get(unit, []) if kind == "input_payload"}
+    for other, other_rules in rules.items():
+        if other != unit:
+            found |= {port for port, kind, _ in other_rules if kind in EXCLUDED and port in inputs}
+    return sorted(found)
+
+
+def harness(module, ports, rules, leave_edges, resets=(), unknown=()):
     # Testbench of one module: inputs at 0, clock running, rst_n from X.
+    # With +unknown_payloads the inputs in unknown are X instead.
     # The module leaves reset at the rising edge of clk that releases rst_n
     # (leave_edges 0), or at the leave_edges-th edge after a release between
     # edges.
@@ -105,7 +119,7 @@ def harness(module, ports, rules, leave_edges, resets=()):
     inputs = [(name, width) for direction, name, width in ports
               if direction == "input" and name not in ("clk", "rst_n")]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
-    payload = {port: qualifier for port, kind, qualifier in rules if kind in ("payload", "not_cleared")}
+    payload = {port: qualifier for port, kind, qualifier in rules if kind in EXCLUDED}
     low_in_reset = [port for port, kind, _ in rules if kind == "low_in_reset"]
     low_first = [port for port, kind, _ in rules if kind == "low_first_cycle"]
     high_after_first = [port for port, kind, _ in rules if kind == "high_after_first"]
@@ -133,7 +147,12 @@ def harness(module, ports, rules, leave_edges, resets=()):
         "",
         "  // Inputs held idle",
     ]
-    lines += [f"  reg {vector(width)}{name} = {width}'d0;" for name, width in inputs]
+    lines += [f"  reg {vector(width)}{name};" for name, width in inputs]
+    lines += ["  reg unknown_payloads;", "  initial begin : idle"]
+    lines += [f"    {name} = {width}'d0;" for name, width in inputs]
+    lines += ['    unknown_payloads = $test$plusargs("unknown_payloads");', "    if (unknown_payloads) begin"]
+    lines += [f"      {name} = {{{dict(inputs)[name]}{{1'bx}}}};" for name in unknown]
+    lines += ["    end", "  end"]
     lines += ["", "  // Outputs"]
     lines += [f"  wire {vector(width)}{name};" for name, width in outputs]
     lines += [f"  integer unknown_{name} = 0;" for name, _ in outputs]
@@ -219,6 +238,9 @@ def harness(module, ports, rules, leave_edges, resets=()):
         "    integer cycle;",
         "    #0.5 rst_n = 1'b0;",
         f'    $display("gls reset {module}: rst_n low for %0d cycles from an unknown state", RESET_CYCLES);',
+        "    if (unknown_payloads)",
+        f'      $display("gls reset {module}: {len(unknown)} payload inputs unknown{": " if unknown else ""}'
+        f'{" ".join(unknown)}");',
         "    repeat (RESET_CYCLES) begin",
         "      @(negedge clk);",
         "      check_in_reset;",
@@ -241,14 +263,22 @@ def harness(module, ports, rules, leave_edges, resets=()):
         "      check_after(cycle);",
         "    end",
         f'    $display("gls reset {module}: %0d output samples were unknown in reset", unknown_in_reset);',
-        f'    $display("GLS RESET RESULT {module}: outputs {len(checked)} bits {checked_bits} '
-        f'excluded {len(outputs) - len(checked)} bits {excluded_bits} unknown %0d errors %0d", '
-        "unknown_outputs, errors);",
-        "    if (errors == 0)",
-        f'      $display("GLS RESET PASSED {module}: {len(checked)} outputs ({checked_bits} bits) known in each '
-        f'of %0d cycles after reset", RUN_CYCLES);',
-        "    else",
-        f'      $display("GLS RESET FAILED {module}: %0d errors, %0d outputs unknown", errors, unknown_outputs);',
+    ]
+    for mode, condition in (("known inputs", "!unknown_payloads"), ("unknown payloads", "unknown_payloads")):
+        lines += [
+            f"    if ({condition}) begin",
+            f'      $display("GLS RESET RESULT {module} {mode}: outputs {len(checked)} bits {checked_bits} '
+            f'excluded {len(outputs) - len(checked)} bits {excluded_bits} unknown %0d errors %0d", '
+            "unknown_outputs, errors);",
+            "      if (errors == 0)",
+            f'        $display("GLS RESET PASSED {module} {mode}: {len(checked)} outputs ({checked_bits} bits) '
+            f'known in each of %0d cycles after reset", RUN_CYCLES);',
+            "      else",
+            f'        $display("GLS RESET FAILED {module} {mode}: %0d errors, %0d outputs unknown", errors, '
+            "unknown_outputs);",
+            "    end",
+        ]
+    lines += [
         "    $finish;",
         "  end",
         "endmodule",
@@ -311,39 +341,52 @@ def cells_file(args, unit, netlist, self_test):
 
 
 def simulate(args, name, sources, work):
-    # Compile and run one harness in Icarus, both under the memory limit
+    # Compile one harness in Icarus, then run it with known inputs and with
+    # unknown payload inputs, each step under the memory limit
     limit = ["prlimit", f"--as={args.memory * 1024 ** 3}"]
-    log = work / "reset.log"
     binary = work / "reset.vvp"
+    compile_log = work / "compile.log"
     status = run_logged(limit + ["iverilog", "-g2012", "-s", "tb_reset", "-o", str(binary)]
-                        + [str(path) for path in sources], log, args.timeout)
-    if status == "ok":
-        status = run_logged(limit + ["vvp", "-n", str(binary)], log, args.timeout)
-    text = log.read_text()
-    times, memories = measured(text)
-    match = re.search(rf"^GLS RESET RESULT {name}: outputs (\d+) bits (\d+) excluded (\d+) bits (\d+) "
-                      r"unknown (\d+) errors (\d+)$", text, re.M)
-    passed = status == "ok" and match is not None and int(match.group(6)) == 0 \
-        and re.search(rf"^GLS RESET PASSED {name}:", text, re.M) is not None
-    failures = re.findall(r"^GLS FAILED reset .*$", text, re.M)
-    return {"status": status, "result": match, "passed": passed, "times": times,
-            "memories": memories, "failures": failures, "log": log}
+                        + [str(path) for path in sources], compile_log, args.timeout)
+    times, memories = measured(compile_log.read_text())
+    outcome = {"status": status, "compile": (times[:1] or [0.0])[0], "compile_memory": (memories[:1] or [0.0])[0],
+               "runs": {}, "log": compile_log, "passed": False}
+    if status != "ok":
+        return outcome
+    passed = True
+    for mode, log_name, plusargs in (("known inputs", "reset.log", []),
+                                     ("unknown payloads", "reset_unknown.log", ["+unknown_payloads"])):
+        log = work / log_name
+        run_status = run_logged(limit + ["vvp", "-n", str(binary)] + plusargs, log, args.timeout)
+        text = log.read_text()
+        times, memories = measured(text)
+        match = re.search(rf"^GLS RESET RESULT {name} {mode}: outputs (\d+) bits (\d+) excluded (\d+) "
+                          r"bits (\d+) unknown (\d+) errors (\d+)$", text, re.M)
+        ok = run_status == "ok" and match is not None and int(match.group(6)) == 0 \
+            and re.search(rf"^GLS RESET PASSED {name} {mode}:", text, re.M) is not None
+        outcome["runs"][mode] = {"status": run_status, "result": match, "passed": ok,
+                                 "time": (times[:1] or [0.0])[0], "memory": (memories[:1] or [0.0])[0],
+                                 "failures": re.findall(r"^GLS FAILED reset .*$", text, re.M), "log": log}
+        passed = passed and ok
+    outcome["passed"] = passed
+    return outcome
 
 
 def report(name, outcome, start):
-    # One line a unit, then the failures it printed
-    match = outcome["result"]
-    counts = (f"{match.group(1)} outputs checked ({match.group(2)} bits), {match.group(3)} excluded "
-              f"({match.group(4)} bits), {match.group(5)} unknown" if match else "no result line")
-    times = outcome["times"] + [0.0] * (2 - len(outcome["times"]))
-    memories = outcome["memories"] + [0.0] * (2 - len(outcome["memories"]))
-    verdict = "passed" if outcome["passed"] else \
-        "FAILED" if outcome["status"] == "ok" else f"FAILED ({outcome['status']})"
-    lines = [f"gls: reset {name}: {counts}; compile {times[0]:.1f} s {memories[0]:.2f} GB, "
-             f"run {times[1]:.1f} s {memories[1]:.2f} GB; {time.time() - start:.0f} s in all; {verdict}"]
-    lines += [f"gls:   {line}" for line in outcome["failures"][:20]]
-    if not outcome["passed"] and outcome["status"] != "ok":
-        lines.append(f"gls:   see {outcome['log']}")
+    # One line a unit and mode, then the failures it printed
+    lines = [f"gls: reset {name}: compile {outcome['compile']:.1f} s {outcome['compile_memory']:.2f} GB"
+             + ("" if outcome["status"] == "ok" else f", FAILED ({outcome['status']}), see {outcome['log']}")]
+    for mode, run in outcome["runs"].items():
+        match = run["result"]
+        counts = (f"{match.group(1)} outputs checked ({match.group(2)} bits), {match.group(3)} excluded "
+                  f"({match.group(4)} bits), {match.group(5)} unknown" if match else "no result line")
+        verdict = "passed" if run["passed"] else \
+            "FAILED" if run["status"] == "ok" else f"FAILED ({run['status']}), see {run['log']}"
+        lines.append(f"gls: reset {name}, {mode}: {counts}; run {run['time']:.1f} s {run['memory']:.2f} GB; "
+                     f"{verdict}")
+        lines += [f"gls:   {line}" for line in run["failures"][:20]]
+    lines.append(f"gls: reset {name}: {time.time() - start:.0f} s in all, "
+                 f"{'passed' if outcome['passed'] else 'FAILED'}")
     say("\n".join(lines))
 
 
@@ -352,7 +395,7 @@ def check_unit(args, unit, rules, self_test):
     name = f"sdw_{unit}"
     work = args.build / "reset" / unit
     work.mkdir(parents=True, exist_ok=True)
-    for old in ("reset.log", "cells.log", "reset.vvp"):
+    for old in ("compile.log", "reset.log", "reset_unknown.log", "cells.log", "reset.vvp"):
         (work / old).unlink(missing_ok=True)
     netlist = netlist_path(args.synth, unit)
     status_file = args.synth / f"{unit}.status"
@@ -367,11 +410,13 @@ def check_unit(args, unit, rules, self_test):
         ports = read_ports(cells, name)
         check_rules(unit, ports, rules.get(unit, []))
         bench = work / f"tb_{name}_reset.sv"
-        bench.write_text(harness(name, ports, rules.get(unit, []), leave_edges=0))
+        unknown = unknown_inputs(unit, ports, rules)
+        bench.write_text(harness(name, ports, rules.get(unit, []), leave_edges=0, unknown=unknown))
     except ValueError as error:
         say(f"gls: reset {unit}: FAILED, {error}")
         return False
-    say(f"gls: reset {unit}: {len(ports)} ports, running in {work}")
+    say(f"gls: reset {unit}: {len(ports)} ports, {len(unknown)} payload inputs unknown in the second run, "
+        f"running in {work}")
     outcome = simulate(args, name, [MACROS, cells, bench], work)
     report(unit, outcome, start)
     return outcome["passed"]
@@ -382,7 +427,8 @@ def check_glue(args, rules):
     start = time.time()
     work = args.build / "reset" / "glue"
     work.mkdir(parents=True, exist_ok=True)
-    (work / "reset.log").unlink(missing_ok=True)
+    for old in ("compile.log", "reset.log", "reset_unknown.log", "cells.log", "reset.vvp"):
+        (work / old).unlink(missing_ok=True)
     glue = args.synth / "top" / "results" / "asap7" / "sdw_top" / "base" / "1_2_yosys.v"
     if not glue.exists():
         say(f"gls: reset glue: FAILED, no glue netlist ({glue}), run make synth")
