@@ -110,7 +110,8 @@ def unknown_inputs(unit, ports, rules):
 
 
 def harness(module, ports, rules, leave_edges, resets=(), unknown=()):
-    # Testbench of one module: inputs at 0, clock running, rst_n from X.
+    # Testbench of one module: readies at 1, other inputs at 0, clock
+    # running, rst_n from X.
     # With +unknown_payloads the inputs in unknown are X instead.
     # The module leaves reset at the rising edge of clk that releases rst_n
     # (leave_edges 0), or at the leave_edges-th edge after a release between
@@ -149,7 +150,7 @@ def harness(module, ports, rules, leave_edges, resets=(), unknown=()):
     ]
     lines += [f"  reg {vector(width)}{name};" for name, width in inputs]
     lines += ["  reg unknown_payloads;", "  initial begin : idle"]
-    lines += [f"    {name} = {width}'d0;" for name, width in inputs]
+    lines += [f"    {name} = {width}'d{1 if name.endswith('ready') else 0};" for name, width in inputs]
     lines += ['    unknown_payloads = $test$plusargs("unknown_payloads");', "    if (unknown_payloads) begin"]
     lines += [f"      {name} = {{{dict(inputs)[name]}{{1'bx}}}};" for name in unknown]
     lines += ["    end", "  end"]
