@@ -12,7 +12,7 @@ BUILDS := sdw:sdw_top sdw_jac8:sdw_jac8_top
 LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
-.PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr gls gls-units clean ci \
+.PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr gls gls-reset gls-top gls-units clean ci \
 	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl epoch-wrap stress
 
 all: lint test elab
@@ -170,19 +170,30 @@ GLS_MEMORY ?= 14
 GLS_TIMEOUT ?= 7200
 GLS_LIMIT = timeout $(GLS_TIMEOUT) prlimit --as=$$(( $(GLS_MEMORY) * 1024 * 1024 * 1024 ))
 
+# Both halves run, and the target fails if either fails
 gls:
+	@status=0; \
+	$(MAKE) --no-print-directory gls-reset || status=1; \
+	$(MAKE) --no-print-directory gls-top || status=1; \
+	if [ $$status = 0 ]; then echo "gls: passed"; else echo "gls: FAILED"; fi; \
+	exit $$status
+
+gls-reset:
+	@test -f $(GLS_NETLIST) || $(MAKE) synth
+	@mkdir -p $(GLS_BUILD)
+	@echo "gls: reset checks of the unit netlists and the glue in Icarus, logs in $(GLS_BUILD)/reset"
+	@$(PYTHON) dv/gls/run_reset.py --synth $(BUILD)/synth --build $(GLS_BUILD) --jobs $(GLS_JOBS) \
+	  --memory $(GLS_MEMORY) --timeout $(GLS_TIMEOUT)
+
+gls-top:
 	@test -f $(GLS_NETLIST) || $(MAKE) synth
 	@head -1 $(GLS_NETLIST) | grep -q "Empty units: none" || \
 	  { echo "gls: FAILED, $(GLS_NETLIST) is not a complete netlist: $$(head -1 $(GLS_NETLIST))"; exit 1; }
 	@mkdir -p $(GLS_BUILD)
-	@status=0; \
-	echo "gls: reset checks of the unit netlists and the glue in Icarus, logs in $(GLS_BUILD)/reset"; \
-	$(PYTHON) dv/gls/run_reset.py --synth $(BUILD)/synth --build $(GLS_BUILD) --jobs $(GLS_JOBS) \
-	  --memory $(GLS_MEMORY) --timeout $(GLS_TIMEOUT) || status=1; \
-	if [ $(GLS_BUILD)/sdw_top_cells.v -nt $(GLS_NETLIST) ] && [ $(GLS_BUILD)/sdw_top_cells.v -nt syn/liberty_cells.py ]; then \
+	@if [ $(GLS_BUILD)/sdw_top_cells.v -nt $(GLS_NETLIST) ] && [ $(GLS_BUILD)/sdw_top_cells.v -nt syn/liberty_cells.py ]; then \
 	  echo "gls: $(GLS_BUILD)/sdw_top_cells.v is up to date"; \
-	else $(MAKE) -C syn gls-cells GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(GLS_BUILD)/sdw_top_cells.v GLS_SELF_TEST=0 \
-	  || { echo "gls: FAILED, no cell models of the joined netlist"; status=1; }; fi; \
+	else $(MAKE) -C syn gls-cells GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(GLS_BUILD)/sdw_top_cells.v; fi
+	@status=0; \
 	echo "gls: building the top-level testbench on the joined netlist, log in $(GLS_BUILD)/build.log"; \
 	rm -f $(GLS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_BUILD)/obj/top; \
 	$(TIME) $(GLS_LIMIT) verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --quiet \
@@ -195,7 +206,6 @@ gls:
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
 	    --timeout $(GLS_TIMEOUT) || status=1; \
 	else echo "GLS FAILED top single_packet: no testbench binary"; status=1; fi; \
-	if [ $$status = 0 ]; then echo "gls: passed"; else echo "gls: FAILED"; fi; \
 	exit $$status
 
 # single_packet with the netlists of the units in GLS_UNITS inside the RTL of
