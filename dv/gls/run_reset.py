@@ -3,7 +3,6 @@
 
 import argparse
 import concurrent.futures
-import os
 import pathlib
 import re
 import subprocess
