@@ -18,8 +18,8 @@ UNITS = ["ingest", "drift", "cov", "rvt", "ctx", "jac", "order", "steer", "searc
          "cfg", "wr"]
 RULES = ROOT / "dv" / "gls" / "reset_outputs.list"
 MACROS = ROOT / "dv" / "gls" / "sdw_gls_macros.sv"
-RULE_KINDS = {"low_in_reset", "low_first_cycle", "high_after_first", "payload", "not_cleared",
-              "input_payload"}
+RULE_KINDS = {"low_in_reset", "low_first_cycle", "low_idle", "high_after_first", "payload",
+              "not_cleared", "input_payload"}
 QUALIFIED = ("payload", "input_payload")
 EXCLUDED = ("payload", "not_cleared")
 RESET_CYCLES = 4
@@ -123,6 +123,7 @@ def harness(module, ports, rules, leave_edges, resets=(), unknown=()):
     low_in_reset = [port for port, kind, _ in rules if kind == "low_in_reset"]
     low_first = [port for port, kind, _ in rules if kind == "low_first_cycle"]
     high_after_first = [port for port, kind, _ in rules if kind == "high_after_first"]
+    low_idle = [port for port, kind, _ in rules if kind == "low_idle"]
     checked = [(name, width) for name, width in outputs if name not in payload]
 
     def vector(width):
@@ -214,6 +215,12 @@ def harness(module, ports, rules, leave_edges, resets=(), unknown=()):
         lines += [f"      if (cycle == 0 && {name} !== 1'b0) begin",
                   f'        $display("GLS FAILED reset {module}: {name} is %b in the first cycle after '
                   f'reset, wanted 0", {name});',
+                  "        errors = errors + 1;",
+                  "      end"]
+    for name in low_idle:
+        lines += [f"      if ({name} !== 1'b0) begin",
+                  f'        $display("GLS FAILED reset {module}: {name} is %b in cycle %0d after reset with the '
+                  f'inputs idle, wanted 0", {name}, cycle);',
                   "        errors = errors + 1;",
                   "      end"]
     for name in high_after_first:
