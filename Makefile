@@ -161,7 +161,9 @@ GLS_SOURCES := dv/gls/sdw_gls_macros.sv $(GLS_BUILD)/sdw_top_cells.v
 # names that the netlist no longer has, so the netlist is built without them
 GLS_TB := rtl/common/sdw_pkg.sv rtl/common/sdw_cordic_pkg.sv dv/tb/sdw_tb_axi_mem.sv \
 	dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv
-GLS_CFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# Skip the DFG optimizer of Verilator, which on the jac netlist alone took a
+# fifth of the Verilator time and 8% more memory
+GLS_CFLAGS := -fno-dfg -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 TIME := /usr/bin/time -v
 # Stop a simulator build that grows past GLS_MEMORY GB or runs longer than
 # GLS_TIMEOUT seconds, so it fails instead of starving the other jobs of a
