@@ -33,8 +33,10 @@ each tool run.
        times each at both corners and checks the routed figures (see Place
        and route)
    * - ``make gls``
-     - Checks the joined netlist of ``make synth`` in simulation (see
-       Gate-level simulation)
+     - Checks the netlists of ``make synth`` in simulation: ``make
+       gls-reset`` (reset of every unit netlist and of the glue) and ``make
+       gls-top`` (``single_packet`` on the joined netlist), see Gate-level
+       simulation
    * - ``make gls-units GLS_UNITS="<units>"``
      - Runs the top-level case ``single_packet`` with the netlists of the
        named units inside the RTL of the rest
@@ -459,36 +461,12 @@ No path fails 2,500 ps, so no unit has a path to pipeline.
 Gate-level simulation
 ---------------------
 
-``make gls`` checks the joined netlist of ``make synth``
+``make gls`` checks the netlists of ``make synth`` in simulation, with
+zero-delay cells: the reset of every unit netlist and of the glue in Icarus,
+and the top-level case ``single_packet`` on the joined netlist
 (``build/synth/top/joined/results/asap7/sdw_top/base/1_2_yosys.v``) in
-simulation, with zero-delay cells. It runs ``make synth`` first when the
-netlist is missing, and it refuses a netlist that holds an empty unit. The
-target is outside CI, because it needs the synthesized netlist.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Simulator
-     - Passes when
-   * - Reset from an unknown state (``dv/gls/tb_gls_reset.sv``)
-     - Icarus, every flop and macro word starting at X
-     - Every control output is 0 or 1 in each of the 40 cycles after reset,
-       the outputs that the interface specification holds low in reset are
-       0 from the assertion of ``rst_n`` until the block leaves reset, and
-       ``s_axis_tready`` is low in the first cycle after reset and high from
-       the second
-   * - Top-level case ``single_packet`` (seed ``nominal``) on the
-       testbench of ``dv/tb``
-     - Verilator, with the random initial values of the RTL run
-     - The testbench prints its pass line: the record and the context
-       write-back equal the model's, and the latency is inside 14,000 cycles
-
-The control outputs are ``s_axis_tready``, ``pready``, ``pslverr``,
-``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``, ``m_axi_bready``,
-``m_axi_arvalid``, ``m_axi_rready`` and ``irq``. The interface specification
-holds all but ``pslverr``, ``m_axi_wlast`` and ``irq`` low in reset, so
-those three are only reported when they are unknown in reset.
+Verilator. The checks and their results are in :doc:`verification` (Gate
+level). The target is outside CI, because it needs the synthesized netlists.
 
 The top-level case runs with the vectors of the bit-true model and the
 checks of the RTL run, with two differences. The bound checkers and cover
@@ -507,7 +485,8 @@ the flow at build time. It reads the ``function`` of every output pin and
 the ``ff`` and ``latch`` groups with their clear and preset. It then writes
 the netlist again with every cell instance replaced by the function of its
 cell, as continuous assignments and one ``always`` block for each flop
-(``build/gls/sdw_top_cells.v``). The memory macros, the units and their
+(``build/gls/sdw_top_cells.v`` for the joined netlist and
+``build/gls/units/sdw_<unit>_cells.v`` for each unit). The memory macros, the units and their
 submodules stay instances with their names. On drift alone (108,412 cells)
 the Icarus compile took 1.26 GB with a module for each cell and 0.77 GB with
 the cells written inline. A Verilator build of the unit with cell modules was
@@ -516,8 +495,8 @@ the inline netlist built completely in 11 minutes (4 CPU minutes) at 0.8 GB.
 
 A flop whose clear and preset were both active keeps the value of both when
 one of them is released, where Liberty gives the value of the one still
-active. In the unit netlists every flop with both inputs has one of them
-tied inactive, so this case does not arise.
+active. In the unit netlists and the glue every flop with both inputs has
+one of them tied inactive, so this case does not arise.
 
 Before it writes the netlist, ``make -C syn gls-cells`` checks the
 generator on eleven cells (AO21, OAI22, XOR2, MAJ, A2O1A1O1I, the flops
@@ -536,61 +515,17 @@ used.
 Memory and run time
 ~~~~~~~~~~~~~~~~~~~
 
-Both simulator builds run under a limit of ``GLS_MEMORY`` GB of address space
-(12 by default), so a build that outgrows the machine fails rather than
-starving other jobs. ``/usr/bin/time -v`` reports the time and peak memory of
-every build and run in the logs under ``build/gls``.
+Every simulator build and run of ``make gls`` is stopped past ``GLS_MEMORY``
+GB of address space (14 by default) or ``GLS_TIMEOUT`` seconds (7,200), so a
+build that outgrows the machine fails rather than starving other jobs.
+``/usr/bin/time -v`` reports the time and peak memory of every step in the
+logs under ``build/gls``. ``GLS_JOBS`` (2) sets both the reset checks run at
+once and the jobs of the Verilator build.
 
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
 a smaller build than the whole netlist for checking one unit's netlist, and
 it is not a substitute for ``make gls``.
-
-Results
-~~~~~~~
-
-The runs below were made on the netlists of the last ``make synth`` run, on
-the shared machine with ``GLS_JOBS=2``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Netlist cells
-     - Build (Verilator)
-     - Result
-   * - ``make gls-units GLS_UNITS="ingest drift cov rvt ctx"``
-     - 570,258
-     - 32 minutes, 4.3 GB
-     - ``single_packet`` passes in 68 s: the record and the context
-       write-back equal the model's, latency 5,577 cycles as in the RTL run
-   * - ``make gls-units GLS_UNITS="order sched cfg wr"``
-     - 91,205
-     - 4 minutes, 0.8 GB
-     - ``single_packet`` passes in 11 s, latency 5,577 cycles
-   * - ``make gls-units GLS_UNITS="steer search"``
-     - 530,856
-     - 16 minutes, 4.1 GB
-     - ``single_packet`` passes in 49 s with the record and the context
-       write-back equal the model's. Its latency of 5,560 cycles, 17 fewer
-       than in the RTL run, came from the order in which the memory model
-       drew its random readies (see the known issues)
-   * - ``make gls``, reset check in Icarus
-     - 1,653,750
-     - not reached
-     - No result. The Icarus compile was stopped unfinished after 31
-       minutes at 11.2 GB
-   * - ``make gls``, ``single_packet`` in Verilator (its commands run by
-       hand with ``GLS_JOBS=6``)
-     - 1,653,750
-     - 36 minutes, 11.7 GB
-     - ``single_packet`` passes in 116 s: the record and the context
-       write-back equal the model's, latency 5,577 cycles as in the RTL run
-
-``make gls`` has therefore not passed as a whole, because its reset check
-has not run. The Verilator build of the whole netlist was run with the
-target's commands outside the target, because the Icarus step comes first,
-and with the testbench before the memory model's random states were split.
 
 Place and route
 ---------------

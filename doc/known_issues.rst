@@ -324,17 +324,28 @@ Implementation
   under the top for timing, and no flat run of the whole design was made.
   The figures are taken before placement, with ideal clocks and no wire
   load.
-- ``make gls`` has not passed as a whole, because its reset check in Icarus
-  has not run. The Icarus compile of the whole netlist (1,653,750 cells) was
-  stopped unfinished after 31 minutes at 11.2 GB on the shared machine. So
-  no check has shown that every control output is known after a reset from
-  an unknown state. The other half of the target, ``single_packet`` in
-  Verilator on the whole netlist, jac included, passed with the record and
-  the context write-back equal to the model's. It was run by hand with the
-  target's commands, six build jobs and a 13 GB limit, because the Icarus
-  step comes first in the target, and with the testbench before its random
-  states were split. ``GLS_MEMORY`` is now 14 GB, since the build peaked at
-  11.7 GB, and ``make gls`` itself was not run again.
+- The reset check of ``make gls`` runs on each unit netlist and on the glue,
+  not on the whole joined netlist started from X, because the Icarus compile
+  of the whole netlist (1,653,750 cells) was stopped unfinished after 31
+  minutes at 11.2 GB on the shared machine. The second run of each harness
+  makes the payload inputs unknown, as the neighbours leave them after
+  reset, and every valid and event is shown to stay 0, which is what the
+  neighbours see. The other inputs are held at fixed idle values, though. The job
+  table, the controls of cfg and sched and the ring settings are 0 in the
+  harness where the top gives them their own reset values, and the readies
+  are 1 from the start where the top holds them low until the first cycle
+  after reset has passed. An unknown that crosses two units after reset
+  under the top's values is therefore not ruled out.
+- ``make gls-top`` has not passed since the testbench gave each memory
+  channel its own random state, so ``make gls`` as a whole has not passed.
+  Its Verilator build of the whole netlist was started twice with
+  ``GLS_JOBS=2`` and a 13 GB limit when 15 GB of the shared machine were
+  free, and the kernel's out-of-memory handler killed it both times, once
+  other jobs had taken the rest: at 12.3 GB after 18.6 minutes, and at
+  11.4 GB after 19.5 minutes while it wrote the C++ files. The second try
+  skipped the DFG optimizer of Verilator (``-fno-dfg``), which on the jac
+  netlist alone saved 8% of the memory and a fifth of the time. The run
+  before the change, with six build jobs, passed at 11.7 GB.
 - With the netlists of steer and search inside the RTL, ``single_packet``
   wrote the model's record and context write-back with a latency of 5,560
   cycles, where the RTL run took 5,577. A trace of both runs shows that they
@@ -351,10 +362,10 @@ Implementation
   no hold buffers.
 - The bound checkers and cover checkers of ``rtl/sdw_check.f`` bind to RTL
   names, so no assertion of them runs on a netlist.
-- The reset check of ``make gls`` does not require ``pslverr``,
-  ``m_axi_wlast`` or ``irq`` to be known while reset is asserted, because the
-  interface specification sets their value only through the reset values of
-  the registers. It reports them when they are unknown there.
+- The reset check requires every output to be known from the first cycle
+  after reset. While reset is asserted it checks only the outputs that the
+  specification holds low and counts the other unknown outputs without
+  failing, because the specification sets no value for them there.
 - The cell generator models a flop whose clear and preset are both active
   as keeping the value of both when one of them is released, where Liberty
   gives the value of the one still active. Every flop with both inputs in

@@ -1669,3 +1669,306 @@ copies (proved in ``formal/mutants``). M27 differs only in ``prdata`` in the
 response of a write, which the interface specification does not define, and
 a refused read returns 0 in both because the decode gives 0 for every
 address outside the map.
+
+Gate level
+----------
+
+``make gls`` checks the netlists of ``make synth`` in simulation with
+zero-delay cell models (see Gate-level simulation in :doc:`implementation`).
+It runs ``make synth`` first when the joined netlist is missing, refuses a
+joined netlist that holds an empty unit, and is outside CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Simulator
+     - Passes when
+   * - Reset of each of the twelve unit netlists (``dv/gls/run_reset.py``)
+     - Icarus, every flop and macro word starting at X
+     - In both runs of the harness, every output of the unit is 0 or 1 in
+       each of the 40 cycles after reset, apart from the exclusions below,
+       and the value rules below hold
+   * - Reset of the glue: the netlist of ``sdw_top`` with every unit as a stub
+       whose outputs are 0
+     - Icarus
+     - The ``rst_n`` of every unit is 0 from the assertion of ``rst_n`` until
+       the block leaves reset, and 1 in each of the 40 cycles after, and every
+       output of the block is known
+   * - Top-level case ``single_packet`` (seed ``nominal``) on the joined
+       netlist, with the testbench of ``dv/tb``
+     - Verilator, with the random initial values of the RTL run
+     - The testbench prints its pass line: the record and the context
+       write-back equal the model's, and the latency is inside 14,000 cycles
+
+The target fails on any unknown or wrong output, on a unit whose netlist is
+missing or whose check ends without its result line, and on a failed build,
+a crash, the memory limit (``GLS_MEMORY``) or the time limit
+(``GLS_TIMEOUT``) of any step. For each unit it prints the outputs checked,
+the unknown ones, and the time and peak memory of the compile and of each
+run.
+
+Reset check of the units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset check runs on each unit's own netlist, because the Icarus compile
+of the whole joined netlist was stopped unfinished at 11.2 GB after 31
+minutes. ``dv/gls/run_reset.py`` writes a harness for every unit
+from the ports of its netlist into ``build/gls/reset/<unit>``. Every ready
+input is held at 1, as its source drives it once out of reset, and every
+other input but ``clk`` and ``rst_n`` at 0, so every valid, the abort pulse
+and ``psel`` are low. ``rst_n`` starts unknown, is asserted 0.5 ns into the run,
+is held low for four cycles and is released at a rising edge of ``clk``, as
+the reset synchronizer of ``sdw_top`` releases it. The cycle that follows
+that edge is the first cycle after reset. The outputs are sampled at every
+falling edge.
+
+Each harness is compiled once and run twice. In the second run the inputs
+that their source leaves undefined after reset are X instead of 0: every
+payload that another unit's check excludes (below), and the inputs from
+outside that the protocol leaves undefined while their valid or select is
+low (``s_axis_tdata``, ``s_axis_tuser`` and ``s_axis_tlast``, the APB
+address, write, data, strobe and protection inputs, the AXI4 R channel
+payload and the B channel ID and response). That run comes closer to the
+whole netlist started from X, in which the neighbours leave these inputs
+unknown after reset. :doc:`known_issues` says what it still leaves out.
+
+``dv/gls/reset_outputs.list`` holds the rules of every unit. The value rules
+come from the reset sections of the interface specification and of the
+units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Outputs
+   * - 0 while ``rst_n`` is low
+     - ``s_axis_tready``, ``pready``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+       ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
+       ``drift_ingest_ready``, ``cov_drift_ready``, ``rvt_cov_ready``,
+       ``ctx_rvt_ready``, ``jac_ctx_ready``
+   * - 0 in the first cycle after reset
+     - ``s_axis_tready``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+       ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``,
+       ``drift_ingest_ready``, ``cov_drift_ready``, ``rvt_cov_ready``,
+       ``ctx_rvt_ready``, ``jac_ctx_ready``, ``order_jac_ready``,
+       ``search_order_ready``
+   * - 1 in every later cycle of the idle run
+     - ``s_axis_tready``, ``jac_ctx_ready``
+   * - 0 in every cycle of the idle run, since no packet, access or load is
+       offered
+     - every stream and event valid of the units, ``ingest_sched_alloc_req``,
+       ``sched_ingest_alloc_gnt``, ``sched_all_abort``, ``search_steer_load``,
+       ``wr_sched_issue``, ``wr_sched_retire``, ``wr_cfg_drop``,
+       ``cfg_ctx_epoch_wrap``, ``cfg_wr_clear_err``, ``pready``, ``irq`` and
+       the AXI4 address and write data valids
+
+An output is left out of the knownness check only where the specification
+leaves it undefined, as listed below. A payload is still checked in any
+cycle in which its valid is high. Where a row names several outputs, their
+valids are given in the same order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+     - Checked
+     - Reason
+   * - ingest
+     - ``ingest_sched_hdr``, ``ingest_sched_close_slot``,
+       ``ingest_drift_smp``
+     - while ``ingest_sched_hdr_valid``, ``ingest_sched_close_valid`` and
+       ``ingest_drift_valid`` are high
+     - An event payload is defined only in the cycle its valid is high, and
+       a stream payload only while its valid is high (:doc:`units`)
+   * - drift
+     - ``drift_cfg_cal_req``, ``drift_sched_evt``, ``drift_cov_smp``
+     - while ``drift_cfg_cal_valid``, ``drift_sched_evt_valid`` and
+       ``drift_cov_valid`` are high
+     - As for ingest
+   * - cov
+     - ``cov_rvt_beat``, ``cov_sched_end``
+     - while ``cov_rvt_valid`` and ``cov_sched_end_valid`` are high
+     - As for ingest. The output buffer is not reset (:doc:`uarch/cov`,
+       Abort and reset)
+   * - rvt
+     - ``rvt_ctx_beat``
+     - while ``rvt_ctx_valid`` is high
+     - As for ingest. The stage data are not reset (:doc:`uarch/rvt`, Abort
+       and reset)
+   * - ctx
+     - ``ctx_jac_beat``
+     - while ``ctx_jac_valid`` is high
+     - As for ingest
+   * - jac
+     - ``jac_order_beat``
+     - while ``jac_order_valid`` is high
+     - As for ingest. The array registers are not reset (:doc:`uarch/jac`,
+       Reset and abort)
+   * - order
+     - ``order_search_sub``
+     - while ``order_search_valid`` is high
+     - As for ingest
+   * - steer
+     - ``steer_search_vec``
+     - while ``steer_search_valid`` is high
+     - The link has no ready, and a vector is defined in the cycle its
+       valid is high (:doc:`uarch/steer`, Ports)
+   * - search
+     - ``search_steer_job``
+     - while ``search_steer_load`` is high
+     - Steer takes the job only with the load pulse (:doc:`uarch/steer`,
+       Ports)
+   * - search
+     - ``search_steer_req``, ``search_wr_result``
+     - while ``search_steer_valid`` and ``search_wr_valid`` are high
+     - As for ingest
+   * - wr
+     - ``m_axi_awaddr``, ``m_axi_wdata``
+     - while ``m_axi_awvalid`` and ``m_axi_wvalid`` are high
+     - AXI4 defines a channel's payload only while its valid is high
+   * - cfg
+     - ``cfg_all_tab``
+     - never in the idle run
+     - Reset does not clear the tables, and they cannot be used until a
+       bank is loaded (:doc:`interface`, Reset)
+   * - cfg
+     - ``cfg_drift_cal_coef``
+     - never in the idle run
+     - The coefficient is defined ``CAL_RD_LAT`` cycles after a calibration
+       request (:doc:`units`, Configuration), and the idle run makes none
+
+Reset check of the glue
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The glue of ``sdw_top`` is its reset synchronizer (five cells) and the
+wiring between the units. Its harness is built in the same way on the top's
+own netlist, with every unit replaced by a stub that has the ports of the
+unit's netlist and drives 0 on every output. ``rst_n`` is released between
+two clock edges, and the block leaves reset on the second rising edge after
+the release. The check reads the ``rst_n`` pin of each unit instance. The
+outputs of the block come from the stubs here, so their knownness only
+shows that every output is connected.
+
+Gate-level results
+~~~~~~~~~~~~~~~~~~
+
+The reset checks below are from one ``make gls-reset GLS_JOBS=2`` on the
+netlists of the last ``make synth``, on the shared machine at a load of 13
+to 17. It took 15.3 minutes, and its largest step, the compile of jac,
+peaked at 3.1 GB. Every unit and the glue passed both runs, with no output
+unknown in any of the 40 cycles after reset. The compile times grow with the
+load of the machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Outputs checked (bits)
+     - Outputs excluded (bits)
+     - Icarus compile
+   * - ingest
+     - 2,947
+     - 5 (5)
+     - 3 (158)
+     - 0.3 s, 0.03 GB
+   * - drift
+     - 108,412
+     - 4 (4)
+     - 3 (83)
+     - 26 s, 0.73 GB
+   * - cov
+     - 243,235
+     - 3 (3)
+     - 2 (420)
+     - 439 s, 1.73 GB
+   * - rvt
+     - 88,001
+     - 2 (2)
+     - 1 (215)
+     - 102 s, 0.51 GB
+   * - ctx
+     - 127,663
+     - 4 (25)
+     - 1 (244)
+     - 39 s, 0.78 GB
+   * - jac
+     - 461,426
+     - 2 (2)
+     - 1 (464)
+     - 795 s, 3.09 GB
+   * - order
+     - 58,564
+     - 2 (2)
+     - 1 (953)
+     - 12 s, 0.37 GB
+   * - steer
+     - 190,505
+     - 1 (1)
+     - 1 (338)
+     - 137 s, 1.42 GB
+   * - search
+     - 340,351
+     - 5 (5)
+     - 3 (286)
+     - 85 s, 2.38 GB
+   * - sched
+     - 7,151
+     - 11 (1,370)
+     - 0
+     - 2 s, 0.06 GB
+   * - cfg
+     - 19,641
+     - 18 (368)
+     - 2 (3,198)
+     - 5.5 s, 0.15 GB
+   * - wr
+     - 5,849
+     - 16 (169)
+     - 2 (104)
+     - 1.3 s, 0.04 GB
+   * - glue of ``sdw_top``
+     - 5
+     - 27 (242)
+     - 0
+     - 0.2 s, 0.03 GB
+
+Each run took at most 18 s (jac) and 0.93 GB.
+
+The ``single_packet`` runs on netlists are below. Apart from the first row,
+they were made before the testbench gave each memory channel its own random
+state, and they were not repeated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Netlist cells
+     - Build (Verilator)
+     - Result
+   * - ``make gls-top GLS_JOBS=2``
+     - 1,653,750
+     - killed twice by the kernel's out-of-memory handler on the shared
+       machine: at 12.3 GB after 18.6 minutes, and with ``-fno-dfg`` at
+       11.4 GB after 19.5 minutes while writing the C++ files
+     - not run
+   * - the commands of ``make gls-top`` by hand with ``GLS_JOBS=6``, before
+       the testbench's random states were split
+     - 1,653,750
+     - 36 minutes, 11.7 GB
+     - passes in 116 s, latency 5,577 cycles as in the RTL run
+   * - ``make gls-units GLS_UNITS="ingest drift cov rvt ctx"``
+     - 570,258
+     - 32 minutes, 4.3 GB
+     - passes in 68 s, latency 5,577 cycles as in the RTL run
+   * - ``make gls-units GLS_UNITS="order sched cfg wr"``
+     - 91,205
+     - 4 minutes, 0.8 GB
+     - passes in 11 s, latency 5,577 cycles
+   * - ``make gls-units GLS_UNITS="steer search"``
+     - 530,856
+     - 16 minutes, 4.1 GB
+     - passes in 49 s, latency 5,560 cycles, from the order in which the
+       memory model drew its random readies (see :doc:`known_issues`)

@@ -95,8 +95,8 @@ commits through the RTL and a wrap of the epoch with jobs in flight, about
 that mix traffic, malformed packets, commits, aborts, resets and
 backpressure, two at a time), `make model` (Murphi models), `make synth` and
 `make pnr` (OpenROAD flow), and `make gls` (gate-level checks of the
-netlist of `make synth`, described under Gate-level simulation in
-Implementation).
+netlists of `make synth`: `make gls-reset` and `make gls-top`, described
+under Gate level in Verification).
 
 The tools are those of the machine: Verilator 5.052, slang, Yosys with
 read_slang, SymbiYosys, rumur and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -129,7 +129,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement) | 530,856 cells together (190,505 and 340,351), slack 1,166 and 781 ps | 2,500 ps (no area target is specified) | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (Implementation, section Synthesis of the units) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement) | 1,653,750 cells, 240,864 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make synth` |
-| Gate-level netlist of `make synth` (1,653,750 cells): top single_packet in Verilator, reset from an unknown state in Icarus | single_packet passes, the record and the context write-back equal to the model, latency 5,577 cycles (build 36 minutes, 11.7 GB); the reset check has not run, because the Icarus compile was stopped unfinished at 11.2 GB after 31 minutes (see known issues) | every record equal to the model, every control output known after reset | `make gls` (single_packet by its commands with `GLS_JOBS=6`) |
+| Gate-level netlists of `make synth` (1,653,750 cells): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: not run, the build was killed twice for lack of memory on the shared machine (12.3 GB and 11.4 GB), and it last passed before the testbench change, latency 5,577 cycles (see known issues) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top GLS_JOBS=2`, both run by `make gls` |
 | Top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
@@ -137,8 +137,8 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 
 The 8-core CI figure was taken on the development host with no other job
 running, and the 2-core one on two cores of it shared with other jobs. The misses and their causes are
-listed in Known issues, and the figures of the synthesis runs and the
-gate-level checks in Implementation.
+listed in Known issues, the figures of the synthesis runs in
+Implementation and those of the gate-level checks in Verification.
 
 `make pnr` lays out each unit of up to 40,000 cells whole (ingest, sched,
 wr, cfg). The Jacobi array at N = 8 (about 185,000 cells) and the larger
