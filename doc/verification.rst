@@ -1842,8 +1842,8 @@ valids are given in the same order.
 Reset check of the glue
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The glue of ``sdw_top`` is its reset synchronizer (five cells) and the
-wiring between the units. Its harness is built in the same way on the top's
+The glue of ``sdw_top`` is its reset synchronizer (two flops, two
+inverters and a tie cell) and the wiring between the units. Its harness is built in the same way on the top's
 own netlist, with every unit replaced by a stub that has the ports of the
 unit's netlist and drives 0 on every output. ``rst_n`` is released between
 two clock edges, and the block leaves reset on the second rising edge after
