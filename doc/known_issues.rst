@@ -336,16 +336,19 @@ Implementation
   are 1 from the start where the top holds them low until the first cycle
   after reset has passed. An unknown that crosses two units after reset
   under the top's values is therefore not ruled out.
-- ``make gls-top`` has not passed since the testbench gave each memory
-  channel its own random state, so ``make gls`` as a whole has not passed.
-  Its Verilator build of the whole netlist was started twice with
-  ``GLS_JOBS=2`` and a 13 GB limit when 15 GB of the shared machine were
-  free, and the kernel's out-of-memory handler killed it both times, once
-  other jobs had taken the rest: at 12.3 GB after 18.6 minutes, and at
-  11.4 GB after 19.5 minutes while it wrote the C++ files. The second try
-  skipped the DFG optimizer of Verilator (``-fno-dfg``), which on the jac
-  netlist alone saved 8% of the memory and a fifth of the time. The run
-  before the change, with six build jobs, passed at 11.7 GB.
+- ``make gls-top`` has not passed as a target, so ``make gls`` as a whole
+  has not passed. Its Verilator build of the whole netlist was started
+  twice with ``GLS_JOBS=2`` and a 13 GB limit when 15 GB of the shared
+  machine were free, and both times the kernel's out-of-memory handler
+  killed the Verilator process once other jobs had taken the rest: at
+  12.3 GB after 18.6 minutes, and at 11.4 GB after 19.5 minutes. The second
+  try skipped the DFG optimizer of Verilator (``-fno-dfg``), which on the
+  jac netlist alone saved 8% of the memory and a fifth of the time. It was
+  killed after it had written every C++ file and started their compile,
+  which ran on and linked the testbench 42 minutes after the start. Its
+  two compiler processes held 5.1 to 6.6 GB each when sampled. ``single_packet`` on that
+  binary, run by hand with ``dv/gls/run_gls.py``, passed (see
+  :doc:`verification`, Gate-level results).
 - With the netlists of steer and search inside the RTL, ``single_packet``
   wrote the model's record and context write-back with a latency of 5,560
   cycles, where the RTL run took 5,577. A trace of both runs shows that they
@@ -354,9 +357,9 @@ Implementation
   other times. The memory model drew its write and read readies from one
   random state in two processes of the same edge, whose order differs
   between builds. Each channel, and the IQ source and the register probe of
-  the top-level testbench, now has a state of its own. The gate-level runs
-  were not repeated with the change, so the 5,577 cycles of the other
-  gate-level runs may also have come from the old draw order.
+  the top-level testbench, now has a state of its own. On the whole netlist
+  ``single_packet`` now takes 5,581 cycles, as the RTL run does. The ``make
+  gls-units`` runs were not repeated with the change.
 - The gate-level checks run the netlist before placement with zero-delay
   cells, so they check function, not timing, and they see no clock tree and
   no hold buffers.

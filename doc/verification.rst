@@ -1950,10 +1950,15 @@ state, and they were not repeated.
      - Result
    * - ``make gls-top GLS_JOBS=2``
      - 1,653,750
-     - killed twice by the kernel's out-of-memory handler on the shared
-       machine: at 12.3 GB after 18.6 minutes, and with ``-fno-dfg`` at
-       11.4 GB after 19.5 minutes while writing the C++ files
-     - not run
+     - The Verilator process was killed twice by the kernel's out-of-memory
+       handler on the shared machine, at 12.3 GB after 18.6 minutes, and
+       with ``-fno-dfg`` at 11.4 GB after 19.5 minutes, when it had written
+       the C++ files. The C++ compile of the second try ran on and linked
+       the testbench 42 minutes after the start
+     - The target failed on its build. ``single_packet`` on the binary of
+       the second try (``dv/gls/run_gls.py`` by hand) passes in 189 s: the
+       record and the context write-back equal the model's, latency 5,581
+       cycles as in the RTL run
    * - the commands of ``make gls-top`` by hand with ``GLS_JOBS=6``, before
        the testbench's random states were split
      - 1,653,750
