@@ -163,7 +163,9 @@ GLS_TB := rtl/common/sdw_pkg.sv rtl/common/sdw_cordic_pkg.sv dv/tb/sdw_tb_axi_me
 	dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv
 # Skip the DFG optimizer of Verilator, which on the jac netlist alone took a
 # fifth of the Verilator time and 8% more memory
-GLS_CFLAGS := -fno-dfg -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+GLS_VFLAGS := --cc --exe --main --timing -fno-dfg -Wno-fatal -Wno-lint -Wno-style --quiet \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps --output-split 20000 --output-split-cfuncs 2000
+GLS_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TIME := /usr/bin/time -v
 # Stop a simulator build that grows past GLS_MEMORY GB or runs longer than
 # GLS_TIMEOUT seconds, so it fails instead of starving the other jobs of a
@@ -198,12 +200,12 @@ gls-top:
 	@status=0; \
 	echo "gls: building the top-level testbench on the joined netlist, log in $(GLS_BUILD)/build.log"; \
 	rm -f $(GLS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_BUILD)/obj/top; \
-	$(TIME) $(GLS_LIMIT) verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --quiet \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps -DSDW_CTX_NETLIST \
-	  --output-split 20000 --output-split-cfuncs 2000 -j $(GLS_JOBS) --build-jobs $(GLS_JOBS) \
-	  $(GLS_CFLAGS) $(GLS_TB) $(GLS_SOURCES) --top-module tb_top \
-	  --Mdir $(GLS_BUILD)/obj/top > $(GLS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
-	grep -E "Elapsed|Maximum resident" $(GLS_BUILD)/build.log | sed 's/^\s*/gls: verilator /'; \
+	{ $(TIME) $(GLS_LIMIT) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) -DSDW_CTX_NETLIST \
+	  $(GLS_TB) $(GLS_SOURCES) --top-module tb_top --Mdir $(GLS_BUILD)/obj/top \
+	  && $(TIME) $(GLS_LIMIT) make -s -C $(GLS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
+	  > $(GLS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
+	awk '/Elapsed|Maximum resident/ { step = (++n <= 2) ? "verilator" : "C++ compile"; sub(/^[ \t]*/, ""); \
+	  print "gls: " step " " $$0 }' $(GLS_BUILD)/build.log; \
 	if [ -x $(GLS_BUILD)/obj/top/Vtb_top ]; then \
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
 	    --timeout $(GLS_TIMEOUT) || status=1; \
@@ -229,13 +231,14 @@ gls-units:
 	@status=0; \
 	echo "gls: building the top-level testbench with the netlists of $(GLS_UNITS) in the RTL, log in $(GLS_UNITS_BUILD)/build.log"; \
 	rm -f $(GLS_UNITS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_UNITS_BUILD)/obj/top; \
-	$(TIME) verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style --quiet \
-	  --x-assign unique --x-initial unique --timescale 1ns/1ps $(if $(filter ctx,$(GLS_UNITS)),-DSDW_CTX_NETLIST) \
-	  --output-split 20000 --output-split-cfuncs 2000 -j $(GLS_JOBS) --build-jobs $(GLS_JOBS) \
-	  $(GLS_CFLAGS) $(GLS_RTL) dv/gls/sdw_gls_macros.sv $(addprefix $(GLS_UNITS_BUILD)/sdw_,$(addsuffix _cells.v,$(GLS_UNITS))) \
+	{ $(TIME) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) $(if $(filter ctx,$(GLS_UNITS)),-DSDW_CTX_NETLIST) \
+	  $(GLS_RTL) dv/gls/sdw_gls_macros.sv $(addprefix $(GLS_UNITS_BUILD)/sdw_,$(addsuffix _cells.v,$(GLS_UNITS))) \
 	  dv/tb/sdw_tb_axi_mem.sv dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv --top-module tb_top \
-	  --Mdir $(GLS_UNITS_BUILD)/obj/top > $(GLS_UNITS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
-	grep -E "Elapsed|Maximum resident" $(GLS_UNITS_BUILD)/build.log | sed 's/^\s*/gls: verilator /'; \
+	  --Mdir $(GLS_UNITS_BUILD)/obj/top \
+	  && $(TIME) make -s -C $(GLS_UNITS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
+	  > $(GLS_UNITS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
+	awk '/Elapsed|Maximum resident/ { step = (++n <= 2) ? "verilator" : "C++ compile"; sub(/^[ \t]*/, ""); \
+	  print "gls: " step " " $$0 }' $(GLS_UNITS_BUILD)/build.log; \
 	if [ -x $(GLS_UNITS_BUILD)/obj/top/Vtb_top ]; then \
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_UNITS_BUILD) --case single_packet --seed-name nominal \
 	    --design "the netlists of $(GLS_UNITS) in the RTL of sdw_top" || status=1; \

@@ -522,6 +522,13 @@ build that outgrows the machine fails rather than starving other jobs.
 logs under ``build/gls``. ``GLS_JOBS`` (2) sets both the reset checks run at
 once and the jobs of the Verilator build.
 
+The testbench on a netlist is built in two steps, Verilator and then the C++
+compile, so that the Verilator process has ended before the compilers
+start. On the whole netlist Verilator held 11.4 GB until its end, and the
+two compilers of the largest files took 5.1 to 6.6 GB each. Verilator's own
+``--binary`` build keeps the Verilator process while it compiles, and so
+needs both at once.
+
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
 a smaller build than the whole netlist for checking one unit's netlist, and

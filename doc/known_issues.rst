@@ -346,9 +346,12 @@ Implementation
   jac netlist alone saved 8% of the memory and a fifth of the time. It was
   killed after it had written every C++ file and started their compile,
   which ran on and linked the testbench 42 minutes after the start. Its
-  two compiler processes held 5.1 to 6.6 GB each when sampled. ``single_packet`` on that
-  binary, run by hand with ``dv/gls/run_gls.py``, passed (see
-  :doc:`verification`, Gate-level results).
+  two compiler processes held 5.1 to 6.6 GB each when sampled.
+  ``single_packet`` on that binary, run by hand with ``dv/gls/run_gls.py``,
+  passed (see :doc:`verification`, Gate-level results). The target now runs
+  Verilator and the C++ compile as two steps, so that the two never hold
+  memory at once, and it has not been run on the whole netlist since that
+  change.
 - With the netlists of steer and search inside the RTL, ``single_packet``
   wrote the model's record and context write-back with a latency of 5,560
   cycles, where the RTL run took 5,577. A trace of both runs shows that they

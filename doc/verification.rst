@@ -1937,9 +1937,10 @@ load of the machine.
 
 Each run took at most 18 s (jac) and 0.93 GB.
 
-The ``single_packet`` runs on netlists are below. Apart from the first row,
-they were made before the testbench gave each memory channel its own random
-state, and they were not repeated.
+The ``single_packet`` runs on netlists are below. The second row and the
+rows of ``ingest drift cov rvt ctx`` and ``steer search`` were made before
+the testbench gave each memory channel its own random state, and they were
+not repeated.
 
 .. list-table::
    :header-rows: 1
@@ -1968,10 +1969,11 @@ state, and they were not repeated.
      - 570,258
      - 32 minutes, 4.3 GB
      - passes in 68 s, latency 5,577 cycles as in the RTL run
-   * - ``make gls-units GLS_UNITS="order sched cfg wr"``
+   * - ``make gls-units GLS_UNITS="order sched cfg wr"``, after the change
+       and with the build in two steps
      - 91,205
-     - 4 minutes, 0.8 GB
-     - passes in 11 s, latency 5,577 cycles
+     - 45 s and 0.77 GB in Verilator, 34 s and 0.75 GB in the C++ compile
+     - passes in 5 s, latency 5,581 cycles as in the RTL run
    * - ``make gls-units GLS_UNITS="steer search"``
      - 530,856
      - 16 minutes, 4.1 GB
