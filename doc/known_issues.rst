@@ -336,22 +336,14 @@ Implementation
   are 1 from the start where the top holds them low until the first cycle
   after reset has passed. An unknown that crosses two units after reset
   under the top's values is therefore not ruled out.
-- ``make gls-top`` has not passed as a target, so ``make gls`` as a whole
-  has not passed. Its Verilator build of the whole netlist was started
-  twice with ``GLS_JOBS=2`` and a 13 GB limit when 15 GB of the shared
-  machine were free, and both times the kernel's out-of-memory handler
-  killed the Verilator process once other jobs had taken the rest: at
-  12.3 GB after 18.6 minutes, and at 11.4 GB after 19.5 minutes. The second
-  try skipped the DFG optimizer of Verilator (``-fno-dfg``), which on the
-  jac netlist alone saved 8% of the memory and a fifth of the time. It was
-  killed after it had written every C++ file and started their compile,
-  which ran on and linked the testbench 42 minutes after the start. Its
-  two compiler processes held 5.1 to 6.6 GB each when sampled.
-  ``single_packet`` on that binary, run by hand with ``dv/gls/run_gls.py``,
-  passed (see :doc:`verification`, Gate-level results). The target now runs
-  Verilator and the C++ compile as two steps, so that the two never hold
-  memory at once, and it has not been run on the whole netlist since that
-  change.
+- The Verilator build of the whole netlist for ``make gls-top`` was killed
+  twice by the kernel's out-of-memory handler on the shared machine (at
+  12.3 GB and 11.4 GB), because Verilator's own build kept the Verilator
+  process while the compilers ran. The target now builds in two steps, and
+  so it passed in 46 minutes with ``GLS_JOBS=2``, at most 11.4 GB at once.
+  ``make gls`` was not run as one command: its two halves, ``make
+  gls-reset`` and ``make gls-top``, passed in separate runs on the same
+  netlists.
 - With the netlists of steer and search inside the RTL, ``single_packet``
   wrote the model's record and context write-back with a latency of 5,560
   cycles, where the RTL run took 5,577. A trace of both runs shows that they

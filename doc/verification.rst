@@ -1937,7 +1937,7 @@ load of the machine.
 
 Each run took at most 18 s (jac) and 0.93 GB.
 
-The ``single_packet`` runs on netlists are below. The second row and the
+The ``single_packet`` runs on netlists are below. The third row and the
 rows of ``ingest drift cov rvt ctx`` and ``steer search`` were made before
 the testbench gave each memory channel its own random state, and they were
 not repeated.
@@ -1949,7 +1949,13 @@ not repeated.
      - Netlist cells
      - Build (Verilator)
      - Result
-   * - ``make gls-top GLS_JOBS=2``
+   * - ``make gls-top GLS_JOBS=2``, build in two steps
+     - 1,653,750
+     - 16.1 minutes and 11.4 GB in Verilator, 26.2 minutes and 7.3 GB in the
+       C++ compile
+     - passes in 235 s: the record and the context write-back equal the
+       model's, latency 5,581 cycles as in the RTL run; 46 minutes in all
+   * - ``make gls-top GLS_JOBS=2``, earlier tries with Verilator's own build
      - 1,653,750
      - The Verilator process was killed twice by the kernel's out-of-memory
        handler on the shared machine, at 12.3 GB after 18.6 minutes, and
