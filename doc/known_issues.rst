@@ -423,17 +423,26 @@ Implementation
   were made before the zoom 1 elevation factor was added to search, and
   they have not been run again with it. Only search and ``search_zoom``
   were synthesized again with the factor.
-- ``make gls`` has not passed as a whole, because its reset check in Icarus
-  has not run. The Icarus compile of the whole netlist (1,653,750 cells) was
-  stopped unfinished after 31 minutes at 11.2 GB on the shared machine. So
-  no check has shown that every control output is known after a reset from
-  an unknown state. The other half of the target, ``single_packet`` in
-  Verilator on the whole netlist, jac included, passed with the record and
-  the context write-back equal to the model's. It was run with the
-  target's commands, six build jobs and a 13 GB limit, because the Icarus
-  step comes first in the target, and with the testbench before its random
-  states were split. ``GLS_MEMORY`` is now 14 GB, since the build peaked at
-  11.7 GB, and ``make gls`` itself was not run again.
+- The reset check of ``make gls`` runs on each unit netlist and on the glue,
+  not on the whole joined netlist started from X, because the Icarus compile
+  of the whole netlist (1,653,750 cells) was stopped unfinished after 31
+  minutes at 11.2 GB on the shared machine. The second run of each harness
+  makes the payload inputs unknown, as the neighbours leave them after
+  reset, and every valid and event is shown to stay 0, which is what the
+  neighbours see. The other inputs are held at fixed idle values, though. The job
+  table, the controls of cfg and sched and the ring settings are 0 in the
+  harness where the top gives them their own reset values, and the readies
+  are 1 from the start where the top holds them low until the first cycle
+  after reset has passed. An unknown that crosses two units after reset
+  under the top's values is therefore not ruled out.
+- The Verilator build of the whole netlist for ``make gls-top`` was killed
+  twice by the kernel's out-of-memory handler on the shared machine (at
+  12.3 GB and 11.4 GB), because Verilator's own build kept the Verilator
+  process while the compilers ran. The target now builds in two steps, and
+  so it passed in 46 minutes with ``GLS_JOBS=2``, at most 11.4 GB at once.
+  ``make gls`` was not run as one command: its two halves, ``make
+  gls-reset`` and ``make gls-top``, passed in separate runs on the same
+  netlists.
 - With the netlists of steer and search inside the RTL, ``single_packet``
   wrote the model's record and context write-back with a latency of 5,560
   cycles, where the RTL run took 5,577. A trace of both runs shows that they
@@ -442,18 +451,18 @@ Implementation
   other times. The memory model drew its write and read readies from one
   random state in two processes of the same edge, whose order differs
   between builds. Each channel, and the IQ source and the register probe of
-  the top-level testbench, now has a state of its own. The gate-level runs
-  were not repeated with the change, so the 5,577 cycles of the other
-  gate-level runs may also have come from the old draw order.
+  the top-level testbench, now has a state of its own. On the whole netlist
+  ``single_packet`` now takes 5,581 cycles, as the RTL run does. The ``make
+  gls-units`` runs were not repeated with the change.
 - The gate-level checks run the netlist before placement with zero-delay
   cells, so they check function, not timing, and they see no clock tree and
   no hold buffers.
 - The bound checkers and cover checkers of ``rtl/sdw_check.f`` bind to RTL
   names, so no assertion of them runs on a netlist.
-- The reset check of ``make gls`` does not require ``pslverr``,
-  ``m_axi_wlast`` or ``irq`` to be known while reset is asserted, because the
-  interface specification sets their value only through the reset values of
-  the registers. It reports them when they are unknown there.
+- The reset check requires every output to be known from the first cycle
+  after reset. While reset is asserted it checks only the outputs that the
+  specification holds low and counts the other unknown outputs without
+  failing, because the specification sets no value for them there.
 - The cell generator models a flop whose clear and preset are both active
   as keeping the value of both when one of them is released, where Liberty
   gives the value of the one still active. Every flop with both inputs in
