@@ -476,10 +476,14 @@ Implementation
   on a path from a flop to an output port (Implementation, section Clock
   trees over the budget). A second layout of ``order_count`` at 60%
   utilization brought its tree to 176.3 ps with the same three levels, and
-  timed at 177 ps it fails hold at BC by 2.8 ps. ``ctx_lookup`` was not
-  laid out a second time (its first layout took 108 minutes). Of the blocks
-  inside the
-  budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr 15 ps
+  timed at 177 ps it fails hold at BC by 2.8 ps. A second layout of
+  ``ctx_lookup`` with clock-tree clusters of at most 40 sinks within 60 um
+  and BUFx12f and BUFx8 clock buffers (``CTS_CLUSTER_SIZE``,
+  ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST`` on the command line) brought
+  its tree to 219.1 ps, still over the budget, with 183.3 ps of setup slack
+  at WC and 17.5 ps of hold slack at BC against the 150 ps budget. It was
+  not timed again at its own figure, and ``syn/config.mk`` keeps the first
+  layout's settings. Of the blocks inside the budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr 15 ps
   and the diagonal PE 19 ps. The top-level tree must balance every block to
   one budget, so a larger budget for these blocks means that every block
   must be timed again.

@@ -1649,9 +1649,8 @@ Latency and throughput
 Latency is counted from the accepted TLAST of a packet to the write response
 of its record, at 8 sweeps and with the memory ready 80% of the time. The
 figures are those of the current design with one azimuth pair a cycle in the
-search. The three top cases and the 500-packet run were measured after the
-memory model's write and read channels got random states of their own, and
-the 2,000-packet run before. The means of the 2,000-packet and 500-packet runs were not recorded.
+search. Every row was measured after the memory model's write and read
+channels got random states of their own.
 
 .. list-table::
    :header-rows: 1
@@ -1670,11 +1669,11 @@ the 2,000-packet run before. The means of the 2,000-packet and 500-packet runs w
      - 14,000
    * - 2,000 single-source packets back to back (``make use-case-1-rtl
        COUNT=2000``)
-     - 13,563 at most
+     - 13,564 at most, 11,579 mean
      - 14,000
    * - 500 packets of two coherent paths back to back (``make
        use-case-4-rtl``)
-     - 13,574 at most
+     - 13,574 at most, 11,162 mean
      - 14,000
 
 The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the

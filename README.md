@@ -115,7 +115,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
-| Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% within 0.25 degree, latency 13,563 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
+| Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% (1,961) within 0.25 degree of MUSIC's lowest local minimum, latency 13,564 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
 | Randomized stress, 200 seeds of about 100 packets mixing malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,116 records and 8,553 context write-backs equal to the model, 345 records dropped, every interrupt count as expected, 264,329 register probe reads, no hang. 10,946 records timed at 13,752 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
