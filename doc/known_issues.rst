@@ -9,16 +9,16 @@ Accuracy
 --------
 
 - Use case 4 meets its 90% target by 5 packets. With the zoom 1 elevation
-  factor of smoothing jobs of two or more sources (search specification, section Zooms) 455 of 500
-  packets (91.0%) have both paths within 1 degree of MUSIC, in the bit-true
-  model (``make use-case-4``) and through the RTL (``make use-case-4-rtl``,
-  every source count and ranked peak equal to the model). Of the 45 misses,
-  17 are coherence errors (next line) and 28 are solved with a path more than
-  1 degree off. The search specification (section Choice of the zoom rule)
-  gives the cause of every miss. Most have a MUSIC peak more than 75 degrees from the zenith,
-  where the cost is flat in elevation, or a second path whose valley merges
-  with the first on the 3 degree grid, so that no coarse minimum lies near
-  it.
+  factor of smoothing jobs of two or more sources (search specification,
+  section Zooms) 455 of 500 packets (91.0%) have both paths within 1 degree of
+  MUSIC, in the bit-true model (``make use-case-4``) and through the RTL
+  (``make use-case-4-rtl``, every source count and ranked peak equal to the
+  model). Of the 45 misses, 17 are coherence errors (next line) and 28 are
+  solved with a path more than 1 degree off. The search specification (section
+  Choice of the zoom rule) gives the cause of every miss. Most have a MUSIC
+  peak more than 75 degrees from the zenith, where the cost is flat in
+  elevation, or a second path whose valley merges with the first on the 3
+  degree grid, so that no coarse minimum lies near it.
 - The zoom 1 elevation factor loses paths that zoom 1 with k = 1 finds. Near
   the horizon the floor of two merged valleys slants across the azimuth
   columns of the first window, so zoom 1 can end inside its first window on
@@ -188,16 +188,11 @@ Verification
   ``make coverage`` runs on one core for the whole run, because the core
   shares are fixed when each target starts, and the other core is idle
   after ``make mutants`` (16.3 minutes) and the short targets end.
-- The coverage figures and the 8-core CI time (7.3 minutes, 272 passed) were
-  measured with the 221 cases then in ``dv/tests.list``. The list now holds
-  230 cases, and neither figure has been measured on it.
-- The last full ``make mutants JOBS=3`` took 36 minutes on the shared host
-  at a load of about 25, and the build of the control-plane copy alone took
-  as long. In the two-core CI run the stage took 16.3 minutes. It does not
-  fit its 10 minutes (Verification, section Mutants), and its time on an
-  idle host was not measured. No full run
-  has been made since M27 got its test and M20 and M26 their waivers. Those
-  rows and M33 were run alone.
+- The mutant stage took 2.2 minutes in the 8-core CI run (full table, 26
+  killed and 4 waived with their proofs), but 16.3 minutes in the two-core
+  run and 36 minutes once on the shared host at a load of about 25, so it
+  does not always fit the 10 minutes that Verification (section Mutants)
+  gives it.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to

@@ -1341,11 +1341,8 @@ stage takes on a job.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage``, run by ``.ci/run`` on 8 cores in a fresh clone, passed 220
-of the 221 cases then listed, the other being ``iq_throughput``, then a known
-failure, and gave the figures below. It has not been run again since.
-``dv/tests.list`` now holds 230 cases, ``no_source_reset`` among them, and
-``iq_throughput`` has been given the drift hold rule.
+``make coverage``, run by ``.ci/run`` on 8 cores in a fresh clone, passed
+all 230 cases of ``dv/tests.list`` and gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -1354,13 +1351,13 @@ failure, and gave the figures below. It has not been run again since.
      - Result
      - Target
    * - Line points of ``rtl/``
-     - 1,594 of 1,656 (96.3%)
+     - 1,599 of 1,661 (96.3%)
      - 90%
    * - Branch points of ``rtl/``
-     - 1,663 of 1,742 (95.5%)
+     - 1,672 of 1,752 (95.4%)
      - 90%
    * - Cover points
-     - 43 of 43 hit
+     - 46 of 46 hit
      - every point
 
 Most of the line points that are not hit are the constant functions of
@@ -2027,18 +2024,14 @@ not finish partitioning in 12 minutes, and M09 was not run.
      - killed
 
 In all, 26 of the 30 mutants are killed and 4 are waived, each with its
-proof, and none is listed as a survivor. The last full ``make mutants JOBS=3``
-passed with 25 killed, M09 and M13 waived and M20, M26 and M27 listed, before
-M27 got its top-level test and M20 and M26 their waivers. The rows changed
-since were run alone, as described below. The full run took 36 minutes on
-the shared host at a load of about 25, and the
-control-plane copy took 36 of them to build, because its testbench compiles
-to one very large C++ file. That build is given as about 12 minutes on an
-idle host, which was not measured here, so the stage does not yet fit its 10
-minutes.
+proof, and none is listed as a survivor. That is the result of the full
+``make mutants`` in the 8-core CI run in a fresh clone, where the stage took
+2.2 minutes. An earlier full run took 36 minutes on the shared host at a load
+of about 25, because the control-plane copy compiles to one very large C++
+file, and in the two-core CI run the stage took 16.3 minutes, so the stage
+fits its 10 minutes only on a host with cores to spare.
 
-M33 took the place of M03, whose line is gone, after that run. It was run
-alone (``dv/mutants/run_mutants.py --only M33``) and killed.
+M33 took the place of M03, whose line is gone, and is killed.
 
 M20 was run again alone (``dv/mutants/run_mutants.py --only M20``) against
 ``search tied_minima`` and then ``search tied_coarse_minima``, and survived

@@ -123,12 +123,12 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC | 90% | `make use-case-4` |
 | Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree, latency 13,574 cycles max | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 cycles refused inside each of packets 2 to 4 (501 in all), each packet starting one cycle after the last beat before it | refusals only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
-| Coverage of `rtl/` over the 221 cases then in `dv/tests.list` (230 now, not measured again) | lines 96.3%, branches 95.5%, all 43 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
-| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof, two waivers over the limit as the requirements word it (see known issues). The last full run had M20, M26 and M27 as survivors, and those three rows and M33, which replaced M03, were run alone since | every fault killed, at most two waived | `make mutants` (rows alone with `dv/mutants/run_mutants.py --only`) |
+| Coverage of `rtl/` over the 230 cases of `dv/tests.list` | lines 96.3%, branches 95.4%, all 46 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof, two waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, with the 221 cases then in `dv/tests.list` | 7.3 minutes, 272 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the loaded shared host, fresh clone, empty HOME, before the three stress cases | 49.9 minutes (coverage on one core 49.9, mutants on the other 16.3) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 230 cases | 3.9 minutes, 284 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 2 cores of the loaded shared host, fresh clone, empty HOME, with the 221 cases then in `dv/tests.list` | 49.9 minutes (coverage on one core 49.9, mutants on the other 16.3); not measured again with the 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement), search with the zoom 1 elevation factor | 530,193 cells together (190,505 and 339,688), slack 1,166 and 781 ps | 2,500 ps (no area target is specified) | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (Implementation, section Synthesis of the units) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), before the zoom 1 elevation factor | 1,653,750 cells, 240,864 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make synth` |
