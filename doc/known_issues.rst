@@ -180,18 +180,17 @@ Verification
   ``make stress SEEDS=200``). The epoch of a record still decides its flip
   count, but the check that a flip waited for the TLAST of every open packet
   then uses the later bound and can miss a flip a few cycles early.
-- The two-core CI time (49.9 minutes, ``taskset -c 6,7 bash .ci/run`` in a
-  fresh clone with an empty HOME, 269 passed and 0 failed) was measured on
-  the shared 8-core host at a load of 11 to 18, so the two pinned cores were
-  shared with other jobs, and before the three ``top stress`` cases were
-  added (23 to 32 seconds each without coverage). On two cores
-  ``make coverage`` runs on one core for the whole run, because the core
-  shares are fixed when each target starts, and the other core is idle
-  after ``make mutants`` (16.3 minutes) and the short targets end.
-- The mutant stage took 2.2 minutes in the 8-core CI run (full table, 26
-  killed and 4 waived with their proofs), but 16.3 minutes in the two-core
-  run and 36 minutes once on the shared host at a load of about 25, so it
-  does not always fit the 10 minutes that Verification (section Mutants)
+- The two-core CI time (13.7 minutes, ``taskset -c 6,7 bash .ci/run`` in a
+  fresh clone with an empty HOME, 284 passed and 0 failed) was measured on
+  two cores of the 8-core host while its other cores were idle. On a loaded
+  host it took 49.9 minutes earlier (with 269 cases). On two cores ``make
+  coverage`` runs on one core for the whole run, because the core shares are
+  fixed when each target starts, and the other core is idle after ``make
+  mutants`` and the short targets end.
+- The mutant stage took 2.5 minutes in the 8-core CI run and 5.8 minutes on
+  one core of the two-core run (full table, 26 killed and 4 waived with their
+  proofs), but 36 minutes once on the shared host at a load of about 25, so
+  it does not always fit the 10 minutes that Verification (section Mutants)
   gives it.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not

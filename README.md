@@ -127,8 +127,8 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof, two waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, 230 cases | 3.9 minutes, 284 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the loaded shared host, fresh clone, empty HOME, with the 221 cases then in `dv/tests.list` | 49.9 minutes (coverage on one core 49.9, mutants on the other 16.3); not measured again with the 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 230 cases | 4.3 minutes, 284 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement), search with the zoom 1 elevation factor | 530,193 cells together (190,505 and 339,688), slack 1,166 and 781 ps | 2,500 ps (no area target is specified) | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (Implementation, section Synthesis of the units) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), before the zoom 1 elevation factor | 1,653,750 cells, 240,864 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make synth` |
@@ -139,7 +139,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 15 blocks with the budgeted 150 ps. Least setup slack 223.5 ps (tag lookup of ctx, WC), least hold slack 6.3 ps (sched, BC). Clock insertion delay inside 150 ps in 12 blocks and over it in the source count of order (184.8 ps), the tag lookup of ctx (238.0 ps) and cfg (267.3 ps), which fail hold at BC by 7.1, 10.7 and 43.1 ps when timed with those latencies | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS=<block>` for each block (Implementation, section Place and route) |
 
 The 8-core CI figure was taken on the development host with no other job
-running, and the 2-core one on two cores of it shared with other jobs. The misses and their causes are
+running, and the 2-core one on two of its cores with the others idle. The misses and their causes are
 listed in Known issues, the figures of the synthesis runs in
 Implementation and those of the gate-level checks in Verification.
 
