@@ -17,6 +17,13 @@ package sdw_pkg;
   localparam int unsigned SUB_CENTRE = 4;
   localparam int unsigned N_SUBARRAYS = 4;
 
+  // Dual-polarized banks: two feeds an element, reached as 32 ports
+  localparam int unsigned N_POL = 2;
+  localparam int unsigned N_PORT = N_POL * N_ELEM;
+  localparam int unsigned PORT_W = $clog2(N_PORT);
+  localparam int unsigned SWEEP_SINGLE = N_ELEM;
+  localparam int unsigned SWEEP_DUAL = N_PORT;
+
   // IQ stream
   localparam int unsigned IQ_W = 16;
   localparam int unsigned TDATA_W = 2 * IQ_W;
@@ -86,7 +93,8 @@ package sdw_pkg;
   localparam int unsigned SCALE_FRAC = 14;
   localparam int unsigned CAL_W = 16;
   localparam int unsigned CAL_FRAC = 14;
-  localparam int unsigned CAL_ENTRIES = N_CHAN * N_ELEM;
+  localparam int unsigned CAL_POL_ENTRIES = N_CHAN * N_ELEM;
+  localparam int unsigned CAL_ENTRIES = N_POL * CAL_POL_ENTRIES;
   localparam int unsigned CAL_ADDR_W = $clog2(CAL_ENTRIES);
   localparam int unsigned CAL_RD_LAT = 2;
   localparam int unsigned SWEEP_W = 4;
@@ -192,12 +200,23 @@ package sdw_pkg;
   localparam int unsigned IMG_CAL_OFS = 'h100;
   localparam int unsigned IMG_BYTES = 'h1100;
   localparam int unsigned IMG_BEATS = IMG_BYTES / (AXI_DATA_W / 8);
+  localparam int unsigned IMG_CAL1_OFS = 'h1100;
+  localparam int unsigned IMG_DUAL_BYTES = 'h2100;
+  localparam int unsigned IMG_DUAL_BEATS = IMG_DUAL_BYTES / (AXI_DATA_W / 8);
   localparam int unsigned IMG_SMOOTH_BIT = 24;
+  localparam int unsigned IMG_DUAL_BIT = 25;
+  localparam int unsigned IMG_MAP_POL_BIT = 4;
+
+  // Register values
+  localparam logic [APB_DATA_W-1:0] SDW_ID = 32'h5344_5741;
+  localparam logic [APB_DATA_W-1:0] SDW_VERSION = 32'h0001_0001;
 
   // Record beat 0 flags
   localparam int unsigned REC_CTX_RESTART_BIT = 29;
   localparam int unsigned REC_CTX_WRITTEN_BIT = 30;
   localparam int unsigned REC_CTX_LOOKUP_BIT = 60;
+  localparam int unsigned REC_DUAL_BIT = 61;
+  localparam int unsigned REC_REF_OUTSIDE_BIT = 62;
 
   // Job identity carried beside every payload
   typedef struct packed {
@@ -254,6 +273,8 @@ package sdw_pkg;
     logic [SNAP_W-1:0]         n_snap;
     logic [COUNT_W-1:0]        count;
     logic signed [PHASE_W-1:0] offset_step;
+    logic                      dual;
+    logic                      ref_outside;
   } sdw_job_stat_t;
 
   // Switching map entry
@@ -276,6 +297,12 @@ package sdw_pkg;
     logic [N_CHAN-1:0][SCALE_W-1:0] scale;
   } sdw_bank_tab_t;
 
+  // Per-bank polarization tables, seen only by the units that handle ports
+  typedef struct packed {
+    logic             dual;
+    logic [N_ANT-1:0] pol;
+  } sdw_bank_dual_t;
+
   // Ingest to drift: one sample or an end-of-packet marker
   typedef struct packed {
     sdw_job_tag_t           tag;
@@ -284,6 +311,7 @@ package sdw_pkg;
     logic [SNAP_W-1:0]      n_snap;
     logic                   ref_smp;
     logic [SW_IDX_W-1:0]    index;
+    logic                   pol;
     logic [ELEM_W-1:0]      elem;
     logic signed [IQ_W-1:0] q;
     logic signed [IQ_W-1:0] i;
@@ -295,6 +323,7 @@ package sdw_pkg;
     logic                   eop;
     sdw_status_e            err;
     logic [SNAP_W-1:0]      n_snap;
+    logic                   pol;
     logic [ELEM_W-1:0]      elem;
     logic signed [IQ_W-1:0] q;
     logic signed [IQ_W-1:0] i;
@@ -450,6 +479,7 @@ package sdw_pkg;
   typedef struct packed {
     logic [JOB_W-1:0]          slot;
     logic signed [PHASE_W-1:0] offset_step;
+    logic                      ref_outside;
   } sdw_drift_evt_t;
 
   typedef struct packed {
@@ -496,6 +526,7 @@ package sdw_pkg;
     logic               hold;
     logic               bank_valid;
     logic               bank;
+    logic               dual;
     logic [EPOCH_W-1:0] epoch;
     sdw_job_param_t     param;
   } sdw_ctrl_t;

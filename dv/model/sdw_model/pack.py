@@ -142,20 +142,22 @@ STRUCTS = {
         _f("hdr", "sdw_hdr_t")],
     "sdw_job_stat_t": [
         _f("state", "sdw_job_state_e"), _f("status", "sdw_status_e"), _f("ctx_restart", 1), _f("ctx_written", 1),
-        _f("ctx_lookup", 1), _f("n_snap", P["SNAP_W"]), _f("count", P["COUNT_W"]), _f("offset_step", P["PHASE_W"], signed=True)],
+        _f("ctx_lookup", 1), _f("n_snap", P["SNAP_W"]), _f("count", P["COUNT_W"]), _f("offset_step", P["PHASE_W"], signed=True),
+        _f("dual", 1), _f("ref_outside", 1)],
     "sdw_map_entry_t": [_f("valid", 1), _f("elem", P["ELEM_W"])],
     "sdw_bank_tab_t": [
         _f("sweeps", P["SWEEP_W"]), _f("el_steps", P["EL_STEP_W"]), _f("smooth", 1), _f("ref_ant", P["ANT_W"]),
         _f("map", "sdw_map_entry_t", [P["N_ANT"]]), _f("pos_x", P["POS_W"], [P["N_HALF"]], True),
         _f("pos_y", P["POS_W"], [P["N_HALF"]], True), _f("sub_x", P["POS_W"], [P["SUB_HALF"]], True),
         _f("sub_y", P["POS_W"], [P["SUB_HALF"]], True), _f("scale", P["SCALE_W"], [P["N_CHAN"]])],
+    "sdw_bank_dual_t": [_f("dual", 1), _f("pol", 1, [P["N_ANT"]])],
     "sdw_ing_smp_t": [
         _f("tag", "sdw_job_tag_t"), _f("eop", 1), _f("err", "sdw_status_e"), _f("n_snap", P["SNAP_W"]),
-        _f("ref_smp", 1), _f("index", P["SW_IDX_W"]), _f("elem", P["ELEM_W"]), _f("q", P["IQ_W"], signed=True),
+        _f("ref_smp", 1), _f("index", P["SW_IDX_W"]), _f("pol", 1), _f("elem", P["ELEM_W"]), _f("q", P["IQ_W"], signed=True),
         _f("i", P["IQ_W"], signed=True)],
     "sdw_cal_smp_t": [
         _f("tag", "sdw_job_tag_t"), _f("eop", 1), _f("err", "sdw_status_e"), _f("n_snap", P["SNAP_W"]),
-        _f("elem", P["ELEM_W"]), _f("q", P["IQ_W"], signed=True), _f("i", P["IQ_W"], signed=True)],
+        _f("pol", 1), _f("elem", P["ELEM_W"]), _f("q", P["IQ_W"], signed=True), _f("i", P["IQ_W"], signed=True)],
     "sdw_cov_beat_t": [
         _f("tag", "sdw_job_tag_t"), _f("beat", P["MAT_BEAT_W"]), _f("last", 1),
         _f("exponent", P["EXP_W"], signed=True), _f("n_snap", P["SNAP_W"]),
@@ -185,7 +187,7 @@ STRUCTS = {
     "sdw_cal_req_t": [_f("bank", 1), _f("addr", P["CAL_ADDR_W"])],
     "sdw_cal_coef_t": [_f("q", P["CAL_W"], signed=True), _f("i", P["CAL_W"], signed=True)],
     "sdw_hdr_evt_t": [_f("slot", P["JOB_W"]), _f("hdr", "sdw_hdr_t")],
-    "sdw_drift_evt_t": [_f("slot", P["JOB_W"]), _f("offset_step", P["PHASE_W"], signed=True)],
+    "sdw_drift_evt_t": [_f("slot", P["JOB_W"]), _f("offset_step", P["PHASE_W"], signed=True), _f("ref_outside", 1)],
     "sdw_end_evt_t": [_f("slot", P["JOB_W"]), _f("status", "sdw_status_e"), _f("n_snap", P["SNAP_W"])],
     "sdw_ctx_evt_t": [
         _f("slot", P["JOB_W"]), _f("kind", "sdw_ctx_evt_kind_e"), _f("restart", 1), _f("solve_job", 1),
@@ -198,7 +200,7 @@ STRUCTS = {
         _f("drops", P["RING_W"]), _f("write_err", 1)],
     "sdw_ctrl_t": [
         _f("enable", 1), _f("drain", 1), _f("abort_pulse", 1), _f("hold", 1), _f("bank_valid", 1), _f("bank", 1),
-        _f("epoch", P["EPOCH_W"]), _f("param", "sdw_job_param_t")],
+        _f("dual", 1), _f("epoch", P["EPOCH_W"]), _f("param", "sdw_job_param_t")],
     "sdw_sched_stat_t": [
         _f("accepting", 1), _f("drained", 1), _f("stopped", 1), _f("pkt_open", 1), _f("jobs", P["JOB_W"] + 1),
         _f("bank_busy", P["N_BANKS"]), _f("granted", 1), _f("retired", 1), _f("retired_err", 1)],
