@@ -92,6 +92,7 @@ module sdw_top
   sdw_ctrl_t                         cfg_sched_ctrl;
   sdw_sched_stat_t                   sched_cfg_stat;
   sdw_bank_tab_t   [    N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_dual_t  [    N_BANKS-1:0] cfg_all_dual;
   logic                              drift_cfg_cal_valid;
   sdw_cal_req_t                      drift_cfg_cal_req;
   sdw_cal_coef_t                     cfg_drift_cal_coef;
@@ -164,6 +165,7 @@ module sdw_top
       .ingest_sched_close_valid(ingest_sched_close_valid),
       .ingest_sched_close_slot (ingest_sched_close_slot),
       .cfg_all_tab             (cfg_all_tab),
+      .cfg_all_dual            (cfg_all_dual),
       .ingest_drift_valid      (ingest_drift_valid),
       .drift_ingest_ready      (drift_ingest_ready),
       .ingest_drift_smp        (ingest_drift_smp)
@@ -178,6 +180,7 @@ module sdw_top
       .drift_ingest_ready   (drift_ingest_ready),
       .ingest_drift_smp     (ingest_drift_smp),
       .sched_all_desc       (sched_all_desc),
+      .cfg_all_dual         (cfg_all_dual),
       .drift_cfg_cal_valid  (drift_cfg_cal_valid),
       .drift_cfg_cal_req    (drift_cfg_cal_req),
       .cfg_drift_cal_coef   (cfg_drift_cal_coef),
@@ -367,6 +370,7 @@ module sdw_top
       .cfg_sched_ctrl     (cfg_sched_ctrl),
       .sched_cfg_stat     (sched_cfg_stat),
       .cfg_all_tab        (cfg_all_tab),
+      .cfg_all_dual       (cfg_all_dual),
       .drift_cfg_cal_valid(drift_cfg_cal_valid),
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef),
