@@ -2,8 +2,13 @@
 """Accuracy of the drift step estimate, in floating point"""
 
 import argparse
+import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))),
+                                "model"))
 
 TONE = 0.25
 OFFSET = 0.15
@@ -201,6 +206,36 @@ def population(generator, case, p0, trials, limit_share=0.25, coherence_min=0.5,
     return result
 
 
+def model_wrong_rate(case, p0, step, ref, sw, amplitude=8000.0):
+    """Wrong-turn rate of the bit-true drift model on the same packets."""
+    from sdw_model import drift, pack
+
+    status_ok = pack.STATUS["ST_OK"]
+    period = case.period
+    ref_port = (1 if p0 >= 16 else 0, p0 % 16) if case.dual else (0, p0)
+    ports = [(n // 16, n % 16) if case.dual else (0, n) for n in range(period)]
+    ports[p0], ports[ref_port[0] * 16 + ref_port[1]] = ref_port, ports[p0]
+    snaps = 2 * case.sweeps if case.dual else case.sweeps
+    desc = {"bank": 0, "param": {"power_min": 0, "offset_max": 0x7FFF, "coherence_min": 0},
+            "hdr": {"slot_2us": int(case.slot_us == 2), "channel": 0}}
+    wrong = 0
+    for index in range(len(step)):
+        beats = []
+        for value in ref[index] * amplitude:
+            beats.append({"tag": {"slot": 0, "seq": 0}, "eop": 0, "err": status_ok, "n_snap": snaps, "ref_smp": 1,
+                          "pol": ref_port[0], "elem": ref_port[1], "i": int(round(value.real)),
+                          "q": int(round(value.imag))})
+        for n, value in enumerate(sw[index] * amplitude):
+            pol, elem = ports[n % period]
+            beats.append({"tag": {"slot": 0, "seq": 0}, "eop": 0, "err": status_ok, "n_snap": snaps, "ref_smp": 0,
+                          "pol": pol, "elem": elem, "i": int(round(value.real)), "q": int(round(value.imag))})
+        beats.append({"tag": {"slot": 0, "seq": 0}, "eop": 1, "err": status_ok, "n_snap": snaps, "ref_smp": 0,
+                      "pol": 0, "elem": 0, "i": 0, "q": 0})
+        _, event, _, _ = drift.process(beats, desc, lambda address: (1 << 14, 0), dual=case.dual)
+        wrong += abs(event["offset_step"] / 65536.0 - step[index]) * case.ls >= 0.5
+    return 100.0 * wrong / len(step)
+
+
 def print_rates(generator, case, trials, snrs, **options):
     """Wrong-turn rate of every p0 at each SNR."""
     table = {}
@@ -217,7 +252,7 @@ def main():
     parser.add_argument("--trials", type=int, default=10000)
     parser.add_argument("--limit", type=float, default=1.0, help="wrong-turn limit at 10 dB of a band, in percent")
     parser.add_argument("--part", choices=("release", "bands", "gains", "candidates", "trailing", "population",
-                                           "all"), default="all")
+                                           "model", "all"), default="all")
     args = parser.parse_args()
     generator = np.random.default_rng(20)
     snrs = (10, 15, 20, 30)
@@ -268,6 +303,20 @@ def main():
             old = [wrong_rate(generator, case, p0, 10, args.trials, trailing=False) for p0 in range(case.period)]
             new = [wrong_rate(generator, case, p0, 10, args.trials) for p0 in range(case.period)]
             print(f"{case.name()}: {np.mean(old):5.2f} / {np.mean(new):5.2f}", flush=True)
+        print("Packets of one sweep within 1 degree %, mean over p0: reference estimate only / refined", flush=True)
+        for case in shapes:
+            if case.sweeps != 1:
+                continue
+            for snr_db in (10, 20):
+                shares = []
+                for refine in (False, True):
+                    share = []
+                    for p0 in range(case.period):
+                        step, ref, sw = draw(generator, case, p0, snr_db, args.trials)
+                        estimate_step, _ = estimate(case, p0, ref, sw, refine=refine)
+                        share.append(within_one_degree(estimate_step - step, case.slot_us))
+                    shares.append(np.mean(share))
+                print(f"{case.name()} {snr_db} dB: {shares[0]:5.1f} / {shares[1]:5.1f}", flush=True)
 
     if args.part in ("candidates", "all"):
         print("Wrong turn % at 10 dB, mean over p0: 5 / 7 / 9 candidates", flush=True)
@@ -294,6 +343,19 @@ def main():
             digits = 8 if dual else 4
             print(f"Band of {'dual' if dual else 'single'} {slot_us} us: {positions(mask)}, "
                   f"mask 0x{mask:0{digits}x}", flush=True)
+
+    if args.part in ("model", "all"):
+        print("Wrong turn % at 10 dB on the same packets: floating point / bit-true model", flush=True)
+        for case in (Case(True, 1, 74), Case(True, 1, 42), Case(False, 1, 18), Case(False, 2, 31), Case(False, 1, 74),
+                     Case(True, 2, 37)):
+            for p0 in (0, 5, 13, 20, 29):
+                if p0 >= case.period:
+                    continue
+                step, ref, sw = draw(generator, case, p0, 10, args.trials // 10)
+                estimate_step, _ = estimate(case, p0, ref, sw)
+                floating = 100.0 * np.mean(wrong_turn(case, step, estimate_step))
+                bit_true = model_wrong_rate(case, p0, step, ref, sw)
+                print(f"{case.name()} p0 = {p0:2d}: {floating:5.1f} / {bit_true:5.1f}", flush=True)
 
     if args.part in ("population", "all"):
         print("Use case population, dual 1 us N_sw = 74, reference share at least 1/4", flush=True)
