@@ -183,10 +183,10 @@ def positions(mask):
     return ", ".join(runs) if runs else "none"
 
 
-def population(generator, case, p0, trials, limit_share=0.25, coherence_min=0.5, **options):
+def population(generator, case, p0, trials, limit_share=0.25, coherence_min=0.5, whole=False, **options):
     """Use case population: 10 to 30 dB, polarization uniform on the sphere, reference share at least the limit."""
     snr_db = generator.uniform(10, 30, trials)
-    share = generator.uniform(0, 1, trials)
+    share = np.ones(trials) if whole else generator.uniform(0, 1, trials)
     step, ref, sw = draw(generator, case, p0, snr_db, trials, share)
     estimate_step, z = estimate(case, p0, ref, sw, **options)
     power = (np.abs(ref) ** 2).sum(1)
@@ -196,7 +196,8 @@ def population(generator, case, p0, trials, limit_share=0.25, coherence_min=0.5,
     result = {"kept": int(kept.sum()), "incoherent": 100.0 * np.mean(incoherent[kept]),
               "wrong": 100.0 * np.mean(wrong[kept & ~incoherent]),
               "miss": 100.0 * np.mean((incoherent | wrong)[kept]),
-              "below": int((~kept).sum()), "below_miss": 100.0 * np.mean((incoherent | wrong)[~kept])}
+              "below": int((~kept).sum()),
+              "below_miss": 100.0 * np.mean((incoherent | wrong)[~kept]) if (~kept).any() else 0.0}
 
     # Residual tilt of the right turns, rows 8 us apart (element blocks) and 16 us apart (alternating feeds)
     for rows in (8, 16):
@@ -366,6 +367,22 @@ def main():
                   f"wrong turn {result['wrong']:4.2f} %, miss {result['miss']:4.2f} %, with a tilt over 0.25 "
                   f"degree {result['tilt8']:4.2f} % (rows 8 us apart) {result['tilt16']:4.2f} % (16 us); "
                   f"{result['below']} below the share, miss {result['below_miss']:5.2f} %", flush=True)
+
+        print("Same measure for single packets of four snapshots, whole power at every port, p0 = 0 to 11",
+              flush=True)
+        case = Case(False, 1, 74)
+        tilts = [population(generator, case, p0, args.trials, limit_share=0.0, whole=True) for p0 in range(12)]
+        print(f"tilt over 0.25 degree {np.mean([t['tilt8'] for t in tilts]):4.2f} % (rows 8 us apart) "
+              f"{np.mean([t['tilt16'] for t in tilts]):4.2f} % (16 us)", flush=True)
+
+        print("Rms step error of the right turns at 10 dB, p0 = 5", flush=True)
+        for case, share in ((Case(False, 1, 74), None), (Case(True, 1, 74), None), (Case(True, 1, 74), 0.5)):
+            step, ref, sw = draw(generator, case, 5, 10, args.trials, None if share is None else
+                                 np.full(args.trials, share))
+            error = estimate(case, 5, ref, sw)[0] - step
+            right = np.abs(error) * case.ls < 0.5
+            text = "every port at 10 dB" if share is None else "power split evenly between the feeds"
+            print(f"{case.name()}, {text}: {np.sqrt(np.mean(error[right] ** 2)):.2e} turn/us", flush=True)
 
 
 if __name__ == "__main__":
