@@ -14,7 +14,7 @@ error.
 The job's mode comes from the DUAL bit of its bank. In a single bank a sweep
 is the 16-beat snapshot of release 1.0, and a packet of two or more
 snapshots is handled exactly as in release 1.0, so its samples and step are
-unchanged bit for bit. In a dual bank a sweep is 32 beats that reach every
+unchanged bit for bit and only the band flag is new in its event. In a dual bank a sweep is 32 beats that reach every
 port (element and polarization) once. A packet of exactly one whole sweep, in
 either mode, also uses the trailing partial sweep that ingest forwards for
 it.
@@ -491,7 +491,8 @@ A band holds the positions whose wrong-turn rate at 10 dB is at most 1 % in
 every packet length of two or more whole sweeps of its mode and slot length,
 in the floating-point study described under Why the step is refined. Dual
 packets with 2 us slots have only one whole sweep, and no position meets the
-limit (the best reach 3 % at 10 dB), so every such packet is flagged. Packets
+limit (the best positions still take a wrong turn in about 3 % of packets at
+10 dB), so every such packet is flagged. Packets
 of one sweep use the band of their mode and slot length, and the study's
 table shows how they fare at its edges.
 
@@ -575,8 +576,8 @@ turn over ``Ls``. The whole number of turns is chosen from the five
 candidates nearest the reference estimate by a weighted cost of two misfits:
 the reference estimate (term ``c1``) and the bridge (term ``c2``). The bridge
 compares the reference port's own switched samples with the centre of the
-reference period, ``Lb`` earlier. Each wrong turn tilts the array by ``1 /
-(2 * P)`` turn per sample slot, so a wrong choice ruins the packet.
+reference period, ``Lb`` earlier. Each wrong turn adds ``1 / P`` turn from
+one switched sample to the next, so a wrong choice ruins the packet.
 
 Weights
 ~~~~~~~
@@ -593,14 +594,17 @@ the pair terms at ``C_w = P`` and ``L = 1``:
 ``G = round((Ls^2 * 2/49 + 2/P) / (1/S' + 1/8 + 2/P))``
 
 The pair terms change ``G`` with ``C_w`` and ``p0`` by up to a factor of two in
-packets with few pairs, yet the choice hardly depends on ``G``, because the
-misfits of a wrong turn are large against both noises or small against both.
+packets with few pairs, yet the choice hardly depends on ``G``, because most
+wrong turns lie either far from the right one in both misfits or close to it
+in both.
 The table gives the wrong-turn rate at 10 dB, averaged over every ``p0``, with
 the weights of the release 1.0 formula, the weights with the pair terms of
-each packet, the table above, and half and twice the table. The differences
-between the first three columns are within the statistical spread of the runs
-(about 0.1). So the table is indexed by mode, slot length and ``S'`` only, and
-single packets of two or more snapshots keep the release 1.0 table.
+each packet, the table above, and half and twice the table. The first three
+columns differ by at most 0.4 (at rates of 9 to 20 %) in no consistent order,
+against a standard error of 0.1 to 0.2 for each figure, and half or twice the
+table does worse in most rows. So the table is indexed by mode, slot length
+and ``S'`` only, and single packets of two or more snapshots keep the release
+1.0 table.
 
 ======  =====  ====  ===============  ==========  =====  =====  =====
 Mode    Slots  N_sw  Release formula  Per packet  Table  Half   Twice
@@ -875,17 +879,18 @@ a coherence error (``CM`` of 0.5) or a wrong turn.
      - 20.0 to 38.5 %
 
 Coherence errors stay at or below 0.14 % of the counted packets at every
-``p0``. Inside the band the whole turn therefore leaves most of the 2 % that
-the target allows to the residual error of the right turn. That residual is
-the larger limit. A port of a dual array receives only its polarization's
+``p0``. Inside the band, coherence errors and wrong turns together take at
+most 0.73 % of the 2 % that the target allows, and the rest is left to the
+residual error of the right turn, which is the larger limit. A port of a dual array receives only its polarization's
 share of the power, so with the source split evenly between the feeds the
 rms step error after the right turn is 2.0e-4 turn/us at 10 dB, against
 1.4e-4 with the whole power at every port. With the tilt read near zenith,
 2.0 to 2.9 % of the counted packets inside the band exceed 0.25 degree (wrong
 turns included) when the rows of each polarization are switched 8 us apart,
 and 11.9 to 13.3 % when they are 16 us apart (a map that alternates the two
-feeds of each element). Release 1.0 single packets of four snapshots give
-0.37 % and 5.3 % on the same measure. This measure is cruder than the angle
+feeds of each element). Release 1.0 single packets of four snapshots, with
+the whole power at every element, give 0.37 % and 5.3 % on the same
+measure. This measure is cruder than the angle
 comparison of the target, so the accuracy run decides, and switching orders
 that keep the rows of each polarization close together are the better
 choice.
