@@ -695,6 +695,8 @@ figures below come from these commands (the seed is fixed in the script):
 
    * - Command
      - Gives
+   * - ``offset_study.py --part release --trials 10000``
+     - single packets of two or more snapshots, share within 1 degree by ``p0``
    * - ``offset_study.py --part bands --trials 10000``
      - wrong-turn rates by ``p0`` at 10, 15, 20 and 30 dB, and the masks
    * - ``offset_study.py --part gains --trials 4000``
@@ -817,8 +819,8 @@ The gain grows with the number of trailing pairs. The 18-beat single packet
 (a CTE of 24 us with 1 us slots) has only 2 pairs, and the 17-beat one (2 us
 slots) only 1, so at 10 dB their refined step is still coarse.
 
-Single packets of two or more snapshots keep the release 1.0 figures of the
-step alone (share within 1 degree as above, row-major switching):
+Single packets of two or more snapshots keep the release 1.0 rule. Their share
+within 1 degree by the same measure, with row-major switching, is:
 
 .. list-table::
    :header-rows: 1
@@ -826,15 +828,15 @@ step alone (share within 1 degree as above, row-major switching):
    * - Slots
      - SNR
      - S = 2, p0 = 0
+     - S = 2, worst p0
      - S = 4, p0 = 0
-     - S = 4, p0 = 5
      - S = 4, worst p0
    * - 1 us
      - 10 dB
      - 99.2 %
+     - 92.9 % (p0 = 13)
      - 100 %
-     - 99.9 %
-     - 93.3 % (p0 = 13)
+     - 94.2 % (p0 = 13)
    * - 1 us
      - 20 dB
      - 100 %
@@ -844,15 +846,21 @@ step alone (share within 1 degree as above, row-major switching):
    * - 2 us
      - 10 dB
      - 94.2 %
-     - 98.1 %
+     - 68.8 % (p0 = 14)
+     - no such packet
+     - no such packet
+   * - 2 us
+     - 15 dB
      - 100 %
-     - 70.2 % (p0 = 14)
+     - 94.8 % (p0 = 14)
+     - no such packet
+     - no such packet
    * - 2 us
      - 20 dB
      - 100 %
      - 100 %
-     - 100 %
-     - 100 %
+     - no such packet
+     - no such packet
 
 Dual use case
 ~~~~~~~~~~~~~

@@ -264,7 +264,7 @@ def main():
             for snr_db in snrs:
                 for snaps in (2, 4):
                     case = Case(False, slot_us, 16 * snaps)
-                    if case.ls * snaps > 128 * slot_us or (slot_us == 2 and snaps > 2):
+                    if slot_us == 2 and snaps > 2:
                         continue
                     shares = []
                     for p0 in range(N_ELEM):
@@ -276,8 +276,8 @@ def main():
                     print(f"single {slot_us} us {snr_db:2d} dB {snaps} snapshots by p0: {text}", flush=True)
 
     # Shapes of the new cases: every packet with one whole sweep, and dual packets of two
-    shapes = [Case(False, 1, 74), Case(False, 1, 50), Case(False, 1, 34), Case(False, 2, 37), Case(False, 1, 18), Case(False, 1, 26), Case(False, 2, 17), Case(False, 2, 21), Case(False, 2, 25),
-              Case(False, 2, 31), Case(True, 1, 34), Case(True, 1, 42), Case(True, 1, 50), Case(True, 1, 62),
+    shapes = [Case(False, 1, 74), Case(False, 1, 50), Case(False, 1, 34), Case(False, 2, 37), Case(False, 1, 18),
+              Case(False, 1, 26), Case(False, 2, 17), Case(False, 2, 21), Case(False, 2, 25), Case(False, 2, 31), Case(True, 1, 34), Case(True, 1, 42), Case(True, 1, 50), Case(True, 1, 62),
               Case(True, 1, 74), Case(True, 2, 33), Case(True, 2, 37)]
 
     if args.part in ("gains", "all"):
