@@ -4,7 +4,9 @@
 Candidate lines are statement lines of the unit's RTL that at least one
 operator changes. Lines are drawn once with shuf from a named random source,
 half from control lines and half from datapath lines, and each line's
-operator is drawn the same way. Rows are only ever added.
+operator is drawn the same way. With --new-since, only the lines that the
+change since a revision added are drawn, so a feature's new lines get rows of
+their own. Rows are only ever added.
 """
 
 import argparse
@@ -38,9 +40,21 @@ def shuf_pick(items, count, source_name):
     return [items[int(line)] for line in result.stdout.split()]
 
 
-def candidates(unit):
+def added_lines(path, base):
+    """Line numbers of path that the change since base added."""
+    diff = subprocess.run(["git", "diff", "--unified=0", base, "--", str(path)], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, flags=re.M):
+        start, count = int(match[1]), int(match[2] if match[2] is not None else 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
+def candidates(unit, base=None):
     rows = []
     for path in sorted((ROOT / "rtl" / "units").glob(f"sdw_{unit}*.sv")):
+        added = added_lines(path, base) if base else None
         in_comment = False
         for number, line in enumerate(path.read_text().splitlines(), start=1):
             stripped = line.strip()
@@ -50,6 +64,8 @@ def candidates(unit):
                 in_comment = "*/" not in stripped
                 continue
             if not stripped or SKIP.match(line):
+                continue
+            if added is not None and number not in added:
                 continue
             if not operators.applicable(line.split("//", 1)[0]):
                 continue
@@ -63,14 +79,16 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="unit case seed of the catching test")
+    parser.add_argument("--new-since", help="draw only from the lines added since this revision")
     args = parser.parse_args()
 
-    pool = candidates(args.unit)
+    pool = candidates(args.unit, args.new_since)
     control = [row for row in pool if row[3] == "control"]
     data = [row for row in pool if row[3] == "data"]
     control_count = (args.count + 1) // 2
-    picked = shuf_pick(control, control_count, f"{args.unit}-control")
-    picked += shuf_pick(data, args.count - len(picked), f"{args.unit}-data")
+    prefix = f"{args.unit}-since-{args.new_since}" if args.new_since else args.unit
+    picked = shuf_pick(control, control_count, f"{prefix}-control")
+    picked += shuf_pick(data, args.count - len(picked), f"{prefix}-data")
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     next_id = sum(1 for line in existing if line and not line.startswith("#") and
