@@ -80,13 +80,14 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--test", required=True, help="unit case seed of the catching test")
     parser.add_argument("--new-since", help="draw only from the lines added since this revision")
+    parser.add_argument("--source-name", help="readable name of the random source of this draw")
     args = parser.parse_args()
 
     pool = candidates(args.unit, args.new_since)
     control = [row for row in pool if row[3] == "control"]
     data = [row for row in pool if row[3] == "data"]
     control_count = (args.count + 1) // 2
-    prefix = f"{args.unit}-since-{args.new_since}" if args.new_since else args.unit
+    prefix = f"{args.unit}-{args.source_name}" if args.source_name else args.unit
     picked = shuf_pick(control, control_count, f"{prefix}-control")
     picked += shuf_pick(data, args.count - len(picked), f"{prefix}-data")
 
