@@ -191,14 +191,111 @@ beats, then the switched beats.
      - switch flag 1, antenna index of the sampled antenna
 
 The packet carries N_sw = floor((8 * length - 12) / (2 * slot_us)) switched
-beats, at most 74, so a packet is 11 + N_sw beats long and TLAST comes with
-its last switched beat. The bank's switching map turns each antenna index
-into an element. Sixteen consecutive switched beats form a snapshot, which
-must contain every element exactly once. A packet gives floor(N_sw / 16)
-snapshots, 1 to 4. The trailing partial snapshot is checked like a full one
-(every beat mapped, no element repeated) but its samples are not used. A
-packet with N_sw below 16 (length below 6 with 1 us slots, below 10 with 2 us
-slots) is rejected.
+beats, which is 4 * length - 6 with 1 us slots and 2 * length - 3 with 2 us
+slots, at most 74. A packet is therefore 11 + N_sw beats long, and TLAST comes
+with its last switched beat.
+
+The bank's switching map turns each antenna index into a port. In a single
+bank (``DUAL`` clear in the control word) a port is an element, and in a dual
+bank (``DUAL`` set) it is an element and a polarization, 0 or 1, which gives 32
+ports. The switched beats are taken in sweeps of P consecutive beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Sweep length P
+     - Rule of a sweep
+     - Snapshots a sweep
+   * - Single
+     - 16
+     - Every element exactly once
+     - 1
+   * - Dual
+     - 32
+     - Every (element, polarization) port exactly once, in any order
+     - 2, one of each polarization
+
+A packet holds W = floor(N_sw / P) whole sweeps and gives N_SNAP snapshots,
+W in a single bank and 2W in a dual bank. Each snapshot is a 16-element
+vector of one polarization. The order of the ports within a sweep is free in
+both modes, and it can change from one sweep to the next. The N_sw - P * W
+beats after the last whole sweep form the trailing partial sweep. It is
+checked like a whole sweep (every beat mapped, no port repeated), and its
+samples are never accumulated. A packet with N_sw below P is rejected with
+``ST_ERR_LENGTH``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Slots
+     - Length
+     - N_sw
+     - W
+     - N_SNAP
+   * - Single
+     - 1 us
+     - 2 to 5
+     - 2 to 14
+     - rejected
+     - 0
+   * - Single
+     - 1 us
+     - 6 to 9, 10 to 13, 14 to 17, 18 to 20
+     - 18 to 30, 34 to 46, 50 to 62, 66 to 74
+     - 1, 2, 3, 4
+     - 1, 2, 3, 4
+   * - Single
+     - 2 us
+     - 2 to 9
+     - 1 to 15
+     - rejected
+     - 0
+   * - Single
+     - 2 us
+     - 10 to 17, 18 to 20
+     - 17 to 31, 33 to 37
+     - 1, 2
+     - 1, 2
+   * - Dual
+     - 1 us
+     - 2 to 9
+     - 2 to 30
+     - rejected
+     - 0
+   * - Dual
+     - 1 us
+     - 10 to 17, 18 to 20
+     - 34 to 62, 66 to 74
+     - 1, 2
+     - 2, 4
+   * - Dual
+     - 2 us
+     - 2 to 17
+     - 1 to 31
+     - rejected
+     - 0
+   * - Dual
+     - 2 us
+     - 18 to 20
+     - 33 to 37
+     - 1
+     - 2
+
+The shortest dual packet is thus a CTE of length 10 with 1 us slots (N_sw =
+34) or 18 with 2 us slots (N_sw = 33).
+
+Drift refines the offset step from beats of one port one sweep apart. In a
+packet of two or more whole sweeps these pairs lie inside the whole sweeps,
+and drift does not read the trailing beats. A single-bank packet of two or
+more snapshots therefore gets the record that release 1.0 gave it (bit 62 of
+beat 0 aside, see Records and the ring). In a packet of exactly one whole
+sweep, drift pairs the whole sweep with the trailing beats, so the trailing
+beats also take part in drift's saturation check. This holds for single banks
+too. A single-bank packet of one snapshot therefore has a refined
+``OFFSET_STEP``, where release 1.0 kept the estimate of the reference beats,
+and its record differs from the release 1.0 record.
 
 Flow control and the grant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -210,8 +307,8 @@ sender therefore sees ``s_axis_tready`` high before a packet's first beat,
 also while the engine accepts no packet, and a beat offered while
 ``s_axis_tready`` is low waits until it is high. Beats leave the stage in
 order. Packets can follow each other without a gap, and inside a granted
-packet the port takes one beat a cycle, except during the drift hold
-described below.
+packet the port takes one beat a cycle, in either mode and for any port
+order, except during the drift hold described below.
 
 A packet is granted a job-table entry when its first beat leaves the stage.
 That happens in the first cycle, after the cycle in which the port accepted
@@ -281,26 +378,38 @@ table.
      - On beat 1, a length outside 2 to 20, or N_sw below 16
      - ``ST_ERR_LENGTH``
    * - 3
+     - On beat 1 of a packet granted with a dual bank, N_sw below 32
+     - ``ST_ERR_LENGTH``
+   * - 4
      - No TLAST on the expected last beat 10 + N_sw (the packet is consumed to
        its TLAST)
      - ``ST_ERR_LENGTH``
-   * - 4
+   * - 5
      - A reference beat whose antenna index differs from the reference
        antenna, or a reference antenna that is not mapped
      - ``ST_ERR_ANTENNA``
-   * - 5
-     - A switched beat with an unmapped antenna index, or whose element was
-       already seen in the same snapshot (the trailing partial snapshot
+   * - 6
+     - A switched beat with an unmapped antenna index
+     - ``ST_ERR_ANTENNA``
+   * - 7
+     - In a single bank, a switched beat whose element was already seen in the
+       same sweep (the trailing partial sweep included). The map's
+       polarization bit is ignored, so two indices that map to one element
+       with different polarization bits repeat it
+     - ``ST_ERR_ANTENNA``
+   * - 8
+     - In a dual bank, a switched beat whose port (element and polarization)
+       was already seen in the same sweep (the trailing partial sweep
        included)
      - ``ST_ERR_ANTENNA``
-   * - 6
+   * - 9
      - TLAST on beats 2 to 9 + N_sw (truncated)
      - ``ST_ERR_TRUNC``
 
 Bits 31:28 of beat 1 must be zero, but they are not checked, and neither is
-the antenna index of a header beat. Checks 2, 3 and 6 apply only when beat 1
-passed checks 1 and 2. The header fields of beats that never arrived are zero
-in the record.
+the antenna index of a header beat. Checks 2 and 3 apply only when beat 1
+passed check 1, and checks 4 and 9 only when it passed checks 1 to 3. The
+header fields of beats that never arrived are zero in the record.
 
 Packets that pass ingest are checked by drift, again with the first failing
 row setting the status:
@@ -310,12 +419,16 @@ row setting the status:
 
    * - Fault
      - Status
-   * - A sample with abs(I) or abs(Q) of 32767 or more
+   * - A sample with abs(I) or abs(Q) of 32767 or more, among the reference
+       beats, the beats of the whole sweeps and, in a packet of exactly one
+       whole sweep, the trailing beats
      - ``ST_ERR_SAT``
    * - Reference or switched power below the ``POWER_MIN`` floor (an all-zero
        packet included)
      - ``ST_ERR_POWER``
-   * - Reference coherence below ``COHERENCE_MIN``
+   * - Reference coherence below ``COHERENCE_MIN`` (also the outcome for a
+       source orthogonal to the reference port of a dual bank, see
+       Dual-polarized banks)
      - ``ST_ERR_COHERE``
    * - Phase step further than ``OFFSET_MAX`` from the 0.25 turn per
        microsecond tone
@@ -347,7 +460,7 @@ write.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0000
+     - 0x0001_0001
      - Major version 31:16, minor version 15:0
    * - 0x008
      - ``CTRL``
@@ -616,8 +729,10 @@ first beat is seen, and a write one cycle later is not.
 Bank image
 ----------
 
-A bank is loaded from a 4,352-byte image in memory. The image is read as 544
-64-bit little-endian words from ``LOAD_ADDR`` upward. The offsets are the
+A bank is loaded from an image in memory, read as 64-bit little-endian words
+from ``LOAD_ADDR`` upward. The image of a single bank is 4,352 bytes (544
+words), and that of a dual bank 8,448 bytes (1,056 words), the same image
+followed by the calibration table of polarization 1. The offsets are the
 ``IMG_*`` constants of the package.
 
 .. list-table::
@@ -630,7 +745,7 @@ A bank is loaded from a 4,352-byte image in memory. The image is read as 544
      - 8
      - Control word: sweep count 4 to 8 in 3:0, elevation field of view in 3
        degree steps 1 to 30 in 12:8, reference antenna index in 20:16,
-       ``SMOOTH`` in 24, other bits ignored
+       ``SMOOTH`` in 24, ``DUAL`` in 25, other bits ignored
    * - 0x008
      - 32
      - Geometry: element k (0 to 7) at 0x008 + 4k, X in 15:0 and Y in 31:16,
@@ -649,14 +764,20 @@ A bank is loaded from a 4,352-byte image in memory. The image is read as 544
    * - 0x0C0
      - 32
      - Switching map: antenna index a (0 to 31) at byte 0x0C0 + a, valid in
-       bit 7 and element 0 to 15 in 3:0
+       bit 7, polarization in bit 4 and element 0 to 15 in 3:0. Bits 6:5 are
+       ignored, and so is bit 4 in a single bank
    * - 0x0E0
      - 32
      - Ignored
    * - 0x100
      - 4,096
-     - Calibration entry e = 16 * channel + element at 0x100 + 4e, I in 15:0
-       and Q in 31:16, signed Q2.14
+     - Calibration of polarization 0 (every port of a single bank): entry e =
+       16 * channel + element at 0x100 + 4e, I in 15:0 and Q in 31:16, signed
+       Q2.14
+   * - 0x1100
+     - 4,096
+     - Dual bank only. Calibration of polarization 1: entry e = 16 * channel +
+       element at 0x1100 + 4e, coded as the polarization 0 table
 
 Elements are numbered row-major on the 4x4 grid from the array centre, and
 element 15 - k sits at minus the position of element k, so only elements 0 to
@@ -669,18 +790,72 @@ paths of one tag's tone take away. Subarray elements are numbered row-major 0
 to 8, element 8 - m sits at minus the position of element m, and element 4 is
 the subarray centre, so only elements 0 to 3 are stored. Smoothing is defined
 for a uniform rectangular array, and the subarray geometry must be the 3x3
-corner of the array geometry. The mode changes only with the epoch, so a
-context never holds matrices of both modes. In smoothing mode a job counts
-at most three sources from at most min(9, 8 x count) eigenvalues, and the
-record has the same fields as in the normal mode.
+corner of the array geometry. In smoothing mode a job counts at most three
+sources from at most min(9, 8 x count) eigenvalues, and the record has the
+same fields as in the normal mode.
+
+With ``DUAL`` set, the bank drives a dual-polarized array (Dual-polarized
+banks, below). ``DUAL`` and ``SMOOTH`` are independent, so a dual bank can
+also smooth. Both bits change only with the epoch, so a context never holds
+matrices of two modes.
 
 The loader reads the image in INCR bursts of at most 16 beats that never cross
 a 4 KB boundary: a burst ends at the earlier of the 16th beat, the image end
 and the next 4 KB boundary. It may issue several bursts before their data
-return. A sweep count outside 4 to 8 or a field of view outside 1 to 30 in the
-control word fails the load with cause 3. Any read response other than OKAY
-fails the load with cause 2, after every burst already issued has returned its
-data.
+return. The control word is the first word to return, and it sets the image
+length. With ``DUAL`` clear the loader reads 544 words and no address past
+them, so a release 1.0 image still loads, into a single bank. With ``DUAL``
+set it reads 1,056 words. A sweep count outside 4 to 8 or a field of view
+outside 1 to 30 in the control word fails the load with cause 3. Any read
+response other than OKAY fails the load with cause 2, after every burst
+already issued has returned its data.
+
+Dual-polarized banks
+~~~~~~~~~~~~~~~~~~~~
+
+In a dual bank each of the 16 elements has two orthogonal feeds, polarization
+0 and 1, and the antenna switch reaches them as 32 ports. Each map byte names
+the port of its antenna index, and the reference antenna is one port. Drift
+calibrates every sample with the entry of its own port, 16 * channel +
+element in the table of its polarization. Cov forms two snapshots from each
+sweep, one per polarization, and adds both to one covariance. From there on a
+dual job is handled exactly as a single one, with ``N_SNAP`` snapshots.
+After calibration the signal part of the summed covariance has rank one for
+any polarization of the source, so a source orthogonal to one feed still
+counts with its whole power.
+
+The design assumes that both feeds of an element share a phase centre, at the
+element's position in the geometry, and that the per-port calibration removes
+the fixed differences between the feeds. A feed response that varies with
+direction is not modelled.
+
+Polarization decorrelates coherent paths only in part. Two coherent paths of
+Jones vectors h1 and h2 keep a correlation of abs(h1^H h2) in the summed
+covariance (0.71 for paths 90 degrees apart on the Poincare sphere, 1 for
+paths of one polarization). You should therefore set ``SMOOTH`` for multipath
+in a dual bank as in a single one.
+
+The offset estimate is the weak point of a dual array, because the reference
+period samples one port. A source reaches the reference beats, and the
+reference port's switched beats that resolve the whole turn of the refined
+step, with only the share of its power that falls on that port's feed. The
+offset estimate then works at the SNR of that share, which is uniform on 0 to
+1 for a polarization drawn uniformly on the Poincare sphere. A source orthogonal to
+the reference port leaves only noise in the reference beats, and its packets
+fail the coherence check with ``ST_ERR_COHERE``. You should wire the
+reference antenna index to the feed that matches the usual polarization of
+your tags.
+
+The refinement pairs beats of one port one sweep apart, 2 * P * slot_us
+microseconds (64 us with 1 us slots and 128 us with 2 us slots in a dual
+bank), and the whole turn rests on the bridge from the reference period to
+the reference port's switched beats. How well the bridge tells neighbouring
+turns apart depends on the position p0 (0 to P - 1) of the reference port in
+the first sweep. The drift unit specification (section Working bands) gives
+the bands of p0 that work for each mode and slot length, and these replace
+the release 1.0 advice to switch the reference antenna early. You should
+place the reference port inside a working band. ``REF_OUTSIDE`` in the
+record marks a packet whose p0 lies outside them.
 
 Banks, loads and commits
 ------------------------
@@ -786,6 +961,12 @@ Requests that meet
      - The flip waits for its TLAST, and the packet keeps the old bank. A
        packet whose first beat waits in the port stage when the hold rises is
        granted after the flip, with the new bank
+   * - ``COMMIT`` of a dual bank while a single bank is active, or the
+       reverse
+     - No rule of its own. Every job, in flight or new, runs in the mode of
+       the bank it was granted with, and the first packet of a tag granted
+       after the flip restarts the tag's context, which belongs to the older
+       epoch
    * - Epoch wrap with jobs in flight
      - Jobs granted before the flip look up in the store as it was, and the
        first job granted after the flip finds it invalidated
@@ -833,8 +1014,8 @@ before it, never on how far an earlier job has got:
 - The chosen way becomes the most recently used way of its set.
 
 A merge forms a * C + P with a = 1 - 2^-``FORGET_SHIFT``, and the count
-becomes min(a * count + 256 * snapshots, 65535) in units of 1/256. A restart
-takes P and 256 * snapshots. The exact arithmetic is given in the context
+becomes min(a * count + 256 * N_SNAP, 65535) in units of 1/256. A restart
+takes P and 256 * N_SNAP. The exact arithmetic is given in the context
 store's microarchitecture document.
 
 An abort finishes a context write-back that has started. Every context whose
@@ -895,12 +1076,12 @@ context write-back that had started has completed and is reported.
 ``ABORT_BUSY`` stays set until the last of them has retired.
 
 An ABORTED record carries ``SEQ``, ``STATUS``, ``BANK``, ``EPOCH``,
-``CTX_WRITTEN`` and ``CTX_LOOKUP`` as described above, and the header fields
+``DUAL``, ``CTX_WRITTEN`` and ``CTX_LOOKUP`` as described above, and the header fields
 ``DEV_ADDR``, ``CHANNEL``, ``CTE_LEN``, ``SLOT_2US`` and ``TIMESTAMP`` as
 received in the packet's header beats, also when those beats arrived after
 the abort. A header field whose beat never arrived is zero, as in an error
 record. Every computed field is zero: ``N_SRC``, ``N_SNAP``,
-``CTX_RESTART``, ``OFFSET_STEP``, ``COUNT``, the three peaks and the four
+``CTX_RESTART``, ``OFFSET_STEP``, ``REF_OUTSIDE``, ``COUNT``, the three peaks and the four
 quality fields of beat 6.
 
 Records and the ring
@@ -927,7 +1108,8 @@ byte 8b of the record, and fields are little-endian. Reserved fields are zero.
        eigenvalues (fewer when search drops a peak close to a better one)
    * - 0
      - 28:26
-     - ``N_SNAP``, snapshots used, 0 to 4
+     - ``N_SNAP``, snapshots used, 0 to 4, each of one polarization: W in a
+       single bank and 2W in a dual bank (see IQ stream)
    * - 0
      - 29
      - ``CTX_RESTART``, the context restarted instead of merging
@@ -952,6 +1134,15 @@ byte 8b of the record, and fields are little-endian. Reserved fields are zero.
    * - 0
      - 60
      - ``CTX_LOOKUP``, the context lookup was made
+   * - 0
+     - 61
+     - ``DUAL``, the job's bank is a dual bank, in every record of the job
+   * - 0
+     - 62
+     - ``REF_OUTSIDE``, the reference port's position p0 in the first sweep
+       lies outside the working bands of the drift unit specification for
+       the job's mode and slot length. 0 when drift made no estimate (a
+       packet rejected by ingest, ``ST_ERR_SAT`` or ``ST_ERR_POWER``)
    * - 1
      - 47:0
      - ``DEV_ADDR``
@@ -989,6 +1180,10 @@ byte 8b of the record, and fields are little-endian. Reserved fields are zero.
    * - 7
      - 63:0
      - Reserved
+
+Bits 61 and 62 of beat 0 were reserved in release 1.0. A single bank's
+records have ``DUAL`` clear, and ``REF_OUTSIDE`` set when p0 lies outside the
+band for single banks.
 
 Peaks are ranked by cost, and a peak at or past ``N_SRC`` is all zero. Fields
 that the job never reached (the offset step of a header error, the count of a
