@@ -36,12 +36,15 @@ Streams
      - drift
      - ``ingest_drift_valid``, ``drift_ingest_ready``, ``ingest_drift_smp``
      - ``sdw_ing_smp_t``
-     - reference and switched samples, then one end-of-packet marker
+     - reference samples, switched samples of whole sweeps (and of the
+       trailing partial sweep when the packet has exactly one whole sweep),
+       then one end-of-packet marker
    * - drift
      - cov
      - ``drift_cov_valid``, ``cov_drift_ready``, ``drift_cov_smp``
      - ``sdw_cal_smp_t``
-     - switched samples of complete snapshots, then one end-of-packet marker
+     - the 16 x ``n_snap`` switched samples of whole sweeps in slot order,
+       then one end-of-packet marker
    * - cov
      - rvt
      - ``cov_rvt_valid``, ``rvt_cov_ready``, ``cov_rvt_beat``
@@ -101,6 +104,33 @@ epoch. The streams keep their widths and beat counts in that mode:
   az + 180 still negates only q. The norm of the steering vector is 4.5 in
   place of 8, in the same fixed point.
 
+Dual-polarized banks
+~~~~~~~~~~~~~~~~~~~~
+
+The bank's ``dual`` bit and the polarization bit of each map entry reach
+ingest and drift on ``cfg_all_dual``. ``sdw_bank_tab_t`` is unchanged, so
+rvt, ctx, jac, order, steer and search see no difference between the modes.
+
+- ingest checks the sweep rule of the job's bank (16 beats a sweep in a
+  single bank, 32 ports in a dual one) and tags every sample it forwards
+  with ``elem`` and ``pol``. ``pol`` is 0 in a single bank, whose map
+  polarization bits are ignored. The marker's ``n_snap`` is W or 2W. The
+  trailing beats are forwarded only when W is 1.
+- drift pairs beats n and n + P of one port, P = 16 or 32, and bridges the
+  whole turn with the reference port's switched beats. It reads calibration
+  entry 1024 x ``pol`` + 16 x channel + ``elem`` and passes on only the
+  beats of whole sweeps, tagged with ``elem`` and ``pol``. Its event adds
+  ``ref_outside``.
+- cov keeps a double-buffered snapshot register per polarization and starts
+  a 16-cycle pass when one polarization's 16 elements are in, so it takes
+  one beat a cycle for any port order. Both polarizations are added to one
+  covariance.
+- cfg holds 2,048 calibration words per bank (two tables of 64 channels x 16
+  elements), loads the polarization 1 table only for a control word with
+  ``DUAL`` set, and puts ``dual`` into ``cfg_sched_ctrl``. sched captures it
+  at the grant into ``sdw_job_stat_t``, and wr writes it to bit 61 of the
+  record, with ``ref_outside`` from the drift event in bit 62.
+
 Job table and events
 --------------------
 
@@ -134,7 +164,7 @@ Job table and events
    * - ``drift_sched_evt_valid``, ``drift_sched_evt``
      - drift to sched
      - ``sdw_drift_evt_t``
-     - Offset estimate of the job.
+     - Offset estimate of the job and its ``ref_outside`` flag.
    * - ``cov_sched_end_valid``, ``cov_sched_end``
      - cov to sched
      - ``sdw_end_evt_t``
@@ -177,7 +207,7 @@ Configuration
    * - ``cfg_sched_ctrl``
      - cfg to sched
      - ``sdw_ctrl_t``
-     - Enable, drain, abort, commit hold, active bank and epoch, and the parameter registers.
+     - Enable, drain, abort, commit hold, active bank, its epoch and ``dual`` bit, and the parameter registers.
    * - ``sched_cfg_stat``
      - sched to cfg
      - ``sdw_sched_stat_t``
@@ -186,10 +216,14 @@ Configuration
      - cfg to all
      - ``sdw_bank_tab_t [N_BANKS]``
      - Flop-held tables of both banks.
+   * - ``cfg_all_dual``
+     - cfg to ingest and drift
+     - ``sdw_bank_dual_t [N_BANKS]``
+     - ``dual`` bit and the map's polarization bits of both banks.
    * - ``drift_cfg_cal_valid``, ``drift_cfg_cal_req``, ``cfg_drift_cal_coef``
      - drift and cfg
      - ``sdw_cal_req_t``, ``sdw_cal_coef_t``
-     - Calibration read. The coefficient is valid ``CAL_RD_LAT`` cycles after the request, and every request is taken.
+     - Calibration read of entry 1024 x ``pol`` + 16 x channel + ``elem`` (``CAL_ADDR_W`` bits). The coefficient is valid ``CAL_RD_LAT`` cycles after the request, and every request is taken.
    * - ``cfg_ctx_epoch_wrap``
      - cfg to ctx
      - bit
