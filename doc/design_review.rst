@@ -438,3 +438,92 @@ factor leaves as it is. The top-level budget was not recomputed, because the
 search description does not carry it. The counts of the zoom rule tables
 (passes, recovered and lost, and the causes of the misses) are consistent with
 each other.
+
+Review of the dual-polarized array amendment
+--------------------------------------------
+
+The amended plan (dual-polarized arrays) was read by one reviewer who had only
+the requirements and the plan. The reviewer also checked the offset estimator
+with a floating-point Monte Carlo set beside the study of the drift unit
+specification. The covering tests below are the planned cases of the dual
+test plan in :doc:`verification`. None of them had been run when the rows
+were written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The reference antenna is element 0 at polarization 0, and the source
+       is purely polarization 1 at 30 dB. The reference samples are noise,
+       and 94% of the packets fail the coherence check. For a polarization
+       uniform on the Poincare sphere the reference port's share of the
+       power is uniform on 0 to 1, and over 10 to 30 dB about 3.3% of the
+       packets fail the check and 1.3% take a wrong whole turn, more than
+       the 2% that a 98% target leaves.
+     - missed target
+     - The interface specification (section Dual-polarized banks) states the
+       limit and advises wiring the reference index to the feed that matches
+       the tags' usual polarization. The dual accuracy target counts error
+       records as misses and applies to packets whose reference port
+       receives at least a quarter of the source power. The other packets
+       are counted and their figure is printed beside it.
+     - top cases ``dual_pure_pol1`` and ``dual_orthogonal_ref`` (a source
+       orthogonal to the reference port gives ``ST_ERR_COHERE``);
+       ``make use-case-dual``, which prints both populations. Planned
+   * - 1 us slots in a dual bank with the reference port at p0 = 29, where
+       Lb/Ls is near 1 and neighbouring turns look alike. For p0 from 27 to
+       31, 15 to 35% of the packets take a wrong turn at 10 dB. With 2 us
+       slots no p0 does better than about 3.5% wrong at 10 dB, and p0 = 0
+       gives 43%. The release 1.0 advice to switch the reference antenna
+       early no longer holds.
+     - missed target (depends on the switching order)
+     - The drift unit specification derives the whole-turn weights again,
+       with the noise of the pair sum, and publishes from its floating-point
+       study the working bands of p0 for each mode and slot length. The
+       record's ``REF_OUTSIDE`` marks a packet outside them, and the
+       switching order of the dual accuracy run lies inside a band.
+     - the working-band table of the drift unit specification (section
+       Working bands); drift case ``band_edges``; top case
+       ``dual_band_edges``; ``make use-case-dual --slot 2``, measured and
+       listed without a target. Planned
+   * - A single bank with N_sw = 74. Release 1.0 sums 48 pairs, and a rule
+       over every n + 16 < N_sw sums 58, so the step and the angles of nearly
+       every packet change and the release 1.0 vectors fail. Also, an
+       8,448-byte load of a release 1.0 image reads 4 KB past its end.
+     - compatibility (release 1.0 records and images)
+     - Pairs reach into the trailing sweep only in packets of exactly one
+       whole sweep, so single-bank packets of two or more snapshots keep
+       their release 1.0 records. Single-bank packets of one snapshot gain
+       the refinement, and their records change. The loader reads the
+       polarization 1 table only when the control word, which returns first,
+       has ``DUAL`` set. ``VERSION`` is 0x0001_0001.
+     - every release 1.0 drift and top case with its stimulus unchanged
+       (expected records of packets of two or more snapshots equal to those
+       of release 1.0); drift case ``trailing_pairs_single``; control-plane
+       case ``single_image_load``; top case ``single_image_release10``.
+       Planned
+   * - The plan asked for MUSIC on the same dual covariance, which could mean
+       the engine's own covariance. That reference would share drift's
+       offset errors and hide them.
+     - ambiguity (accuracy figure)
+     - The reference MUSIC of the dual run de-rotates with the true carrier
+       offset and calibrates exactly, as in use case 1.
+     - the reference of ``make use-case-dual``. Planned
+   * - The plan said that two polarizations decorrelate coherent paths. Two
+       coherent paths of Jones vectors h1 and h2 keep a correlation of
+       abs(h1^H h2) after the sum, 0.71 for paths 90 degrees apart on the
+       Poincare sphere and 1 for paths of one polarization.
+     - misleading claim
+     - The plan and the interface specification call the decorrelation
+       partial, and ``SMOOTH`` stays the multipath mode in a dual bank.
+     - top case ``dual_coherent_smooth``. Planned
+
+The reviewer checked these and found them to hold: the rank one of the summed
+covariance for any Jones vector, cov at one beat a cycle over 30,000 random
+port orders with four snapshot buffers, the calibration index, the image
+size, N_SNAP, N_eff and T with ``SMOOTH`` and ``DUAL``, the widths of the pair
+sums, the shortest dual CTEs and the latency.
