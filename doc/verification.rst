@@ -1776,6 +1776,240 @@ Azimuth at 10 degrees of elevation and more, per path, in the acceptance run:
 The 95th percentiles are set by the misses, whose paired peak can be a
 different path.
 
+Dual-polarized arrays
+---------------------
+
+The cases of this section are the planned cases of the dual-polarized
+feature. They follow the interface specification (sections IQ stream, Packet
+checks, Bank image and Records and the ring), and their expected values come
+from the bit-true model. None of them had been run when the section was
+written, so it gives no results.
+
+Unit cases
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it sets up
+   * - ``ingest dual_sweeps``
+     - Dual packets of every legal length with 1 and 2 us slots, so W is 1
+       and 2, in one fixed port order. Every forwarded beat must carry its
+       ``elem`` and ``pol``, the marker ``n_snap`` must be 2W, and the
+       trailing beats must be forwarded exactly when W is 1
+   * - ``ingest dual_map_orders``
+     - The same packets in element blocks (the 16 ports of polarization 0,
+       then those of polarization 1), with alternating feeds, in a random
+       permutation, and in an order that changes from one sweep to the next
+   * - ``ingest dual_too_short``
+     - Dual packets of length 2 to 10 with 1 us slots and 2 to 18 with 2 us
+       slots. Every length up to 9 (1 us, N_sw 30) and 17 (2 us, N_sw 31)
+       must fail at beat 1 with ``ST_ERR_LENGTH`` and be consumed to TLAST,
+       and lengths 10 and 18 pass. The same lengths in a single bank pass
+       from 6 and 10
+   * - ``ingest dual_repeated_port``
+     - A port repeated in a whole sweep, at its first and last positions and
+       in either sweep of a two-sweep packet, for ``ST_ERR_ANTENNA``. The
+       other feed of the same element in the same sweep is not a repeat
+   * - ``ingest dual_repeated_port_trailing``
+     - A port repeated in the trailing partial sweep, at W = 1 and W = 2, for
+       ``ST_ERR_ANTENNA``
+   * - ``ingest dual_unmapped_port``
+     - An unmapped antenna index in a whole sweep and in the trailing sweep,
+       and a bank whose reference antenna is unmapped
+   * - ``ingest dual_wrong_ref_port``
+     - Reference beats that carry the index of the other feed of the
+       reference element, for ``ST_ERR_ANTENNA``
+   * - ``ingest single_ignores_pol``
+     - A single bank whose map has the polarization bit set on random
+       indices. The forwarded beats must equal those of the same map with
+       the bits clear, all with ``pol`` 0, and two indices of one element
+       with different polarization bits in one snapshot must give
+       ``ST_ERR_ANTENNA``
+   * - ``ingest trailing_forward``
+     - Single and dual packets of one and of two or more whole sweeps. The
+       trailing beats must be forwarded at W = 1 and dropped at W of 2 or
+       more, in both modes
+   * - ``ingest mode_change``
+     - Packets back to back from a single and a dual bank, alternating with
+       no gap, so each job must use the mode of its own bank
+   * - ``cov dual_blocks``
+     - Dual jobs in element-block order at one beat a cycle with full ready.
+       ``cov_drift_ready`` must not fall inside a job
+   * - ``cov dual_alternate``
+     - As ``dual_blocks`` with alternating feeds
+   * - ``cov dual_random_orders``
+     - As ``dual_blocks`` with a new random permutation in every sweep. The
+       testbench prints the refused cycles of each job
+   * - ``cov mode_change``
+     - Single and dual jobs back to back, so the snapshot buffers of a dual
+       job are followed at once by a single job's beats
+   * - ``drift dual_one_us``
+     - Dual packets with 1 us slots, W = 1 and 2, random port orders, 10 to
+       30 dB, random polarizations
+   * - ``drift dual_two_us``
+     - Dual packets with 2 us slots, W = 1, so every refinement pairs into
+       the trailing beats
+   * - ``drift trailing_pairs_single``
+     - Single-bank packets of one snapshot with both slot durations, whose
+       steps are refined with pairs into the trailing beats
+   * - ``drift trailing_pairs_dual``
+     - Dual packets of one whole sweep with 1 to 30 trailing beats (every
+       length of both slot durations), so the pair count ranges from its
+       smallest to its largest
+   * - ``drift trailing_sat``
+     - A saturated sample in the trailing beats of a packet of one whole
+       sweep, in both modes, for ``ST_ERR_SAT``
+   * - ``drift band_edges``
+     - For each mode and slot length, the reference port at the first and
+       last position of every working band of the drift unit specification
+       and one position outside it. The event's ``ref_outside`` must follow
+       the band table
+   * - ``drift mode_change``
+     - Single and dual jobs of two banks back to back. Every calibration
+       request must carry the polarization of its sample
+   * - ``drift dual_orders``
+     - The port orders of the cov cases, and orders that change between
+       sweeps, so that the pair count and the bridge set change with the
+       order
+   * - ``ctrl dual_image_load``
+     - An 8,448-byte image with ``DUAL`` set at an address that puts a 4 KB
+       boundary inside each calibration table. The bursts must follow the
+       burst rules, 1,056 words must be read, and every calibration word of
+       both tables is read back through the calibration read port
+   * - ``ctrl single_image_load``
+     - A 4,352-byte release 1.0 image with ``DUAL`` clear. The memory model
+       fails the test on any read past the image
+   * - ``ctrl dual_load_error``
+     - An error response in the polarization 1 table (cause 2 after every
+       issued burst has returned), and a control word with ``DUAL`` set and
+       a sweep count of 9 (cause 3)
+   * - ``ctrl commit_mode_change``
+     - Commits from a single to a dual bank and back with jobs of the old
+       bank in flight. Each job must keep the ``dual`` bit of the bank it was
+       granted with
+   * - ``ctrl record_flags``
+     - Records of every status from single and dual banks, with and without
+       ``ref_outside``. ``DUAL`` must be set in every record of a dual job,
+       ABORTED and error records included, and ``REF_OUTSIDE`` must be 0 in
+       ABORTED records and in records of jobs that drift did not estimate
+
+Top-level cases
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks beyond records and write-backs
+   * - ``dual_single_packet``
+     - One 160 us dual packet with 1 us slots into an idle engine
+     - Latency
+   * - ``dual_map_blocks``, ``dual_map_alternate``, ``dual_map_random``
+     - Dual packets back to back in element-block order, with alternating
+       feeds, or in a random permutation in every sweep, lengths 10 to 20
+     - ``hold_check``: one beat a cycle except in the drift hold. Latency
+   * - ``dual_pure_pol1``
+     - Sources of pure polarization 1 with the reference port on
+       polarization 1, 10 to 30 dB, so the polarization 0 snapshots carry
+       noise only
+     - Latency
+   * - ``dual_coherent_smooth``
+     - Two coherent paths of one tag's tone in a dual smoothing bank, with
+       polarizations 90 degrees apart on the Poincare sphere and of one
+       polarization
+     - Source counts and ranked peaks as the model
+   * - ``epoch_commits_dual``
+     - As ``epoch_commits``, with single, dual and dual smoothing banks, so
+       that commits change the mode at random moments (replayed)
+     - Every job in the mode of its bank, and the first packet of a tag after
+       each flip restarting
+   * - ``dual_orthogonal_ref``
+     - The reference port on polarization 0 and sources of pure
+       polarization 1 at 30 dB, then the same tags at a polarization between
+       the feeds
+     - ``ST_ERR_COHERE`` for the orthogonal packets, and the next packet of
+       each tag restarting or merging as if they had not come
+   * - ``dual_band_edges``
+     - Banks whose reference port lies at the edges of the working bands and
+       just outside them, with both slot durations
+     - ``REF_OUTSIDE`` as the band table gives it
+   * - ``dual_errors``
+     - Dual packets of length 9 (1 us) and 17 (2 us), a repeated port in a
+       whole and in the trailing sweep, an unmapped index, the other feed of
+       the reference element in a reference beat, a saturated trailing beat
+       at W = 1 and at W = 2, each followed by a good packet of its tag
+     - The error statuses of the interface specification, ``ST_ERR_SAT`` only
+       at W = 1, ``DUAL`` in the error records, ``PKT_COUNT``, ``REC_COUNT``
+       and ``ERR_COUNT``
+   * - ``single_image_release10``
+     - A release 1.0 image loaded into a single bank, followed by packets of
+       one to four snapshots with both slot durations
+     - No read past the image. ``DUAL`` clear in every record, and the
+       records of the packets of two or more snapshots equal to those that
+       the release 1.0 model gives the same packets
+
+Cover points
+~~~~~~~~~~~~
+
+The planned points below join the cover checkers of Cover points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+   * - ``c_dual_job_<n>``
+     - A dual job with ``n_snap`` n (2 or 4) leaves cov (``sdw_top_cover``)
+   * - ``c_dual_trailing_forward``
+     - Ingest forwards the trailing beats of a packet of one whole sweep, in
+       a single and in a dual bank
+   * - ``c_cov_both_polarizations``
+     - Cov holds an incomplete snapshot of each polarization at once
+   * - ``c_commit_mode_change``
+     - A commit flips between a single and a dual bank while a job of the
+       old bank is in the table
+   * - ``c_abort_dual``
+     - An abort starts while a dual job is in drift or cov
+   * - ``c_record_dual``, ``c_record_ref_outside``
+     - A record with ``DUAL`` or ``REF_OUTSIDE`` set is issued
+       (``sdw_wr_cover``)
+
+Accuracy and latency
+~~~~~~~~~~~~~~~~~~~~
+
+``make use-case-dual`` draws 2,000 CTEs of one source at random angles and
+at a polarization drawn uniformly on the Poincare sphere, 10 to 30 dB, with a
+random carrier offset and per-port gain and phase errors that the
+calibration removes. The CTEs are 160 us with 1 us slots, and the switching
+order puts the reference port inside a working band. The reference MUSIC
+de-rotates with the true carrier offset and calibrates exactly, as in use
+case 1, and sums the two polarizations' snapshots into one covariance as the
+engine does.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Target
+   * - ``make use-case-dual``, packets whose reference port receives at
+       least a quarter of the source power
+     - At least 98% within 0.25 degree of MUSIC, error records counted as
+       misses
+   * - ``make use-case-dual``, the other packets
+     - None. Counted, and their figure printed beside the target
+   * - ``make use-case-dual --slot 2``
+     - None. Measured and listed
+   * - Reference positions outside the working bands
+     - None. Measured and listed
+   * - Use case 1 of mixed CTE length in a single bank, with the trailing
+       pairs
+     - None. Measured and listed beside the 59.0% of release 1.0
+   * - ``make use-case-dual-rtl``
+     - Every record equal to the model's, every job within 14,000 cycles
+
 Proofs
 ------
 
