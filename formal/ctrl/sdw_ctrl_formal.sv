@@ -3,7 +3,8 @@
 module sdw_ctrl_formal
   import sdw_pkg::*;
 #(
-    parameter int unsigned IMAGE_BEATS = IMG_BEATS
+    parameter int unsigned IMAGE_BEATS      = IMG_BEATS,
+    parameter int unsigned IMAGE_DUAL_BEATS = IMG_DUAL_BEATS
 ) (
     input logic clk,
     input logic rst_n,
@@ -62,6 +63,7 @@ module sdw_ctrl_formal
   sdw_ctrl_t                        cfg_sched_ctrl;
   sdw_sched_stat_t                  sched_cfg_stat;
   sdw_bank_tab_t   [   N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_dual_t  [   N_BANKS-1:0] cfg_all_dual;
   sdw_cal_coef_t                    cfg_drift_cal_coef;
   logic                             cfg_ctx_epoch_wrap;
   logic                             cfg_ctx_epoch_zero;
@@ -143,7 +145,8 @@ module sdw_ctrl_formal
   );
 
   sdw_cfg #(
-      .IMAGE_BEATS(IMAGE_BEATS)
+      .IMAGE_BEATS     (IMAGE_BEATS),
+      .IMAGE_DUAL_BEATS(IMAGE_DUAL_BEATS)
   ) u_cfg (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -176,6 +179,7 @@ module sdw_ctrl_formal
       .cfg_sched_ctrl     (cfg_sched_ctrl),
       .sched_cfg_stat     (sched_cfg_stat),
       .cfg_all_tab        (cfg_all_tab),
+      .cfg_all_dual       (cfg_all_dual),
       .drift_cfg_cal_valid(drift_cfg_cal_valid),
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef),

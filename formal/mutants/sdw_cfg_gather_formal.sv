@@ -18,29 +18,30 @@ module sdw_cfg_gather_formal
     input sdw_cal_req_t                  drift_cfg_cal_req
 );
 
-  localparam int unsigned BEAT_IDX_W = $clog2(IMG_BEATS);
+  localparam int unsigned BEAT_IDX_W = $clog2(IMG_DUAL_BEATS);
 
-  logic                           load_busy;
-  logic                           load_done;
-  logic                           load_fail;
-  logic          [           1:0] load_cause;
-  logic                           beat_valid;
-  logic          [BEAT_IDX_W-1:0] beat_index;
-  logic          [AXI_DATA_W-1:0] beat_data;
-  logic                           m_axi_arvalid;
-  logic          [  AXI_ID_W-1:0] m_axi_arid;
-  logic          [AXI_ADDR_W-1:0] m_axi_araddr;
-  logic          [ AXI_LEN_W-1:0] m_axi_arlen;
-  logic          [           2:0] m_axi_arsize;
-  logic          [           1:0] m_axi_arburst;
-  logic          [           3:0] m_axi_arcache;
-  logic          [           2:0] m_axi_arprot;
-  logic                           m_axi_rready;
-  sdw_bank_tab_t [   N_BANKS-1:0] cfg_all_tab;
-  sdw_cal_coef_t                  cfg_drift_cal_coef;
+  logic                            load_busy;
+  logic                            load_done;
+  logic                            load_fail;
+  logic           [           1:0] load_cause;
+  logic                            beat_valid;
+  logic           [BEAT_IDX_W-1:0] beat_index;
+  logic           [AXI_DATA_W-1:0] beat_data;
+  logic                            m_axi_arvalid;
+  logic           [  AXI_ID_W-1:0] m_axi_arid;
+  logic           [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic           [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic           [           2:0] m_axi_arsize;
+  logic           [           1:0] m_axi_arburst;
+  logic           [           3:0] m_axi_arcache;
+  logic           [           2:0] m_axi_arprot;
+  logic                            m_axi_rready;
+  sdw_bank_tab_t  [   N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_dual_t [   N_BANKS-1:0] cfg_all_dual;
+  sdw_cal_coef_t                   cfg_drift_cal_coef;
 
   // Start from reset
-  logic                           started_q = 1'b0;
+  logic                            started_q = 1'b0;
 
   always @(posedge clk) started_q <= 1'b1;
   always @* if (!started_q) assume (!rst_n);
@@ -82,6 +83,7 @@ module sdw_cfg_gather_formal
       .beat_index         (beat_index),
       .beat_data          (beat_data),
       .cfg_all_tab        (cfg_all_tab),
+      .cfg_all_dual       (cfg_all_dual),
       .drift_cfg_cal_valid(drift_cfg_cal_valid),
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef)

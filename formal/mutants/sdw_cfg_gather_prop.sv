@@ -3,7 +3,7 @@
 module sdw_cfg_gather_prop
   import sdw_pkg::*;
 #(
-    parameter int unsigned BEAT_IDX_W = $clog2(IMG_BEATS)
+    parameter int unsigned BEAT_IDX_W = $clog2(IMG_DUAL_BEATS)
 ) (
     input logic                  clk,
     input logic                  beat_valid,

@@ -3,7 +3,8 @@
 module sdw_cfg
   import sdw_pkg::*;
 #(
-    parameter int unsigned IMAGE_BEATS = IMG_BEATS
+    parameter int unsigned IMAGE_BEATS      = IMG_BEATS,
+    parameter int unsigned IMAGE_DUAL_BEATS = IMG_DUAL_BEATS
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,7 +40,8 @@ module sdw_cfg
     output sdw_ctrl_t       cfg_sched_ctrl,
     input  sdw_sched_stat_t sched_cfg_stat,
 
-    output sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab,
+    output sdw_bank_tab_t  [N_BANKS-1:0] cfg_all_tab,
+    output sdw_bank_dual_t [N_BANKS-1:0] cfg_all_dual,
 
     input  logic          drift_cfg_cal_valid,
     input  sdw_cal_req_t  drift_cfg_cal_req,
@@ -56,9 +58,7 @@ module sdw_cfg
     output logic irq
 );
 
-  localparam int unsigned BEAT_IDX_W = $clog2(IMG_BEATS);
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5344_5741;
-  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+  localparam int unsigned BEAT_IDX_W = $clog2(IMG_DUAL_BEATS);
   localparam int unsigned IRQ_W = 8;
   localparam int unsigned RING_ALIGN = 6;
   localparam int unsigned LOAD_ALIGN = 3;
@@ -131,6 +131,7 @@ module sdw_cfg
   sdw_bank_state_e [            N_BANKS-1:0] bank_state_q;
   logic                                      active_valid_q;
   logic                                      active_bank_q;
+  logic                                      active_dual_q;
   logic            [            EPOCH_W-1:0] epoch_q;
   logic                                      commit_pending_q;
   logic                                      commit_bank_q;
@@ -227,11 +228,11 @@ module sdw_cfg
     read_data = '0;
     unique case (req_addr_q)
       REG_ID: begin
-        read_data = ID_VALUE;
+        read_data = SDW_ID;
         read_only = 1'b1;
       end
       REG_VERSION: begin
-        read_data = VERSION_VALUE;
+        read_data = SDW_VERSION;
         read_only = 1'b1;
       end
       REG_CTRL:           read_data = APB_DATA_W'(ctrl_q);
@@ -423,6 +424,7 @@ module sdw_cfg
       bank_state_q     <= {N_BANKS{BANK_FREE}};
       active_valid_q   <= 1'b0;
       active_bank_q    <= 1'b0;
+      active_dual_q    <= 1'b0;
       epoch_q          <= '0;
       commit_pending_q <= 1'b0;
       commit_bank_q    <= 1'b0;
@@ -452,6 +454,7 @@ module sdw_cfg
       if (flip) begin
         active_valid_q <= 1'b1;
         active_bank_q  <= commit_bank_q;
+        active_dual_q  <= cfg_all_dual[commit_bank_q].dual;
         epoch_q        <= epoch_next;
       end
 
@@ -542,6 +545,7 @@ module sdw_cfg
     cfg_sched_ctrl.hold                = hold_q;
     cfg_sched_ctrl.bank_valid          = active_valid_q;
     cfg_sched_ctrl.bank                = active_bank_q;
+    cfg_sched_ctrl.dual                = active_dual_q;
     cfg_sched_ctrl.epoch               = epoch_q;
     cfg_sched_ctrl.param               = param_q;
     cfg_sched_ctrl.param.force_acc     = ctrl_q[CTRL_FORCE_ACC];
@@ -557,7 +561,8 @@ module sdw_cfg
 
   // Load bank images
   sdw_cfg_load #(
-      .IMAGE_BEATS(IMAGE_BEATS)
+      .IMAGE_BEATS     (IMAGE_BEATS),
+      .IMAGE_DUAL_BEATS(IMAGE_DUAL_BEATS)
   ) u_load (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -596,6 +601,7 @@ module sdw_cfg
       .beat_index         (beat_index),
       .beat_data          (beat_data),
       .cfg_all_tab        (cfg_all_tab),
+      .cfg_all_dual       (cfg_all_dual),
       .drift_cfg_cal_valid(drift_cfg_cal_valid),
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef)

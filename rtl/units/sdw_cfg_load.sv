@@ -3,8 +3,9 @@
 module sdw_cfg_load
   import sdw_pkg::*;
 #(
-    parameter  int unsigned IMAGE_BEATS = IMG_BEATS,
-    localparam int unsigned BEAT_IDX_W  = $clog2(IMG_BEATS)
+    parameter  int unsigned IMAGE_BEATS      = IMG_BEATS,
+    parameter  int unsigned IMAGE_DUAL_BEATS = IMG_DUAL_BEATS,
+    localparam int unsigned BEAT_IDX_W       = $clog2(IMG_DUAL_BEATS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -43,6 +44,7 @@ module sdw_cfg_load
   localparam int unsigned PAGE_IDX_W = $clog2(PAGE_BEATS);
   localparam int unsigned BURST_MAX = 16;
   localparam int unsigned LOAD_COUNT_W = BEAT_IDX_W + 1;
+  localparam int unsigned DUAL_EXTRA = IMAGE_DUAL_BEATS - IMAGE_BEATS;
   localparam logic [2:0] BEAT_SIZE = 3'(BYTE_SHIFT);
   localparam logic [1:0] BURST_INCR = 2'b01;
   localparam logic [3:0] CACHE_NORMAL = 4'b0010;
@@ -68,6 +70,7 @@ module sdw_cfg_load
   logic      [LOAD_COUNT_W-1:0] issued_q;
   logic      [LOAD_COUNT_W-1:0] received_q;
   logic                         busy_q;
+  logic                         control_seen_q;
   logic                         failed_q;
   logic      [             1:0] cause_q;
   logic                         done_q;
@@ -83,6 +86,8 @@ module sdw_cfg_load
   logic      [     SWEEP_W-1:0] cw_sweeps;
   logic      [   EL_STEP_W-1:0] cw_el_steps;
   logic                         finish;
+  logic                         extend;
+  logic      [LOAD_COUNT_W-1:0] ar_left_next;
 
   // Size the next burst
   assign page_left = LOAD_COUNT_W'(PAGE_BEATS) - LOAD_COUNT_W'(ar_addr_q[BYTE_SHIFT+:PAGE_IDX_W]);
@@ -96,7 +101,22 @@ module sdw_cfg_load
     end
   end
 
+  // Lengthen the load once the control word of a dual image is in
+  assign extend = beat_valid_q && beat_index_q == '0 && beat_data_q[IMG_DUAL_BIT] && !failed_q;
+
+  always_comb begin
+    ar_left_next = ar_left_q;
+    if (ar_state_q == AR_ISSUE && m_axi_arready) begin
+      ar_left_next = ar_left_next - ar_len_q;
+    end
+    if (extend) begin
+      ar_left_next = ar_left_next + LOAD_COUNT_W'(DUAL_EXTRA);
+    end
+  end
+
   // Issue read bursts
+  // The issuer waits with nothing left until the control word is in, because a dual image is only
+  // known to be longer from that word.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_state_q <= AR_IDLE;
@@ -105,6 +125,7 @@ module sdw_cfg_load
       ar_len_q   <= '0;
       issued_q   <= '0;
     end else begin
+      ar_left_q <= ar_left_next;
       unique case (ar_state_q)
         AR_IDLE: begin
           if (load_start && !busy_q) begin
@@ -115,9 +136,9 @@ module sdw_cfg_load
           end
         end
         AR_PREP: begin
-          if (failed_q || ar_left_q == '0) begin
+          if (failed_q || (ar_left_q == '0 && control_seen_q)) begin
             ar_state_q <= AR_IDLE;
-          end else begin
+          end else if (ar_left_q != '0) begin
             ar_len_q   <= burst_len;
             ar_state_q <= AR_ISSUE;
           end
@@ -125,7 +146,6 @@ module sdw_cfg_load
         AR_ISSUE: begin
           if (m_axi_arready) begin
             ar_addr_q  <= ar_addr_q + (AXI_ADDR_W'(ar_len_q) << BYTE_SHIFT);
-            ar_left_q  <= ar_left_q - ar_len_q;
             issued_q   <= issued_q + ar_len_q;
             ar_state_q <= AR_PREP;
           end
@@ -150,22 +170,27 @@ module sdw_cfg_load
   // Receive read beats and end the load
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q       <= 1'b0;
-      failed_q     <= 1'b0;
-      cause_q      <= '0;
-      received_q   <= '0;
-      done_q       <= 1'b0;
-      fail_q       <= 1'b0;
-      beat_valid_q <= 1'b0;
+      busy_q         <= 1'b0;
+      control_seen_q <= 1'b0;
+      failed_q       <= 1'b0;
+      cause_q        <= '0;
+      received_q     <= '0;
+      done_q         <= 1'b0;
+      fail_q         <= 1'b0;
+      beat_valid_q   <= 1'b0;
     end else begin
       done_q       <= 1'b0;
       fail_q       <= 1'b0;
       beat_valid_q <= take_beat;
+      if (beat_valid_q && beat_index_q == '0) begin
+        control_seen_q <= 1'b1;
+      end
       if (load_start && !busy_q) begin
-        busy_q     <= 1'b1;
-        failed_q   <= 1'b0;
-        cause_q    <= '0;
-        received_q <= '0;
+        busy_q         <= 1'b1;
+        control_seen_q <= 1'b0;
+        failed_q       <= 1'b0;
+        cause_q        <= '0;
+        received_q     <= '0;
       end else if (finish) begin
         busy_q <= 1'b0;
         done_q <= !failed_q;

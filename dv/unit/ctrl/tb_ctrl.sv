@@ -11,7 +11,11 @@ module tb_ctrl;
   localparam logic [AXI_ADDR_W-1:0] IMAGE_AREA = 40'h01_0000_0A08;
   localparam int unsigned IMAGE_STRIDE = 'h1208;
   localparam int unsigned N_IMAGES = 64;
+  localparam int unsigned N_DUAL_IMAGES = 8;
+  localparam logic [AXI_ADDR_W-1:0] DUAL_AREA = 40'h02_0000_0F48;
+  localparam int unsigned DUAL_STRIDE = 'h2148;
   localparam int unsigned CAL_BEAT0 = IMG_CAL_OFS / 8;
+  localparam int unsigned CAL_BEAT1 = IMG_CAL1_OFS / 8;
 
   // Interrupt bits
   localparam int unsigned IRQ_WATERMARK = 0;
@@ -72,6 +76,7 @@ module tb_ctrl;
 
   // Configuration ports
   sdw_bank_tab_t   [   N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_dual_t  [   N_BANKS-1:0] cfg_all_dual;
   logic                             drift_cfg_cal_valid;
   sdw_cal_req_t                     drift_cfg_cal_req;
   sdw_cal_coef_t                    cfg_drift_cal_coef;
@@ -205,6 +210,7 @@ module tb_ctrl;
       .cfg_sched_ctrl     (cfg_sched_ctrl),
       .sched_cfg_stat     (sched_cfg_stat),
       .cfg_all_tab        (cfg_all_tab),
+      .cfg_all_dual       (cfg_all_dual),
       .drift_cfg_cal_valid(drift_cfg_cal_valid),
       .drift_cfg_cal_req  (drift_cfg_cal_req),
       .cfg_drift_cal_coef (cfg_drift_cal_coef),
@@ -322,23 +328,46 @@ module tb_ctrl;
   always_ff @(posedge clk) cycle <= cycle + 1;
 
   // Bank images, as 64-bit words
-  logic [63:0] image_word[N_IMAGES][IMG_BEATS];
+  // Images 0 to N_IMAGES - 1 are release 1.0 images of IMG_BEATS beats, the ones after them dual
+  // images of IMG_DUAL_BEATS beats in an area of their own.
+  logic [63:0] image_word[N_IMAGES+N_DUAL_IMAGES][IMG_DUAL_BEATS];
+
+  function automatic bit image_dual(input int k);
+    return k >= N_IMAGES;
+  endfunction
+
+  function automatic int image_beats(input int k);
+    return image_dual(k) ? IMG_DUAL_BEATS : IMG_BEATS;
+  endfunction
 
   function automatic logic [AXI_ADDR_W-1:0] image_addr(input int k);
+    if (image_dual(k)) return DUAL_AREA + AXI_ADDR_W'((k - N_IMAGES) * DUAL_STRIDE);
     return IMAGE_AREA + AXI_ADDR_W'(k * IMAGE_STRIDE);
   endfunction
 
   task automatic make_image(input int k, input bit bad_control);
     logic [63:0] w;
-    for (int i = 0; i < IMG_BEATS; i++) image_word[k][i] = rand64();
+    for (int i = 0; i < IMG_DUAL_BEATS; i++) image_word[k][i] = rand64();
     w = rand64();
     w[3:0] = 4'(SWEEP_MIN + urand(SWEEP_MAX - SWEEP_MIN + 1));
     w[12:8] = 5'(1 + urand(30));
+    w[IMG_DUAL_BIT] = image_dual(k);
     if (bad_control) w[3:0] = 4'(urand(2) ? 3 : 9);
     image_word[k][0] = w;
-    for (int i = 0; i < IMG_BEATS; i++)
+    for (int i = 0; i < image_beats(k); i++)
       u_mem.mem[image_addr(k)+AXI_ADDR_W'(8*i)] = image_word[k][i];
   endtask
+
+  // Calibration entry of an image, from the image layout
+  function automatic logic [31:0] image_cal(input int k, input int addr);
+    logic [63:0] w;
+    int pol;
+    int entry;
+    pol = addr / CAL_POL_ENTRIES;
+    entry = addr % CAL_POL_ENTRIES;
+    w = image_word[k][(pol==0?CAL_BEAT0 : CAL_BEAT1)+entry/2];
+    return w[32*(entry%2)+:32];
+  endfunction
 
   // Compare a bank's flop tables with an image
   task automatic compare_tables(input int b, input int k);
@@ -369,6 +398,17 @@ module tb_ctrl;
       w = image_word[k][24+a/8];
       if (t.map[a].valid != w[8*(a%8)+7] || t.map[a].elem != w[8*(a%8)+:4])
         fail($sformatf("bank %0d map entry %0d differs from image %0d", b, a, k));
+    end
+
+    // A single bank reads as polarization 0 on every port
+    w = image_word[k][0];
+    if (cfg_all_dual[b].dual != w[IMG_DUAL_BIT])
+      fail($sformatf(
+           "bank %0d DUAL %0d, image %0d has %0d", b, cfg_all_dual[b].dual, k, w[IMG_DUAL_BIT]));
+    for (int a = 0; a < 32; a++) begin
+      w = image_word[k][24+a/8];
+      if (cfg_all_dual[b].pol[a] != (w[8*(a%8)+IMG_MAP_POL_BIT] && image_dual(k)))
+        fail($sformatf("bank %0d polarization of map entry %0d differs from image %0d", b, a, k));
     end
   endtask
 
@@ -469,30 +509,34 @@ module tb_ctrl;
     sdw_status_e err;
     logic [2:0]  n_snap;
     logic [15:0] offset;
+    logic        ref_outside;
     logic        restart;
     logic [15:0] count;
     sdw_result_t result;
   } packet_t;
 
   typedef struct {
-    packet_t       pkt;
-    int            slot;
-    logic          bank;
-    int            commits_at_grant;
-    int            done_at_grant;
-    sdw_bank_tab_t tab_at_grant;
-    sdw_hdr_t      hdr;
-    logic [15:0]   offset;
-    logic [2:0]    n_snap;
-    sdw_status_e   status;
-    logic          restart;
-    logic [15:0]   count;
-    logic          written;
-    logic          is_solve;
-    logic          aborted;
-    logic          issued;
-    logic          closed;
-    logic          lookup;
+    packet_t        pkt;
+    int             slot;
+    logic           bank;
+    int             commits_at_grant;
+    int             done_at_grant;
+    sdw_bank_tab_t  tab_at_grant;
+    sdw_bank_dual_t dual_at_grant;
+    sdw_hdr_t       hdr;
+    logic [15:0]    offset;
+    logic           ref_outside;
+    logic           dual;
+    logic [2:0]     n_snap;
+    sdw_status_e    status;
+    logic           restart;
+    logic [15:0]    count;
+    logic           written;
+    logic           is_solve;
+    logic           aborted;
+    logic           issued;
+    logic           closed;
+    logic           lookup;
   } job_t;
 
   packet_t        packet_q             [      $];
@@ -511,6 +555,7 @@ module tb_ctrl;
   int             pending_written_seq;
   int             pending_written_wait;
   int             records_seen;
+  int             cal_pol1_reads;
   int             drops_seen;
   int             ring_log2;
   logic    [31:0] tail;
@@ -530,6 +575,7 @@ module tb_ctrl;
     if (kind == K_DRIFT_ERR) p.err = sdw_status_e'(8'h20 + urand(4));
     p.n_snap = 3'(1 + urand(4));
     p.offset = 16'(urand(32'hFFFF));
+    p.ref_outside = urand(2) == 1;
     p.restart = urand(2) == 1;
     p.count = 16'(urand(32'hFFFF));
     p.result = '0;
@@ -644,6 +690,8 @@ module tb_ctrl;
             j.pkt = ing_pkt;
             j.hdr = '0;
             j.offset = '0;
+            j.ref_outside = 1'b0;
+            j.dual = image_dual(bank_image[sched_ingest_alloc_bank]);
             j.n_snap = '0;
             j.restart = 1'b0;
             j.count = '0;
@@ -658,6 +706,7 @@ module tb_ctrl;
             j.commits_at_grant = commits_accepted;
             j.done_at_grant = commits_done;
             j.tab_at_grant = cfg_all_tab[sched_ingest_alloc_bank];
+            j.dual_at_grant = cfg_all_dual[sched_ingest_alloc_bank];
             j.status = ST_OK;
             jobs[ing_seq] = j;
             slot_seq[j.slot] = ing_seq;
@@ -687,6 +736,10 @@ module tb_ctrl;
   end
 
   // Stand-in for drift, cov, ctx, jac, order and search
+  int sweep_bank;
+  int sweep_addr;
+  int sweep_left;
+  int cal_reads_checked;
   int dp_step;
   int dp_wait;
   int dp_seq;
@@ -697,6 +750,7 @@ module tb_ctrl;
     if (!rst_sync_n) begin
       dp_step = 0;
       dp_wait = 0;
+      sweep_left = 0;
       pending_written = 0;
       drift_sched_evt_valid <= 1'b0;
       cov_sched_end_valid <= 1'b0;
@@ -720,6 +774,7 @@ module tb_ctrl;
       if (cal_pipe_valid[1] && cfg_drift_cal_coef != cal_pipe_expect[1])
         fail($sformatf(
              "calibration read gave %h, expected %h", cfg_drift_cal_coef, cal_pipe_expect[1]));
+      if (cal_pipe_valid[1]) cal_reads_checked++;
       cal_pipe_valid[1]  = cal_pipe_valid[0];
       cal_pipe_expect[1] = cal_pipe_expect[0];
       cal_pipe_valid[0]  = drift_cfg_cal_valid;
@@ -727,8 +782,16 @@ module tb_ctrl;
         logic [63:0] w;
         int e;
         e = int'(drift_cfg_cal_req.addr);
-        w = image_word[bank_image[drift_cfg_cal_req.bank]][CAL_BEAT0+e/2];
-        cal_pipe_expect[0] = w[32*(e%2)+:32];
+        if (e >= CAL_POL_ENTRIES) cal_pol1_reads++;
+        cal_pipe_expect[0] = image_cal(bank_image[drift_cfg_cal_req.bank], e);
+      end
+
+      // Read a whole calibration table back when asked
+      if (sweep_left != 0) begin
+        drift_cfg_cal_valid <= 1'b1;
+        drift_cfg_cal_req   <= '{bank: 1'(sweep_bank), addr: CAL_ADDR_W'(sweep_addr)};
+        sweep_addr++;
+        sweep_left--;
       end
 
       if (search_wr_valid && wr_search_ready) search_wr_valid <= 1'b0;
@@ -769,7 +832,7 @@ module tb_ctrl;
             drift_cfg_cal_valid <= 1'b1;
             drift_cfg_cal_req <= '{
                 bank: jobs[dp_seq].bank,
-                addr: CAL_ADDR_W'(urand(CAL_ENTRIES))
+                addr: CAL_ADDR_W'(urand(jobs[dp_seq].dual ? CAL_ENTRIES : CAL_POL_ENTRIES))
             };
           end
         end else if (!pending_written || (dp_step != 3 && dp_step != 4)) begin
@@ -781,7 +844,8 @@ module tb_ctrl;
               drift_sched_evt_valid <= 1'b1;
               drift_sched_evt <= '{
                   slot: JOB_W'(j.slot),
-                  offset_step: (j.pkt.kind == K_INGEST_ERR) ? 16'h0 : j.pkt.offset
+                  offset_step: (j.pkt.kind == K_INGEST_ERR) ? 16'h0 : j.pkt.offset,
+                  ref_outside: (j.pkt.kind == K_INGEST_ERR) ? 1'b0 : j.pkt.ref_outside
               };
               dp_step = 2;
             end
@@ -839,8 +903,10 @@ module tb_ctrl;
     if (rst_sync_n) begin
       if (ingest_sched_hdr_valid) jobs[slot_seq[ingest_sched_hdr.slot]].hdr = ingest_sched_hdr.hdr;
       if (ingest_sched_close_valid) jobs[slot_seq[ingest_sched_close_slot]].closed = 1;
-      if (drift_sched_evt_valid && !jobs[slot_seq[drift_sched_evt.slot]].aborted)
+      if (drift_sched_evt_valid && !jobs[slot_seq[drift_sched_evt.slot]].aborted) begin
         jobs[slot_seq[drift_sched_evt.slot]].offset = drift_sched_evt.offset_step;
+        jobs[slot_seq[drift_sched_evt.slot]].ref_outside = drift_sched_evt.ref_outside;
+      end
       if (cov_sched_end_valid && !jobs[slot_seq[cov_sched_end.slot]].aborted) begin
         jobs[slot_seq[cov_sched_end.slot]].n_snap = cov_sched_end.n_snap;
         if (cov_sched_end.status != ST_OK)
@@ -872,7 +938,8 @@ module tb_ctrl;
           fail("retire with no job outstanding");
         end else begin
           s = order_q.pop_front();
-          if (cfg_all_tab[jobs[s].bank] != jobs[s].tab_at_grant)
+          if (cfg_all_tab[jobs[s].bank] != jobs[s].tab_at_grant ||
+              cfg_all_dual[jobs[s].bank] != jobs[s].dual_at_grant)
             fail($sformatf("tables of bank %0d changed during job %0d", jobs[s].bank, s));
         end
       end
@@ -984,8 +1051,43 @@ module tb_ctrl;
            ));
   endtask
 
+  // Watch the loader's reads: inside the image, at most 16 beats, never across 4 KB
+  int load_image;
+  int load_beats_read;
+  int load_bursts;
+
+  always @(posedge clk) begin
+    if (rst_sync_n && m_axi_arvalid && m_axi_arready) begin
+      logic [AXI_ADDR_W-1:0] first;
+      logic [AXI_ADDR_W-1:0] last;
+      first = m_axi_araddr;
+      last  = m_axi_araddr + AXI_ADDR_W'(8 * (int'(m_axi_arlen) + 1)) - 1;
+      if (load_image < 0) begin
+        fail($sformatf("read burst at %h with no load started", first));
+      end else if (first < image_addr(
+              load_image
+          ) || last >= image_addr(
+              load_image
+          ) + AXI_ADDR_W'(8 * image_beats(
+              load_image
+          ))) begin
+        fail($sformatf("read burst %h..%h outside image %0d", first, last, load_image));
+      end
+      if (m_axi_arlen > 15) fail($sformatf("read burst of %0d beats", int'(m_axi_arlen) + 1));
+      if (first[AXI_ADDR_W-1:12] != last[AXI_ADDR_W-1:12])
+        fail($sformatf("read burst %h..%h crosses 4 KB", first, last));
+      load_beats_read += int'(m_axi_arlen) + 1;
+      load_bursts++;
+    end
+  end
+
   // Load and commit helpers
   task automatic start_load(input int b, input int k, input bit expect_err = 0);
+    if (!expect_err) begin
+      load_image = k;
+      load_beats_read = 0;
+      load_bursts = 0;
+    end
     reg_write(REG_LOAD_ADDR_LO, image_addr(k) & 32'hFFFF_FFFF);
     reg_write(REG_LOAD_ADDR_HI, 32'(image_addr(k) >> 32));
     reg_write(REG_LOAD_CTRL, 32'h2 | 32'(b), expect_err);
@@ -1008,6 +1110,10 @@ module tb_ctrl;
     wait_irq_bit(IRQ_LOAD_DONE, 5000);
     bank_image[b] = k;
     check_tables(b, k);
+    if (load_beats_read != image_beats(k))
+      fail($sformatf(
+           "image %0d of %0d beats loaded with %0d beats read", k, image_beats(k), load_beats_read
+           ));
     $display("tb_ctrl: [%0d] bank %0d loaded with image %0d", cycle, b, k);
   endtask
 
@@ -1390,6 +1496,110 @@ module tb_ctrl;
     end
   endtask
 
+  // Read every entry of a bank's calibration tables back through the read port
+  task automatic read_back_cal(input int b);
+    int entries;
+    int checked_before;
+    entries = image_dual(bank_image[b]) ? CAL_ENTRIES : CAL_POL_ENTRIES;
+    checked_before = cal_reads_checked;
+    @(posedge clk);
+    sweep_bank = b;
+    sweep_addr = 0;
+    sweep_left = entries;
+    while (sweep_left != 0) @(posedge clk);
+    wait_cycles(CAL_RD_LAT + 2);
+    if (cal_reads_checked - checked_before != entries)
+      fail($sformatf(
+           "%0d of %0d calibration entries of bank %0d checked",
+           cal_reads_checked - checked_before,
+           entries,
+           b
+           ));
+    $display("tb_ctrl: [%0d] %0d calibration entries of bank %0d read back", cycle, entries, b);
+  endtask
+
+  // Dual-polarized cases
+  task automatic case_dual_image_load();
+    bring_up(4);
+    load_bank(1, N_IMAGES);
+    read_back_cal(0);
+    read_back_cal(1);
+    if (cal_pol1_reads < CAL_POL_ENTRIES) fail("polarization 1 table not read back");
+    commit(1);
+    send(6);
+    run_until_quiet(4000);
+    load_bank(0, N_IMAGES + 1);
+    read_back_cal(0);
+    commit(0);
+    send(6);
+    run_until_quiet(4000);
+    load_bank(1, N_IMAGES + 2);
+    read_back_cal(1);
+  endtask
+
+  task automatic case_single_image_load();
+    // Set the polarization bit of every map byte, which a single bank ignores
+    make_image(3, 0);
+    for (int i = 0; i < 4; i++) begin
+      image_word[3][IMG_MAP_OFS/8+i] |= 64'h1010_1010_1010_1010;
+      u_mem.mem[image_addr(3)+AXI_ADDR_W'(IMG_MAP_OFS+8*i)] = image_word[3][IMG_MAP_OFS/8+i];
+    end
+    // Put a dual image's second half right after the image, which must not be read
+    for (int i = IMG_BEATS; i < IMG_DUAL_BEATS; i++)
+      u_mem.mem[image_addr(3)+AXI_ADDR_W'(8*i)] = image_word[3][i];
+    setup_ring(4);
+    load_bank(0, N_IMAGES);
+    commit(0);
+    reg_write(REG_CTRL, 32'h1);
+    load_bank(1, 3);
+    if (cfg_all_dual[1] != '0) fail("release 1.0 image gave a bank with polarization bits");
+    read_back_cal(1);
+    send(4);
+    run_until_quiet(4000);
+    commit(1);
+    send(6);
+    run_until_quiet(4000);
+    expect_reg(REG_VERSION, SDW_VERSION);
+    expect_reg(REG_ID, SDW_ID);
+  endtask
+
+  task automatic case_dual_load_error();
+    logic [31:0] st;
+    int skipped_bursts;
+    setup_ring(4);
+    // Bus error in the polarization 1 table
+    skipped_bursts = 40 + urand(20);
+    u_mem.read_bursts_to_skip = skipped_bursts;
+    u_mem.read_errors_to_inject = 1;
+    start_load(0, N_IMAGES);
+    reg_write(REG_COMMIT, 32'h0);
+    wait_irq_bit(IRQ_LOAD_ERR, 5000);
+    wait_irq_bit(IRQ_COMMIT_ERR, 10);
+    expect_reg(REG_BANK_STATUS, 32'h0000_8000, 32'h0000_C007);
+    if (load_bursts <= skipped_bursts)
+      fail($sformatf("only %0d bursts before the error", load_bursts));
+    $display("tb_ctrl: [%0d] dual load failed after %0d beats", cycle, load_beats_read);
+    if (load_beats_read <= IMG_BEATS) fail("error burst not in the second half");
+    u_mem.read_errors_to_inject = 0;
+    u_mem.read_bursts_to_skip   = 0;
+    // Bad control word of a dual image: the load stops at the first half
+    make_image(N_IMAGES + 3, 1);
+    start_load(0, N_IMAGES + 3);
+    wait_irq_bit(IRQ_LOAD_ERR, 5000);
+    expect_reg(REG_BANK_STATUS, 32'h0000_C000, 32'h0000_C007);
+    if (load_beats_read > IMG_BEATS)
+      fail($sformatf("%0d beats read for a bad control word", load_beats_read));
+    // The same bank loads and runs afterwards
+    load_bank(0, N_IMAGES + 1);
+    read_back_cal(0);
+    commit(0);
+    reg_write(REG_CTRL, 32'h1);
+    send(6);
+    run_until_quiet(4000);
+    reg_read(REG_BANK_STATUS, st);
+    if (st[2:0] != BANK_ACTIVE) fail($sformatf("bank status %h after the reload", st));
+  endtask
+
   // Main sequence
   initial begin
     string vec_dir;
@@ -1421,10 +1631,15 @@ module tb_ctrl;
     pprot = '0;
     reset_state();
     records_seen = 0;
+    load_image = -1;
+    load_beats_read = 0;
+    load_bursts = 0;
+    cal_reads_checked = 0;
+    cal_pol1_reads = 0;
     drops_seen = 0;
     bank_image[0] = 0;
     bank_image[1] = 1;
-    for (int k = 0; k < N_IMAGES; k++) make_image(k, 0);
+    for (int k = 0; k < N_IMAGES + N_DUAL_IMAGES; k++) make_image(k, 0);
     $display("tb_ctrl: case %s, seed %0d", case_name, seed);
 
     wait_cycles(4);
@@ -1444,6 +1659,9 @@ module tb_ctrl;
       "drain": case_drain();
       "reset_traffic": case_reset_traffic();
       "random_mix": case_random_mix();
+      "dual_image_load": case_dual_image_load();
+      "single_image_load": case_single_image_load();
+      "dual_load_error": case_dual_load_error();
       default: begin
         $display("TEST FAILED ctrl %s: unknown case", case_name);
         $fatal(1, "unknown case");
