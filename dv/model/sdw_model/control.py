@@ -26,6 +26,10 @@ RESET_PARAM = {
 # Limits the front vectors use
 FRONT_PARAM = dict(RESET_PARAM)
 
+# Identification registers
+ID_VALUE = P("SDW_ID")
+VERSION_VALUE = P("SDW_VERSION")
+
 
 def job_tag(job):
     return {"slot": job % P("N_JOBS"), "seq": job % (1 << P("SEQ_TAG_W"))}
@@ -67,13 +71,22 @@ def default_sub_positions():
     return sub_x, sub_y
 
 
-def make_tab(ant_of_elem=None, ref_ant=0, sweeps=8, el_steps=30, pos=None, scales=None, smooth=0, sub=None):
-    """sdw_bank_tab_t with the switching map given as the antenna index of each element."""
-    if ant_of_elem is None:
-        ant_of_elem = list(range(P("N_ELEM")))
+def make_tab(ant_of_elem=None, ref_ant=0, sweeps=8, el_steps=30, pos=None, scales=None, smooth=0, sub=None,
+             ant_of_port=None):
+    """sdw_bank_tab_t with the switching map given as the antenna index of each element.
+
+    A dual bank gives ``ant_of_port`` instead: the antenna index of each port
+    16 * pol + elem.  Its polarization bits go to ``make_dual``.
+    """
     entries = [{"valid": 0, "elem": 0} for _ in range(P("N_ANT"))]
-    for elem, antenna in enumerate(ant_of_elem):
-        entries[int(antenna)] = {"valid": 1, "elem": elem}
+    if ant_of_port is not None:
+        for port, antenna in enumerate(ant_of_port):
+            entries[int(antenna)] = {"valid": 1, "elem": port % P("N_ELEM")}
+    else:
+        if ant_of_elem is None:
+            ant_of_elem = list(range(P("N_ELEM")))
+        for elem, antenna in enumerate(ant_of_elem):
+            entries[int(antenna)] = {"valid": 1, "elem": elem}
     pos_x, pos_y = pos if pos is not None else default_positions()
     sub_x, sub_y = sub if sub is not None else default_sub_positions()
     return {"sweeps": sweeps, "el_steps": el_steps, "smooth": int(smooth), "ref_ant": int(ref_ant),
@@ -82,15 +95,46 @@ def make_tab(ant_of_elem=None, ref_ant=0, sweeps=8, el_steps=30, pos=None, scale
             "scale": list(scales) if scales is not None else default_scales()}
 
 
+def make_dual(ant_of_port=None, dual=1, pol=None):
+    """sdw_bank_dual_t: the DUAL bit and the polarization bit of every antenna index.
+
+    ``pol`` gives the 32 map bits directly; otherwise antenna ``ant_of_port[p]``
+    carries polarization p // 16 and unmapped antennas read 0.
+    """
+    bits = [0] * P("N_ANT")
+    if pol is not None:
+        bits = [int(bit) for bit in pol]
+    elif ant_of_port is not None:
+        for port, antenna in enumerate(ant_of_port):
+            bits[int(antenna)] = port // P("N_ELEM")
+    return {"dual": int(dual), "pol": bits}
+
+
+SINGLE = {"dual": 0, "pol": [0] * P("N_ANT")}
+
+
+def cal_address(pol, channel, elem):
+    """Calibration address {pol, channel, elem}."""
+    return pol * P("CAL_POL_ENTRIES") + channel * P("N_ELEM") + elem
+
+
 def unity_cal():
-    """Calibration of one bank: 1024 (i, q) words equal to 1.0 in Q2.14."""
+    """Calibration of one bank: 2048 (i, q) words equal to 1.0 in Q2.14."""
     return [(1 << P("CAL_FRAC"), 0)] * P("CAL_ENTRIES")
 
 
-def cal_from_words(words):
-    """Flatten a (64, 16, 2) array of calibration words to 1024 (i, q) pairs, address channel * 16 + elem."""
-    return [(int(words[a // P("N_ELEM")][a % P("N_ELEM")][0]), int(words[a // P("N_ELEM")][a % P("N_ELEM")][1]))
-            for a in range(P("CAL_ENTRIES"))]
+def cal_from_words(words, words_pol1=None):
+    """Flatten (64, 16, 2) arrays of calibration words to 2048 (i, q) pairs at {pol, channel, elem}.
+
+    Without ``words_pol1`` (a single bank) the polarization 1 half is zero,
+    because a single bank never reads it.
+    """
+    def flat(table):
+        return [(int(table[a // P("N_ELEM")][a % P("N_ELEM")][0]), int(table[a // P("N_ELEM")][a % P("N_ELEM")][1]))
+                for a in range(P("CAL_POL_ENTRIES"))]
+
+    second = flat(words_pol1) if words_pol1 is not None else [(0, 0)] * P("CAL_POL_ENTRIES")
+    return flat(words) + second
 
 
 def cal_lines(cal):
@@ -133,8 +177,24 @@ def scenario_job(name, index, job, bank=0, epoch=1, param=None, **cte_overrides)
 
 # Bank images
 
+def image_dual(image):
+    """DUAL bit of the control word, which returns first from memory."""
+    return (int.from_bytes(image[P("IMG_CTRL_OFS"):P("IMG_CTRL_OFS") + 8], "little") >> P("IMG_DUAL_BIT")) & 1
+
+
+def image_length(image):
+    """Bytes the loader reads: 4,352 with DUAL clear, 8,448 with it set."""
+    return P("IMG_DUAL_BYTES") if image_dual(image) else P("IMG_BYTES")
+
+
 def image_tables(image):
-    """(tab, cal, ok) of a 4,352-byte bank image."""
+    """(tab, cal, ok) of a bank image (4,352 bytes, or 8,448 with DUAL set).
+
+    Bytes past the end of ``image`` read as zero, as memory behind a short
+    buffer would in a test.
+    """
+    image = bytes(image) + bytes(max(0, image_length(image) - len(image)))
+
     def word(offset, size):
         return int.from_bytes(image[offset:offset + size], "little")
 
@@ -157,11 +217,23 @@ def image_tables(image):
     tab = {"sweeps": sweeps, "el_steps": el_steps, "smooth": (control_word >> P("IMG_SMOOTH_BIT")) & 1,
            "ref_ant": (control_word >> 16) & 0x1F, "map": entries, "pos_x": pos_x, "pos_y": pos_y,
            "sub_x": sub_x, "sub_y": sub_y, "scale": scales}
+    dual = image_dual(image)
     cal = []
-    for entry in range(P("CAL_ENTRIES")):
-        value = word(P("IMG_CAL_OFS") + 4 * entry, 4)
-        cal.append((signed16(value & 0xFFFF), signed16(value >> 16)))
+    for pol, base in enumerate((P("IMG_CAL_OFS"), P("IMG_CAL1_OFS"))):
+        for entry in range(P("CAL_POL_ENTRIES")):
+            if pol and not dual:
+                cal.append((0, 0))
+                continue
+            value = word(base + 4 * entry, 4)
+            cal.append((signed16(value & 0xFFFF), signed16(value >> 16)))
     return tab, cal, ok
+
+
+def image_dual_table(image):
+    """sdw_bank_dual_t of a bank image: DUAL and bit 4 of every map byte (kept even in a single bank)."""
+    return make_dual(dual=image_dual(image),
+                     pol=[(image[P("IMG_MAP_OFS") + antenna] >> P("IMG_MAP_POL_BIT")) & 1
+                          for antenna in range(P("N_ANT"))])
 
 
 # Records
@@ -173,6 +245,7 @@ def record_words(desc, stat, result=None):
     w0 = (desc["seq"] | (stat["status"] << 16) | (n_src << 24) | (stat["n_snap"] << 26)
           | (stat["ctx_restart"] << 29) | (stat["ctx_written"] << 30) | (desc["bank"] << 31)
           | (stat.get("ctx_lookup", 0) << P("REC_CTX_LOOKUP_BIT"))
+          | (stat.get("dual", 0) << P("REC_DUAL_BIT")) | (stat.get("ref_outside", 0) << P("REC_REF_OUTSIDE_BIT"))
           | (desc["epoch"] << 32) | (hdr["channel"] << 48) | (hdr["cte_len"] << 54) | (hdr["slot_2us"] << 59))
     w1 = hdr["dev_addr"] | ((stat["offset_step"] & 0xFFFF) << 48)
     w2 = hdr["timestamp"] | (stat["count"] << 32)
@@ -193,6 +266,7 @@ class Banks:
     def __init__(self):
         self.tabs = [None, None]
         self.cals = [None, None]
+        self.duals = [None, None]
         self.ready = [False, False]
         self.active = None
         self.epoch = 0
@@ -204,7 +278,7 @@ class Banks:
         tab, cal, ok = image_tables(image)
         self.ready[bank] = ok
         if ok:
-            self.tabs[bank], self.cals[bank] = tab, cal
+            self.tabs[bank], self.cals[bank], self.duals[bank] = tab, cal, image_dual_table(image)
         return ok
 
     def commit(self, bank):

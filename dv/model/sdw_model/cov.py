@@ -8,6 +8,7 @@ mantissa * 2**exponent.
 from . import pack
 
 N = pack.param("N_ELEM")
+N_POL = pack.param("N_POL")
 ACC_W = pack.param("COV_ACC_W")
 MANT_W = pack.param("MANT_W")
 LEAD_BIT = pack.param("MANT_LEAD_BIT")
@@ -85,26 +86,33 @@ def from_beats(beat_list):
 
 
 class Cov:
-    """Sample stream in (sdw_cal_smp_t), matrix beats and end events out."""
+    """Sample stream in (sdw_cal_smp_t), matrix beats and end events out.
+
+    Each polarization fills its own snapshot register, and every completed
+    snapshot of either polarization is added to the one covariance.
+    """
 
     def __init__(self):
-        self.snap = [None] * N
-        self.count = 0
+        self.clear()
+
+    def clear(self):
+        self.snap = [[None] * N for _ in range(N_POL)]
+        self.count = [0] * N_POL
         self.snapshots = []
 
     def push(self, smp):
         """Take one drift-to-cov beat; return (beats, end_event or None)."""
         if not smp["eop"]:
-            self.snap[smp["elem"]] = (smp["i"], smp["q"])
-            self.count += 1
-            if self.count == N:
-                self.snapshots.append(list(self.snap))
-                self.snap = [None] * N
-                self.count = 0
+            pol = smp.get("pol", 0)
+            self.snap[pol][smp["elem"]] = (smp["i"], smp["q"])
+            self.count[pol] += 1
+            if self.count[pol] == N:
+                self.snapshots.append(list(self.snap[pol]))
+                self.snap[pol] = [None] * N
+                self.count[pol] = 0
             return [], None
-        snapshots, self.snapshots = self.snapshots, []
-        self.snap = [None] * N
-        self.count = 0
+        snapshots = self.snapshots
+        self.clear()
         status = smp["err"]
         event = {"slot": smp["tag"]["slot"], "status": status, "n_snap": smp["n_snap"]}
         if status != pack.STATUS["ST_OK"]:

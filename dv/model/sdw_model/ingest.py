@@ -30,6 +30,33 @@ def switched_count(cte_len, slot_2us):
     return 2 * cte_len - 3 if slot_2us else 4 * cte_len - 6
 
 
+def is_dual(dual):
+    return bool(dual is not None and dual["dual"])
+
+
+def sweep_length(dual):
+    """P: 16 beats a sweep in a single bank, 32 in a dual bank."""
+    return P("SWEEP_DUAL") if is_dual(dual) else P("SWEEP_SINGLE")
+
+
+def sweep_counts(n_sw, dual):
+    """(W, N_SNAP) of a packet of ``n_sw`` switched beats in the bank's mode."""
+    whole = n_sw // sweep_length(dual)
+    return whole, (2 * whole if is_dual(dual) else whole)
+
+
+def forwarded_count(n_sw, dual):
+    """Switched beats ingest forwards: the whole sweeps, and every trailing beat when W = 1."""
+    whole, _ = sweep_counts(n_sw, dual)
+    return n_sw if whole == 1 else whole * sweep_length(dual)
+
+
+def port_of(antenna, tab, dual):
+    """(pol, elem) of an antenna index; the polarization bit reads as 0 in a single bank."""
+    pol = dual["pol"][antenna] if is_dual(dual) else 0
+    return pol, tab["map"][antenna]["elem"]
+
+
 def split_iq(tdata):
     i = tdata & 0xFFFF
     q = (tdata >> 16) & 0xFFFF
@@ -48,21 +75,24 @@ def header_fields(words):
     }
 
 
-def parse(beats, tab, slot, seq):
+def parse(beats, tab, slot, seq, dual=None):
     """Return (samples, hdr_event, status) of one packet.
 
-    ``beats`` ends with the TLAST beat; ``tab`` is the sdw_bank_tab_t of the
-    job's bank; ``slot`` and ``seq`` come from the grant.
+    ``beats`` ends with the TLAST beat; ``tab`` is the sdw_bank_tab_t and
+    ``dual`` the sdw_bank_dual_t of the job's bank (None reads as a single
+    bank); ``slot`` and ``seq`` come from the grant.
     """
     tag = {"slot": slot, "seq": seq & ((1 << P("SEQ_TAG_W")) - 1)}
+    period = sweep_length(dual)
     status = ST["ST_OK"]
     out = []
     header_words = []
     p_last = None
-    n_sw = None
     snaps = 0
+    forwarded = 0
     seen = set()
     ref_entry = tab["map"][tab["ref_ant"]]
+    ref_pol, _ = port_of(tab["ref_ant"], tab, dual)
 
     for position, (tdata, tuser, tlast) in enumerate(beats):
         if position < 3:
@@ -90,10 +120,11 @@ def parse(beats, tab, slot, seq):
                 error = ST["ST_ERR_LENGTH"]
             else:
                 n_sw = switched_count(cte_len, slot_2us)
-                if n_sw < N_ELEM:
+                if n_sw < period:
                     error = ST["ST_ERR_LENGTH"]
                 else:
-                    snaps = n_sw >> 4
+                    _, snaps = sweep_counts(n_sw, dual)
+                    forwarded = forwarded_count(n_sw, dual)
                     p_last = 10 + n_sw
 
         # Too many beats
@@ -106,18 +137,18 @@ def parse(beats, tab, slot, seq):
             if antenna != tab["ref_ant"] or not ref_entry["valid"]:
                 error = ST["ST_ERR_ANTENNA"]
             else:
-                sample = (1, position - 3, ref_entry["elem"])
+                sample = (1, position - 3, ref_pol, ref_entry["elem"])
         elif error is None and position >= 3 + N_REF:
             n = position - 3 - N_REF
-            entry = tab["map"][antenna]
-            if n % N_ELEM == 0:
+            pol, elem = port_of(antenna, tab, dual)
+            if n % period == 0:
                 seen = set()
-            if not entry["valid"] or entry["elem"] in seen:
+            if not tab["map"][antenna]["valid"] or (pol, elem) in seen:
                 error = ST["ST_ERR_ANTENNA"]
             else:
-                seen.add(entry["elem"])
-                if n < N_ELEM * snaps:
-                    sample = (0, n, entry["elem"])
+                seen.add((pol, elem))
+                if n < forwarded:
+                    sample = (0, n, pol, elem)
 
         # Early TLAST
         if error is None and tlast and p_last is not None and 2 <= position < p_last:
@@ -126,24 +157,26 @@ def parse(beats, tab, slot, seq):
         if error is not None:
             status = error
             continue
-        if sample is not None and not tlast:
+
+        # Forward the sample; a good TLAST beat of a one-sweep packet goes out ahead of the marker
+        if sample is not None:
             i, q = split_iq(tdata)
             out.append({"tag": dict(tag), "eop": 0, "err": ST["ST_OK"], "n_snap": snaps, "ref_smp": sample[0],
-                        "index": sample[1], "elem": sample[2], "q": q, "i": i})
+                        "index": sample[1], "pol": sample[2], "elem": sample[3], "q": q, "i": i})
 
     out.append({"tag": dict(tag), "eop": 1, "err": status, "n_snap": snaps if status == ST["ST_OK"] else 0,
-                "ref_smp": 0, "index": 0, "elem": 0, "q": 0, "i": 0})
+                "ref_smp": 0, "index": 0, "pol": 0, "elem": 0, "q": 0, "i": 0})
     hdr_event = {"slot": slot, "hdr": header_fields(header_words)}
     return out, hdr_event, status
 
 
-def parse_aborted(beats, position, tab, slot, seq):
+def parse_aborted(beats, position, tab, slot, seq, dual=None):
     """Return (samples, hdr_event) of a packet whose abort comes before beat ``position``.
 
     Samples stop at the abort and no marker follows.  The header event keeps
     every header beat of the packet, also those that arrive after the abort.
     """
-    forwarded, _, _ = parse(beats[:position] + [(0, 0, 1)], tab, slot, seq)
+    forwarded, _, _ = parse(beats[:position] + [(0, 0, 1)], tab, slot, seq, dual)
     samples = [sample for sample in forwarded if not sample["eop"]]
     end = next((n for n, beat in enumerate(beats) if beat[2]), len(beats) - 1)
     hdr_event = {"slot": slot, "hdr": header_fields([beat[0] for beat in beats[:min(3, end + 1)]])}

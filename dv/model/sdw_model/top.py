@@ -21,6 +21,13 @@ ST = pack.STATUS
 P = pack.param
 
 
+def drift_process(samples, desc, cal, dual):
+    """Drift of one job with the calibration table of its bank, addressed {pol, channel, elem}."""
+    if dual["dual"]:
+        return drift.process(samples, desc, lambda address: cal[address], dual=True)
+    return drift.process(samples, desc, lambda address: cal[address])
+
+
 class Engine:
     """With ``defer`` set, ``packet`` returns None for a solve job and ``finish`` solves them in batches."""
 
@@ -54,20 +61,20 @@ class Engine:
         if self.banks.active is None:
             raise RuntimeError("no bank is active")
         bank = self.banks.active
-        tab, cal = self.banks.tabs[bank], self.banks.cals[bank]
+        tab, cal, dual = self.banks.tabs[bank], self.banks.cals[bank], self.banks.duals[bank]
         slot = self.seq % P("N_JOBS")
         desc = {"seq": self.seq, "bank": bank, "epoch": self.banks.epoch, "param": dict(self.param),
                 "hdr": control.make_hdr()}
         self.seq = (self.seq + 1) & 0xFFFF
         stat = {"status": ST["ST_OK"], "n_snap": 0, "ctx_restart": 0, "ctx_written": 0, "ctx_lookup": 0,
-                "count": 0,
-                "offset_step": 0}
+                "count": 0, "offset_step": 0, "dual": dual["dual"], "ref_outside": 0}
 
         # Ingest and drift
-        samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"])
+        samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"], dual)
         desc["hdr"] = hdr_event["hdr"]
-        cal_samples, drift_event, status, _ = drift.process(samples, desc, lambda a: cal[a])
+        cal_samples, drift_event, status, _ = drift_process(samples, desc, cal, dual)
         stat["offset_step"] = drift_event["offset_step"]
+        stat["ref_outside"] = drift_event.get("ref_outside", 0)
 
         # Covariance and real transform
         unit = cov.Cov()
@@ -119,20 +126,20 @@ class Engine:
         packet could not have reached the context store.
         """
         bank = self.banks.active
-        tab, cal = self.banks.tabs[bank], self.banks.cals[bank]
+        tab, cal, dual = self.banks.tabs[bank], self.banks.cals[bank], self.banks.duals[bank]
         slot = self.seq % P("N_JOBS")
         desc = {"seq": self.seq, "bank": bank, "epoch": self.banks.epoch, "param": dict(self.param)}
         self.seq = (self.seq + 1) & 0xFFFF
-        samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"])
+        samples, hdr_event, _ = ingest.parse(beats, tab, slot, desc["seq"], dual)
         desc["hdr"] = hdr_event["hdr"]
         stat = {"status": ST["ST_ABORTED"], "n_snap": 0, "ctx_restart": 0, "ctx_written": int(written),
-                "ctx_lookup": int(lookup), "count": 0, "offset_step": 0}
+                "ctx_lookup": int(lookup), "count": 0, "offset_step": 0, "dual": dual["dual"], "ref_outside": 0}
         record = control.record_words(desc, stat)
         if not lookup:
             return record, desc["hdr"]
 
         # Make the lookup the record reports
-        cal_samples, _, _, _ = drift.process(samples, desc, lambda a: cal[a])
+        cal_samples, _, _, _ = drift_process(samples, desc, cal, dual)
         unit = cov.Cov()
         cov_beats = []
         end = None

@@ -182,9 +182,10 @@ def test_ingest_good_packet_counts():
     for cte_len, slot_us in ((6, 1), (20, 1), (10, 2), (20, 2)):
         cte, tab, _, _ = control.scenario_job("test_ingest", cte_len, 0, cte_len=cte_len, slot_us=slot_us)
         samples, hdr, status = ingest.parse(cte.beats, tab, 2, 9)
-        snaps = ingest.switched_count(cte_len, slot_us == 2) >> 4
+        n_sw = ingest.switched_count(cte_len, slot_us == 2)
+        snaps = n_sw >> 4
         assert status == pack.STATUS["ST_OK"]
-        assert len(samples) == 8 + 16 * snaps + 1
+        assert len(samples) == 8 + (n_sw if snaps == 1 else 16 * snaps) + 1
         assert samples[-1]["eop"] and samples[-1]["n_snap"] == snaps
         assert hdr["hdr"]["dev_addr"] == cte.dev_addr and hdr["hdr"]["timestamp"] == cte.timestamp
 
