@@ -323,6 +323,17 @@ def lowest_minima(music, n_peaks, merge=FINE_STEP):
     return peaks
 
 
+def truth_minima(cte, n_sources, smooth=False):
+    """MUSIC truth of a packet: the n_sources lowest grid minima under search's neighbour rules.
+
+    The snapshots are de-rotated with the true offset and calibrated exactly.
+    A dual packet gives two snapshots a sweep, one per polarization, and both
+    go into the one covariance, as in the engine.
+    """
+    real = real_transform(covariance(scenario.truth_snapshots(cte)), smooth)
+    return lowest_minima(Music(real, n_sources, cte.scale, smooth=smooth), n_sources)
+
+
 def music_truth(cte, n_sources=None, grid="fast", smooth=False):
     """MUSIC angles of a scenario packet: list of (el, az, cost), best first."""
     if n_sources is None:

@@ -13,6 +13,9 @@ sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
 from sdw_model import control, cov, ingest, pack, rng  # noqa: E402
 
+import music  # noqa: E402
+import scenario  # noqa: E402
+
 N = 16
 ST = pack.STATUS
 HEADER = 1 << pack.param("TUSER_HDR_BIT")
@@ -179,6 +182,98 @@ def test_cov_sums_both_polarizations():
     for i, j in cov.UPPER:
         value = (x @ x.conj().T)[i, j] / 2.0 ** exponent
         assert abs(complex(*mant[(i, j)]) - value) <= 0.75
+
+
+# Bank images and records
+
+def test_dual_image_round_trip():
+    for order in scenario.SWEEP_ORDERS:
+        generator = rng("test_dual", "image", order)
+        switching = scenario.make_dual_switching(generator, order, ref_position=3)
+        error = scenario.make_port_error(generator)
+        words0, words1 = scenario.dual_cal_words(error)
+        image = scenario.bank_image(sweeps=5, fov_steps=25, ant_of_elem=switching[0][:16], ref_ant=switching[1],
+                                    cal_words=words0, ant_of_port=switching[0], cal_words_pol1=words1)
+        assert len(image) == pack.param("IMG_DUAL_BYTES") == control.image_length(image)
+        tab, cal, ok = control.image_tables(image)
+        assert ok and tab == control.make_tab(ref_ant=switching[1], sweeps=5, el_steps=25, ant_of_port=switching[0])
+        assert control.image_dual_table(image) == control.make_dual(switching[0])
+        assert cal == control.cal_from_words(words0, words1)
+        pol, channel, elem = 1, 37, 9
+        address = control.cal_address(pol, channel, elem)
+        assert address == 1024 + 16 * 37 + 9 and cal[address] == tuple(int(v) for v in words1[channel, elem])
+        assert switching[2][3] == list(switching[0]).index(switching[1])
+
+
+def test_single_image_loads_as_release_one():
+    cte = scenario.random_cte("test_dual_single_image", 0)
+    image = bytearray(scenario.bank_image(cte))
+    assert len(image) == pack.param("IMG_BYTES") == control.image_length(image)
+    for antenna in range(32):
+        image[pack.param("IMG_MAP_OFS") + antenna] |= (antenna & 1) << pack.param("IMG_MAP_POL_BIT")
+    tab, cal, ok = control.image_tables(bytes(image))
+    assert ok and tab == control.make_tab(cte.ant_of_elem, cte.ref_ant)
+    assert cal == control.cal_from_words(cte.cal_words)
+    assert control.image_dual_table(bytes(image))["dual"] == 0
+    assert ingest.parse(cte.beats, tab, 0, 0, control.image_dual_table(bytes(image))) == \
+        ingest.parse(cte.beats, tab, 0, 0)
+
+
+def test_record_flags():
+    desc = control.make_desc(control.make_hdr(channel=3), seq=5)
+    stat = {"status": 0, "n_snap": 4, "ctx_restart": 1, "ctx_written": 1, "ctx_lookup": 1, "count": 0x100,
+            "offset_step": 0, "dual": 0, "ref_outside": 0}
+    plain = control.record_words(desc, stat)[0]
+    assert not plain >> 61
+    for dual, outside in ((1, 0), (0, 1), (1, 1)):
+        word = control.record_words(desc, dict(stat, dual=dual, ref_outside=outside))[0]
+        assert word == plain | (dual << pack.param("REC_DUAL_BIT")) | (outside << pack.param("REC_REF_OUTSIDE_BIT"))
+
+
+# Scenario and MUSIC
+
+def test_jones_share_is_uniform():
+    generator = rng("test_dual", "jones")
+    shares = np.array([abs(scenario.random_jones(generator)[0]) ** 2 for _ in range(20000)])
+    assert abs(shares.mean() - 0.5) < 0.01 and abs((shares < 0.25).mean() - 0.25) < 0.01
+    jones = scenario.random_jones(generator)
+    assert abs(abs(jones[0]) ** 2 + abs(jones[1]) ** 2 - 1) < 1e-12
+
+
+def test_dual_scenario_beats_parse():
+    for index, order in enumerate(scenario.SWEEP_ORDERS):
+        for cte_len, slot_us in ((20, 1), (20, 2), (10, 1)):
+            cte = scenario.random_dual_cte("test_dual_parse", index,
+                                           switching=scenario.make_dual_switching(rng("test_dual", order), order),
+                                           cte_len=cte_len, slot_us=slot_us)
+            tab = control.make_tab(ref_ant=cte.ref_ant, ant_of_port=cte.ant_of_port)
+            samples, _, status = ingest.parse(cte.beats, tab, 0, 0, control.make_dual(cte.ant_of_port))
+            assert status == pack.STATUS["ST_OK"] and samples[-1]["n_snap"] == cte.n_snap
+            for n, s in enumerate(samples[8:-1]):
+                assert 16 * s["pol"] + s["elem"] == cte.switched_port[n]
+            assert all(16 * s["pol"] + s["elem"] == cte.ref_port for s in samples[:8])
+
+
+def test_dual_truth_snapshots_follow_the_feeds():
+    jones = scenario.jones_from_share(0.3, 1.1)
+    cte = scenario.random_dual_cte("test_dual_truth", 0, sources=[scenario.Source(35.0, 120.0, 1.0, jones)],
+                                   noiseless=True, amplitude=2000.0)
+    snapshots = scenario.truth_snapshots(cte)
+    steering = scenario.steering(35.0, 120.0, cte.scale)
+    assert snapshots.shape == (16, 4)
+    for column in range(4):
+        fit = np.vdot(steering, snapshots[:, column]) / 16
+        assert np.linalg.norm(snapshots[:, column] - fit * steering) < 0.01 * np.linalg.norm(snapshots[:, column])
+        assert abs(abs(fit) / 2000.0 - abs(jones[column % 2])) < 0.01
+    assert abs(snapshots[0, 1] / snapshots[0, 0] - jones[1] / jones[0]) < 0.01
+
+
+def test_dual_music_recovers_a_source_orthogonal_to_one_feed():
+    for index, share in enumerate((0.0, 0.5, 1.0)):
+        cte = scenario.random_dual_cte("test_dual_music", index, snr_db=40.0,
+                                       sources=[scenario.Source(50.0, 200.0, 1.0, scenario.jones_from_share(share))])
+        el, az, _ = music.truth_minima(cte, 1)[0]
+        assert music.angular_distance(el, az, 50.0, 200.0) < 0.2
 
 
 # Standalone runner
