@@ -175,6 +175,24 @@ def scenario_job(name, index, job, bank=0, epoch=1, param=None, **cte_overrides)
     return cte, tab, desc, cal_from_words(cte.cal_words)
 
 
+def dual_scenario_job(name, index, job, bank=0, epoch=1, param=None, **cte_overrides):
+    """One packet of the dual scenario generator as a job.
+
+    Returns (cte, tab, dual, desc, cal): the packet, the bank table and
+    polarization table, the job descriptor and the 2,048-word calibration.
+    """
+    from . import ingest
+
+    scenario = scenario_module()
+    if cte_overrides.get("n_sources", 1) == 1 and "sources" not in cte_overrides:
+        cte_overrides.setdefault("coherent", True)
+    cte = scenario.random_dual_cte(name, index, **cte_overrides)
+    tab = make_tab(ref_ant=cte.ref_ant, ant_of_port=cte.ant_of_port)
+    hdr = ingest.header_fields([beat[0] for beat in cte.beats[:3]])
+    desc = make_desc(hdr, seq=job, bank=bank, epoch=epoch, **(param or {}))
+    return cte, tab, make_dual(cte.ant_of_port), desc, cal_from_words(cte.cal_words, cte.cal_words_pol1)
+
+
 # Bank images
 
 def image_dual(image):
