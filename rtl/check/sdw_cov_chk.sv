@@ -20,7 +20,11 @@ module sdw_cov_chk
     input logic                          err_pop,
     input logic                          ok_start,
     input logic                          first_pending_q,
-    input logic          [COV_ACC_W-1:0] diag_or
+    input logic          [COV_ACC_W-1:0] diag_or,
+    input logic          [          1:0] wr_buffer,
+    input logic          [          1:0] rd_buffer,
+    input logic          [          3:0] snap_busy_q,
+    input logic          [   SNAP_W-1:0] head_n_snap
 );
 
   localparam int unsigned PASS_LANES = 4;
@@ -31,6 +35,8 @@ module sdw_cov_chk
   localparam logic signed [MANT_W-1:0] MANT_MIN = -MANT_MAX;
   localparam logic signed [MANT_W-1:0] LEAD_MIN = MANT_W'(1 << MANT_LEAD_BIT);
   localparam int unsigned EVT_W = 8;
+  localparam logic [ELEM_W-1:0] LAST_ROW_CHK = ELEM_W'(N_ELEM - 1);
+  localparam int unsigned SWEEP_POS_W = $clog2(SWEEP_DUAL);
 
   // Diagonal lanes of every beat
   function automatic logic [MAT_BEATS-1:0][MAT_LANES-1:0] diag_mask();
@@ -60,9 +66,14 @@ module sdw_cov_chk
   logic in_fire;
   logic out_fire;
   logic in_eop;
-  logic [ELEM_W:0] fill_q;
-  logic [N_ELEM-1:0] seen_q;
+  logic in_sample;
+  logic in_pol;
+  logic [N_POL-1:0][ELEM_W:0] fill_q;
+  logic [N_POL-1:0][N_ELEM-1:0] seen_q;
   logic [SNAP_W:0] snaps_q;
+  logic [3:0][N_ELEM-1:0] buffer_mask_q;
+  logic [3:0] buffer_mixed_q;
+  logic [SNAP_W:0] passes_q;
   logic pkt_open_q;
   sdw_job_tag_t pkt_tag_q;
   logic expect_first_q;
@@ -82,9 +93,11 @@ module sdw_cov_chk
   logic beat_diag_ok;
   logic signed [MANT_W-1:0] matrix_diag_max;
 
-  assign in_fire  = drift_cov_valid && cov_drift_ready && !sched_all_abort;
+  assign in_fire = drift_cov_valid && cov_drift_ready && !sched_all_abort;
   assign out_fire = cov_rvt_valid && rvt_cov_ready && !sched_all_abort;
-  assign in_eop   = in_fire && drift_cov_smp.eop;
+  assign in_eop = in_fire && drift_cov_smp.eop;
+  assign in_sample = in_fire && !drift_cov_smp.eop;
+  assign in_pol = drift_cov_smp.pol;
 
   // Check both streams
   sdw_stream_chk #(
@@ -109,7 +122,7 @@ module sdw_cov_chk
       .payload(cov_rvt_beat)
   );
 
-  // Track snapshots of the incoming packet
+  // Track the snapshots of each polarization of the incoming packet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q  <= '0;
@@ -119,16 +132,162 @@ module sdw_cov_chk
       fill_q  <= '0;
       seen_q  <= '0;
       snaps_q <= '0;
-    end else if (in_fire) begin
-      if (fill_q == (ELEM_W + 1)'(N_ELEM - 1)) begin
-        fill_q  <= '0;
-        seen_q  <= '0;
-        snaps_q <= snaps_q + 1'b1;
+    end else if (in_sample) begin
+      if (fill_q[in_pol] == (ELEM_W + 1)'(N_ELEM - 1)) begin
+        fill_q[in_pol] <= '0;
+        seen_q[in_pol] <= '0;
+        snaps_q        <= snaps_q + 1'b1;
       end else begin
-        fill_q <= fill_q + 1'b1;
-        seen_q <= seen_q | (N_ELEM'(1) << drift_cov_smp.elem);
+        fill_q[in_pol] <= fill_q[in_pol] + 1'b1;
+        seen_q[in_pol] <= seen_q[in_pol] | (N_ELEM'(1) << drift_cov_smp.elem);
       end
     end
+  end
+
+  // Record what each snapshot buffer holds
+  always_ff @(posedge clk) begin
+    if (in_sample) begin
+      if (fill_q[in_pol] == '0) begin
+        buffer_mask_q[wr_buffer]  <= N_ELEM'(1) << drift_cov_smp.elem;
+        buffer_mixed_q[wr_buffer] <= (wr_buffer[1] != in_pol);
+      end else begin
+        buffer_mask_q[wr_buffer] <= buffer_mask_q[wr_buffer] | (N_ELEM'(1) << drift_cov_smp.elem);
+        if (wr_buffer[1] != in_pol) begin
+          buffer_mixed_q[wr_buffer] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_buffer_free :
+  assert property (@(posedge clk) disable iff (!rst_n) in_sample |-> !snap_busy_q[wr_buffer])
+  else $error("sample written into a buffer that waits for its pass");
+
+  // Start a pass only on 16 distinct elements of one polarization
+  a_pass_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && (row_q == '0) |-> snap_busy_q[rd_buffer] && (buffer_mask_q[rd_buffer] == '1) &&
+          !buffer_mixed_q[rd_buffer])
+  else
+    $error(
+        "pass started on buffer %0d without 16 distinct elements of its polarization", rd_buffer
+    );
+
+  a_pass_buffer_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && (row_q != '0) |-> rd_buffer == $past(
+      rd_buffer
+  ))
+  else $error("buffer changed within a pass");
+
+  // Lose no snapshot between the input and the marker
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passes_q <= '0;
+    end else if (sched_all_abort || err_pop || ok_start) begin
+      passes_q <= '0;
+    end else if (issue && (row_q == LAST_ROW_CHK)) begin
+      passes_q <= passes_q + 1'b1;
+    end
+  end
+
+  a_passes_at_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ok_start |-> passes_q == (SNAP_W + 1)'(head_n_snap))
+  else $error("good marker after %0d passes, %0d snapshots due", passes_q, head_n_snap);
+
+  // Classify the polarization order of every 32 samples of a dual packet
+  logic [SWEEP_POS_W-1:0] sweep_pos_q;
+  logic                   sweep_dual_q;
+  logic                   sweep_first_pol_q;
+  logic                   sweep_prev_pol_q;
+  logic                   sweep_alternate_q;
+  logic                   sweep_blocks_q;
+  logic                   sweep_end;
+  logic                   sweep_alternate;
+  logic                   sweep_blocks;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_pos_q <= '0;
+    end else if (sched_all_abort || in_eop) begin
+      sweep_pos_q <= '0;
+    end else if (in_sample) begin
+      sweep_pos_q <= sweep_pos_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_sample) begin
+      sweep_prev_pol_q <= in_pol;
+      if (sweep_pos_q == '0) begin
+        sweep_first_pol_q <= in_pol;
+        sweep_dual_q      <= in_pol;
+        sweep_alternate_q <= 1'b1;
+        sweep_blocks_q    <= 1'b1;
+      end else begin
+        sweep_dual_q <= sweep_dual_q || in_pol;
+        if (in_pol == sweep_prev_pol_q) begin
+          sweep_alternate_q <= 1'b0;
+        end
+        if (in_pol != (sweep_first_pol_q ^ sweep_pos_q[SWEEP_POS_W-1])) begin
+          sweep_blocks_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign sweep_end = in_sample && (sweep_pos_q == '1) && (sweep_dual_q || in_pol);
+  assign sweep_alternate = sweep_alternate_q && (in_pol != sweep_prev_pol_q);
+  assign sweep_blocks = sweep_blocks_q && (in_pol == !sweep_first_pol_q);
+
+  // Map orders and buffer occupancy
+  c_dual_blocks :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_end && sweep_blocks);
+
+  c_dual_alternate :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_end && sweep_alternate);
+
+  c_dual_mixed :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_end && !sweep_blocks && !sweep_alternate);
+
+  c_pol_buffers_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (snap_busy_q[1:0] == 2'b11) || (snap_busy_q[3:2] == 2'b11));
+
+  c_both_pols_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (snap_busy_q[1:0] != '0) && (snap_busy_q[3:2] != '0));
+
+  c_refused_sample :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drift_cov_valid && !cov_drift_ready && !drift_cov_smp.eop);
+
+  // Report the dual cover points of the run
+  int hits_blocks = 0;
+  int hits_alternate = 0;
+  int hits_mixed = 0;
+  int hits_pol_full = 0;
+  int hits_both_pending = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hits_blocks <= hits_blocks + int'(sweep_end && sweep_blocks);
+      hits_alternate <= hits_alternate + int'(sweep_end && sweep_alternate);
+      hits_mixed <= hits_mixed + int'(sweep_end && !sweep_blocks && !sweep_alternate);
+      hits_pol_full <= hits_pol_full +
+          int'((snap_busy_q[1:0] == 2'b11) || (snap_busy_q[3:2] == 2'b11));
+      hits_both_pending <= hits_both_pending +
+          int'((snap_busy_q[1:0] != '0) && (snap_busy_q[3:2] != '0));
+    end
+  end
+
+  final begin
+    $display("cov checker: dual sweeps blocks %0d, alternate %0d, mixed %0d", hits_blocks,
+             hits_alternate, hits_mixed);
+    $display(
+        "cov checker: cycles with both buffers of a polarization full %0d, with both polarizations pending %0d",
+        hits_pol_full, hits_both_pending);
   end
 
   // Keep one job tag across a packet
@@ -154,9 +313,8 @@ module sdw_cov_chk
   else $error("job tag changed within a packet");
 
   a_elem_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_fire && !drift_cov_smp.eop |-> !seen_q[drift_cov_smp.elem])
-  else $error("element repeated within a snapshot");
+  assert property (@(posedge clk) disable iff (!rst_n) in_sample |-> !seen_q[in_pol][drift_cov_smp.elem])
+  else $error("element repeated within a snapshot of one polarization");
 
   a_good_marker_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -351,5 +509,9 @@ bind sdw_cov sdw_cov_chk u_sdw_cov_chk (
     .err_pop            (err_pop),
     .ok_start           (ok_start),
     .first_pending_q    (first_pending_q),
-    .diag_or            (diag_or)
+    .diag_or            (diag_or),
+    .wr_buffer          (wr_buffer),
+    .rd_buffer          (rd_buffer),
+    .snap_busy_q        (snap_busy_q),
+    .head_n_snap        (head.n_snap)
 );

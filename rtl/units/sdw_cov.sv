@@ -19,7 +19,8 @@ module sdw_cov
     output sdw_end_evt_t  cov_sched_end
 );
 
-  localparam int unsigned QUEUE_DEPTH = 4;
+  // Room for all four snapshot buffers and two markers
+  localparam int unsigned QUEUE_DEPTH = 6;
   localparam int unsigned QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   // Normalize four entries a cycle, half a beat, because a pass of 34 cycles
   // is far inside the budget and saves eight of the sixteen shifters
@@ -33,6 +34,8 @@ module sdw_cov
   localparam logic [ELEM_W-1:0] LAST_ROW = ELEM_W'(N_ELEM - 1);
   localparam logic [MAT_BEAT_W-1:0] LAST_BEAT = MAT_BEAT_W'(MAT_BEATS - 1);
   localparam logic [STEP_W-1:0] LAST_STEP = STEP_W'(PASS_STEPS - 1);
+  localparam int unsigned N_BUF = 2 * N_POL;
+  localparam int unsigned BUF_W = $clog2(N_BUF);
 
   // Pending snapshot or end-of-packet marker
   typedef struct packed {
@@ -40,16 +43,22 @@ module sdw_cov
     sdw_status_e       err;
     logic [SNAP_W-1:0] n_snap;
     sdw_job_tag_t      tag;
+    logic [BUF_W-1:0]  buffer;
   } sdw_cov_token_t;
 
   logic                                         running_q;
 
   logic                                         in_fire;
   logic                                         in_sample;
+  logic                                         in_pol;
   logic                                         snap_done;
-  logic                                         wr_sel_q;
-  logic           [     ELEM_W-1:0]             fill_q;
-  logic           [            1:0]             snap_busy_q;
+  logic           [      N_POL-1:0]             wr_sel_q;
+  logic           [      N_POL-1:0][ELEM_W-1:0] fill_q;
+  logic           [      N_BUF-1:0]             snap_busy_q;
+  logic           [      N_POL-1:0]             pol_free;
+  logic           [      BUF_W-1:0]             wr_buffer;
+  logic           [      BUF_W-1:0]             rd_buffer;
+  logic                                         pass_done;
 
   logic                                         queue_in_ready;
   logic                                         queue_push;
@@ -59,7 +68,6 @@ module sdw_cov
   logic                                         head_pop;
   logic           [QUEUE_CNT_W-1:0]             queue_count;
 
-  logic                                         rd_sel_q;
   logic           [     ELEM_W-1:0]             row_q;
   logic                                         first_pending_q;
   logic                                         snap_first_q;
@@ -138,38 +146,46 @@ module sdw_cov
     end
   end
 
+  // Find the free write buffer of each polarization
+  for (genvar p = 0; p < N_POL; p++) begin : g_pol_free
+    assign pol_free[p] = !snap_busy_q[{1'(p), wr_sel_q[p]}];
+  end
+
   // Accept samples and markers
-  assign cov_drift_ready = running_q && !snap_busy_q[wr_sel_q] && queue_in_ready;
+  // Ready follows the polarization of the offered sample, so a sample of one polarization passes
+  // while both buffers of the other are waiting for their passes.
+  assign in_pol          = drift_cov_smp.pol;
+  assign cov_drift_ready = running_q && queue_in_ready && (drift_cov_smp.eop || pol_free[in_pol]);
   assign in_fire         = drift_cov_valid && cov_drift_ready && !sched_all_abort;
   assign in_sample       = in_fire && !drift_cov_smp.eop;
-  assign snap_done       = in_sample && (fill_q == LAST_ROW);
+  assign snap_done       = in_sample && (fill_q[in_pol] == LAST_ROW);
+  assign wr_buffer       = {in_pol, wr_sel_q[in_pol]};
+  assign rd_buffer       = head.buffer;
+  assign pass_done       = issue && (row_q == LAST_ROW);
 
-  // Count samples into the snapshot buffers
+  // Count samples into the snapshot buffers of their polarization
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_sel_q    <= 1'b0;
+      wr_sel_q    <= '0;
       fill_q      <= '0;
       snap_busy_q <= '0;
-      rd_sel_q    <= 1'b0;
     end else if (sched_all_abort) begin
-      wr_sel_q    <= 1'b0;
+      wr_sel_q    <= '0;
       fill_q      <= '0;
       snap_busy_q <= '0;
-      rd_sel_q    <= 1'b0;
     end else begin
-      if (in_fire) begin
-        fill_q <= drift_cov_smp.eop ? '0 : fill_q + 1'b1;
+      if (in_fire && drift_cov_smp.eop) begin
+        fill_q <= '0;
+      end else if (in_sample) begin
+        fill_q[in_pol] <= fill_q[in_pol] + 1'b1;
       end
       if (snap_done) begin
-        wr_sel_q <= !wr_sel_q;
+        wr_sel_q[in_pol] <= !wr_sel_q[in_pol];
       end
-      if (issue && (row_q == LAST_ROW)) begin
-        rd_sel_q <= !rd_sel_q;
-      end
-      for (int b = 0; b < 2; b++) begin
-        if (snap_done && (wr_sel_q == 1'(b))) begin
+      for (int b = 0; b < N_BUF; b++) begin
+        if (snap_done && (wr_buffer == BUF_W'(b))) begin
           snap_busy_q[b] <= 1'b1;
-        end else if (issue && (row_q == LAST_ROW) && (rd_sel_q == 1'(b))) begin
+        end else if (pass_done && (rd_buffer == BUF_W'(b))) begin
           snap_busy_q[b] <= 1'b0;
         end
       end
@@ -182,6 +198,7 @@ module sdw_cov
   assign queue_in.err    = drift_cov_smp.err;
   assign queue_in.n_snap = drift_cov_smp.n_snap;
   assign queue_in.tag    = drift_cov_smp.tag;
+  assign queue_in.buffer = wr_buffer;
 
   sdw_fifo #(
       .T    (sdw_cov_token_t),
@@ -206,7 +223,7 @@ module sdw_cov
   assign err_pop = head_valid && head.eop && (head.err != ST_OK) && !sched_all_abort;
   assign ok_start = head_valid && head.eop && (head.err == ST_OK) && !array_busy && !out_busy_q &&
       !sched_all_abort;
-  assign head_pop = (issue && (row_q == LAST_ROW)) || err_pop || ok_start;
+  assign head_pop = pass_done || err_pop || ok_start;
 
   // Step rows and track the first snapshot of a packet
   always_ff @(posedge clk or negedge rst_n) begin
@@ -238,12 +255,12 @@ module sdw_cov
       .rst_n       (rst_n),
       .clr         (sched_all_abort),
       .snap_wr_en  (in_sample),
-      .snap_wr_sel (wr_sel_q),
+      .snap_wr_sel (wr_buffer),
       .snap_wr_elem(drift_cov_smp.elem),
       .snap_wr_i   (drift_cov_smp.i),
       .snap_wr_q   (drift_cov_smp.q),
       .issue_valid (issue),
-      .issue_sel   (rd_sel_q),
+      .issue_sel   (rd_buffer),
       .issue_row   (row_q),
       .issue_first (issue_first),
       .busy        (array_busy),

@@ -5,20 +5,22 @@ module sdw_cov_array
 #(
     parameter  int unsigned READ_LANES = MAT_LANES,
     localparam int unsigned READ_STEPS = N_UPPER / READ_LANES,
-    localparam int unsigned STEP_W     = $clog2(READ_STEPS)
+    localparam int unsigned STEP_W     = $clog2(READ_STEPS),
+    localparam int unsigned N_BUF      = 2 * N_POL,
+    localparam int unsigned BUF_W      = $clog2(N_BUF)
 ) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        clr,
     // Snapshot buffer write
     input  logic                        snap_wr_en,
-    input  logic                        snap_wr_sel,
+    input  logic        [    BUF_W-1:0] snap_wr_sel,
     input  logic        [   ELEM_W-1:0] snap_wr_elem,
     input  logic signed [     IQ_W-1:0] snap_wr_i,
     input  logic signed [     IQ_W-1:0] snap_wr_q,
     // Row issue
     input  logic                        issue_valid,
-    input  logic                        issue_sel,
+    input  logic        [    BUF_W-1:0] issue_sel,
     input  logic        [   ELEM_W-1:0] issue_row,
     input  logic                        issue_first,
     output logic                        busy,
@@ -36,12 +38,12 @@ module sdw_cov_array
     return N_ELEM * row - (row * (row - 1)) / 2 + (col - row);
   endfunction
 
-  logic signed [IQ_W-1:0] snap_i_q[2][N_ELEM];
-  logic signed [IQ_W-1:0] snap_q_q[2][N_ELEM];
+  logic signed [IQ_W-1:0] snap_i_q[N_BUF][N_ELEM];
+  logic signed [IQ_W-1:0] snap_q_q[N_BUF][N_ELEM];
 
   logic op_valid_s1;
   logic op_first_s1;
-  logic op_sel_s1;
+  logic [BUF_W-1:0] op_sel_s1;
   logic [ELEM_W-1:0] op_row_s1;
   logic signed [IQ_W-1:0] op_i_s1;
   logic signed [IQ_W-1:0] op_q_s1;

@@ -3,27 +3,28 @@
 module sdw_ingest
   import sdw_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        sched_all_abort,
-    input  logic                        s_axis_tvalid,
-    output logic                        s_axis_tready,
-    input  logic          [TDATA_W-1:0] s_axis_tdata,
-    input  logic          [TUSER_W-1:0] s_axis_tuser,
-    input  logic                        s_axis_tlast,
-    output logic                        ingest_sched_alloc_req,
-    input  logic                        sched_ingest_alloc_gnt,
-    input  logic          [  JOB_W-1:0] sched_ingest_alloc_slot,
-    input  logic          [  SEQ_W-1:0] sched_ingest_alloc_seq,
-    input  logic                        sched_ingest_alloc_bank,
-    output logic                        ingest_sched_hdr_valid,
-    output sdw_hdr_evt_t                ingest_sched_hdr,
-    output logic                        ingest_sched_close_valid,
-    output logic          [  JOB_W-1:0] ingest_sched_close_slot,
-    input  sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab,
-    output logic                        ingest_drift_valid,
-    input  logic                        drift_ingest_ready,
-    output sdw_ing_smp_t                ingest_drift_smp
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         sched_all_abort,
+    input  logic                         s_axis_tvalid,
+    output logic                         s_axis_tready,
+    input  logic           [TDATA_W-1:0] s_axis_tdata,
+    input  logic           [TUSER_W-1:0] s_axis_tuser,
+    input  logic                         s_axis_tlast,
+    output logic                         ingest_sched_alloc_req,
+    input  logic                         sched_ingest_alloc_gnt,
+    input  logic           [  JOB_W-1:0] sched_ingest_alloc_slot,
+    input  logic           [  SEQ_W-1:0] sched_ingest_alloc_seq,
+    input  logic                         sched_ingest_alloc_bank,
+    output logic                         ingest_sched_hdr_valid,
+    output sdw_hdr_evt_t                 ingest_sched_hdr,
+    output logic                         ingest_sched_close_valid,
+    output logic           [  JOB_W-1:0] ingest_sched_close_slot,
+    input  sdw_bank_tab_t  [N_BANKS-1:0] cfg_all_tab,
+    input  sdw_bank_dual_t [N_BANKS-1:0] cfg_all_dual,
+    output logic                         ingest_drift_valid,
+    input  logic                         drift_ingest_ready,
+    output sdw_ing_smp_t                 ingest_drift_smp
 );
 
   localparam int unsigned BEAT_POS_W = 8;
@@ -32,6 +33,7 @@ module sdw_ingest
   localparam int unsigned SW_FIRST = REF_FIRST + N_REF;
   localparam int unsigned SNAP_LEN = N_ELEM;
   localparam int unsigned SNAP_LOG2 = $clog2(SNAP_LEN);
+  localparam int unsigned SWEEP_DUAL_LOG2 = $clog2(SWEEP_DUAL);
   localparam logic [BEAT_POS_W-1:0] POS_MAX = '1;
   localparam logic [BEAT_POS_W-1:0] LEN_POS = 1;
   localparam logic [BEAT_POS_W-1:0] STAMP_POS = 2;
@@ -67,6 +69,7 @@ module sdw_ingest
   sdw_status_e                     status_q;
   sdw_job_tag_t                    tag_q;
   logic                            bank_q;
+  logic                            dual_q;
   logic                            hdr_sent_q;
 
   // Header fields and derived counts
@@ -75,7 +78,8 @@ module sdw_ingest
   logic           [          31:0] stamp_q;
   logic           [    SNAP_W-1:0] n_snap_q;
   logic           [BEAT_POS_W-1:0] last_pos_q;
-  logic           [    N_ELEM-1:0] seen_q;
+  logic                            trail_forward_q;
+  logic           [    N_PORT-1:0] seen_q;
 
   // Beat decode
   logic                            first_beat;
@@ -89,14 +93,21 @@ module sdw_ingest
   logic           [     ANT_W-1:0] ref_ant_cur;
   sdw_map_entry_t                  map_entry;
   sdw_map_entry_t                  ref_entry;
+  logic           [     N_ANT-1:0] pol_cur;
+  logic                            map_pol;
+  logic                            ref_pol;
+  logic           [    PORT_W-1:0] port;
   logic                            is_hdr;
   logic                            is_ref;
   logic                            is_sw;
   logic           [  SW_IDX_W-1:0] sw_index;
-  logic                            snap_start;
+  logic                            sweep_start;
   logic           [ CTE_LEN_W-1:0] len_field;
   logic                            slot_field;
   logic           [  SW_IDX_W-1:0] n_sw_field;
+  logic           [  SW_IDX_W-1:0] sweep_len;
+  logic           [  SW_IDX_W-1:0] whole_sweeps;
+  logic           [    SNAP_W-1:0] n_snap_field;
   logic                            err_header;
   logic                            err_len_field;
   logic                            err_extra;
@@ -107,7 +118,12 @@ module sdw_ingest
   logic                            clean;
   logic                            forward_sample;
   logic                            forward_marker;
+  logic                            marker_hold;
+  logic                            marker_pending_q;
+  sdw_ing_smp_t                    marker_pending_smp_q;
   sdw_ing_smp_t                    out_smp;
+  sdw_ing_smp_t                    skid_in;
+  logic                            skid_push;
   logic                            bank_sel;
 
   // Register the port
@@ -153,7 +169,10 @@ module sdw_ingest
 
   // Handshake with the job table
   assign first_beat = !open_q;
-  assign ingest_sched_alloc_req = first_beat && beat_valid && skid_ready;
+  // A one-beat packet waits while the marker of the packet before is still pending, because
+  // it would push its own marker in the same cycle.
+  assign ingest_sched_alloc_req = first_beat && beat_valid && skid_ready &&
+      !(marker_pending_q && beat_last);
   assign accept = beat_valid && skid_ready &&
       (first_beat ? (ingest_sched_alloc_req && sched_ingest_alloc_gnt) : 1'b1);
 
@@ -166,27 +185,37 @@ module sdw_ingest
   assign ref_ant_cur = cfg_all_tab[bank_sel].ref_ant;
   assign map_entry = map_cur[antenna];
   assign ref_entry = map_cur[ref_ant_cur];
+
+  // Ports of a dual bank, polarization 0 in a single one
+  assign pol_cur = cfg_all_dual[bank_sel].pol;
+  assign map_pol = dual_q && pol_cur[antenna];
+  assign ref_pol = dual_q && pol_cur[ref_ant_cur];
+  assign port = {map_pol, map_entry.elem};
   assign is_hdr = (pos < BEAT_POS_W'(HDR_BEATS));
   assign is_ref = !is_hdr && (pos < BEAT_POS_W'(SW_FIRST));
   assign is_sw = !is_hdr && !is_ref;
   assign sw_index = SW_IDX_W'(pos - BEAT_POS_W'(SW_FIRST));
-  assign snap_start = (sw_index[SNAP_LOG2-1:0] == '0);
+  assign sweep_start = dual_q ? (sw_index[SWEEP_DUAL_LOG2-1:0] == '0) :
+      (sw_index[SNAP_LOG2-1:0] == '0);
   assign flags_expected = is_hdr ? FLAGS_HDR : (is_ref ? FLAGS_REF : FLAGS_SW);
 
   // Length fields of header beat 1
   assign len_field = beat_data[HDR1_LEN_LSB+:CTE_LEN_W];
   assign slot_field = beat_data[HDR1_SLOT_BIT];
   assign n_sw_field = slot_field ? SW_IDX_W'(2 * len_field - 3) : SW_IDX_W'(4 * len_field - 6);
+  assign sweep_len = dual_q ? SW_IDX_W'(SWEEP_DUAL) : SW_IDX_W'(SWEEP_SINGLE);
+  assign whole_sweeps = dual_q ? (n_sw_field >> SWEEP_DUAL_LOG2) : (n_sw_field >> SNAP_LOG2);
+  assign n_snap_field = dual_q ? SNAP_W'({whole_sweeps, 1'b0}) : SNAP_W'(whole_sweeps);
 
   // Checks in priority order
   assign err_header = (flags != flags_expected) || (beat_last && pos < STAMP_POS);
   assign err_len_field = (pos == LEN_POS) &&
                          ((len_field < CTE_LEN_W'(CTE_LEN_MIN)) ||
                           (len_field > CTE_LEN_W'(CTE_LEN_MAX)) ||
-                          (n_sw_field < SW_IDX_W'(SNAP_LEN)));
+                          (n_sw_field < sweep_len));
   assign err_extra = (pos == last_pos_q) && is_sw && !beat_last;
   assign err_ref_ant = is_ref && ((antenna != ref_ant_cur) || !ref_entry.valid);
-  assign err_sw_ant = is_sw && (!map_entry.valid || (!snap_start && seen_q[map_entry.elem]));
+  assign err_sw_ant = is_sw && (!map_entry.valid || (!sweep_start && seen_q[port]));
   assign err_trunc = beat_last && (pos >= STAMP_POS) && (pos < last_pos_q);
 
   always_comb begin
@@ -206,8 +235,12 @@ module sdw_ingest
   // Decide what the beat forwards
   assign clean = (status_q == ST_OK || first_beat) && (beat_status == ST_OK);
   assign forward_sample = accept && !discard_q && clean &&
-                          (is_ref || (is_sw && (sw_index < {n_snap_q, SNAP_LOG2'(0)})));
-  assign forward_marker = accept && !discard_q && beat_last;
+      (is_ref || (is_sw && (trail_forward_q || (sw_index < {n_snap_q, SNAP_LOG2'(0)}))));
+  assign forward_marker = accept && !discard_q && beat_last && !forward_sample;
+
+  // Hold the marker one cycle when the TLAST beat forwards its own sample. The next beat is a
+  // first beat, which forwards nothing unless it also ends its packet.
+  assign marker_hold = forward_sample && beat_last && !sched_all_abort;
 
   always_comb begin
     out_smp = '0;
@@ -223,11 +256,40 @@ module sdw_ingest
       out_smp.n_snap  = n_snap_q;
       out_smp.ref_smp = is_ref;
       out_smp.index   = is_ref ? SW_IDX_W'(pos - BEAT_POS_W'(REF_FIRST)) : sw_index;
+      out_smp.pol     = is_ref ? ref_pol : map_pol;
       out_smp.elem    = is_ref ? ref_entry.elem : map_entry.elem;
       out_smp.i       = beat_data[IQ_W-1:0];
       out_smp.q       = beat_data[TDATA_W-1:IQ_W];
     end
   end
+
+  // Keep the marker of a packet whose TLAST beat was a sample
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_pending_q <= 1'b0;
+    end else if (sched_all_abort) begin
+      marker_pending_q <= 1'b0;
+    end else if (marker_hold) begin
+      marker_pending_q <= 1'b1;
+    end else if (skid_ready) begin
+      marker_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (marker_hold) begin
+      marker_pending_smp_q <= '{
+          tag: tag_q,
+          eop: 1'b1,
+          err: ST_OK,
+          n_snap: n_snap_q,
+          default: '0
+      };
+    end
+  end
+
+  assign skid_push = forward_sample || forward_marker || marker_pending_q;
+  assign skid_in   = marker_pending_q ? marker_pending_smp_q : out_smp;
 
   // Output skid buffer
   sdw_skid #(
@@ -236,9 +298,9 @@ module sdw_ingest
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (sched_all_abort),
-      .in_valid (forward_sample || forward_marker),
+      .in_valid (skid_push),
       .in_ready (skid_ready),
-      .in_data  (out_smp),
+      .in_data  (skid_in),
       .out_valid(ingest_drift_valid),
       .out_ready(drift_ingest_ready),
       .out_data (ingest_drift_smp)
@@ -279,6 +341,7 @@ module sdw_ingest
     if (accept && first_beat) begin
       tag_q  <= sdw_job_tag_t'({sched_ingest_alloc_slot, sched_ingest_alloc_seq[SEQ_TAG_W-1:0]});
       bank_q <= sched_ingest_alloc_bank;
+      dual_q <= cfg_all_dual[sched_ingest_alloc_bank].dual;
     end
   end
 
@@ -291,9 +354,10 @@ module sdw_ingest
         stamp_q    <= '0;
       end
       if (pos == LEN_POS) begin
-        beat1_q    <= beat_data;
-        n_snap_q   <= SNAP_W'(n_sw_field >> SNAP_LOG2);
-        last_pos_q <= BEAT_POS_W'(SW_FIRST - 1) + BEAT_POS_W'(n_sw_field);
+        beat1_q         <= beat_data;
+        n_snap_q        <= n_snap_field;
+        trail_forward_q <= (whole_sweeps == SW_IDX_W'(1));
+        last_pos_q      <= BEAT_POS_W'(SW_FIRST - 1) + BEAT_POS_W'(n_sw_field);
       end
       if (pos == STAMP_POS) begin
         stamp_q <= beat_data;
@@ -301,10 +365,10 @@ module sdw_ingest
     end
   end
 
-  // Mark the elements seen in the current snapshot
+  // Mark the ports seen in the current sweep
   always_ff @(posedge clk) begin
     if (accept && is_sw) begin
-      seen_q <= (snap_start ? '0 : seen_q) | (N_ELEM'(1) << map_entry.elem);
+      seen_q <= (sweep_start ? '0 : seen_q) | (N_PORT'(1) << port);
     end
   end
 

@@ -2,8 +2,9 @@
 
 Files (names of the cov unit specification, Unit test vectors): in_smp.hex
 (sdw_cal_smp_t), abort.hex (input line numbers in hex before which an abort is
-pulsed), out_beat.hex (sdw_cov_beat_t), out_end.hex (sdw_end_evt_t).  Job j
-carries tag {j mod 4, j mod 16}.
+pulsed), out_beat.hex (sdw_cov_beat_t), out_end.hex (sdw_end_evt_t) and, for a
+paced case, pace.hex (idle cycles before each input line).  Job j carries tag
+{j mod 4, j mod 16}.
 """
 
 import os
@@ -12,6 +13,10 @@ from . import control, cov, drift, ingest, pack, rng
 
 ST = pack.STATUS
 N = pack.param("N_ELEM")
+N_POL = pack.param("N_POL")
+
+# Idle cycles between the packets of a paced case, fewer than drift's receive and estimate take
+PACKET_GAP = 40
 
 CASES = {
     "single_snapshot": "one scenario packet with one snapshot (CTE length 6, 1 us slots)",
@@ -23,6 +28,10 @@ CASES = {
     "all_zero": "a packet of zero samples (exponent -21) followed by a good one",
     "abort_mid_packet": "a packet cut by an abort after 21 samples, then two good packets",
     "random_mix": "twelve synthetic packets of random amplitude, 1 to 4 snapshots, random element order",
+    "dual_blocks": "dual packets of one and two sweeps, each sweep all polarization 0 then all polarization 1",
+    "dual_alternate": "dual packets whose sweeps alternate feeds, e0p0 e0p1 e1p0 and so on",
+    "dual_random_orders": "sixty dual packets, each sweep a random permutation of the 32 ports, paced as drift sends",
+    "mode_change": "single and dual packets interleaved, with an error packet between them",
 }
 
 
@@ -43,15 +52,47 @@ def synthetic_samples(job, snapshots, order=None):
     out = []
     for snap in snapshots:
         for elem in (order or range(N)):
-            out.append({"tag": dict(tag), "eop": 0, "err": ST["ST_OK"], "n_snap": len(snapshots), "elem": elem,
-                        "i": snap[elem][0], "q": snap[elem][1]})
+            out.append({"tag": dict(tag), "eop": 0, "err": ST["ST_OK"], "n_snap": len(snapshots), "pol": 0,
+                        "elem": elem, "i": snap[elem][0], "q": snap[elem][1]})
     out.append(marker(job, ST["ST_OK"], len(snapshots)))
     return out
 
 
+def dual_samples(job, sweeps, orders):
+    """cov input beats of a dual packet.
+
+    ``sweeps`` holds one (pol 0 snapshot, pol 1 snapshot) pair a sweep, and
+    ``orders`` one list of 32 ports (pol, elem) a sweep, in slot order.
+    """
+    tag = control.job_tag(job)
+    n_snap = N_POL * len(sweeps)
+    out = []
+    for pair, order in zip(sweeps, orders):
+        for pol, elem in order:
+            i, q = pair[pol][elem]
+            out.append({"tag": dict(tag), "eop": 0, "err": ST["ST_OK"], "n_snap": n_snap, "pol": pol,
+                        "elem": elem, "i": i, "q": q})
+    out.append(marker(job, ST["ST_OK"], n_snap))
+    return out
+
+
+def block_order(generator, first_pol=0):
+    """All ports of one polarization, then the other, elements shuffled within each block."""
+    return [(pol, int(elem)) for pol in (first_pol, 1 - first_pol) for elem in generator.permutation(N)]
+
+
+def alternate_order(generator, first_pol=0):
+    """Both feeds of an element one after the other, elements shuffled."""
+    return [(pol, int(elem)) for elem in generator.permutation(N) for pol in (first_pol, 1 - first_pol)]
+
+
+def random_order(generator):
+    return [(int(port) // N, int(port) % N) for port in generator.permutation(N_POL * N)]
+
+
 def marker(job, status, n_snap):
     return {"tag": control.job_tag(job), "eop": 1, "err": status, "n_snap": n_snap if status == ST["ST_OK"] else 0,
-            "elem": 0, "i": 0, "q": 0}
+            "pol": 0, "elem": 0, "i": 0, "q": 0}
 
 
 def four_squares(target):
@@ -71,10 +112,11 @@ def four_squares(target):
 
 
 def build(case, seed):
-    """Return (packets, cut) where cut maps a packet index to the samples kept before an abort."""
+    """Return (packets, cut, paced) where cut maps a packet index to the samples kept before an abort."""
     generator = rng("cov", case, seed)
     packets = []
     cut = {}
+    paced = False
     if case == "single_snapshot":
         packets.append(scenario_samples(seed, 0, 0, cte_len=6))
     elif case == "four_snapshots":
@@ -116,9 +158,46 @@ def build(case, seed):
             amplitude = int(2 ** generator.uniform(0, 15))
             snaps = [random_snapshot(generator, amplitude) for _ in range(int(generator.integers(1, 5)))]
             packets.append(synthetic_samples(job, snaps, order=list(generator.permutation(N))))
+    elif case in ("dual_blocks", "dual_alternate"):
+        make_order = block_order if case == "dual_blocks" else alternate_order
+        for job in range(8):
+            n_sweeps = 1 + job % 2
+            sweeps = [random_pair(generator) for _ in range(n_sweeps)]
+            packets.append(dual_samples(job, sweeps, [make_order(generator, (job // 2) % 2) for _ in sweeps]))
+    elif case == "dual_random_orders":
+        paced = True
+        for job in range(60):
+            n_sweeps = 1 + int(generator.integers(2))
+            sweeps = [random_pair(generator) for _ in range(n_sweeps)]
+            packets.append(dual_samples(job, sweeps, [random_order(generator) for _ in sweeps]))
+    elif case == "mode_change":
+        for job in range(10):
+            kind = job % 5
+            if kind == 0:
+                snaps = [random_snapshot(generator, 20000) for _ in range(int(generator.integers(1, 5)))]
+                packets.append(synthetic_samples(job, snaps, order=list(generator.permutation(N))))
+            elif kind == 1:
+                sweeps = [random_pair(generator) for _ in range(2)]
+                packets.append(dual_samples(job, sweeps, [random_order(generator) for _ in sweeps]))
+            elif kind == 2:
+                # Dual error packet cut after one and a half sweeps
+                sweeps = [random_pair(generator) for _ in range(2)]
+                head = dual_samples(job, sweeps, [random_order(generator) for _ in sweeps])[:48]
+                packets.append(head + [marker(job, ST["ST_ERR_SAT"], 0)])
+            elif kind == 3:
+                packets.append(synthetic_samples(job, [random_snapshot(generator, 3000)],
+                                                 order=list(generator.permutation(N))))
+            else:
+                sweeps = [random_pair(generator)]
+                packets.append(dual_samples(job, sweeps, [alternate_order(generator)]))
     else:
         raise KeyError(case)
-    return packets, cut
+    return packets, cut, paced
+
+
+def random_pair(generator):
+    """Snapshots of both polarizations of one sweep, each of its own random amplitude."""
+    return [random_snapshot(generator, int(2 ** generator.uniform(4, 15))) for _ in range(N_POL)]
 
 
 def random_snapshot(generator, amplitude):
@@ -128,17 +207,20 @@ def random_snapshot(generator, amplitude):
 
 
 def write(case, out_dir, seed):
-    packets, cut = build(case, seed)
+    packets, cut, paced = build(case, seed)
     stream = []
+    pace = []
     aborts = []
     beats = []
     ends = []
     for index, packet in enumerate(packets):
         if index in cut:
             stream.extend(cut[index])
+            pace.extend([PACKET_GAP] + [0] * (len(cut[index]) - 1))
             aborts.append(len(stream))
             continue
         stream.extend(packet)
+        pace.extend([PACKET_GAP] + [0] * (len(packet) - 1))
         model = cov.Cov()
         for smp in packet:
             out, end = model.push(smp)
@@ -151,3 +233,9 @@ def write(case, out_dir, seed):
     with open(os.path.join(out_dir, "abort.hex"), "w") as handle:
         for line in aborts:
             handle.write("%x\n" % line)
+    if paced:
+        with open(os.path.join(out_dir, "pace.hex"), "w") as handle:
+            for gap in pace:
+                handle.write("%x\n" % gap)
+    print("cov %s: %d input lines, %d packets, %d matrix beats%s" % (
+        case, len(stream), len(packets), len(beats), ", paced" if paced else ""))

@@ -7,6 +7,7 @@ Files of a case directory:
 - ``alloc.hex``: one grant per packet in packet order, the 19-bit value
   {slot[1:0], seq[15:0], bank} in 5 hex digits;
 - ``tab.hex``: ``sdw_bank_tab_t`` of bank 0, then bank 1;
+- ``dual.hex``: ``sdw_bank_dual_t`` of bank 0, then bank 1;
 - ``abort.hex``: axis line numbers (hex, ascending) before which an abort is
   pulsed; a listed line lies inside a packet after its first beat, and the
   rest of that packet is consumed with no samples and no marker, its header
@@ -27,6 +28,7 @@ from . import control, ingest, pack, rng
 
 ST = pack.STATUS
 N = pack.param("N_ELEM")
+N_PORT = pack.param("N_PORT")
 HDR = 1 << pack.param("TUSER_HDR_BIT")
 REF = 1 << pack.param("TUSER_REF_BIT")
 SW = 1 << pack.param("TUSER_SW_BIT")
@@ -48,7 +50,20 @@ CASES = {
     "abort_mid_packet": "aborts in the header, the reference period and the switched samples",
     "back_to_back": "twelve mixed good and bad packets back to back",
     "fuzz": "forty packets, each with up to three random faults (flags, TLAST, length, antenna, bank)",
+    "dual_sweeps": "dual packets at every CTE length of one and two sweeps, 1 and 2 us slots",
+    "dual_map_orders": "dual packets in element blocks, alternating feeds, one fixed and a new random order per sweep",
+    "dual_too_short": "dual packets of 17 to 31 switched beats, and one below 16, each followed by a good one",
+    "dual_repeated_port": "a port repeated in the first and in the second sweep, beside a good sweep with both feeds adjacent",
+    "dual_repeated_port_trailing": "a port repeated in the trailing beats of one- and two-sweep packets and at TLAST",
+    "dual_unmapped_port": "an unmapped index at the start and the end of a dual sweep",
+    "dual_wrong_ref_port": "reference beats on the other feed of the reference element, and an unmapped reference port",
+    "single_ignores_pol": "a single bank whose map sets polarization bits, and an element reached by two antennas",
+    "trailing_forward": "one-sweep packets of both modes at every length, some followed by a one-beat packet",
+    "mode_change": "dual jobs after single ones, each on its own bank, one and two sweeps",
 }
+
+DUAL_CASES = [name for name in CASES if name.startswith("dual_")] + ["single_ignores_pol", "trailing_forward",
+                                                                      "mode_change"]
 
 
 def grant(job, bank=0):
@@ -59,6 +74,61 @@ def fixed_tab(generator):
     """A bank with a random one-to-one map and reference antenna."""
     ant_of_elem = [int(a) for a in generator.permutation(32)[:N]]
     return control.make_tab(ant_of_elem, ant_of_elem[int(generator.integers(N))]), ant_of_elem
+
+
+def dual_bank(generator):
+    """A dual bank: every antenna index reaches one port 16 * pol + elem, random reference port.
+
+    Returns (tab, dual, ant_of_port).
+    """
+    ant_of_port = [int(a) for a in generator.permutation(N_PORT)]
+    ref_ant = ant_of_port[int(generator.integers(N_PORT))]
+    tab = control.make_tab(ref_ant=ref_ant, ant_of_port=ant_of_port)
+    return tab, control.make_dual(ant_of_port=ant_of_port), ant_of_port
+
+
+def random_sweep(generator):
+    return [(int(port) // N, int(port) % N) for port in generator.permutation(N_PORT)]
+
+
+def block_sweep(generator, first_pol=0):
+    return [(pol, int(elem)) for pol in (first_pol, 1 - first_pol) for elem in generator.permutation(N)]
+
+
+def alternate_sweep(generator, first_pol=0):
+    return [(pol, int(elem)) for elem in generator.permutation(N) for pol in (first_pol, 1 - first_pol)]
+
+
+def make_dual_packet(bank, generator, cte_len=20, slot_2us=0, sweep=None, amplitude=6000):
+    """A synthetic dual packet: ``sweep(k)`` gives the 32 ports of sweep k, a new random order by default."""
+    tab, _, ant_of_port = bank
+    n_sw = ingest.switched_count(cte_len, slot_2us)
+    addr = int(generator.integers(1 << 48))
+    words = [addr & 0xFFFFFFFF,
+             ((addr >> 32) & 0xFFFF) | (int(generator.integers(64)) << 16) | ((cte_len & 0x1F) << 22)
+             | (slot_2us << 27), int(generator.integers(1 << 32))]
+    beats = [(w, HDR, 0) for w in words]
+    for _ in range(8):
+        beats.append((iq(generator, amplitude), REF | tab["ref_ant"], 0))
+    orders = []
+    for n in range(max(n_sw, 0)):
+        if n % N_PORT == 0:
+            orders.append(sweep(n // N_PORT) if sweep is not None else random_sweep(generator))
+        pol, elem = orders[-1][n % N_PORT]
+        beats.append((iq(generator, amplitude), SW | ant_of_port[N * pol + elem], 0))
+    last = beats[-1]
+    beats[-1] = (last[0], last[1], 1)
+    return beats
+
+
+def antenna_of(bank, pol, elem):
+    return bank[2][N * pol + elem]
+
+
+def port_at(bank, beats, position):
+    """(pol, elem) the switched beat at ``position`` reaches."""
+    antenna = beats[position][1] & 0x1F
+    return bank[2].index(antenna) // N, bank[2].index(antenna) % N
 
 
 def make_packet(tab_info, generator, cte_len=20, slot_2us=0, pattern=None, amplitude=6000):
@@ -100,10 +170,16 @@ def truncate(beats, position):
 
 
 def build(case, seed):
-    """Return (tabs, packets, aborts): packets are (beats, grant); aborts map packet index to beat position."""
+    """Return (tabs, duals, packets, aborts).
+
+    Packets are (beats, grant); aborts map packet index to beat position.
+    """
+    if case in DUAL_CASES:
+        return build_dual(case, seed)
     generator = rng("ingest", case, seed)
     info = [fixed_tab(generator), fixed_tab(generator)]
     tabs = [info[0][0], info[1][0]]
+    duals = [control.SINGLE, control.SINGLE]
     packets = []
     aborts = {}
 
@@ -239,30 +315,163 @@ def build(case, seed):
     else:
         raise KeyError(case)
 
+    return tabs, duals, number_jobs(packets), aborts
+
+
+def number_jobs(packets):
     jobs = []
     for job, item in enumerate(packets):
         beats, bank = item if isinstance(item, tuple) else (item, 0)
         jobs.append((beats, grant(job, bank)))
-    return tabs, jobs, aborts
+    return jobs
+
+
+def build_dual(case, seed):
+    """Cases of the dual-polarized banks; bank 0 is dual unless the case says otherwise."""
+    generator = rng("ingest", case, seed)
+    banks = [dual_bank(generator), dual_bank(generator)]
+    packets = []
+    aborts = {}
+
+    def good(bank=0, **kw):
+        return (make_dual_packet(banks[bank], generator, **kw), bank)
+
+    if case == "dual_sweeps":
+        for slot_2us, lengths in ((0, range(10, 21)), (1, range(18, 21))):
+            for cte_len in lengths:
+                packets.append(good(cte_len=cte_len, slot_2us=slot_2us))
+    elif case == "dual_map_orders":
+        fixed = random_sweep(generator)
+        makers = [lambda k: block_sweep(generator, 0), lambda k: block_sweep(generator, 1),
+                  lambda k: alternate_sweep(generator, 0), lambda k: alternate_sweep(generator, 1),
+                  lambda k: fixed, None]
+        for maker in makers:
+            for cte_len in (20, 12):
+                packets.append(good(cte_len=cte_len, sweep=maker))
+    elif case == "dual_too_short":
+        for cte_len, slot_2us in ((9, 0), (6, 0), (17, 1), (10, 1), (5, 0), (13, 1)):
+            packets.append(good(cte_len=cte_len, slot_2us=slot_2us))
+            packets.append(good(cte_len=int(generator.integers(10, 21))))
+    elif case == "dual_repeated_port":
+        beats, bank = good()
+        beats[11 + 20] = (beats[11 + 20][0], beats[11 + 3][1], 0)
+        packets.append((beats, bank))
+        beats, bank = good()
+        beats[11 + 63] = (beats[11 + 63][0], beats[11 + 40][1], 0)
+        packets.append((beats, bank))
+        # Both feeds of an element back to back are two ports
+        packets.append(good(sweep=lambda k: alternate_sweep(generator)))
+        beats, bank = good(cte_len=12)
+        beats[11 + 33] = (beats[11 + 33][0], beats[11 + 32][1], 0)
+        packets.append((beats, bank))
+        packets.append(good(cte_len=15))
+    elif case == "dual_repeated_port_trailing":
+        # One sweep: the trailing beats before the repeat are forwarded
+        beats, bank = good(cte_len=12)
+        beats[11 + 37] = (beats[11 + 37][0], beats[11 + 33][1], 0)
+        packets.append((beats, bank))
+        # Two sweeps: the trailing beats are checked only
+        beats, bank = good(cte_len=20)
+        beats[11 + 71] = (beats[11 + 71][0], beats[11 + 64][1], 0)
+        packets.append((beats, bank))
+        # The repeat at TLAST
+        beats, bank = good(cte_len=11)
+        beats[-1] = (beats[-1][0], beats[11 + 32][1], 1)
+        packets.append((beats, bank))
+        packets.append(good(cte_len=11))
+    elif case == "dual_unmapped_port":
+        unmapped = antenna_of(banks[1], 1, 5)
+        banks[1][0]["map"][unmapped] = {"valid": 0, "elem": 0}
+        packets.append(good(bank=1, sweep=lambda k: [(1, 5)] + [p for p in random_sweep(generator) if p != (1, 5)]))
+        packets.append(good())
+        packets.append(good(bank=1, cte_len=12,
+                            sweep=lambda k: [p for p in random_sweep(generator) if p != (1, 5)] + [(1, 5)]))
+        packets.append(good(cte_len=14))
+    elif case == "dual_wrong_ref_port":
+        tab = banks[0][0]
+        ref_port = banks[0][2].index(tab["ref_ant"])
+        other_feed = banks[0][2][(ref_port + N) % N_PORT]
+        beats, bank = good()
+        beats[3 + 4] = (beats[3 + 4][0], REF | other_feed, 0)
+        packets.append((beats, bank))
+        beats, bank = good(cte_len=12)
+        beats[3] = (beats[3][0], REF | ((tab["ref_ant"] + 1) % 32), 0)
+        packets.append((beats, bank))
+        packets.append(good())
+        # Bank 1 with its reference port unmapped
+        banks[1][0]["map"][banks[1][0]["ref_ant"]] = {"valid": 0, "elem": 0}
+        packets.append(good(bank=1))
+        packets.append(good(cte_len=16))
+    elif case == "single_ignores_pol":
+        # Bank 0 single, its map's polarization bits random; antenna ``extra`` reaches element 7 too
+        tab, ant_of_elem = fixed_tab(generator)
+        extra = next(a for a in range(32) if not tab["map"][a]["valid"])
+        tab["map"][extra] = {"valid": 1, "elem": 7}
+        pol_bits = [int(b) for b in generator.integers(0, 2, size=32)]
+        pol_bits[extra] = 1 - pol_bits[ant_of_elem[7]]
+        banks[0] = (tab, control.make_dual(dual=0, pol=pol_bits), None)
+        for cte_len, slot_2us in ((20, 0), (7, 0), (13, 1), (12, 0)):
+            packets.append((make_packet((tab, ant_of_elem), generator, cte_len=cte_len, slot_2us=slot_2us), 0))
+        # Element 7 twice in one snapshot, through antennas with different polarization bits
+        pattern = [int(e) for e in generator.permutation(N)]
+        beats = make_packet((tab, ant_of_elem), generator, pattern=pattern)
+        position = 11 + 16 + (pattern.index(7) + 1) % N
+        beats[position] = (beats[position][0], SW | extra, 0)
+        packets.append((beats, 0))
+        packets.append((make_packet((tab, ant_of_elem), generator, cte_len=9), 0))
+    elif case == "trailing_forward":
+        tab, ant_of_elem = fixed_tab(generator)
+        banks[1] = (tab, control.SINGLE, None)
+        lengths = [(1, 6, 0), (1, 7, 0), (1, 8, 0)] + [(1, n, 1) for n in range(10, 18)] + \
+                  [(0, n, 0) for n in range(10, 18)] + [(0, n, 1) for n in range(18, 21)]
+        for index, (bank, cte_len, slot_2us) in enumerate(lengths):
+            if bank == 1:
+                packets.append((make_packet((tab, ant_of_elem), generator, cte_len=cte_len, slot_2us=slot_2us), 1))
+            else:
+                packets.append(good(cte_len=cte_len, slot_2us=slot_2us))
+            # A one-beat packet right behind the held marker
+            if index % 4 == 1:
+                packets.append((truncate(make_packet((tab, ant_of_elem), generator), 0), 1))
+            if index % 4 == 3:
+                packets.append((truncate(make_packet((tab, ant_of_elem), generator), 1), 1))
+    elif case == "mode_change":
+        tab, ant_of_elem = fixed_tab(generator)
+        banks[0] = (tab, control.SINGLE, None)
+        for job in range(12):
+            cte_len = int(generator.integers(6, 21)) if job % 2 == 0 else int(generator.integers(10, 21))
+            if job % 2 == 0:
+                packets.append((make_packet((tab, ant_of_elem), generator, cte_len=cte_len), 0))
+            else:
+                packets.append(good(bank=1, cte_len=cte_len))
+    else:
+        raise KeyError(case)
+
+    tabs = [bank[0] for bank in banks]
+    duals = [bank[1] for bank in banks]
+    return tabs, duals, number_jobs(packets), aborts
 
 
 def write(case, out_dir, seed):
-    tabs, jobs, aborts = build(case, seed)
+    tabs, duals, jobs, aborts = build(case, seed)
     axis = []
     abort_lines = []
+    statuses = []
     samples = []
     headers = []
     closes = []
     for index, (beats, grant_value) in enumerate(jobs):
         tab = tabs[grant_value["bank"]]
+        dual = duals[grant_value["bank"]]
         if index in aborts:
             position = aborts[index]
             abort_lines.append(len(axis) + position)
-            forwarded, hdr_event = ingest.parse_aborted(beats, position, tab, grant_value["slot"], grant_value["seq"])
+            forwarded, hdr_event = ingest.parse_aborted(beats, position, tab, grant_value["slot"], grant_value["seq"],
+                                                        dual)
             samples.extend(forwarded)
             headers.append(hdr_event)
         else:
-            out, hdr_event, _ = ingest.parse(beats, tab, grant_value["slot"], grant_value["seq"])
+            out, hdr_event, status = ingest.parse(beats, tab, grant_value["slot"], grant_value["seq"], dual)
+            statuses.append(status)
             samples.extend(out)
             headers.append(hdr_event)
         closes.append(grant_value["slot"])
@@ -275,6 +484,7 @@ def write(case, out_dir, seed):
         for _, value in jobs:
             handle.write("%05x\n" % ((value["slot"] << 17) | ((value["seq"] & 0xFFFF) << 1) | value["bank"]))
     pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", tabs)
+    pack.write_hex(os.path.join(out_dir, "dual.hex"), "sdw_bank_dual_t", duals)
     with open(os.path.join(out_dir, "abort.hex"), "w") as handle:
         for line in abort_lines:
             handle.write("%x\n" % line)
@@ -283,3 +493,7 @@ def write(case, out_dir, seed):
     with open(os.path.join(out_dir, "out_close.hex"), "w") as handle:
         for slot in closes:
             handle.write("%x\n" % slot)
+    names = {code: name for name, code in ST.items()}
+    print("ingest %s: banks %s, %d packets, %d output beats, statuses %s" % (
+        case, "/".join("dual" if d["dual"] else "single" for d in duals), len(jobs), len(samples),
+        " ".join(names.get(code, hex(code)) for code in statuses)))

@@ -25,6 +25,8 @@ module tb_cov;
   logic [BEAT_W-1:0] exp_beats[$];
   logic [END_W-1:0] exp_ends[$];
   int unsigned abort_lines[$];
+  int unsigned pace_lines[$];
+  bit paced;
 
   string vec_dir;
   string case_name;
@@ -35,6 +37,8 @@ module tb_cov;
   int unsigned ends_seen;
   int unsigned stall_run;
   int unsigned stall_max;
+  int unsigned refused_samples;
+  int unsigned refused_markers;
   bit inputs_done;
   bit no_gaps;
   int unsigned ready_cycle;
@@ -76,10 +80,10 @@ module tb_cov;
 
   // Read one packed value a line
   task automatic read_hex(input string name, input int unsigned width,
-                          output logic [511:0] rows[$]);
+                          output logic [511:0] rows[$], input bit required = 1'b1);
     sdw_tb_pkg::tb_hex_t words[$];
     string problem;
-    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, width, words);
+    problem = sdw_tb_pkg::read_hex({vec_dir, "/", name}, width, words, required);
     if (problem != "") fail(problem);
     rows = {};
     foreach (words[i]) rows.push_back(words[i][511:0]);
@@ -118,7 +122,11 @@ module tb_cov;
     foreach (rows[r]) exp_ends.push_back(rows[r][END_W-1:0]);
     read_hex("abort.hex", 32, rows);
     foreach (rows[r]) abort_lines.push_back(int'(rows[r][31:0]));
-    $display("tb_cov: case %s seed %0d: %0d input lines, %0d beats, %0d end events, %0d aborts",
+    read_hex("pace.hex", 32, rows, 1'b0);
+    foreach (rows[r]) pace_lines.push_back(int'(rows[r][31:0]));
+    paced = (pace_lines.size() != 0);
+    if (paced && (pace_lines.size() != in_lines.size())) fail("pace.hex must hold one line per input line");
+    if (paced) full_ready = 1'b1;    $display("tb_cov: case %s seed %0d: %0d input lines, %0d beats, %0d end events, %0d aborts",
              case_name, seed, in_lines.size(), exp_beats.size(), exp_ends.size(),
              abort_lines.size());
   end
@@ -169,12 +177,14 @@ module tb_cov;
       gap = next_rand(drive_state) % 8;
       gap = (gap < 5) ? 0 : ((gap == 7) ? next_rand(drive_state) % 24 : gap - 4);
       if (no_gaps || ((((line / 64) + seed) % 2) == 1)) gap = 0;
+      if (paced) gap = pace_lines[line];
       drift_cov_valid = 1'b0;
       repeat (gap) @(negedge clk);
       smp             = in_lines[line];
       drift_cov_smp   = smp;
       drift_cov_valid = 1'b1;
-      while (!cov_drift_ready) @(negedge clk);
+      // Sample ready at the clock edge, because it follows the polarization of the offered sample
+      do @(posedge clk); while (!cov_drift_ready);
       @(negedge clk);
       if (smp.eop) begin
         ends_due++;
@@ -216,9 +226,15 @@ module tb_cov;
         end
         ends_seen++;
       end
+    end
+  end
 
-      // Measure input stalls against the stated bubble
+  // Measure input stalls against the stated bubble
+  always @(posedge clk) begin
+    if (rst_n && !sched_all_abort) begin
       if (drift_cov_valid && !cov_drift_ready) begin
+        if (drift_cov_smp.eop) refused_markers++;
+        else refused_samples++;
         stall_run++;
         if (stall_run > stall_max) stall_max = stall_run;
       end else begin
@@ -261,6 +277,11 @@ module tb_cov;
           fail("extra output after the last expected one");
         end
         $display("tb_cov: longest input stall %0d cycles", stall_max);
+        $display("tb_cov: refused %0d sample cycles and %0d marker cycles%s", refused_samples,
+                 refused_markers, paced ? " with the input paced by the case" : "");
+        if (paced && (refused_samples + refused_markers != 0)) begin
+          fail("the paced input was refused");
+        end
         $display("TEST PASSED cov %s", case_name);
         $finish;
       end

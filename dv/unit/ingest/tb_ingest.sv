@@ -34,6 +34,7 @@ module tb_ingest;
   logic                        ingest_sched_close_valid;
   logic          [  JOB_W-1:0] ingest_sched_close_slot;
   sdw_bank_tab_t [N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_dual_t [N_BANKS-1:0] cfg_all_dual;
   logic                        ingest_drift_valid;
   logic                        drift_ingest_ready;
   sdw_ing_smp_t                ingest_drift_smp;
@@ -57,6 +58,7 @@ module tb_ingest;
       .ingest_sched_close_valid(ingest_sched_close_valid),
       .ingest_sched_close_slot (ingest_sched_close_slot),
       .cfg_all_tab             (cfg_all_tab),
+      .cfg_all_dual            (cfg_all_dual),
       .ingest_drift_valid      (ingest_drift_valid),
       .drift_ingest_ready      (drift_ingest_ready),
       .ingest_drift_smp        (ingest_drift_smp)
@@ -66,6 +68,7 @@ module tb_ingest;
   line_t axis_lines [$];
   line_t grant_lines [$];
   line_t tab_lines [$];
+  line_t dual_lines [$];
   line_t abort_lines [$];
   line_t out_lines [$];
   line_t hdr_lines [$];
@@ -137,6 +140,7 @@ module tb_ingest;
     read_lines("in_axis.hex", axis_lines);
     read_lines("alloc.hex", grant_lines);
     read_lines("tab.hex", tab_lines);
+    read_lines("dual.hex", dual_lines);
     read_lines("abort.hex", abort_lines);
     read_lines("out_smp.hex", out_lines);
     read_lines("out_hdr.hex", hdr_lines);
@@ -147,6 +151,9 @@ module tb_ingest;
     n_close = close_lines.size();
     if (tab_lines.size() != N_BANKS) begin
       fail("tab.hex must hold one line per bank");
+    end
+    if (dual_lines.size() != N_BANKS) begin
+      fail("dual.hex must hold one line per bank");
     end
     foreach (abort_lines[a]) begin
       int packet;
@@ -201,8 +208,12 @@ module tb_ingest;
     end
     cfg_all_tab[0] = sdw_bank_tab_t'(tab_lines[0][$bits(sdw_bank_tab_t)-1:0]);
     cfg_all_tab[1] = sdw_bank_tab_t'(tab_lines[1][$bits(sdw_bank_tab_t)-1:0]);
+    cfg_all_dual[0] = sdw_bank_dual_t'(dual_lines[0][$bits(sdw_bank_dual_t)-1:0]);
+    cfg_all_dual[1] = sdw_bank_dual_t'(dual_lines[1][$bits(sdw_bank_dual_t)-1:0]);
     $display("ingest %s: %0d beats, %0d packets, %0d output beats, %0d aborts, seed %0d",
              case_name, n_in, grant_lines.size(), n_out, abort_lines.size(), seed);
+    $display("ingest %s: bank 0 %s, bank 1 %s", case_name, cfg_all_dual[0].dual ? "dual" : "single",
+             cfg_all_dual[1].dual ? "dual" : "single");
     loaded = 1'b1;
   end
 
