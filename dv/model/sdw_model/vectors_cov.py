@@ -43,7 +43,8 @@ def scenario_samples(seed, index, job, **overrides):
     out, _, status, _ = drift.process(samples, desc, lambda address: cal[address])
     if status != ST["ST_OK"]:
         raise RuntimeError("scenario packet %d rejected with status %#x" % (index, status))
-    return out
+    # Samples of a single bank are polarization 0, whether or not the drift model names the field
+    return [dict(smp, pol=smp.get("pol", 0)) for smp in out]
 
 
 def synthetic_samples(job, snapshots, order=None):
