@@ -7,8 +7,13 @@ block-floating format with one shared exponent. Sixteen complex
 multiply-accumulators (CMACs) work one per column. A complete snapshot is
 accumulated row by row, so in the cycle that processes row i, CMAC j (for
 every j >= i) adds x(i) conj(x(j)) to R(i, j). A snapshot takes sixteen
-cycles, which matches an input of one sample a cycle, and two snapshot
-buffers let one snapshot be collected while the previous one is accumulated.
+cycles, which matches an input of one sample a cycle. Each polarization has
+two snapshot buffers, four in all, so one snapshot of a polarization can be
+collected while the previous one waits or is accumulated. A dual bank's sweep
+of 32 samples completes one snapshot of each polarization, and both are
+accumulated into the one covariance. The order in which a map interleaves the
+ports does not matter, because each sample is written to the buffer of its
+own polarization at its element's place.
 
 At the end of a good packet the accumulators are normalized in one pass of
 34 cycles, four complex entries a cycle, into an output buffer that streams
@@ -48,13 +53,17 @@ Ports
 Input stream
 ------------
 
-A packet arrives as whole snapshots of sixteen samples, in which every element
-occurs exactly once in any order, followed by one end-of-packet marker
-(``eop`` = 1). On a sample only ``elem``, ``i`` and ``q`` are used. On a
-marker only ``tag``, ``err`` and ``n_snap`` are used. The samples of a
-snapshot are counted, and the sixteenth completes it. Samples of an
-incomplete snapshot when the marker arrives are discarded, which can only
-happen in a packet with an error.
+A packet arrives as the samples of its whole sweeps followed by one
+end-of-packet marker (``eop`` = 1). A single bank's sweep is one snapshot of
+sixteen samples of polarization 0. A dual bank's sweep is 32 samples in which
+every (``pol``, ``elem``) port occurs exactly once, in any order that may
+change from sweep to sweep. On a sample only ``pol``, ``elem``, ``i`` and
+``q`` are used. On a marker only ``tag``, ``err`` and ``n_snap`` are used. The
+samples of each polarization are counted separately, and the sixteenth of a
+polarization completes a snapshot of that polarization. Samples of incomplete
+snapshots when the marker arrives are discarded, which can only happen in a
+packet with an error. A packet brings at most two snapshots of each
+polarization, because ``n_snap`` is at most 4.
 
 Arithmetic
 ----------
@@ -74,8 +83,9 @@ Accumulators
    Every upper-triangle entry R(i, j) has a 40-bit signed real and a 40-bit
    signed imaginary accumulator (``COV_ACC_W``). The diagonal has no
    imaginary accumulator, because its imaginary part is exactly zero. The
-   packet's matrix is R(i, j) = sum over its snapshots of re and im, in 40-bit
-   two's complement. A snapshot adds at most 2^31 to any component, so no sum
+   packet's matrix is R(i, j) = sum over its snapshots of both polarizations
+   of re and im, in 40-bit two's complement. The sum is exact, so the order in
+   which snapshots complete does not change it. A snapshot adds at most 2^31 to any component, so no sum
    of up to 255 snapshots wraps (a packet has at most four).
 
 Clearing
@@ -143,18 +153,33 @@ Cycle behaviour
 ---------------
 
 Input
-   ``cov_drift_ready`` is a function of flops only. It is low during reset
-   and in the first cycle after it. Otherwise it is high when the snapshot
-   buffer being filled is free and the four-entry queue of pending snapshots
-   and markers has room. A completed snapshot and every marker enter that
-   queue, which is served in order.
+   ``cov_drift_ready`` is low during reset and in the first cycle after it.
+   Otherwise it is high when the six-entry queue of pending snapshots and
+   markers has room and the offered beat is a marker, or a sample whose
+   polarization's next buffer is free. Ready is thus a function of flops and
+   of the ``eop`` and ``pol`` fields of the offered beat, so a sample of one
+   polarization is taken while both buffers of the other wait for their
+   passes. A completed snapshot, tagged with its buffer, and every marker
+   enter the queue, which is served in order.
+
+Refusal
+   A sample is refused only when both buffers of its polarization hold
+   complete snapshots whose passes have not yet issued row 15, or when the
+   six-entry queue is full. A packet that finds its four buffers free and at
+   most one entry in the queue at its first sample is never refused, whatever
+   its port order, because it fills at most two buffers of each polarization
+   and adds at most five entries to the queue. The buffers of the packet before are
+   free once its passes are done, and the next packet's passes wait for the
+   normalization lead, as below.
 
 Accumulation pipeline
    A snapshot at the head of the queue is issued one row a cycle, rows 0 to
-   15 in order, with no gap between snapshots. A row issued in cycle c has its
-   products registered at the end of cycle c+1 and is added into the
-   accumulators at the end of cycle c+2. The snapshot buffer is free again
-   from the cycle after its row 15 is issued.
+   15 in order, from the buffer named by its queue entry, with no gap between
+   snapshots. A row issued in cycle c has its products registered at the end
+   of cycle c+1 and is added into the accumulators at the end of cycle c+2.
+   The snapshot buffer is free again from the cycle after its row 15 is
+   issued. A dual sweep of 32 samples needs two passes of 16 cycles, so the
+   passes keep up with one sample a cycle for any port order.
 
 Error marker
    A marker with an error status at the head of the queue is removed in one
@@ -207,6 +232,41 @@ markers at least 37 cycles apart, so they never wait for it. A good marker
 that follows another one with no snapshot between them waits for the output
 buffer.
 
+The gaps between packets are the same in both modes. The script
+``dv/unit/cov/measure_refusals.py`` runs ``tb_cov`` on 60 packets of one or
+two dual sweeps (or the same samples as single snapshots), with rvt always
+ready and no gap inside a packet, and counts the refused cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port order
+     - No idle cycle between packets
+     - 16 idle cycles
+     - 20 or 40 idle cycles
+   * - Single bank, 16-sample snapshots
+     - 1,161 (longest run 21)
+     - 232
+     - 0
+   * - Dual, element blocks
+     - 1,144 (longest run 37)
+     - 199
+     - 0
+   * - Dual, alternating feeds
+     - 1,137 (longest run 22)
+     - 206
+     - 0
+   * - Dual, new random order every sweep
+     - 1,138 (longest run 27)
+     - 209
+     - 0
+
+Every refusal in these runs comes from the normalization gap between packets,
+about 19 cycles a packet when packets follow each other without a gap, as in
+a single bank. Drift cannot send a packet that closely behind the one before,
+because it receives the whole next packet (8 reference beats and at least 17
+switched beats) and estimates its offset before it sends a sample of it.
+
 Abort and reset
 ---------------
 
@@ -226,9 +286,15 @@ The checker ``sdw_cov_chk`` is bound to the unit and asserts:
 
 - the stream rules of both streams (valid held with a stable payload until
   accepted, no X on valid after reset);
-- on the input, that a marker with ``ST_OK`` follows whole snapshots whose
-  number equals its ``n_snap``, that no element repeats in a snapshot, and
-  that every sample and the marker of a packet carry the same tag;
+- on the input, that a marker with ``ST_OK`` follows whole snapshots of both
+  polarizations whose number equals its ``n_snap``, that no element repeats
+  in a snapshot of one polarization, and that every sample and the marker of
+  a packet carry the same tag;
+- that no sample is written into a buffer that waits for its pass, that a
+  pass starts only on a buffer holding 16 distinct elements, all of the
+  buffer's polarization, and keeps its buffer for its 16 rows, and that a
+  good marker leaves the queue after exactly ``n_snap`` passes of its packet,
+  so no sample is lost;
 - that every diagonal mantissa is at least 0 with a zero imaginary part, that
   every mantissa lies in [-2^22, 2^22], and that the largest diagonal
   mantissa of a matrix is in [2^21, 2^22] or the matrix is zero with
@@ -240,11 +306,18 @@ The checker ``sdw_cov_chk`` is bound to the unit and asserts:
   normalization pass has read the last entry of that row (a row issued in
   cycle c is written back at the end of cycle c+2).
 
+The checker's cover points are a 32-sample dual sweep in element blocks, in
+alternating feeds and in any other order, both buffers of one polarization
+full, buffers of both polarizations pending at once, and a refused sample. It
+prints the hits of the dual cover points at the end of a run.
+
 Implementation
 --------------
 
 The figures below are from ``make -C syn synth-block SDW_BLOCK=cov`` at the
-slow corner, before placement.
+slow corner, before placement, on the release 1.0 unit with two snapshot
+buffers. They have not been taken again for the four buffers, which add 1,024
+flops and widen the row and column selects from two to four buffers.
 
 .. list-table::
    :header-rows: 1
@@ -281,10 +354,20 @@ The testbench ``tb_cov`` reads these files from ``+vec_dir``:
        an abort pulse is given. The file exists and may be empty. A listed
        line starts a packet, and the line before it is a sample, not a
        marker.
+   * - ``pace.hex``
+     - Optional. Idle cycles before each input line (hex, one a line, one line
+       per input line).
    * - ``out_beat.hex``
      - Expected ``sdw_cov_beat_t`` beats.
    * - ``out_end.hex``
      - Expected ``sdw_end_evt_t`` events.
+
+Without ``pace.hex`` the testbench offers the input with random gaps and
+holds ``rvt_cov_ready`` low at random. With ``pace.hex`` it keeps exactly the
+given gaps, holds ``rvt_cov_ready`` high and fails the case if any beat is
+refused. It samples ``cov_drift_ready`` at the clock edge, because ready
+depends on the offered beat, and it reports the refused cycles of every run.
+The one refused cycle of most unpaced cases is the first cycle after reset.
 
 Before an abort the testbench stops the input, waits until every expected
 beat and event of the packets completed so far has been seen, waits a random
@@ -296,5 +379,8 @@ which has no marker and no expected output. Every other packet appears in the
 expected files. The cases must cover a single
 snapshot and four snapshots per packet, the largest diagonal just below a
 power of two so that its mantissa rounds up to 2^22, an error packet
-followed by a good one, back-to-back packets, an all-zero packet and an
-abort in mid-packet.
+followed by a good one, back-to-back packets, an all-zero packet, an abort
+in mid-packet, dual packets in element blocks, in alternating feeds and in a
+new random order every sweep, and single and dual packets interleaved. The
+case ``dual_random_orders`` is paced with 40 idle cycles between its 60
+packets, fewer than drift can leave, and must show no refused beat.

@@ -3,9 +3,10 @@ sdw_ingest
 
 Ingest takes one Bluetooth LE CTE packet at a time from the IQ port, opens a
 job for it in the job table, parses the three header beats, checks every beat
-against the switching map of the job's bank and forwards the reference samples
-and the switched samples of complete snapshots to drift. It always ends a
-packet with one end-of-packet marker that carries the packet's status. A
+against the switching map and mode of the job's bank and forwards the
+reference samples and the switched samples of whole sweeps to drift, with the
+port (element and polarization) of each. It always ends a packet with one
+end-of-packet marker that carries the packet's status. A
 two-beat registered stage sits at the IQ port, so ``s_axis_tready`` is a flop.
 Ingest takes one beat per cycle from the stage with no bubble, including the
 first beat of a packet when the table grants at once.
@@ -68,6 +69,10 @@ Ports
      - in
      - ``sdw_bank_tab_t [N_BANKS]``
      - Switching map and reference antenna of both banks.
+   * - ``cfg_all_dual``
+     - in
+     - ``sdw_bank_dual_t [N_BANKS]``
+     - ``DUAL`` bit and the polarization bit of every antenna index, for both banks.
    * - ``ingest_drift_valid``, ``drift_ingest_ready``, ``ingest_drift_smp``
      - out, in, out
      - ``sdw_ing_smp_t``
@@ -105,10 +110,34 @@ Bits 31:28 of beat 1 and the antenna index of header beats are ignored. With
 ``slot_us`` equal to 1 or 2, the switched-sample count is
 ``N_sw = (8 * L - 12) / (2 * slot_us)``, which is always an integer. It is
 computed as ``4 * L - 6`` for 1 us slots and ``2 * L - 3`` for 2 us slots. The
-snapshot count is ``S = N_sw >> 4`` (at most 4) and the expected TLAST
-position is ``P_last = 10 + N_sw``. Note that ``N_sw`` is never a multiple of
-16, so the last beat of a good packet always lies in the trailing partial
-snapshot.
+expected TLAST position is ``P_last = 10 + N_sw``.
+
+The switched beats are taken in sweeps of ``P`` beats, and the mode of the
+job's bank sets ``P`` and the port of each antenna index ``a``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode (``cfg_all_dual[bank].dual``)
+     - Sweep length ``P``
+     - Port of ``a``
+     - Snapshots ``S``
+   * - Single (0)
+     - 16
+     - ``(0, map[a].elem)``, the polarization bit ignored
+     - ``W``
+   * - Dual (1)
+     - 32
+     - ``(pol[a], map[a].elem)``
+     - ``2 * W``
+
+``W = N_sw / P`` rounded down is the number of whole sweeps, at most 4 in a
+single bank and 2 in a dual one, and ``S`` is at most 4. Note that ``N_sw`` is
+never a multiple of 16, so the last beat of a good packet always lies in the
+trailing partial sweep. Because ``16 * S = P * W`` in both modes, the beats of
+the whole sweeps are the switched beats with ``n < 16 * S``. The mode is taken
+from ``cfg_all_dual`` with the bank at the grant, and it holds for the whole
+packet.
 
 Job allocation
 --------------
@@ -153,7 +182,7 @@ in the order of the table, and the first that fails sets the status.
      - The TUSER flags differ from the expected flags of the position, or TLAST is set at position 0 or 1 (short header).
      - ``ST_ERR_HEADER``
    * - 2
-     - At position 1, ``L`` is below 2 or above 20, or ``N_sw`` is below 16 (too short for one snapshot).
+     - At position 1, ``L`` is below 2 or above 20, or ``N_sw`` is below ``P`` (too short for one sweep).
      - ``ST_ERR_LENGTH``
    * - 3
      - At position ``P_last``, TLAST is clear (more beats than expected).
@@ -162,32 +191,43 @@ in the order of the table, and the first that fails sets the status.
      - At a reference position, the antenna index differs from ``ref_ant``, or ``map[ref_ant].valid`` is clear.
      - ``ST_ERR_ANTENNA``
    * - 5
-     - At a switched position, ``map[ant].valid`` is clear, or ``map[ant].elem`` was already seen in the current snapshot.
+     - At a switched position, ``map[ant].valid`` is clear, or the port of ``ant`` was already seen in the current sweep.
      - ``ST_ERR_ANTENNA``
    * - 6
      - TLAST is set at a position from 2 to ``P_last - 1`` (truncated).
      - ``ST_ERR_TRUNC``
 
-The current snapshot of switched sample ``n`` is ``n >> 4``. The seen set is
-cleared at every ``n`` with ``n mod 16 = 0``, so the trailing partial snapshot
-is checked like a complete one. Checks 2, 3 and 6 use ``L`` and ``N_sw`` from
-beat 1 and apply only when beat 1 passed checks 1 and 2.
+The current sweep of switched sample ``n`` is ``n / P`` rounded down. The seen
+set holds 32 ports and is cleared at every ``n`` with ``n mod P = 0``, so the
+trailing partial sweep is checked like a whole one. In a single bank only
+ports of polarization 0 occur, so two antenna indices of one element repeat
+it even when their polarization bits differ. Checks 2, 3 and 6 use ``L`` and
+``N_sw`` from beat 1 and apply only when beat 1 passed checks 1 and 2.
 
 Forwarding
 ----------
 
 Until the packet's first error, ingest forwards one ``sdw_ing_smp_t`` beat for
-each reference beat and for each switched beat with ``n < 16 * S``. Header
-beats and the switched beats of the trailing partial snapshot are checked but
-not forwarded. The beat at which an error is found and every later beat of the
-packet are consumed up to TLAST and not forwarded. Samples already forwarded
-are not withdrawn. The marker's error tells drift to drop the job, and drift
-forwards nothing of a job whose marker carries an error.
+each reference beat and for each switched beat of a whole sweep
+(``n < 16 * S``). In a packet of exactly one whole sweep (``W = 1``) it also
+forwards the switched beats of the trailing partial sweep, because drift
+pairs them with the whole sweep. With ``W`` of 2 or more the trailing beats
+are checked but not forwarded, as in a release 1.0 packet of two or more
+snapshots. Header beats are never forwarded. The beat at which an error is
+found and every later beat of the packet are consumed up to TLAST and not
+forwarded. Samples already forwarded are not withdrawn. The marker's error
+tells drift to drop the job, and drift forwards nothing of a job whose marker
+carries an error.
 
-At the TLAST beat, ingest forwards the end-of-packet marker in place of a
-sample. Because the TLAST beat of a good packet lies in the partial snapshot,
-and the TLAST beat of a bad packet is never forwarded, the marker takes no
-extra cycle.
+The end-of-packet marker follows the packet's last forwarded sample. When
+the TLAST beat is not forwarded (``W`` of 2 or more, or any bad packet), the
+marker takes its place in the same cycle. When the TLAST beat of a
+one-sweep packet is forwarded, the marker is held in a register and pushed in
+the next cycle in which the output buffer has room. That cycle normally
+carries the next packet's first beat, a header beat that forwards nothing, so
+the hold costs no input cycle. The only exception is a next packet of a
+single beat, whose TLAST would push its own marker in the same cycle. Ingest
+then withholds its allocation request for one cycle.
 
 .. list-table::
    :header-rows: 1
@@ -220,6 +260,10 @@ extra cycle.
      - ``k``
      - ``n``
      - 0
+   * - ``pol``
+     - ``pol[ref_ant]`` in a dual bank, else 0
+     - ``pol[ant]`` in a dual bank, else 0
+     - 0
    * - ``elem``
      - ``map[ref_ant].elem``
      - ``map[ant].elem``
@@ -230,7 +274,8 @@ extra cycle.
      - 0, 0
 
 A good packet therefore gives exactly 8 reference beats, ``16 * S`` switched
-beats and one marker, in that order.
+beats (all ``N_sw`` switched beats when ``W = 1``) and one marker, in that
+order.
 
 Flow control
 ------------
@@ -261,15 +306,40 @@ of it up to TLAST at one beat a cycle, forwards nothing more and sends no
 marker, and still posts the close event, and the header event if beat 2 had
 not yet arrived. Header fields are captured from every header beat, before or
 after the pulse, so the ABORTED record carries the header as received. A
-first beat that has not been granted is unaffected and stays in the stage.
+first beat that has not been granted is unaffected and stays in the stage. A
+held marker is dropped with the output buffer, and so is a marker held in the
+cycle of the pulse.
 
 Reset
 -----
 
-A reset of ingest alone forgets the open packet and empties the port stage
-and the output buffer. The beats that remain of a packet cut by the reset are parsed as a new
+A reset of ingest alone forgets the open packet and the held marker and
+empties the port stage and the output buffer. The beats that remain of a packet cut by the reset are parsed as a new
 packet, which gets a job of its own and is normally rejected as malformed
 (``ST_ERR_HEADER`` when its first beat lacks the header flag).
+
+Checker
+-------
+
+The checker ``sdw_ingest_chk`` is bound to the unit. Besides the port stage,
+handshake and event rules, it follows every packet with the map and mode of
+its bank, independently of the unit's decode, and asserts:
+
+- at a good marker, that the packet forwarded ``8 + 16 * S`` samples plus its
+  ``N_sw - P`` trailing beats when ``W = 1``, that ``S`` is ``W`` or ``2 * W``
+  by the mode, that no port repeated in any sweep (the trailing one included)
+  and no index was unmapped, and that a dual packet has at least 32 switched
+  beats;
+- that a beat whose port repeats in its sweep is never forwarded;
+- that every sample of a single bank carries polarization 0;
+- that a held marker is the next beat pushed, and that no cycle pushes two.
+
+Its cover points are a whole dual sweep in element blocks, in alternating
+feeds and in any other order, good dual packets with ``W = 1`` and ``W = 2``, a
+good single packet with ``W = 1``, the dual ``N_sw < 32`` error, a port
+repeated in the trailing sweep (in either mode and in a dual bank), a held
+marker, and a one-beat packet waiting behind a held marker. The checker
+prints the number of hits of the dual cover points at the end of a run.
 
 Unit test vectors
 -----------------
@@ -289,6 +359,8 @@ The testbench ``tb_ingest`` reads these files from ``+vec_dir``:
        seq[15:0], bank}`` in 5 hex digits.
    * - ``tab.hex``
      - Two ``sdw_bank_tab_t`` lines, bank 0 then bank 1.
+   * - ``dual.hex``
+     - Two ``sdw_bank_dual_t`` lines, bank 0 then bank 1.
    * - ``abort.hex``
      - Line numbers of ``in_axis.hex`` (0-based, hex, one a line, ascending)
        before which an abort pulse is given. The file exists and may be

@@ -277,8 +277,9 @@ module tb_cov;
           fail("extra output after the last expected one");
         end
         $display("tb_cov: longest input stall %0d cycles", stall_max);
-        $display("tb_cov: refused %0d sample cycles and %0d marker cycles%s", refused_samples,
-                 refused_markers, paced ? " with the input paced by the case" : "");
+        $display("tb_cov: refused %0d sample cycles and %0d marker cycles", refused_samples,
+                 refused_markers);
+        if (paced) $display("tb_cov: input paced by the case, so no refusal is allowed");
         if (paced && (refused_samples + refused_markers != 0)) begin
           fail("the paced input was refused");
         end
