@@ -4,21 +4,22 @@ module sdw_drift
   import sdw_pkg::*;
   import sdw_cordic_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        sched_all_abort,
-    input  logic                        ingest_drift_valid,
-    output logic                        drift_ingest_ready,
-    input  sdw_ing_smp_t                ingest_drift_smp,
-    input  sdw_job_desc_t  [N_JOBS-1:0] sched_all_desc,
-    output logic                        drift_cfg_cal_valid,
-    output sdw_cal_req_t                drift_cfg_cal_req,
-    input  sdw_cal_coef_t               cfg_drift_cal_coef,
-    output logic                        drift_sched_evt_valid,
-    output sdw_drift_evt_t              drift_sched_evt,
-    output logic                        drift_cov_valid,
-    input  logic                        cov_drift_ready,
-    output sdw_cal_smp_t                drift_cov_smp
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         sched_all_abort,
+    input  logic                         ingest_drift_valid,
+    output logic                         drift_ingest_ready,
+    input  sdw_ing_smp_t                 ingest_drift_smp,
+    input  sdw_job_desc_t  [ N_JOBS-1:0] sched_all_desc,
+    input  sdw_bank_dual_t [N_BANKS-1:0] cfg_all_dual,
+    output logic                         drift_cfg_cal_valid,
+    output sdw_cal_req_t                 drift_cfg_cal_req,
+    input  sdw_cal_coef_t                cfg_drift_cal_coef,
+    output logic                         drift_sched_evt_valid,
+    output sdw_drift_evt_t               drift_sched_evt,
+    output logic                         drift_cov_valid,
+    input  logic                         cov_drift_ready,
+    output sdw_cal_smp_t                 drift_cov_smp
 );
 
   // Widths of the estimate
@@ -36,6 +37,9 @@ module sdw_drift
   localparam int unsigned SW_DEPTH = N_ELEM * SNAP_MAX;
   localparam int unsigned SW_ADDR_W = $clog2(SW_DEPTH);
   localparam int unsigned EMIT_W = SW_ADDR_W + 1;
+  localparam int unsigned RX_COUNT_W = SW_ADDR_W + 1;
+  localparam int unsigned N_MODES = 4;
+  localparam int unsigned LAMBDA_BASE = 5;
   localparam int unsigned PREF_W = 2 * IQ_W + REF_IDX_W;
   localparam int unsigned PSW_W = 2 * IQ_W + SW_ADDR_W;
   localparam int unsigned Z_W = PREF_W + 1;
@@ -61,13 +65,21 @@ module sdw_drift
     rot_kind_e         kind;
     logic              bridge_used;
     logic              eop;
-    logic [ELEM_W-1:0] elem;
+    logic [PORT_W-1:0] port;
   } rot_side_t;
 
   typedef struct packed {
     logic              eop;
-    logic [ELEM_W-1:0] elem;
+    logic [PORT_W-1:0] port;
   } cal_side_t;
+
+  // Working bands of the reference position p0, by mode (dual, 2 us slots)
+  localparam logic [N_PORT-1:0] REF_BAND[N_MODES] = '{
+      32'h0000_FFFF,
+      32'h0000_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF
+  };
 
   typedef enum logic [3:0] {
     D_RX,
@@ -99,6 +111,12 @@ module sdw_drift
   logic                           slot_2us;
   logic          [    PREF_W-1:0] ref_limit_q;
   logic          [     PSW_W-1:0] sw_limit_q;
+  logic                           job_dual;
+  logic                           in_dual;
+  logic          [    SNAP_W-1:0] whole_sweeps;
+  logic          [    SNAP_W-1:0] bridge_span_q;
+  logic          [     PSW_W-1:0] sw_power_q;
+  logic                           ref_outside_q;
 
   // Receive side
   logic                           rx_take;
@@ -109,18 +127,21 @@ module sdw_drift
   logic          [ SW_ADDR_W-1:0] sw_rd_index;
   logic signed   [      IQ_W-1:0] sw_rd_i;
   logic signed   [      IQ_W-1:0] sw_rd_q;
-  logic          [    ELEM_W-1:0] sw_rd_elem;
+  logic          [    PORT_W-1:0] sw_rd_port;
   logic                           rx_settled;
+  logic          [RX_COUNT_W-1:0] sw_count;
   logic          [    PREF_W-1:0] ref_power;
-  logic          [     PSW_W-1:0] sw_power;
+  logic          [     PSW_W-1:0] sw_power_head;
+  logic          [     PSW_W-1:0] sw_power_tail;
   logic signed   [       Z_W-1:0] ref_step_re;
   logic signed   [       Z_W-1:0] ref_step_im;
   logic signed   [       W_W-1:0] pair_re;
   logic signed   [       W_W-1:0] pair_im;
   logic          [ SW_ADDR_W-1:0] pair_count;
   logic                           saturated;
-  logic          [    ELEM_W-1:0] ref_elem;
-  logic          [    ELEM_W-1:0] bridge_pos;
+  logic          [    PORT_W-1:0] ref_port;
+  logic          [    PORT_W-1:0] bridge_pos;
+  logic          [ SW_ADDR_W-1:0] bridge_index;
 
   // Vectoring engines and the turn choice
   logic                           vec_start;
@@ -214,35 +235,43 @@ module sdw_drift
   assign desc               = sched_all_desc[tag_q.slot];
   assign slot_2us           = desc.hdr.slot_2us;
 
+  // Mode of the job, from the bank of the beat's slot
+  assign in_dual            = cfg_all_dual[sched_all_desc[ingest_drift_smp.tag.slot].bank].dual;
+  assign whole_sweeps       = job_dual ? (n_snap_q >> 1) : n_snap_q;
+
   // Receive buffers and sums
   assign drift_ingest_ready = running_q && (state_q == D_RX);
   assign rx_take            = ingest_drift_valid && drift_ingest_ready;
 
   sdw_drift_rx u_rx (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .clr         (sched_all_abort),
-      .restart     (rx_restart),
-      .in_valid    (rx_take),
-      .in_smp      (ingest_drift_smp),
-      .ref_rd_index(ref_rd_index),
-      .ref_rd_i    (ref_rd_i),
-      .ref_rd_q    (ref_rd_q),
-      .sw_rd_index (sw_rd_index),
-      .sw_rd_i     (sw_rd_i),
-      .sw_rd_q     (sw_rd_q),
-      .sw_rd_elem  (sw_rd_elem),
-      .settled     (rx_settled),
-      .ref_power   (ref_power),
-      .sw_power    (sw_power),
-      .ref_step_re (ref_step_re),
-      .ref_step_im (ref_step_im),
-      .pair_re     (pair_re),
-      .pair_im     (pair_im),
-      .pair_count  (pair_count),
-      .saturated   (saturated),
-      .ref_elem    (ref_elem),
-      .bridge_pos  (bridge_pos)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clr          (sched_all_abort),
+      .restart      (rx_restart),
+      .in_valid     (rx_take),
+      .in_smp       (ingest_drift_smp),
+      .in_dual      (in_dual),
+      .ref_rd_index (ref_rd_index),
+      .ref_rd_i     (ref_rd_i),
+      .ref_rd_q     (ref_rd_q),
+      .sw_rd_index  (sw_rd_index),
+      .sw_rd_i      (sw_rd_i),
+      .sw_rd_q      (sw_rd_q),
+      .sw_rd_port   (sw_rd_port),
+      .settled      (rx_settled),
+      .dual         (job_dual),
+      .sw_count     (sw_count),
+      .ref_power    (ref_power),
+      .sw_power_head(sw_power_head),
+      .sw_power_tail(sw_power_tail),
+      .ref_step_re  (ref_step_re),
+      .ref_step_im  (ref_step_im),
+      .pair_re      (pair_re),
+      .pair_im      (pair_im),
+      .pair_count   (pair_count),
+      .saturated    (saturated),
+      .ref_port     (ref_port),
+      .bridge_pos   (bridge_pos)
   );
 
   // Vectoring of the reference and pair sums, then of the bridge ends
@@ -295,6 +324,7 @@ module sdw_drift
       .pair_angle  (pair_angle_q),
       .bridge_angle(bridge_angle_q),
       .slot_2us    (slot_2us),
+      .dual        (job_dual),
       .bridge_pos  (bridge_pos),
       .bridge_count(bridge_count_q),
       .done        (pick_done),
@@ -358,7 +388,7 @@ module sdw_drift
           end
         end
         D_ROT_BRIDGE: begin
-          if (issue_count_q == EMIT_W'(n_snap_q - 1'b1)) begin
+          if (issue_count_q == EMIT_W'(bridge_span_q - 1'b1)) begin
             state_q <= D_ROT_WAIT;
           end
         end
@@ -410,14 +440,18 @@ module sdw_drift
       n_snap_q    <= ingest_drift_smp.n_snap;
     end
     if (state_q == D_CHECK) begin
-      ref_limit_q <= PREF_W'(desc.param.power_min) << REF_IDX_W;
-      sw_limit_q  <= PSW_W'(PSW_W'(desc.param.power_min) * PSW_W'(n_snap_q)) << ELEM_W;
-      refine_q    <= (n_snap_q >= SNAP_W'(2)) && (pair_count != '0);
+      ref_limit_q   <= PREF_W'(desc.param.power_min) << REF_IDX_W;
+      sw_limit_q    <= PSW_W'(PSW_W'(desc.param.power_min) * PSW_W'(n_snap_q)) << ELEM_W;
+      sw_power_q    <= (whole_sweeps >= SNAP_W'(2)) ? sw_power_head + sw_power_tail : sw_power_head;
+      refine_q      <= pair_count != '0;
+      bridge_span_q <= whole_sweeps;
     end
     if (state_q == D_GATE) begin
-      status_q <= gate_status;
+      status_q      <= gate_status;
+      ref_outside_q <= 1'b0;
     end
     if (state_q == D_JUDGE) begin
+      ref_outside_q <= refine_q && !REF_BAND[{job_dual, slot_2us}][bridge_pos];
       if (incoherent_q) begin
         status_q <= ST_ERR_COHERE;
       end else if (tone_distance > desc.param.offset_max) begin
@@ -436,7 +470,7 @@ module sdw_drift
       gate_status = in_status_q;
     end else if (saturated) begin
       gate_status = ST_ERR_SAT;
-    end else if (ref_power < ref_limit_q || sw_power < sw_limit_q) begin
+    end else if (ref_power < ref_limit_q || sw_power_q < sw_limit_q) begin
       gate_status = ST_ERR_POWER;
     end else begin
       gate_status = ST_OK;
@@ -461,7 +495,8 @@ module sdw_drift
     end
     if (state_q == D_PICK && pick_done) begin
       step30_q <= STEP_W'(((STEP_W + M_W)'(pair_angle_q) <<< (TH_W - ZW)) +
-                          ((STEP_W + M_W)'(pick_turns) <<< TH_W) >>> (slot_2us ? 6 : 5));
+                          ((STEP_W + M_W)'(pick_turns) <<< TH_W) >>>
+                          (LAMBDA_BASE + 32'(job_dual) + 32'(slot_2us)));
     end
     if (state_q == D_FINAL) begin
       step16_q <= clamp_step(step30_q);
@@ -502,8 +537,9 @@ module sdw_drift
                       (state_q == D_EMIT && emit_room);
 
   assign ref_rd_index = REF_IDX_W'(issue_count_q);
-  assign sw_rd_index  = (state_q == D_ROT_BRIDGE) ? {issue_count_q[1:0], bridge_pos}
-                                                  : SW_ADDR_W'(issue_count_q);
+  assign bridge_index = job_dual ? {issue_count_q[0], bridge_pos}
+                                 : {issue_count_q[1:0], bridge_pos[ELEM_W-1:0]};
+  assign sw_rd_index = (state_q == D_ROT_BRIDGE) ? bridge_index : SW_ADDR_W'(issue_count_q);
 
   always_comb begin
     issue_side = '0;
@@ -516,8 +552,8 @@ module sdw_drift
         issue_q         = ref_rd_q;
       end
       D_ROT_BRIDGE: begin
-        issue_side.kind    = KIND_BRIDGE;
-        issue_side.bridge_used = (sw_rd_elem == ref_elem);
+        issue_side.kind = KIND_BRIDGE;
+        issue_side.bridge_used = (sw_rd_port == ref_port) && (RX_COUNT_W'(bridge_index) < sw_count);
       end
       default: begin
         issue_side.kind = KIND_EMIT;
@@ -526,7 +562,7 @@ module sdw_drift
           issue_i        = '0;
           issue_q        = '0;
         end else begin
-          issue_side.elem = sw_rd_elem;
+          issue_side.port = sw_rd_port;
         end
       end
     endcase
@@ -606,7 +642,7 @@ module sdw_drift
   // The read cannot be held, so it is made CAL_RD_LAT cycles before its sample leaves the rotator.
   always_ff @(posedge clk) begin
     req_bank_q[0] <= desc.bank;
-    req_addr_q[0] <= {desc.hdr.channel, issue_side_q.elem};
+    req_addr_q[0] <= {issue_side_q.port[PORT_W-1], desc.hdr.channel, issue_side_q.port[ELEM_W-1:0]};
     for (int s = 1; s < REQ_DELAY; s++) begin
       req_bank_q[s] <= req_bank_q[s-1];
       req_addr_q[s] <= req_addr_q[s-1];
@@ -657,7 +693,7 @@ module sdw_drift
 
   // Calibrate, remove the gain and round
   assign cal_in_valid = rot_valid && rot_side.kind == KIND_EMIT;
-  assign cal_in_side  = '{eop: rot_side.eop, elem: rot_side.elem};
+  assign cal_in_side  = '{eop: rot_side.eop, port: rot_side.port};
 
   sdw_drift_cal #(
       .T       (cal_side_t),
@@ -699,7 +735,8 @@ module sdw_drift
         fifo_in.n_snap = '0;
       end
     end else begin
-      fifo_in.elem = cal_side.elem;
+      fifo_in.pol  = cal_side.port[PORT_W-1];
+      fifo_in.elem = cal_side.port[ELEM_W-1:0];
       fifo_in.i    = cal_i;
       fifo_in.q    = cal_q;
     end
@@ -725,5 +762,6 @@ module sdw_drift
   assign drift_sched_evt_valid       = event_q;
   assign drift_sched_evt.slot        = tag_q.slot;
   assign drift_sched_evt.offset_step = step16_q;
+  assign drift_sched_evt.ref_outside = ref_outside_q;
 
 endmodule

@@ -5,7 +5,7 @@ module sdw_drift_pick
 #(
     localparam int unsigned ZW = CORDIC_ANGLE_W,
     localparam int unsigned M_W = 8,
-    localparam int unsigned POS_W = 4,
+    localparam int unsigned POS_W = 5,
     localparam int unsigned COUNT_W = 3
 ) (
     input  logic                      clk,
@@ -16,6 +16,7 @@ module sdw_drift_pick
     input  logic signed [     ZW-1:0] pair_angle,
     input  logic signed [     ZW-1:0] bridge_angle,
     input  logic                      slot_2us,
+    input  logic                      dual,
     input  logic        [  POS_W-1:0] bridge_pos,
     input  logic        [COUNT_W-1:0] bridge_count,
     output logic                      done,
@@ -27,19 +28,31 @@ module sdw_drift_pick
   localparam int unsigned PROD_W = D_W + N_W;
   localparam int unsigned C_W = 16;
   localparam int unsigned SQ_W = 32;
-  localparam int unsigned G_W = 9;
+  localparam int unsigned G_W = 12;
   localparam int unsigned GT_W = G_W + SQ_W;
-  localparam int unsigned COST_W = 34;
+  localparam int unsigned COST_W = 36;
   localparam int unsigned N_CAND = 5;
   localparam int unsigned CAND_W = $clog2(N_CAND);
   localparam int unsigned E1_SHIFT = 12;
   localparam int unsigned E2_SHIFT = 9;
   localparam int unsigned G_SHIFT = 6;
   localparam int unsigned PIPE = 7;
+  localparam int unsigned LAMBDA_BASE = 5;
+  localparam int unsigned NU_BASE = 6;
+  localparam int unsigned N_MODES = 4;
+  localparam int unsigned N_COUNTS = 4;
 
-  // Misfit weights by bridge count, 1 us slots then 2 us slots
-  localparam logic [G_W-1:0] WEIGHT_1US[4] = '{9'd37, 9'd67, 9'd91, 9'd111};
-  localparam logic [G_W-1:0] WEIGHT_2US[4] = '{9'd149, 9'd267, 9'd365, 9'd446};
+  // Bridge ratio N = base + step * p0, by mode (dual, 2 us slots)
+  localparam logic [N_W-1:0] RATIO_BASE[N_MODES] = '{9'd11, 9'd13, 9'd11, 9'd13};
+  localparam logic [3:0] RATIO_STEP_LOG2[N_MODES] = '{4'd2, 4'd3, 4'd2, 4'd3};
+
+  // Misfit weights by mode (dual, 2 us slots) and bridge count
+  localparam logic [G_W-1:0] WEIGHT[N_MODES][N_COUNTS] = '{
+      '{12'd37, 12'd67, 12'd91, 12'd111},
+      '{12'd149, 12'd267, 12'd365, 12'd446},
+      '{12'd149, 12'd267, 12'd365, 12'd446},
+      '{12'd594, 12'd1070, 12'd1459, 12'd1783}
+  };
 
   typedef enum logic [1:0] {
     PICK_IDLE,
@@ -54,9 +67,12 @@ module sdw_drift_pick
   logic signed [   D_W-1:0] d1_q;
   logic signed [   M_W-1:0] m0_q;
   logic        [   N_W-1:0] ratio_q;
-  logic                     wide_q;
+  logic        [       1:0] nu_q;
   logic        [   G_W-1:0] weight_q;
   logic signed [   M_W-1:0] offset;
+  logic        [       1:0] mode;
+  logic        [       1:0] lambda_extra;
+  logic        [       1:0] count_index;
 
   // Candidate pipeline registers
   logic signed [   M_W-1:0] m_s1;
@@ -81,6 +97,10 @@ module sdw_drift_pick
 
   logic        [    ZW-1:0] pred;
   logic signed [   C_W-1:0] c2;
+
+  assign mode         = {dual, slot_2us};
+  assign lambda_extra = 2'(dual) + 2'(slot_2us);
+  assign count_index  = 2'(bridge_count - 1'b1);
 
   // Order of the candidates around the nearest turn
   always_comb begin
@@ -135,10 +155,10 @@ module sdw_drift_pick
   // Reference misfit, bridge ratio and weight
   always_ff @(posedge clk) begin
     if (state_q == PICK_IDLE && start) begin
-      d1_q <= (D_W'(ref_angle) <<< (slot_2us ? 6 : 5)) - D_W'(pair_angle);
-      wide_q <= slot_2us;
-      ratio_q <= slot_2us ? N_W'(13) + (N_W'(bridge_pos) << 3) : N_W'(11) + (N_W'(bridge_pos) << 2);
-      weight_q <= slot_2us ? WEIGHT_2US[2'(bridge_count-1'b1)] : WEIGHT_1US[2'(bridge_count-1'b1)];
+      d1_q     <= (D_W'(ref_angle) <<< (LAMBDA_BASE + 32'(lambda_extra))) - D_W'(pair_angle);
+      nu_q     <= lambda_extra;
+      ratio_q  <= RATIO_BASE[mode] + (N_W'(bridge_pos) << RATIO_STEP_LOG2[mode]);
+      weight_q <= WEIGHT[mode][count_index];
     end
     if (state_q == PICK_SETUP) begin
       m0_q <= M_W'((d1_q + (D_W'(1) << (ZW - 1))) >>> ZW);
@@ -152,7 +172,7 @@ module sdw_drift_pick
     base_s1 <= D_W'(pair_angle) + (D_W'(m0_q + offset) <<< ZW);
   end
 
-  // Stage 2: scale the phase over one snapshot to the bridge lag
+  // Stage 2: scale the phase over one sweep to the bridge lag
   always_ff @(posedge clk) begin
     m_s2    <= m_s1;
     e1_s2   <= e1_s1;
@@ -160,7 +180,13 @@ module sdw_drift_pick
   end
 
   // Stage 3: wrap the bridge misfit to half a turn
-  assign pred = wide_q ? prod_s2[7+:ZW] : prod_s2[6+:ZW];
+  always_comb begin
+    unique case (nu_q)
+      2'd0: pred = prod_s2[NU_BASE+:ZW];
+      2'd1: pred = prod_s2[NU_BASE+1+:ZW];
+      default: pred = prod_s2[NU_BASE+2+:ZW];
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     m_s3  <= m_s2;

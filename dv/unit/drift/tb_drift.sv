@@ -20,6 +20,7 @@ module tb_drift;
   logic                        drift_ingest_ready;
   sdw_ing_smp_t                ingest_drift_smp;
   sdw_job_desc_t  [N_JOBS-1:0] sched_all_desc;
+  sdw_bank_dual_t [N_BANKS-1:0] cfg_all_dual;
   logic                        drift_cfg_cal_valid;
   sdw_cal_req_t                drift_cfg_cal_req;
   sdw_cal_coef_t               cfg_drift_cal_coef;
@@ -37,6 +38,7 @@ module tb_drift;
       .drift_ingest_ready   (drift_ingest_ready),
       .ingest_drift_smp     (ingest_drift_smp),
       .sched_all_desc       (sched_all_desc),
+      .cfg_all_dual         (cfg_all_dual),
       .drift_cfg_cal_valid  (drift_cfg_cal_valid),
       .drift_cfg_cal_req    (drift_cfg_cal_req),
       .cfg_drift_cal_coef   (cfg_drift_cal_coef),
@@ -50,6 +52,7 @@ module tb_drift;
   // Vectors
   line_t        in_lines      [$];
   line_t        desc_lines    [$];
+  line_t        dual_lines    [$];
   line_t        cal_lines     [$];
   line_t        abort_lines   [$];
   line_t        out_lines     [$];
@@ -60,6 +63,10 @@ module tb_drift;
   int           seed;
   int           abort_out_mark[$];
   int           abort_evt_mark[$];
+
+  // Hold measurement state, also read by the output side
+  bit           released_q;
+  bit           hold_free_q;
 
   // Own generator, xorshift
   logic  [31:0] rng_q;
@@ -128,6 +135,7 @@ module tb_drift;
     end
     read_lines("in_smp.hex", in_lines, 1'b1);
     read_lines("desc.hex", desc_lines, 1'b1);
+    read_lines("dual.hex", dual_lines, 1'b1);
     read_lines("cal.hex", cal_lines, 1'b1);
     read_lines("abort.hex", abort_lines, 1'b1);
     read_lines("out_smp.hex", out_lines, 1'b1);
@@ -137,6 +145,9 @@ module tb_drift;
     n_out = out_lines.size();
     n_evt = evt_lines.size();
     n_req = req_lines.size();
+    if (dual_lines.size() != desc_lines.size()) begin
+      fail($sformatf("dual.hex has %0d lines, desc.hex %0d", dual_lines.size(), desc_lines.size()));
+    end
     if (cal_lines.size() != CAL_LINES) begin
       fail($sformatf("cal.hex has %0d lines, expected %0d", cal_lines.size(), CAL_LINES));
     end
@@ -215,6 +226,7 @@ module tb_drift;
       ingest_drift_smp   <= '0;
       sched_all_abort    <= 1'b0;
       sched_all_desc     <= '0;
+      cfg_all_dual       <= '0;
       cut_reset_q        <= 1'b0;
       reset_left_q       <= 0;
     end else begin
@@ -265,13 +277,16 @@ module tb_drift;
               job_start = (idx == 0) || new_job_q ||
                           (ingest_drift_valid && drift_ingest_ready && ingest_drift_smp.eop);
               if (job_start) begin
-                sdw_ing_smp_t first;
+                sdw_ing_smp_t  first;
+                sdw_job_desc_t job_desc;
                 first = sdw_ing_smp_t'(in_lines[idx][$bits(sdw_ing_smp_t)-1:0]);
                 if (job_q >= desc_lines.size()) begin
                   fail("desc.hex has fewer lines than jobs");
                 end
-                sched_all_desc[first.tag.slot] <= sdw_job_desc_t'(desc_lines[job_q][$bits(
-                    sdw_job_desc_t
+                job_desc = sdw_job_desc_t'(desc_lines[job_q][$bits(sdw_job_desc_t)-1:0]);
+                sched_all_desc[first.tag.slot] <= job_desc;
+                cfg_all_dual[job_desc.bank] <= sdw_bank_dual_t'(dual_lines[job_q][$bits(
+                    sdw_bank_dual_t
                 )-1:0]);
                 job_q <= job_q + 1;
                 new_job_q <= 1'b0;
@@ -363,7 +378,7 @@ module tb_drift;
       jobs_done_q     <= 0;
       cov_drift_ready <= 1'b0;
     end else begin
-      cov_drift_ready <= (($urandom % 8) < 5);
+      cov_drift_ready <= (hold_free_q && !released_q) || (($urandom % 8) < 5);
       if (drift_cov_valid && cov_drift_ready) begin
         sdw_cal_smp_t expected;
         if (out_idx_q >= n_out) begin
@@ -402,19 +417,40 @@ module tb_drift;
     end
   end
 
-  // Measure the time from the input marker to the event
-  // Drift posts a job's event before it accepts the next marker, so one marker time is enough.
+  // Measure the time from the input marker to the event and to the release of the input
+  // Drift posts a job's event and releases its input before it accepts the next marker, so one
+  // marker time is enough. Every other job keeps cov ready from its marker to the release, so its
+  // hold is measured without output stalls.
   int cycle_q;
   int marker_at_q;
+  int markers_q;
   int event_wait_max;
+  int release_wait_max;
+  int release_stall_max;
 
   always @(posedge clk) begin
     if (!tb_rst_n || sched_all_abort || !rst_n) begin
-      marker_at_q    <= -1;
-      event_wait_max <= (!tb_rst_n) ? 0 : event_wait_max;
+      marker_at_q      <= -1;
+      released_q       <= 1'b1;
+      hold_free_q      <= 1'b0;
+      markers_q        <= (!tb_rst_n) ? 0 : markers_q;
+      event_wait_max   <= (!tb_rst_n) ? 0 : event_wait_max;
+      release_wait_max <= (!tb_rst_n) ? 0 : release_wait_max;
+      release_stall_max <= (!tb_rst_n) ? 0 : release_stall_max;
     end else begin
       if (ingest_drift_valid && drift_ingest_ready && ingest_drift_smp.eop) begin
         marker_at_q <= cycle_q;
+        markers_q   <= markers_q + 1;
+        released_q  <= 1'b0;
+        hold_free_q <= (markers_q % 2 == 0);
+      end else if (drift_ingest_ready && !released_q) begin
+        released_q <= 1'b1;
+        if (hold_free_q && cycle_q - marker_at_q > release_wait_max) begin
+          release_wait_max <= cycle_q - marker_at_q;
+        end
+        if (!hold_free_q && cycle_q - marker_at_q > release_stall_max) begin
+          release_stall_max <= cycle_q - marker_at_q;
+        end
       end
       if (drift_sched_evt_valid && marker_at_q >= 0 && cycle_q - marker_at_q > event_wait_max) begin
         event_wait_max <= cycle_q - marker_at_q;
@@ -457,6 +493,10 @@ module tb_drift;
                    case_name, n_out, n_evt, n_req, cycle_q);
           $display("drift %s: longest wait from input marker to drift event %0d cycles", case_name,
                    event_wait_max);
+          $display("drift %s: longest wait from input marker to input release %0d cycles",
+                   case_name, release_wait_max);
+          $display("drift %s: longest wait from input marker to input release with cov stalls %0d cycles",
+                   case_name, release_stall_max);
           $display("TEST PASSED drift %s", case_name);
           $finish;
         end
