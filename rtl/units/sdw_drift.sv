@@ -75,10 +75,10 @@ module sdw_drift
 
   // Working bands of the reference position p0, by mode (dual, 2 us slots)
   localparam logic [N_PORT-1:0] REF_BAND[N_MODES] = '{
-      32'h0000_FFFF,
-      32'h0000_FFFF,
-      32'hFFFF_FFFF,
-      32'hFFFF_FFFF
+      32'h0000_0FFF,
+      32'h0000_0F3E,
+      32'h01FF_0FFC,
+      32'h0000_0000
   };
 
   typedef enum logic [3:0] {
@@ -325,6 +325,7 @@ module sdw_drift
       .bridge_angle(bridge_angle_q),
       .slot_2us    (slot_2us),
       .dual        (job_dual),
+      .whole_sweeps(whole_sweeps),
       .bridge_pos  (bridge_pos),
       .bridge_count(bridge_count_q),
       .done        (pick_done),
@@ -444,14 +445,14 @@ module sdw_drift
       sw_limit_q    <= PSW_W'(PSW_W'(desc.param.power_min) * PSW_W'(n_snap_q)) << ELEM_W;
       sw_power_q    <= (whole_sweeps >= SNAP_W'(2)) ? sw_power_head + sw_power_tail : sw_power_head;
       refine_q      <= pair_count != '0;
-      bridge_span_q <= whole_sweeps;
+      bridge_span_q <= (whole_sweeps == SNAP_W'(1)) ? SNAP_W'(2) : whole_sweeps;
     end
     if (state_q == D_GATE) begin
       status_q      <= gate_status;
       ref_outside_q <= 1'b0;
     end
     if (state_q == D_JUDGE) begin
-      ref_outside_q <= refine_q && !REF_BAND[{job_dual, slot_2us}][bridge_pos];
+      ref_outside_q <= !REF_BAND[{job_dual, slot_2us}][bridge_pos];
       if (incoherent_q) begin
         status_q <= ST_ERR_COHERE;
       end else if (tone_distance > desc.param.offset_max) begin

@@ -17,6 +17,7 @@ module sdw_drift_pick
     input  logic signed [     ZW-1:0] bridge_angle,
     input  logic                      slot_2us,
     input  logic                      dual,
+    input  logic        [COUNT_W-1:0] whole_sweeps,
     input  logic        [  POS_W-1:0] bridge_pos,
     input  logic        [COUNT_W-1:0] bridge_count,
     output logic                      done,
@@ -28,7 +29,7 @@ module sdw_drift_pick
   localparam int unsigned PROD_W = D_W + N_W;
   localparam int unsigned C_W = 16;
   localparam int unsigned SQ_W = 32;
-  localparam int unsigned G_W = 12;
+  localparam int unsigned G_W = 10;
   localparam int unsigned GT_W = G_W + SQ_W;
   localparam int unsigned COST_W = 36;
   localparam int unsigned N_CAND = 5;
@@ -40,18 +41,26 @@ module sdw_drift_pick
   localparam int unsigned LAMBDA_BASE = 5;
   localparam int unsigned NU_BASE = 6;
   localparam int unsigned N_MODES = 4;
-  localparam int unsigned N_COUNTS = 4;
+  localparam int unsigned N_SLOTS = 2;
+  localparam int unsigned N_WHOLE = 4;
+  localparam int unsigned N_SHORT = 2;
 
-  // Bridge ratio N = base + step * p0, by mode (dual, 2 us slots)
-  localparam logic [N_W-1:0] RATIO_BASE[N_MODES] = '{9'd11, 9'd13, 9'd11, 9'd13};
-  localparam logic [3:0] RATIO_STEP_LOG2[N_MODES] = '{4'd2, 4'd3, 4'd2, 4'd3};
+  // Bridge ratio N = 11 + 4 * p0 (1 us slots) or 13 + 8 * p0 (2 us slots), in both modes
+  localparam logic [N_W-1:0] RATIO_BASE[N_SLOTS] = '{9'd11, 9'd13};
+  localparam int unsigned RATIO_STEP_LOG2[N_SLOTS] = '{2, 3};
 
-  // Misfit weights by mode (dual, 2 us slots) and bridge count
-  localparam logic [G_W-1:0] WEIGHT[N_MODES][N_COUNTS] = '{
-      '{12'd37, 12'd67, 12'd91, 12'd111},
-      '{12'd149, 12'd267, 12'd365, 12'd446},
-      '{12'd149, 12'd267, 12'd365, 12'd446},
-      '{12'd594, 12'd1070, 12'd1459, 12'd1783}
+  // Misfit weights of single packets of two or more sweeps, by slot length and bridge count
+  localparam logic [G_W-1:0] WEIGHT_WHOLE[N_SLOTS][N_WHOLE] = '{
+      '{10'd37, 10'd67, 10'd91, 10'd111},
+      '{10'd149, 10'd267, 10'd365, 10'd446}
+  };
+
+  // Misfit weights of every other packet, by mode (dual, 2 us slots) and bridge count
+  localparam logic [G_W-1:0] WEIGHT_SHORT[N_MODES][N_SHORT] = '{
+      '{10'd34, 10'd56},
+      '{10'd134, 10'd223},
+      '{10'd141, 10'd243},
+      '{10'd563, 10'd973}
   };
 
   typedef enum logic [1:0] {
@@ -73,6 +82,7 @@ module sdw_drift_pick
   logic        [       1:0] mode;
   logic        [       1:0] lambda_extra;
   logic        [       1:0] count_index;
+  logic                     whole_weights;
 
   // Candidate pipeline registers
   logic signed [   M_W-1:0] m_s1;
@@ -98,9 +108,10 @@ module sdw_drift_pick
   logic        [    ZW-1:0] pred;
   logic signed [   C_W-1:0] c2;
 
-  assign mode         = {dual, slot_2us};
-  assign lambda_extra = 2'(dual) + 2'(slot_2us);
-  assign count_index  = 2'(bridge_count - 1'b1);
+  assign mode          = {dual, slot_2us};
+  assign lambda_extra  = 2'(dual) + 2'(slot_2us);
+  assign count_index   = 2'(bridge_count - 1'b1);
+  assign whole_weights = !dual && (whole_sweeps >= COUNT_W'(2));
 
   // Order of the candidates around the nearest turn
   always_comb begin
@@ -155,10 +166,11 @@ module sdw_drift_pick
   // Reference misfit, bridge ratio and weight
   always_ff @(posedge clk) begin
     if (state_q == PICK_IDLE && start) begin
-      d1_q     <= (D_W'(ref_angle) <<< (LAMBDA_BASE + 32'(lambda_extra))) - D_W'(pair_angle);
-      nu_q     <= lambda_extra;
-      ratio_q  <= RATIO_BASE[mode] + (N_W'(bridge_pos) << RATIO_STEP_LOG2[mode]);
-      weight_q <= WEIGHT[mode][count_index];
+      d1_q <= (D_W'(ref_angle) <<< (LAMBDA_BASE + 32'(lambda_extra))) - D_W'(pair_angle);
+      nu_q <= lambda_extra;
+      ratio_q <= RATIO_BASE[slot_2us] + (N_W'(bridge_pos) << RATIO_STEP_LOG2[slot_2us]);
+      weight_q <= whole_weights ? WEIGHT_WHOLE[slot_2us][count_index]
+                                : WEIGHT_SHORT[mode][count_index[0]];
     end
     if (state_q == PICK_SETUP) begin
       m0_q <= M_W'((d1_q + (D_W'(1) << (ZW - 1))) >>> ZW);

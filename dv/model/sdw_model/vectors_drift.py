@@ -249,7 +249,7 @@ def dual_packet(generator, tag, seed, bank, cte_len=20, slot_us=1, snr_db=20.0, 
     return out, hdr, cal
 
 
-def dual_table(generator, ref_port):
+def dual_table(generator):
     """sdw_bank_dual_t of a dual bank (the polarization bits are ingest's and drift never reads them)."""
     return {"dual": 1, "pol": [int(b) for b in generator.integers(0, 2, N_ANT)]}
 
@@ -276,12 +276,14 @@ def build(case, seed):
         return job
 
     def add_dual(bank=1, param=None, **options):
+        # Keep a quarter of the power or more at the reference port unless the case sets the share
+        options.setdefault("ref_share", float(generator.uniform(0.25, 1.0)))
         number = len(jobs)
         tag = control.job_tag(number)
         samples, hdr, cal = dual_packet(generator, tag, seed, bank, **options)
         desc = control.make_desc(hdr, seq=number, bank=bank, **(param or {}))
         banks[bank] = cal
-        job = Job(samples, desc, dual_table(generator, None))
+        job = Job(samples, desc, dual_table(generator))
         jobs.append(job)
         return job
 
@@ -389,19 +391,16 @@ def build(case, seed):
                 n_sources=1 + int(generator.integers(2)), param={"offset_max": 0x3FFF, "coherence_min": 0x2000})
     elif case == "dual_one_us":
         for cte_len in (10, 12, 15, 17, 18, 19, 20, 20):
-            add_dual(cte_len=cte_len, slot_us=1, snr_db=float(generator.uniform(10, 30)),
-                     ref_share=float(generator.uniform(0.25, 1.0)))
+            add_dual(cte_len=cte_len, slot_us=1, snr_db=float(generator.uniform(10, 30)))
     elif case == "dual_two_us":
         for cte_len in (18, 19, 20, 20, 19, 18):
-            add_dual(cte_len=cte_len, slot_us=2, snr_db=float(generator.uniform(10, 30)),
-                     ref_share=float(generator.uniform(0.25, 1.0)))
+            add_dual(cte_len=cte_len, slot_us=2, snr_db=float(generator.uniform(10, 30)))
     elif case == "trailing_pairs_single":
-        for index, (cte_len, slot_us) in enumerate(((5, 1), (6, 1), (7, 1), (9, 1), (10, 2), (13, 2), (17, 2))):
+        for index, (cte_len, slot_us) in enumerate(((6, 1), (7, 1), (8, 1), (9, 1), (10, 2), (13, 2), (17, 2))):
             add(index, cte_len=cte_len, slot_us=slot_us, snr_db=float(generator.uniform(10, 30)), trailing=True)
     elif case == "trailing_pairs_dual":
         for cte_len in (10, 11, 13, 14, 16, 17):
-            add_dual(cte_len=cte_len, slot_us=1, snr_db=float(generator.uniform(15, 30)),
-                     ref_share=float(generator.uniform(0.25, 1.0)))
+            add_dual(cte_len=cte_len, slot_us=1, snr_db=float(generator.uniform(15, 30)))
     elif case == "trailing_sat":
         job = add(0, cte_len=7, slot_us=1, trailing=True)
         set_iq(job, sample_positions(job, 0)[-1], 32767, 0)
@@ -494,7 +493,7 @@ def build(case, seed):
                 add_dual(cte_len=int(generator.integers(10 if slot_us == 1 else 18, 21)), slot_us=slot_us,
                          snr_db=float(generator.uniform(0, 15)), step=step, param=param,
                          kind=("blocks", "alternating", "random")[int(generator.integers(3))],
-                         change=bool(generator.integers(2)))
+                         change=bool(generator.integers(2)), ref_share=None)
             else:
                 add(index, bank=0, slot_us=slot_us, cte_len=int(generator.integers(5 if slot_us == 1 else 10, 21)),
                     snr_db=float(generator.uniform(0, 15)), step=step, param=param, trailing=True)
@@ -541,11 +540,7 @@ def ref_at(generator, seed, index, p0):
 
 def process(job, cal):
     """Expected drift output of one job from the model."""
-    beats, event, status, addresses = drift.process(job.samples, job.desc, cal)
-    event = dict(event)
-    event.setdefault("ref_outside", 0)
-    beats = [dict(b, pol=b.get("pol", 0)) for b in beats]
-    return beats, event, status, addresses
+    return drift.process(job.samples, job.desc, cal, dual=job.is_dual)
 
 
 def write(case, out_dir, seed):
