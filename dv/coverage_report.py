@@ -10,7 +10,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TARGET_PERCENT = 90.0
-COVER_SOURCES = sorted((ROOT / "rtl" / "check").glob("sdw_*_cover.sv"))
+COVER_SOURCES = sorted((ROOT / "rtl" / "check").glob("sdw_*.sv"))
 
 
 def read_list(path):
@@ -45,7 +45,7 @@ def summary(tool_output, kind):
 
 
 def cover_names():
-    """Every cover property label of the cover checkers."""
+    """Every cover property label of the checkers."""
     names = []
     for path in COVER_SOURCES:
         names += re.findall(r"^\s*(c_\w+)\s*:\s*cover\s+property", path.read_text(), re.M)
@@ -107,7 +107,7 @@ def main():
         fields, count = record
         source = fields.get("f", "")
         kind = fields.get("t", "")
-        if kind == "user" and source.startswith("rtl/check/") and source.endswith("_cover.sv"):
+        if kind == "user" and source.startswith("rtl/check/"):
             name = fields.get("o", "")
             hits[name] = hits.get(name, 0) + count
             continue
@@ -177,7 +177,7 @@ def main():
             for line in path.read_text().splitlines():
                 record = parse_record(line)
                 if record and record[1] > 0 and record[0].get("t") == "user" and \
-                        record[0].get("f", "").endswith("_cover.sv"):
+                        record[0].get("f", "").startswith("rtl/check/"):
                     case_hits.add(record[0].get("o", ""))
             handle.write(f"{path.stem}: {' '.join(name for name in names if name in case_hits)}\n")
     print(f"coverage: cover points of every case in {out / 'points_by_case.txt'}")
