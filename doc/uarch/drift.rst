@@ -994,19 +994,22 @@ The estimate takes two vectorings in parallel, a pass of up to 12 samples
 through the rotator, two more vectorings in parallel and the candidate
 search. The pass carries the 8 reference samples and the ``S'`` bridge
 samples, so its longest case (``S' = 4``) belongs to single packets of four
-snapshots, which are unchanged, and every new case has at most 10 samples. The
-candidate search keeps its five candidates. The drift event therefore follows
-the input marker by at most 107 cycles, as measured in release 1.0 in
-``tb_drift``, and the samples then enter the pipeline at one a cycle, so a
-four-snapshot or two-sweep job's marker leaves about 200 cycles after the
-input marker when cov does not stall. Drift holds ingest from the marker until
-its own marker has entered the de-rotation pipeline, at most 172 cycles after
-the input marker (107 to the event, then up to 64 samples and the marker at
-one a cycle), so a packet that follows another without a gap is refused for
-most of that time. A packet of one sweep emits at most 32 samples, so its
-hold is shorter even though it stores more. The interface specification
-states the rule this gives at the IQ port (section Drift hold and latency),
-and :doc:`../known_issues` says what it would take to remove the hold.
+snapshots, which are unchanged, and every new case has at most 10 samples.
+The candidate search keeps its five candidates. The drift event therefore
+follows the input marker by at most 107 cycles, which ``tb_drift`` measures
+over its cases of both modes. The samples then enter the pipeline at one a
+cycle, so a four-snapshot or two-sweep job's marker leaves about 200 cycles
+after the input marker when cov does not stall.
+
+Drift holds ingest from the marker until its own marker has entered the
+de-rotation pipeline. When cov does not stall, that is at most 172 cycles
+after the input marker (107 to the event, then up to 64 samples and the
+marker at one a cycle), which ``tb_drift`` also measures, so a packet that
+follows another without a gap is refused for most of that time. A packet of
+one sweep emits at most 32 samples, so its hold is shorter even though it
+stores more. The interface specification states the rule this gives at the
+IQ port (section Drift hold and latency), and :doc:`../known_issues` says
+what it would take to remove the hold.
 
 Abort and reset
 ---------------
