@@ -40,7 +40,7 @@
 #define SDW_REG_ERR_COUNT         0x088u
 
 #define SDW_ID_VALUE      0x53445741u
-#define SDW_VERSION_VALUE 0x00010000u
+#define SDW_VERSION_VALUE 0x00010001u
 
 /* CTRL */
 #define SDW_CTRL_ENABLE      (1u << 0)
@@ -127,6 +127,12 @@ enum sdw_load_cause {
 #define SDW_IMG_CAL_OFS   0x100u
 #define SDW_IMG_BYTES     0x1100u
 
+/* Dual image: the polarization 1 calibration table follows the single image */
+#define SDW_IMG_CAL1_OFS      0x1100u
+#define SDW_IMG_DUAL_BYTES    0x2100u
+#define SDW_IMG_BEATS         (SDW_IMG_BYTES / 8u)
+#define SDW_IMG_DUAL_BEATS    (SDW_IMG_DUAL_BYTES / 8u)
+
 /* Image control word */
 #define SDW_IMG_SWEEPS_SHIFT   0
 #define SDW_IMG_SWEEPS_MASK    0xFu
@@ -135,8 +141,13 @@ enum sdw_load_cause {
 #define SDW_IMG_REF_ANT_SHIFT  16
 #define SDW_IMG_REF_ANT_MASK   0x1Fu
 #define SDW_IMG_SMOOTH         (1u << 24)
+#define SDW_IMG_DUAL           (1u << 25)
 #define SDW_IMG_MAP_VALID      0x80u
+#define SDW_IMG_MAP_POL        0x10u
 #define SDW_IMG_MAP_ELEM_MASK  0x0Fu
+
+/* Calibration entry of a port: table of polarization pol, then 16 * channel + element */
+#define SDW_CAL_ENTRY(pol, channel, elem) (1024u * (pol) + 16u * (channel) + (elem))
 
 /* Bank image as laid out in memory, little-endian */
 struct sdw_image {
@@ -157,6 +168,15 @@ struct sdw_image {
     int16_t i;
     int16_t q;
   } calibration[64 * 16];
+};
+
+/* Dual image: the single image, then the polarization 1 table; DUAL set in control */
+struct sdw_dual_image {
+  struct sdw_image single;
+  struct {
+    int16_t i;
+    int16_t q;
+  } calibration1[64 * 16];
 };
 
 /* Record status codes */
@@ -190,6 +210,8 @@ enum sdw_status {
 #define SDW_REC_CTE_LEN(w0)     ((unsigned)(((w0) >> 54) & 0x1Fu))
 #define SDW_REC_SLOT_2US(w0)    ((unsigned)(((w0) >> 59) & 0x1u))
 #define SDW_REC_CTX_LOOKUP(w0)  ((unsigned)(((w0) >> 60) & 0x1u))
+#define SDW_REC_DUAL(w0)        ((unsigned)(((w0) >> 61) & 0x1u))
+#define SDW_REC_REF_OUTSIDE(w0) ((unsigned)(((w0) >> 62) & 0x1u))
 
 #define SDW_REC_DEV_ADDR(w1)    ((w1) & 0xFFFFFFFFFFFFull)
 #define SDW_REC_OFFSET_STEP(w1) ((int16_t)(((w1) >> 48) & 0xFFFFu))

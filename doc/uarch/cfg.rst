@@ -33,9 +33,11 @@ its bank is READY" and is cleared at the flip edge. A commit of a LOADING bank
 therefore holds nothing back until the load completes, and a failed load drops
 the commit before any hold. The flip takes place at
 the edge of a cycle in which ``hold`` is 1 and ``sched_cfg_stat.pkt_open`` is
-0. At that edge ``bank``, ``bank_valid`` and ``epoch`` change together and
-``hold`` falls, so the first grant after a flip carries the new bank and
-epoch. ``cfg_ctx_epoch_wrap`` is high in the cycle after a flip whose new
+0. At that edge ``bank``, ``bank_valid``, ``dual`` and ``epoch`` change
+together and ``hold`` falls, so the first grant after a flip carries the new
+bank, its DUAL bit and the new epoch. ``dual`` is a copy of the committed
+bank's DUAL bit taken at the flip edge, which is safe because a READY bank's
+tables do not change. ``cfg_ctx_epoch_wrap`` is high in the cycle after a flip whose new
 epoch is 0, and ``cfg_ctx_epoch_zero`` is high while a bank is active with
 epoch 0, which can only be reached by a wrap.
 
@@ -45,9 +47,9 @@ A DRAINING bank becomes FREE at the edge of a cycle in which its bit of
 Tables
 ------
 
-Both banks of ``cfg_all_tab`` are flops that change only while their bank is
-LOADING. The loader fills the fields as the image's beats arrive (beat i of
-the image is at byte 8i):
+Both banks of ``cfg_all_tab`` and ``cfg_all_dual`` are flops that change only
+while their bank is LOADING. The loader fills the fields as the image's beats
+arrive (beat i of the image is at byte 8i):
 
 .. list-table::
    :header-rows: 1
@@ -56,7 +58,7 @@ the image is at byte 8i):
      - Field
    * - 0
      - ``sweeps`` from bits 3:0, ``el_steps`` from 12:8, ``ref_ant`` from
-       20:16, ``smooth`` from 24
+       20:16, ``smooth`` from 24, ``cfg_all_dual.dual`` from 25
    * - 1 to 4
      - ``pos_x[2j]``, ``pos_y[2j]``, ``pos_x[2j+1]``, ``pos_y[2j+1]`` from bits
        15:0, 31:16, 47:32, 63:48 of beat 1 + j
@@ -67,41 +69,65 @@ the image is at byte 8i):
      - ``scale[4j+m]`` from bits 16m+15:16m of beat 8 + j
    * - 24 to 27
      - ``map[8j+m]`` from byte m of beat 24 + j: ``valid`` from bit 7, ``elem``
-       from bits 3:0
+       from bits 3:0, ``cfg_all_dual.pol[8j+m]`` from bit 4
    * - 32 to 543
-     - calibration, see below
+     - polarization 0 calibration, see below
+   * - 544 to 1055
+     - polarization 1 calibration, read only for a dual image
 
 Beats 7 and 28 to 31 are read and ignored. The control word check of the
-loader does not look at ``smooth``, so either value loads. The ctrl
-testbench compares ``smooth``, ``sub_x`` and ``sub_y`` of every loaded bank
-with its random image, as it does the other fields.
+loader does not look at ``smooth`` or DUAL, so either value loads. The ctrl
+testbench compares ``smooth``, ``sub_x``, ``sub_y`` and the polarization
+tables of every loaded bank with its random image, as it does the other
+fields.
+
+``cfg_all_dual`` drives each ``pol`` bit as the stored map bit AND the bank's
+DUAL bit, so a single bank shows polarization 0 on every port whatever bit 4
+of its map bytes holds. Release 1.0 images may have that bit set, and ingest
+and drift need not mask it. DUAL has an asynchronous reset, so both banks read
+as single banks until their first load. The other table flops have none.
 
 Calibration
 -----------
 
-Each bank has one ``sdw_ram_sp`` of 256 words by 128 bits. Word w holds
-entries 4w to 4w+3, entry 4w+m in bits 32m+31:32m. Beat 32 + 2w of the image
-is held in a register and written together with beat 33 + 2w as word w, the
-even beat in bits 63:0.
+Each bank has two ``sdw_ram_sp`` of 256 words by 128 bits, one per
+polarization, so cfg holds four ``fakeram_256x128`` macros. Macro 2b + p
+holds the polarization p table of bank b. Word w of a macro holds entries
+4w to 4w+3 of its table, entry 4w+m in bits 32m+31:32m. The calibration beats
+are counted from beat 32 (c = i - 32): beat 32 + 2w' is held in a register
+and written together with the next beat as word w' mod 256 of the macro of
+polarization w' / 256, the even beat in bits 63:0. The polarization 1 table
+at byte 0x1100 therefore fills the second macro with no change to the
+gathering.
 
 A request on ``drift_cfg_cal_valid`` in cycle t is registered, reads word
-``addr[9:2]`` of bank ``bank`` in cycle t+1, and ``cfg_drift_cal_coef`` shows
-entry ``addr[1:0]`` of that word in cycle t+2. Requests may come every cycle.
-A request for a LOADING bank is a design fault and is asserted against. The
-coefficient output holds its value until the next request's data arrive.
+``addr[9:2]`` of the macro of bank ``bank`` and polarization ``addr[10]`` in
+cycle t+1, and ``cfg_drift_cal_coef`` shows entry ``addr[1:0]`` of that word
+in cycle t+2 (``CAL_RD_LAT``). Requests may come every cycle. A request for a
+LOADING bank, or for polarization 1 of a single bank, is a design fault and
+is asserted against. The coefficient output holds its value until the next
+request's data arrive.
 
 Loader
 ------
 
 A load start copies ``LOAD_ADDR`` (bits 2:0 zero) into the burst address and
-544 into the remaining beat count. The count is the parameter ``IMAGE_BEATS``
-of ``sdw_cfg``, which only the formal proofs shorten. The address engine then repeats, while
+544 into the remaining beat count. The address engine then repeats, while
 beats remain and no error has been seen: in one cycle it computes the burst
 length as the least of 16, the remaining beats and 512 minus address bits
 11:3, and in the next it drives ``m_axi_arvalid`` with ``arlen`` = length - 1
 until ``m_axi_arready``. The address then grows by 8 times the length. Bursts
 may be outstanding without limit, and ``m_axi_rready`` is high for the whole
 load, so read data is never stalled.
+
+The length of a dual image is known only from its control word. In the
+cycle after beat 0 is registered, if it has DUAL set and the load has not
+failed, 512 beats are added to the remaining count. The address engine does
+not end the load while the count is zero and beat 0 has not been seen, so
+a dual image is read as 1,056 beats in one run of bursts and a release 1.0
+image as exactly 544, never a beat past its 4,352 bytes. The two counts are
+the parameters ``IMAGE_BEATS`` and ``IMAGE_DUAL_BEATS`` of ``sdw_cfg``, which
+only the formal proofs shorten (to 2 and 4).
 
 Read beats are counted from 0. Each beat is registered with its index and
 written into the bank in the next cycle. A beat with ``rresp`` other than

@@ -36,7 +36,9 @@ keeps ``pkt_open`` set for the new packet.
 At the grant edge the entry is written with ``seq`` equal to the sequence
 counter, ``bank`` and ``epoch`` from ``cfg_sched_ctrl``, ``param`` from
 ``cfg_sched_ctrl.param``, a zero header and a zero status with state
-``JOB_OPEN``. The sequence counter (16 bits, reset 0) and the allocation
+``JOB_OPEN`` and ``dual`` from ``cfg_sched_ctrl.dual``. ``dual`` is the DUAL
+bit of the bank the job was granted with and does not change until the entry
+retires, also across a commit to a bank of the other mode. The sequence counter (16 bits, reset 0) and the allocation
 pointer advance by one, and ``pkt_open`` is set. The grant outputs
 ``sched_ingest_alloc_slot``, ``sched_ingest_alloc_seq`` and
 ``sched_ingest_alloc_bank`` are the allocation pointer, the sequence counter
@@ -60,7 +62,7 @@ is a design fault and is asserted against.
      - ``closed`` is set and ``pkt_open`` cleared; state becomes ``JOB_RUN`` if
        it was ``JOB_OPEN``
    * - drift
-     - ``stat.offset_step``
+     - ``stat.offset_step``, ``stat.ref_outside``
    * - cov end
      - ``stat.n_snap``; a status other than ``ST_OK`` sets ``stat.status`` and
        state ``JOB_FINAL``
@@ -96,8 +98,9 @@ never starts an issue in the pulse cycle. At the same edge a settle counter
 is loaded with 64, and it counts down to zero. An aborted entry is reported with
 state ``JOB_FINAL`` and status ``ST_ABORTED`` once the counter is zero and
 the entry is ``closed``. Before that it is reported with state ``JOB_RUN``.
-The head status of an aborted entry keeps ``ctx_written`` and ``ctx_lookup``
-and reports ``n_snap``, ``ctx_restart``, ``count`` and ``offset_step`` as zero,
+The head status of an aborted entry keeps ``ctx_written``, ``ctx_lookup`` and
+``dual`` and reports ``n_snap``, ``ctx_restart``, ``count``, ``offset_step``
+and ``ref_outside`` as zero,
 so the ABORTED record has no computed field whatever stage the job had
 reached. A lookup event that arrives in the pulse cycle is still taken,
 because ``aborted`` is set at the end of that cycle. It sets ``ctx_lookup``

@@ -58,6 +58,12 @@ solve job pops its result in the cycle after the drop. Peaks at index
 ``n_src`` or above are written as zero. For any other job the record is built
 from the table alone, with ``N_SRC``, the peaks and the quality metrics zero.
 
+Beat 0 bit 61 (DUAL) and bit 62 (REF_OUTSIDE) are copied from ``dual`` and
+``ref_outside`` of the head status in every record, the aborted and error
+records included. The job table has already zeroed ``ref_outside`` of an
+aborted job, and a job whose drift event never came keeps the 0 it was
+granted with.
+
 An abort pulse in the build or wait step returns the writer to idle without a
 write, and the head job later gets its ABORTED record. From the cycle
 ``awvalid`` rises, the record is no longer affected by an abort.

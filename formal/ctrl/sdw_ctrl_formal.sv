@@ -105,13 +105,18 @@ module sdw_ctrl_formal
   always @(posedge clk) started_q <= 1'b1;
   always @* if (!started_q) assume (!rst_n);
 
-  // Reach a retired record, a commit flip with a job of the old bank in flight, and a record
-  // held by a full ring
+  // Reach a retired record, a commit flip with a job of the old bank in flight, the same flip
+  // between a single and a dual bank, and a record held by a full ring
   always @(posedge clk) if (rst_n) c_retire : cover (wr_sched_retire);
   always @(posedge clk)
     if (rst_n)
       c_flip_in_flight :
       cover (u_cfg.flip && u_cfg.active_valid_q && sched_cfg_stat.bank_busy[u_cfg.active_bank_q]);
+  always @(posedge clk)
+    if (rst_n)
+      c_mode_flip_in_flight :
+      cover (u_cfg.flip && u_cfg.active_valid_q && sched_cfg_stat.bank_busy[u_cfg.active_bank_q] &&
+          cfg_all_dual[u_cfg.commit_bank_q].dual != cfg_sched_ctrl.dual);
   always @(posedge clk) if (rst_n) c_ring_full : cover (u_wr.state_q == WR_WAIT && u_wr.ring_full);
 
   sdw_sched u_sched (

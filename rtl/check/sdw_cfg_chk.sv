@@ -2,7 +2,10 @@
 
 module sdw_cfg_chk
   import sdw_pkg::*;
-(
+#(
+    parameter int unsigned IMAGE_BEATS      = IMG_BEATS,
+    parameter int unsigned IMAGE_DUAL_BEATS = IMG_DUAL_BEATS
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             psel,
@@ -15,8 +18,16 @@ module sdw_cfg_chk
     input logic                             m_axi_rvalid,
     input logic                             m_axi_rready,
     input logic                             m_axi_rlast,
+    input logic            [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic            [           1:0] m_axi_rresp,
     input sdw_sched_stat_t                  sched_cfg_stat,
+    input sdw_ctrl_t                        cfg_sched_ctrl,
     input sdw_bank_tab_t   [   N_BANKS-1:0] cfg_all_tab,
+    input sdw_bank_dual_t  [   N_BANKS-1:0] cfg_all_dual,
+    input logic                             load_start,
+    input logic                             load_done,
+    input logic                             load_fail,
+    input logic            [AXI_ADDR_W-1:0] load_addr,
     input logic                             drift_cfg_cal_valid,
     input sdw_cal_req_t                     drift_cfg_cal_req,
     input sdw_bank_state_e [   N_BANKS-1:0] bank_state_q,
@@ -32,6 +43,7 @@ module sdw_cfg_chk
 
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
 
   logic banks_ok;
   logic busy_ok;
@@ -155,6 +167,119 @@ module sdw_cfg_chk
       m_axi_rlast == (r_beats_q + 1 == burst_lens_q[0]))
   else $error("RLAST does not match the burst length");
 
+  // Keep the DUAL bit and polarizations of a bank in use
+  for (genvar b = 0; b < N_BANKS; b++) begin : g_dual
+    a_dual_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        bank_state_q[b] == BANK_ACTIVE || bank_state_q[b] == BANK_DRAINING |=> $stable(
+        cfg_all_dual[b]
+    ))
+    else $error("DUAL or polarization bits of bank %0d changed while in use", b);
+
+    a_dual_loaded :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        cfg_all_dual[b]
+    ) |-> $past(
+        bank_state_q[b] == BANK_LOADING
+    ))
+    else $error("DUAL or polarization bits of bank %0d changed outside a load", b);
+
+    a_single_pol :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !cfg_all_dual[b].dual |-> cfg_all_dual[b].pol == '0)
+    else $error("single bank %0d shows a polarization 1 port", b);
+  end
+
+  a_active_dual :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_valid_q |-> cfg_sched_ctrl.dual == cfg_all_dual[active_bank_q].dual)
+  else $error("DUAL to the job table differs from the active bank");
+
+  // Read polarization 1 only from a dual bank
+  a_cal_pol_dual :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drift_cfg_cal_valid && drift_cfg_cal_req.addr[CAL_ADDR_W-1] |->
+      cfg_all_dual[drift_cfg_cal_req.bank].dual)
+  else $error("calibration read of polarization 1 from a single bank");
+
+  // Follow each load: beats requested, and DUAL of its control word
+  logic                         load_on_q;
+  logic                         load_seen_q;
+  logic                         load_dual_q;
+  int unsigned                  load_beats_q;
+  int unsigned                  load_limit;
+  logic        [AXI_ADDR_W-1:0] load_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_on_q    <= 1'b0;
+      load_seen_q  <= 1'b0;
+      load_dual_q  <= 1'b0;
+      load_beats_q <= 0;
+    end else if (load_start) begin
+      load_base_q  <= load_addr;
+      load_on_q    <= 1'b1;
+      load_seen_q  <= 1'b0;
+      load_dual_q  <= 1'b0;
+      load_beats_q <= 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        load_beats_q <= load_beats_q + int'(m_axi_arlen) + 1;
+      end
+      if (m_axi_rvalid && m_axi_rready && load_on_q && !load_seen_q) begin
+        load_seen_q <= 1'b1;
+        load_dual_q <= m_axi_rdata[IMG_DUAL_BIT] && m_axi_rresp == RESP_OKAY;
+      end
+      if (load_done || load_fail) begin
+        load_on_q <= 1'b0;
+      end
+    end
+  end
+
+  assign load_limit = (load_seen_q && load_dual_q) ? IMAGE_DUAL_BEATS : IMAGE_BEATS;
+
+  a_load_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) load_beats_q <= load_limit)
+  else $error("%0d beats requested for an image of at most %0d", load_beats_q, load_limit);
+
+  a_load_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_done |-> load_seen_q && load_beats_q == load_limit)
+  else $error("load done after %0d beats, the image has %0d", load_beats_q, load_limit);
+
+  a_load_inside :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_araddr >= load_base_q &&
+      m_axi_araddr + AXI_ADDR_W'((32'(m_axi_arlen) + 1) * BEAT_BYTES) <=
+      load_base_q + AXI_ADDR_W'(load_limit * BEAT_BYTES))
+  else $error("read burst at %h outside the image", m_axi_araddr);
+
+  // Dual and release 1.0 loads, polarization 1 reads, mode changes with jobs in flight
+  logic flip;
+  logic commit_dual;
+
+  assign flip = hold_q && !sched_cfg_stat.pkt_open;
+  assign commit_dual = cfg_all_dual[commit_bank_q].dual;
+
+  c_dual_load :
+  cover property (@(posedge clk) disable iff (!rst_n) load_done && load_dual_q);
+
+  c_single_load :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      load_done && !load_dual_q && load_beats_q == IMAGE_BEATS);
+
+  c_cal_pol1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drift_cfg_cal_valid && drift_cfg_cal_req.addr[CAL_ADDR_W-1]);
+
+  c_commit_single_to_dual :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flip && active_valid_q && !cfg_sched_ctrl.dual && commit_dual && sched_cfg_stat.jobs != '0);
+
+  c_commit_dual_to_single :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      flip && active_valid_q && cfg_sched_ctrl.dual && !commit_dual && sched_cfg_stat.jobs != '0);
+
   // Track read burst lengths for the RLAST check
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,7 +303,10 @@ module sdw_cfg_chk
 
 endmodule
 
-bind sdw_cfg sdw_cfg_chk u_sdw_cfg_chk (
+bind sdw_cfg sdw_cfg_chk #(
+    .IMAGE_BEATS     (IMAGE_BEATS),
+    .IMAGE_DUAL_BEATS(IMAGE_DUAL_BEATS)
+) u_sdw_cfg_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .psel               (psel),
@@ -191,8 +319,16 @@ bind sdw_cfg sdw_cfg_chk u_sdw_cfg_chk (
     .m_axi_rvalid       (m_axi_rvalid),
     .m_axi_rready       (m_axi_rready),
     .m_axi_rlast        (m_axi_rlast),
+    .m_axi_rdata        (m_axi_rdata),
+    .m_axi_rresp        (m_axi_rresp),
     .sched_cfg_stat     (sched_cfg_stat),
+    .cfg_sched_ctrl     (cfg_sched_ctrl),
     .cfg_all_tab        (cfg_all_tab),
+    .cfg_all_dual       (cfg_all_dual),
+    .load_start         (load_start),
+    .load_done          (load_done),
+    .load_fail          (load_fail),
+    .load_addr          ({load_addr_q, 3'b000}),
     .drift_cfg_cal_valid(drift_cfg_cal_valid),
     .drift_cfg_cal_req  (drift_cfg_cal_req),
     .bank_state_q       (bank_state_q),

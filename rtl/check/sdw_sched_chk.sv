@@ -26,7 +26,10 @@ module sdw_sched_chk
     input logic           [ JOB_W-1:0] alloc_ptr_q,
     input logic           [ JOB_W-1:0] head_ptr_q,
     input logic                        pkt_open_q,
-    input sdw_job_desc_t  [N_JOBS-1:0] desc_q
+    input sdw_job_desc_t  [N_JOBS-1:0] desc_q,
+    input sdw_job_stat_t  [N_JOBS-1:0] stat_q,
+    input logic           [N_JOBS-1:0] aborted_q,
+    input sdw_job_stat_t               head_stat
 );
 
   localparam int unsigned TALLY_W = 8;
@@ -173,6 +176,44 @@ module sdw_sched_chk
       {sched_ingest_alloc_gnt, sched_wr_head_valid, sched_all_abort}
   ))
   else $error("job table control is X");
+
+  // Carry DUAL from the grant and REF_OUTSIDE from the drift event
+  for (genvar j = 0; j < N_JOBS; j++) begin : g_flags
+    a_dual_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_ingest_alloc_gnt && alloc_ptr_q == JOB_W'(j) |=>
+        stat_q[j].dual == $past(
+        cfg_sched_ctrl.dual
+    ) && !stat_q[j].ref_outside)
+    else $error("job %0d did not take DUAL at its grant", j);
+
+    a_dual_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[j] && !(sched_ingest_alloc_gnt && alloc_ptr_q == JOB_W'(j)) |=> $stable(
+        stat_q[j].dual
+    ))
+    else $error("DUAL of job %0d changed after its grant", j);
+
+    a_dual_active :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[j] && desc_q[j].bank == cfg_sched_ctrl.bank |->
+        stat_q[j].dual == cfg_sched_ctrl.dual)
+    else $error("job %0d of the active bank carries another DUAL", j);
+
+    a_ref_outside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drift_sched_evt_valid && drift_sched_evt.slot == JOB_W'(j) && !aborted_q[j] |=>
+        stat_q[j].ref_outside == $past(
+        drift_sched_evt.ref_outside
+    ))
+    else $error("job %0d did not take REF_OUTSIDE from its drift event", j);
+  end
+
+  a_aborted_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      aborted_q[head_ptr_q] |-> !head_stat.ref_outside &&
+      head_stat.dual == stat_q[head_ptr_q].dual)
+  else $error("ABORTED head keeps REF_OUTSIDE or loses DUAL");
 `endif
 
 endmodule
@@ -201,5 +242,8 @@ bind sdw_sched sdw_sched_chk u_sdw_sched_chk (
     .alloc_ptr_q             (alloc_ptr_q),
     .head_ptr_q              (head_ptr_q),
     .pkt_open_q              (pkt_open_q),
-    .desc_q                  (desc_q)
+    .desc_q                  (desc_q),
+    .stat_q                  (stat_q),
+    .aborted_q               (aborted_q),
+    .head_stat               (head_stat)
 );

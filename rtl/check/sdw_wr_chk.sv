@@ -9,6 +9,7 @@ module sdw_wr_chk
     input logic                           sched_wr_head_valid,
     input logic          [     JOB_W-1:0] sched_wr_head_slot,
     input sdw_job_desc_t                  sched_wr_head_desc,
+    input sdw_job_stat_t                  sched_wr_head_stat,
     input logic                           wr_sched_issue,
     input logic                           wr_sched_retire,
     input sdw_ring_cfg_t                  cfg_wr_ring,
@@ -27,7 +28,8 @@ module sdw_wr_chk
     input logic                           head_ready,
     input logic                           head_solve,
     input logic          [           2:0] state_q,
-    input sdw_result_t                    fifo_result
+    input sdw_result_t                    fifo_result,
+    input logic          [AXI_DATA_W-1:0] record_word0
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -134,6 +136,13 @@ module sdw_wr_chk
       {m_axi_awvalid, m_axi_wvalid, m_axi_bready, wr_sched_issue, wr_sched_retire}
   ))
   else $error("writer control is X");
+
+  // Write the flags of the head job
+  a_record_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_sched_issue |-> record_word0[REC_DUAL_BIT] == sched_wr_head_stat.dual &&
+      record_word0[REC_REF_OUTSIDE_BIT] == sched_wr_head_stat.ref_outside)
+  else $error("record flags differ from the head job");
 `endif
 
 endmodule
@@ -145,6 +154,7 @@ bind sdw_wr sdw_wr_chk u_sdw_wr_chk (
     .sched_wr_head_valid(sched_wr_head_valid),
     .sched_wr_head_slot (sched_wr_head_slot),
     .sched_wr_head_desc (sched_wr_head_desc),
+    .sched_wr_head_stat (sched_wr_head_stat),
     .wr_sched_issue     (wr_sched_issue),
     .wr_sched_retire    (wr_sched_retire),
     .cfg_wr_ring        (cfg_wr_ring),
@@ -163,5 +173,6 @@ bind sdw_wr sdw_wr_chk u_sdw_wr_chk (
     .head_ready         (head_ready),
     .head_solve         (head_solve),
     .state_q            (state_q),
-    .fifo_result        (fifo_result)
+    .fifo_result        (fifo_result),
+    .record_word0       (record_q[0])
 );

@@ -7,6 +7,8 @@ module sdw_wr_cover
     input logic                 rst_n,
     input logic                 wr_sched_issue,
     input logic           [7:0] record_status,
+    input logic                 record_dual,
+    input logic                 record_ref_outside,
     input sdw_ring_cfg_t        cfg_wr_ring,
     input sdw_ring_stat_t       wr_cfg_stat,
     input logic                 wr_cfg_drop
@@ -71,14 +73,31 @@ module sdw_wr_cover
   c_record_err_cohere :
   cover property (@(posedge clk) disable iff (!rst_n) wr_sched_issue && status == ST_ERR_COHERE);
 
+  // Record flags of dual banks
+  c_record_dual :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_sched_issue && record_dual);
+
+  c_record_dual_aborted :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wr_sched_issue && record_dual && status == ST_ABORTED);
+
+  c_record_dual_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      wr_sched_issue && record_dual && status >= 8'h10);
+
+  c_record_ref_outside :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_sched_issue && record_ref_outside);
+
 endmodule
 
 bind sdw_wr sdw_wr_cover u_sdw_wr_cover (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .wr_sched_issue(wr_sched_issue),
-    .record_status (record_q[0][23:16]),
-    .cfg_wr_ring   (cfg_wr_ring),
-    .wr_cfg_stat   (wr_cfg_stat),
-    .wr_cfg_drop   (wr_cfg_drop)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .wr_sched_issue    (wr_sched_issue),
+    .record_status     (record_q[0][23:16]),
+    .record_dual       (record_q[0][REC_DUAL_BIT]),
+    .record_ref_outside(record_q[0][REC_REF_OUTSIDE_BIT]),
+    .cfg_wr_ring       (cfg_wr_ring),
+    .wr_cfg_stat       (wr_cfg_stat),
+    .wr_cfg_drop       (wr_cfg_drop)
 );

@@ -186,6 +186,7 @@ module sdw_sched
         if (grant && alloc_ptr_q == JOB_W'(j)) begin
           stat_q[j]       <= '0;
           stat_q[j].state <= JOB_OPEN;
+          stat_q[j].dual  <= cfg_sched_ctrl.dual;
         end else begin
           // Close the packet
           if (ingest_sched_close_valid && ingest_sched_close_slot == JOB_W'(j) &&
@@ -199,6 +200,7 @@ module sdw_sched
           if (!aborted_q[j]) begin
             if (drift_sched_evt_valid && drift_sched_evt.slot == JOB_W'(j)) begin
               stat_q[j].offset_step <= drift_sched_evt.offset_step;
+              stat_q[j].ref_outside <= drift_sched_evt.ref_outside;
             end
             if (cov_sched_end_valid && cov_sched_end.slot == JOB_W'(j)) begin
               stat_q[j].n_snap <= cov_sched_end.n_snap;
@@ -246,6 +248,7 @@ module sdw_sched
       head_stat.n_snap      = '0;
       head_stat.ctx_restart = 1'b0;
       head_stat.offset_step = '0;
+      head_stat.ref_outside = 1'b0;
       head_stat.count       = '0;
     end
   end

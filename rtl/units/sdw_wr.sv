@@ -135,6 +135,8 @@ module sdw_wr
     record_next[0][REC_CTX_RESTART_BIT] = sched_wr_head_stat.ctx_restart;
     record_next[0][REC_CTX_WRITTEN_BIT] = sched_wr_head_stat.ctx_written;
     record_next[0][REC_CTX_LOOKUP_BIT] = sched_wr_head_stat.ctx_lookup;
+    record_next[0][REC_DUAL_BIT] = sched_wr_head_stat.dual;
+    record_next[0][REC_REF_OUTSIDE_BIT] = sched_wr_head_stat.ref_outside;
     record_next[0][31]    = sched_wr_head_desc.bank;
     record_next[0][47:32] = sched_wr_head_desc.epoch;
     record_next[0][53:48] = sched_wr_head_desc.hdr.channel;

@@ -23,6 +23,8 @@ CASES = {
     "dual_image_load": "8,448-byte dual images load and both calibration tables read back",
     "single_image_load": "a release 1.0 image of 4,352 bytes loads into a single bank and nothing past it is read",
     "dual_load_error": "a bus error in the polarization 1 table fails the load and its commit",
+    "commit_mode_change": "commits between single and dual banks with jobs in flight, records carry DUAL of their own bank",
+    "record_flags": "DUAL and REF_OUTSIDE in solved, error and ABORTED records",
 }
 
 

@@ -556,6 +556,11 @@ module tb_ctrl;
   int             pending_written_wait;
   int             records_seen;
   int             cal_pol1_reads;
+  int             dual_records;
+  int             dual_aborted_records;
+  int             dual_error_records;
+  int             ref_outside_records;
+  int             mode_flips_in_flight;
   int             drops_seen;
   int             ring_log2;
   logic    [31:0] tail;
@@ -618,6 +623,7 @@ module tb_ctrl;
     r[0][25:24] = n_src;
     r[0][30] = j.written;
     r[0][60] = j.lookup;
+    r[0][REC_DUAL_BIT] = j.dual;
     r[0][31] = j.bank;
     r[0][53:48] = j.hdr.channel;
     r[0][58:54] = j.hdr.cte_len;
@@ -629,6 +635,7 @@ module tb_ctrl;
     if (!j.aborted) begin
       r[0][28:26] = j.n_snap;
       r[0][29] = j.restart;
+      r[0][REC_REF_OUTSIDE_BIT] = j.ref_outside;
       r[1][63:48] = j.offset;
       r[2][47:32] = j.count;
     end
@@ -973,6 +980,12 @@ module tb_ctrl;
            jobs[seq].commits_at_grant
            ));
     last_epoch = epoch;
+    if (got[0][REC_DUAL_BIT]) begin
+      dual_records++;
+      if (got[0][23:16] == ST_ABORTED) dual_aborted_records++;
+      if (got[0][23:16] >= 8'h10) dual_error_records++;
+    end
+    if (got[0][REC_REF_OUTSIDE_BIT]) ref_outside_records++;
   endtask
 
   // Consume records as software would
@@ -1600,6 +1613,76 @@ module tb_ctrl;
     if (st[2:0] != BANK_ACTIVE) fail($sformatf("bank status %h after the reload", st));
   endtask
 
+  // Count flips between a single and a dual bank taken with jobs in the table
+  always @(posedge clk) begin
+    if (rst_sync_n && $changed(
+            cfg_sched_ctrl.epoch
+        ) && $past(
+            cfg_sched_ctrl.bank_valid
+        ) && $changed(
+            cfg_sched_ctrl.dual
+        ) && sched_cfg_stat.jobs != 0)
+      mode_flips_in_flight++;
+  end
+
+  task automatic case_commit_mode_change();
+    int single_image;
+    int dual_image;
+    bring_up(4);
+    load_bank(1, N_IMAGES);
+    single_image = 1;
+    dual_image   = N_IMAGES + 1;
+    for (int round = 0; round < 8; round++) begin
+      int b;
+      b = (round % 2 == 0) ? 1 : 0;
+      // Commit behind a burst of packets, so jobs of the old bank are still in the table
+      send(4 + urand(4));
+      wait_cycles(20 + urand(200));
+      commit(b);
+      send(2 + urand(3));
+      run_until_quiet(5000);
+      if (image_dual(bank_image[b])) begin
+        load_bank(1 - b, single_image);
+        single_image++;
+      end else begin
+        load_bank(1 - b, dual_image);
+        dual_image = N_IMAGES + 1 + (dual_image - N_IMAGES) % 3;
+      end
+    end
+    send(6);
+    run_until_quiet(4000);
+    $display("tb_ctrl: %0d mode changes with jobs in flight, %0d dual records",
+             mode_flips_in_flight, dual_records);
+    if (mode_flips_in_flight < 4) fail("too few mode changes with jobs in flight");
+    if (dual_records == 0 || dual_records == records_seen) fail("records of one mode only");
+  endtask
+
+  task automatic case_record_flags();
+    logic [31:0] st;
+    setup_ring(4);
+    load_bank(0, N_IMAGES + 2);
+    commit(0);
+    reg_write(REG_CTRL, 32'h1);
+    load_bank(1, 4);
+    for (int phase = 0; phase < 4; phase++) begin
+      // Abort in mid-traffic, then run clean traffic
+      send(8);
+      wait_cycles(200 + urand(400));
+      reg_write(REG_ABORT, 1);
+      reg_write(REG_CTRL, 32'h1);
+      run_until_quiet(5000);
+      reg_read(REG_STATUS, st);
+      if (st[9]) fail("abort still busy");
+      send(8);
+      run_until_quiet(5000);
+      if (phase == 1) commit(1);
+    end
+    $display("tb_ctrl: %0d dual records, %0d aborted, %0d errors, %0d with REF_OUTSIDE",
+             dual_records, dual_aborted_records, dual_error_records, ref_outside_records);
+    if (dual_aborted_records == 0 || dual_error_records == 0 || ref_outside_records == 0)
+      fail("a kind of flagged record never written");
+  endtask
+
   // Main sequence
   initial begin
     string vec_dir;
@@ -1636,6 +1719,11 @@ module tb_ctrl;
     load_bursts = 0;
     cal_reads_checked = 0;
     cal_pol1_reads = 0;
+    dual_records = 0;
+    dual_aborted_records = 0;
+    dual_error_records = 0;
+    ref_outside_records = 0;
+    mode_flips_in_flight = 0;
     drops_seen = 0;
     bank_image[0] = 0;
     bank_image[1] = 1;
@@ -1662,6 +1750,8 @@ module tb_ctrl;
       "dual_image_load": case_dual_image_load();
       "single_image_load": case_single_image_load();
       "dual_load_error": case_dual_load_error();
+      "commit_mode_change": case_commit_mode_change();
+      "record_flags": case_record_flags();
       default: begin
         $display("TEST FAILED ctrl %s: unknown case", case_name);
         $fatal(1, "unknown case");
