@@ -358,15 +358,81 @@ module tb_ctrl;
       u_mem.mem[image_addr(k)+AXI_ADDR_W'(8*i)] = image_word[k][i];
   endtask
 
-  // Calibration entry of an image, from the image layout
+  // Model images, and the tables the model reads from them
+  localparam int MODEL_SINGLE_IMAGE = N_IMAGES - 2;
+  localparam int MODEL_DUAL_IMAGE = N_IMAGES + N_DUAL_IMAGES - 1;
+
+  string                 vec_path;
+  bit                    model_loaded;
+  sdw_bank_tab_t         model_tab    [2];
+  sdw_bank_dual_t        model_dual   [2];
+  logic           [31:0] model_cal    [2] [CAL_ENTRIES];
+
+  function automatic int model_index(input int k);
+    if (!model_loaded) return -1;
+    if (k == MODEL_SINGLE_IMAGE) return 0;
+    if (k == MODEL_DUAL_IMAGE) return 1;
+    return -1;
+  endfunction
+
+  task automatic load_model_images();
+    string names[2];
+    int    beats;
+    logic [63:0] words[IMG_DUAL_BEATS];
+    logic [$bits(sdw_bank_tab_t)-1:0] tab_line[1];
+    logic [$bits(sdw_bank_dual_t)-1:0] dual_line[1];
+    logic [31:0] cal_lines[CAL_ENTRIES];
+    int fd;
+    names = '{"single", "dual"};
+    for (int m = 0; m < 2; m++) begin
+      int k;
+      k = (m == 0) ? MODEL_SINGLE_IMAGE : MODEL_DUAL_IMAGE;
+      beats = image_beats(k);
+      fd = $fopen({vec_path, "/", names[m], "_image.hex"}, "r");
+      if (fd == 0) begin
+        $display("TEST FAILED ctrl %s: no model image in %s", case_name, vec_path);
+        $fatal(1, "missing vectors");
+      end
+      $fclose(fd);
+      $readmemh({vec_path, "/", names[m], "_image.hex"}, words, 0, beats - 1);
+      $readmemh({vec_path, "/", names[m], "_tab.hex"}, tab_line);
+      $readmemh({vec_path, "/", names[m], "_dual.hex"}, dual_line);
+      $readmemh({vec_path, "/", names[m], "_cal.hex"}, cal_lines);
+      for (int i = 0; i < beats; i++) begin
+        image_word[k][i] = words[i];
+        u_mem.mem[image_addr(k)+AXI_ADDR_W'(8*i)] = words[i];
+      end
+      if (image_dual(k) != words[0][IMG_DUAL_BIT])
+        fail($sformatf("model %s image has DUAL %0d", names[m], words[0][IMG_DUAL_BIT]));
+      model_tab[m]  = sdw_bank_tab_t'(tab_line[0]);
+      model_dual[m] = sdw_bank_dual_t'(dual_line[0]);
+      for (int e = 0; e < CAL_ENTRIES; e++) model_cal[m][e] = cal_lines[e];
+    end
+    model_loaded = 1'b1;
+    $display("tb_ctrl: model images loaded from %s", vec_path);
+  endtask
+
+  // Calibration entry of an image, from the image layout, checked against the model's
   function automatic logic [31:0] image_cal(input int k, input int addr);
     logic [63:0] w;
+    logic [31:0] value;
     int pol;
     int entry;
     pol = addr / CAL_POL_ENTRIES;
     entry = addr % CAL_POL_ENTRIES;
     w = image_word[k][(pol==0?CAL_BEAT0 : CAL_BEAT1)+entry/2];
-    return w[32*(entry%2)+:32];
+    value = w[32*(entry%2)+:32];
+    if (model_index(k) >= 0 && model_cal[model_index(k)][addr] != value)
+      fail($sformatf(
+           "calibration entry %0d of image %0d: layout %h, model %h",
+           addr,
+           k,
+           value,
+           model_cal[model_index(
+               k
+           )][addr]
+           ));
+    return value;
   endfunction
 
   // Compare a bank's flop tables with an image
@@ -398,6 +464,17 @@ module tb_ctrl;
       w = image_word[k][24+a/8];
       if (t.map[a].valid != w[8*(a%8)+7] || t.map[a].elem != w[8*(a%8)+:4])
         fail($sformatf("bank %0d map entry %0d differs from image %0d", b, a, k));
+    end
+
+    // Compare with the tables the model reads from its images
+    if (model_index(k) >= 0) begin
+      sdw_bank_dual_t want;
+      want = model_dual[model_index(k)];
+      if (!want.dual) want.pol = '0;
+      if (t != model_tab[model_index(k)])
+        fail($sformatf("bank %0d tables differ from the model's for image %0d", b, k));
+      if (cfg_all_dual[b] != want)
+        fail($sformatf("bank %0d polarization tables differ from the model's for image %0d", b, k));
     end
 
     // A single bank reads as polarization 0 on every port
@@ -1548,6 +1625,12 @@ module tb_ctrl;
     run_until_quiet(4000);
     load_bank(1, N_IMAGES + 2);
     read_back_cal(1);
+
+    // The model's dual image
+    load_model_images();
+    run_until_quiet(4000);
+    load_bank(1, MODEL_DUAL_IMAGE);
+    read_back_cal(1);
   endtask
 
   task automatic case_single_image_load();
@@ -1574,6 +1657,11 @@ module tb_ctrl;
     run_until_quiet(4000);
     expect_reg(REG_VERSION, SDW_VERSION);
     expect_reg(REG_ID, SDW_ID);
+
+    // The model's release 1.0 image
+    load_model_images();
+    load_bank(0, MODEL_SINGLE_IMAGE);
+    read_back_cal(0);
   endtask
 
   task automatic case_dual_load_error();
@@ -1686,9 +1774,11 @@ module tb_ctrl;
   // Main sequence
   initial begin
     string vec_dir;
+    model_loaded = 1'b0;
+    vec_path = ".";
     errors = 0;
-    cycle  = 0;
-    seed   = 1;
+    cycle = 0;
+    seed = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("case=%s", case_name)) begin
       case_name = "load_commit_epoch";
@@ -1700,6 +1790,7 @@ module tb_ctrl;
         for (int i = 0; i < vec_dir.len(); i++) if (vec_dir[i] == "/") slash = i;
         for (int i = vec_dir.len() - 1; i > slash; i--) if (vec_dir[i] == ".") dot = i;
         case_name = vec_dir.substr(slash + 1, dot - 1);
+        vec_path  = vec_dir;
       end
     end
     rng = seed | 1;
