@@ -358,15 +358,81 @@ module tb_ctrl;
       u_mem.mem[image_addr(k)+AXI_ADDR_W'(8*i)] = image_word[k][i];
   endtask
 
-  // Calibration entry of an image, from the image layout
+  // Model images, and the tables the model reads from them
+  localparam int MODEL_SINGLE_IMAGE = N_IMAGES - 2;
+  localparam int MODEL_DUAL_IMAGE = N_IMAGES + N_DUAL_IMAGES - 1;
+
+  string                 vec_path;
+  bit                    model_loaded;
+  sdw_bank_tab_t         model_tab    [2];
+  sdw_bank_dual_t        model_dual   [2];
+  logic           [31:0] model_cal    [2] [CAL_ENTRIES];
+
+  function automatic int model_index(input int k);
+    if (!model_loaded) return -1;
+    if (k == MODEL_SINGLE_IMAGE) return 0;
+    if (k == MODEL_DUAL_IMAGE) return 1;
+    return -1;
+  endfunction
+
+  task automatic load_model_images();
+    string names[2];
+    int    beats;
+    logic [63:0] words[IMG_DUAL_BEATS];
+    logic [$bits(sdw_bank_tab_t)-1:0] tab_line[1];
+    logic [$bits(sdw_bank_dual_t)-1:0] dual_line[1];
+    logic [31:0] cal_lines[CAL_ENTRIES];
+    int fd;
+    names = '{"single", "dual"};
+    for (int m = 0; m < 2; m++) begin
+      int k;
+      k = (m == 0) ? MODEL_SINGLE_IMAGE : MODEL_DUAL_IMAGE;
+      beats = image_beats(k);
+      fd = $fopen({vec_path, "/", names[m], "_image.hex"}, "r");
+      if (fd == 0) begin
+        $display("TEST FAILED ctrl %s: no model image in %s", case_name, vec_path);
+        $fatal(1, "missing vectors");
+      end
+      $fclose(fd);
+      $readmemh({vec_path, "/", names[m], "_image.hex"}, words, 0, beats - 1);
+      $readmemh({vec_path, "/", names[m], "_tab.hex"}, tab_line);
+      $readmemh({vec_path, "/", names[m], "_dual.hex"}, dual_line);
+      $readmemh({vec_path, "/", names[m], "_cal.hex"}, cal_lines);
+      for (int i = 0; i < beats; i++) begin
+        image_word[k][i] = words[i];
+        u_mem.mem[image_addr(k)+AXI_ADDR_W'(8*i)] = words[i];
+      end
+      if (image_dual(k) != words[0][IMG_DUAL_BIT])
+        fail($sformatf("model %s image has DUAL %0d", names[m], words[0][IMG_DUAL_BIT]));
+      model_tab[m]  = sdw_bank_tab_t'(tab_line[0]);
+      model_dual[m] = sdw_bank_dual_t'(dual_line[0]);
+      for (int e = 0; e < CAL_ENTRIES; e++) model_cal[m][e] = cal_lines[e];
+    end
+    model_loaded = 1'b1;
+    $display("tb_ctrl: model images loaded from %s", vec_path);
+  endtask
+
+  // Calibration entry of an image, from the image layout, checked against the model's
   function automatic logic [31:0] image_cal(input int k, input int addr);
     logic [63:0] w;
+    logic [31:0] value;
     int pol;
     int entry;
     pol = addr / CAL_POL_ENTRIES;
     entry = addr % CAL_POL_ENTRIES;
     w = image_word[k][(pol==0?CAL_BEAT0 : CAL_BEAT1)+entry/2];
-    return w[32*(entry%2)+:32];
+    value = w[32*(entry%2)+:32];
+    if (model_index(k) >= 0 && model_cal[model_index(k)][addr] != value)
+      fail($sformatf(
+           "calibration entry %0d of image %0d: layout %h, model %h",
+           addr,
+           k,
+           value,
+           model_cal[model_index(
+               k
+           )][addr]
+           ));
+    return value;
   endfunction
 
   // Compare a bank's flop tables with an image
@@ -398,6 +464,17 @@ module tb_ctrl;
       w = image_word[k][24+a/8];
       if (t.map[a].valid != w[8*(a%8)+7] || t.map[a].elem != w[8*(a%8)+:4])
         fail($sformatf("bank %0d map entry %0d differs from image %0d", b, a, k));
+    end
+
+    // Compare with the tables the model reads from its images
+    if (model_index(k) >= 0) begin
+      sdw_bank_dual_t want;
+      want = model_dual[model_index(k)];
+      if (!want.dual) want.pol = '0;
+      if (t != model_tab[model_index(k)])
+        fail($sformatf("bank %0d tables differ from the model's for image %0d", b, k));
+      if (cfg_all_dual[b] != want)
+        fail($sformatf("bank %0d polarization tables differ from the model's for image %0d", b, k));
     end
 
     // A single bank reads as polarization 0 on every port
@@ -556,6 +633,11 @@ module tb_ctrl;
   int             pending_written_wait;
   int             records_seen;
   int             cal_pol1_reads;
+  int             dual_records;
+  int             dual_aborted_records;
+  int             dual_error_records;
+  int             ref_outside_records;
+  int             mode_flips_in_flight;
   int             drops_seen;
   int             ring_log2;
   logic    [31:0] tail;
@@ -618,6 +700,7 @@ module tb_ctrl;
     r[0][25:24] = n_src;
     r[0][30] = j.written;
     r[0][60] = j.lookup;
+    r[0][REC_DUAL_BIT] = j.dual;
     r[0][31] = j.bank;
     r[0][53:48] = j.hdr.channel;
     r[0][58:54] = j.hdr.cte_len;
@@ -629,6 +712,7 @@ module tb_ctrl;
     if (!j.aborted) begin
       r[0][28:26] = j.n_snap;
       r[0][29] = j.restart;
+      r[0][REC_REF_OUTSIDE_BIT] = j.ref_outside;
       r[1][63:48] = j.offset;
       r[2][47:32] = j.count;
     end
@@ -973,6 +1057,12 @@ module tb_ctrl;
            jobs[seq].commits_at_grant
            ));
     last_epoch = epoch;
+    if (got[0][REC_DUAL_BIT]) begin
+      dual_records++;
+      if (got[0][23:16] == ST_ABORTED) dual_aborted_records++;
+      if (got[0][23:16] >= 8'h10) dual_error_records++;
+    end
+    if (got[0][REC_REF_OUTSIDE_BIT]) ref_outside_records++;
   endtask
 
   // Consume records as software would
@@ -1535,6 +1625,12 @@ module tb_ctrl;
     run_until_quiet(4000);
     load_bank(1, N_IMAGES + 2);
     read_back_cal(1);
+
+    // The model's dual image
+    load_model_images();
+    run_until_quiet(4000);
+    load_bank(1, MODEL_DUAL_IMAGE);
+    read_back_cal(1);
   endtask
 
   task automatic case_single_image_load();
@@ -1561,6 +1657,11 @@ module tb_ctrl;
     run_until_quiet(4000);
     expect_reg(REG_VERSION, SDW_VERSION);
     expect_reg(REG_ID, SDW_ID);
+
+    // The model's release 1.0 image
+    load_model_images();
+    load_bank(0, MODEL_SINGLE_IMAGE);
+    read_back_cal(0);
   endtask
 
   task automatic case_dual_load_error();
@@ -1600,12 +1701,84 @@ module tb_ctrl;
     if (st[2:0] != BANK_ACTIVE) fail($sformatf("bank status %h after the reload", st));
   endtask
 
+  // Count flips between a single and a dual bank taken with jobs in the table
+  always @(posedge clk) begin
+    if (rst_sync_n && $changed(
+            cfg_sched_ctrl.epoch
+        ) && $past(
+            cfg_sched_ctrl.bank_valid
+        ) && $changed(
+            cfg_sched_ctrl.dual
+        ) && sched_cfg_stat.jobs != 0)
+      mode_flips_in_flight++;
+  end
+
+  task automatic case_commit_mode_change();
+    int single_image;
+    int dual_image;
+    bring_up(4);
+    load_bank(1, N_IMAGES);
+    single_image = 1;
+    dual_image   = N_IMAGES + 1;
+    for (int round = 0; round < 8; round++) begin
+      int b;
+      b = (round % 2 == 0) ? 1 : 0;
+      // Commit behind a burst of packets, so jobs of the old bank are still in the table
+      send(4 + urand(4));
+      wait_cycles(20 + urand(200));
+      commit(b);
+      send(2 + urand(3));
+      run_until_quiet(5000);
+      if (image_dual(bank_image[b])) begin
+        load_bank(1 - b, single_image);
+        single_image++;
+      end else begin
+        load_bank(1 - b, dual_image);
+        dual_image = N_IMAGES + 1 + (dual_image - N_IMAGES) % 3;
+      end
+    end
+    send(6);
+    run_until_quiet(4000);
+    $display("tb_ctrl: %0d mode changes with jobs in flight, %0d dual records",
+             mode_flips_in_flight, dual_records);
+    if (mode_flips_in_flight < 4) fail("too few mode changes with jobs in flight");
+    if (dual_records == 0 || dual_records == records_seen) fail("records of one mode only");
+  endtask
+
+  task automatic case_record_flags();
+    logic [31:0] st;
+    setup_ring(4);
+    load_bank(0, N_IMAGES + 2);
+    commit(0);
+    reg_write(REG_CTRL, 32'h1);
+    load_bank(1, 4);
+    for (int phase = 0; phase < 4; phase++) begin
+      // Abort in mid-traffic, then run clean traffic
+      send(8);
+      wait_cycles(200 + urand(400));
+      reg_write(REG_ABORT, 1);
+      reg_write(REG_CTRL, 32'h1);
+      run_until_quiet(5000);
+      reg_read(REG_STATUS, st);
+      if (st[9]) fail("abort still busy");
+      send(8);
+      run_until_quiet(5000);
+      if (phase == 1) commit(1);
+    end
+    $display("tb_ctrl: %0d dual records, %0d aborted, %0d errors, %0d with REF_OUTSIDE",
+             dual_records, dual_aborted_records, dual_error_records, ref_outside_records);
+    if (dual_aborted_records == 0 || dual_error_records == 0 || ref_outside_records == 0)
+      fail("a kind of flagged record never written");
+  endtask
+
   // Main sequence
   initial begin
     string vec_dir;
+    model_loaded = 1'b0;
+    vec_path = ".";
     errors = 0;
-    cycle  = 0;
-    seed   = 1;
+    cycle = 0;
+    seed = 1;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("case=%s", case_name)) begin
       case_name = "load_commit_epoch";
@@ -1617,6 +1790,7 @@ module tb_ctrl;
         for (int i = 0; i < vec_dir.len(); i++) if (vec_dir[i] == "/") slash = i;
         for (int i = vec_dir.len() - 1; i > slash; i--) if (vec_dir[i] == ".") dot = i;
         case_name = vec_dir.substr(slash + 1, dot - 1);
+        vec_path  = vec_dir;
       end
     end
     rng = seed | 1;
@@ -1636,6 +1810,11 @@ module tb_ctrl;
     load_bursts = 0;
     cal_reads_checked = 0;
     cal_pol1_reads = 0;
+    dual_records = 0;
+    dual_aborted_records = 0;
+    dual_error_records = 0;
+    ref_outside_records = 0;
+    mode_flips_in_flight = 0;
     drops_seen = 0;
     bank_image[0] = 0;
     bank_image[1] = 1;
@@ -1662,6 +1841,8 @@ module tb_ctrl;
       "dual_image_load": case_dual_image_load();
       "single_image_load": case_single_image_load();
       "dual_load_error": case_dual_load_error();
+      "commit_mode_change": case_commit_mode_change();
+      "record_flags": case_record_flags();
       default: begin
         $display("TEST FAILED ctrl %s: unknown case", case_name);
         $fatal(1, "unknown case");
