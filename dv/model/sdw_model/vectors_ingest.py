@@ -60,10 +60,13 @@ CASES = {
     "single_ignores_pol": "a single bank whose map sets polarization bits, and an element reached by two antennas",
     "trailing_forward": "one-sweep packets of both modes at every length, some followed by a one-beat packet",
     "mode_change": "dual jobs after single ones, each on its own bank, one and two sweeps",
+    "dual_fuzz": "forty packets on a dual and a single bank, each with up to three random faults",
 }
 
 DUAL_CASES = [name for name in CASES if name.startswith("dual_")] + ["single_ignores_pol", "trailing_forward",
                                                                       "mode_change"]
+
+FAULTS = ["flag", "tlast", "antenna", "length", "port", "early_tlast"]
 
 
 def grant(job, bank=0):
@@ -443,6 +446,38 @@ def build_dual(case, seed):
                 packets.append((make_packet((tab, ant_of_elem), generator, cte_len=cte_len), 0))
             else:
                 packets.append(good(bank=1, cte_len=cte_len))
+    elif case == "dual_fuzz":
+        tab, ant_of_elem = fixed_tab(generator)
+        pol_bits = [int(b) for b in generator.integers(0, 2, size=32)]
+        banks[1] = (tab, control.make_dual(dual=0, pol=pol_bits), None)
+        for _ in range(40):
+            bank = int(generator.integers(2))
+            slot_2us = int(generator.integers(2))
+            cte_len = int(generator.integers(2, 21)) if generator.integers(3) == 0 else int(generator.integers(10, 21))
+            if bank == 0:
+                beats, _ = good(cte_len=cte_len, slot_2us=slot_2us)
+            else:
+                beats = make_packet((tab, ant_of_elem), generator, cte_len=cte_len, slot_2us=slot_2us)
+            for _ in range(int(generator.integers(0, 4))):
+                position = int(generator.integers(len(beats)))
+                fault = FAULTS[int(generator.integers(len(FAULTS)))]
+                if fault == "flag":
+                    set_beat(beats, position, tuser=beats[position][1] ^ (1 << int(generator.integers(5, 8))))
+                elif fault == "tlast" and position >= 1:
+                    beats = truncate(beats, position)
+                elif fault == "antenna":
+                    set_beat(beats, position, tuser=(beats[position][1] & 0xE0) | int(generator.integers(32)))
+                elif fault == "length":
+                    set_beat(beats, 1, tdata=beats[1][0] ^ (1 << int(generator.integers(16, 28))))
+                elif fault == "port" and position >= 12:
+                    # Another beat's antenna, often a repeat of a port in the same sweep
+                    source = int(generator.integers(11, position))
+                    set_beat(beats, position, tuser=beats[source][1])
+                else:
+                    set_beat(beats, position, tlast=1)
+            # A TLAST inside the list ends the packet there
+            end = next(n for n, beat in enumerate(beats) if beat[2])
+            packets.append((beats[:end + 1], bank))
     else:
         raise KeyError(case)
 
