@@ -135,9 +135,11 @@ job's bank sets ``P`` and the port of each antenna index ``a``:
 single bank and 2 in a dual one, and ``S`` is at most 4. Note that ``N_sw`` is
 never a multiple of 16, so the last beat of a good packet always lies in the
 trailing partial sweep. Because ``16 * S = P * W`` in both modes, the beats of
-the whole sweeps are the switched beats with ``n < 16 * S``. The mode is taken
-from ``cfg_all_dual`` with the bank at the grant, and it holds for the whole
-packet.
+the whole sweeps are the switched beats with ``n < 16 * S``. The ``DUAL`` bit
+of the granted bank is latched at the grant and holds for the whole packet.
+The map and the polarization bits are read from the bank's tables at every
+beat, as the map was in release 1.0, because a bank's tables do not change
+while one of its jobs runs.
 
 Job allocation
 --------------
@@ -145,8 +147,9 @@ Job allocation
 When the first beat of a packet is at the head of the port stage, ingest
 raises ``ingest_sched_alloc_req`` and leaves the beat in the stage until
 ``sched_ingest_alloc_gnt``. The beat leaves the stage in the grant cycle. Ingest
-raises the request only while its output can take a beat, so a grant never
-finds it unable to accept. Every
+raises the request only while its output can take a beat, and for a one-beat
+packet only while no marker is held (see Forwarding), so a grant never finds
+it unable to accept. Every
 packet gets exactly one job, malformed ones included. The job's slot, the low
 ``SEQ_TAG_W`` bits of its sequence number and its bank are latched at the
 grant. The tag ``{slot, seq[3:0]}`` is carried on every beat of the job, and
