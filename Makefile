@@ -13,7 +13,8 @@ LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
 .PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr gls gls-reset gls-top gls-units clean ci \
-	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl epoch-wrap stress
+	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl use-case-dual use-case-dual-rtl \
+	epoch-wrap stress
 
 all: lint test elab
 
@@ -108,6 +109,30 @@ use-case-4-rtl:
 	  +verilator+rand+reset+2 +verilator+seed+4 | tee $(BUILD)/use_case_4/sim.log
 	$(PYTHON) dv/accuracy/use_case_4.py --records $(BUILD)/use_case_4/vec/records_out.hex; \
 	  score=$$?; grep -q "TEST PASSED" $(BUILD)/use_case_4/sim.log || { echo "FAIL use case 4 testbench"; exit 1; }; \
+	  exit $$score
+
+# Dual-polarized accuracy of the bit-true model against MUSIC (outside CI)
+# SLOT=2, REF_POSITION=N and ORDER=blocks|alternating|random measure runs outside the target
+USE_CASE_DUAL_ARGS = --slot $(or $(SLOT),1) $(if $(REF_POSITION),--ref-position $(REF_POSITION)) \
+	$(if $(ORDER),--order $(ORDER)) $(if $(SEED_NAME),--seed-name $(SEED_NAME))
+
+use-case-dual:
+	$(PYTHON) dv/accuracy/use_case_dual.py --count $(or $(COUNT),2000) $(USE_CASE_DUAL_ARGS) --jobs $(JOBS)
+
+# Dual-polarized use case through the RTL: every record equal to the model, latency, then the score
+# Score the records even when the testbench fails, so a record that differs is shown with its peaks
+use-case-dual-rtl:
+	@mkdir -p $(BUILD)/use_case_dual
+	$(PYTHON) dv/accuracy/use_case_dual.py --write-top $(BUILD)/use_case_dual/vec --count $(or $(COUNT),2000) \
+	  $(USE_CASE_DUAL_ARGS)
+ifeq ($(TB_OBJ),)
+	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
+	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/use_case_dual/obj
+endif
+	$(or $(TB_OBJ),$(BUILD)/use_case_dual/obj)/Vtb_top +vec_dir=$(BUILD)/use_case_dual/vec +seed=5 \
+	  +verilator+rand+reset+2 +verilator+seed+5 | tee $(BUILD)/use_case_dual/sim.log
+	$(PYTHON) dv/accuracy/use_case_dual.py --records $(BUILD)/use_case_dual/vec/records_out.hex --jobs $(JOBS); \
+	  score=$$?; grep -q "TEST PASSED" $(BUILD)/use_case_dual/sim.log || { echo "FAIL use case dual testbench"; exit 1; }; \
 	  exit $$score
 
 # Use case 1 through the RTL at the fixed CI size

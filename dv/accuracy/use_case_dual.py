@@ -9,7 +9,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import measure  # noqa: E402
 from measure import music, scenario  # noqa: E402
-from sdw_model import pack, rng  # noqa: E402
+from sdw_model import drift, pack, rng  # noqa: E402
 
 TOLERANCE = 0.25
 TARGET = 0.98
@@ -18,9 +18,9 @@ RAW_AZIMUTH_EL = 10.0
 CTE_LEN = 20
 SWEEPS = 8
 
-# Reference position of the target run, inside the working band of 1 us slots in a dual bank
-TARGET_REF_POSITION = 4
-WORKING_BANDS = {1: ((0, 9), (17, 23))}
+# Switching of the target run: one feed after the other, the reference port inside the dual 1 us band
+TARGET_ORDER = "blocks"
+TARGET_REF_POSITION = 5
 
 DUAL_BIT = pack.param("REC_DUAL_BIT")
 REF_OUTSIDE_BIT = pack.param("REC_REF_OUTSIDE_BIT")
@@ -41,7 +41,8 @@ class DualBank:
 
 
 def in_band(slot_us, position):
-    return any(low <= position <= high for low, high in WORKING_BANDS.get(slot_us, ()))
+    """The working bands of the drift specification, as the drift model holds them."""
+    return not drift.ref_outside(position, True, slot_us)
 
 
 def settings_key(settings):
@@ -227,7 +228,7 @@ def main():
     parser.add_argument("--slot", type=int, choices=(1, 2), default=1, help="slot duration in us")
     parser.add_argument("--ref-position", type=int, default=TARGET_REF_POSITION,
                         help="place of the reference port in the sweep, 0 to 31")
-    parser.add_argument("--order", choices=scenario.SWEEP_ORDERS, default="random",
+    parser.add_argument("--order", choices=scenario.SWEEP_ORDERS, default=TARGET_ORDER,
                         help="port order of the sweep")
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--write-top", metavar="DIR", help="write a top-level vector folder of the same packets")

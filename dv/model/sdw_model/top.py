@@ -22,10 +22,8 @@ P = pack.param
 
 
 def drift_process(samples, desc, cal, dual):
-    """Drift of one job with the calibration table of its bank, addressed {pol, channel, elem}."""
-    if dual["dual"]:
-        return drift.process(samples, desc, lambda address: cal[address], dual=True)
-    return drift.process(samples, desc, lambda address: cal[address])
+    """Drift of one job in its bank's mode, with the calibration addressed {pol, channel, elem}."""
+    return drift.process(samples, desc, lambda address: cal[address], dual=bool(dual["dual"]))
 
 
 class Engine:

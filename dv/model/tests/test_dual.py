@@ -11,7 +11,7 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-from sdw_model import control, cov, ingest, pack, rng  # noqa: E402
+from sdw_model import control, cov, ingest, pack, rng, top  # noqa: E402
 
 import music  # noqa: E402
 import scenario  # noqa: E402
@@ -274,6 +274,35 @@ def test_dual_music_recovers_a_source_orthogonal_to_one_feed():
                                        sources=[scenario.Source(50.0, 200.0, 1.0, scenario.jones_from_share(share))])
         el, az, _ = music.truth_minima(cte, 1)[0]
         assert music.angular_distance(el, az, 50.0, 200.0) < 0.2
+
+
+# Whole chain
+
+def test_engine_dual_packet():
+    jones = scenario.jones_from_share(0.6, 0.4)
+    cte = scenario.random_dual_cte("test_dual_engine", 0, snr_db=30.0, coherent=True,
+                                   sources=[scenario.Source(40.0, 75.0, 1.0, jones)],
+                                   switching=scenario.make_dual_switching(rng("test_dual", "engine"), "blocks",
+                                                                          ref_position=5))
+    engine = top.Engine()
+    assert engine.load(0, scenario.bank_image(cte)) and engine.commit(0)
+    words = engine.packet(list(cte.beats))
+    assert (words[0] >> 16) & 0xFF == ST["ST_OK"]
+    assert (words[0] >> 26) & 0x7 == 4
+    assert (words[0] >> pack.param("REC_DUAL_BIT")) & 1 == 1
+    assert (words[0] >> pack.param("REC_REF_OUTSIDE_BIT")) & 1 == 0
+    el, az = ((words[3] >> 16) & 0x3FF) / 10.0, (words[3] & 0xFFF) / 10.0
+    truth = music.truth_minima(cte, 1)[0]
+    assert max(music.angle_errors(el, az, truth[0], truth[1])) <= 0.25
+
+
+def test_engine_dual_error_records_keep_the_flag():
+    cte = scenario.random_dual_cte("test_dual_engine_error", 0, cte_len=9)
+    engine = top.Engine()
+    assert engine.load(0, scenario.bank_image(cte)) and engine.commit(0)
+    words = engine.packet(list(cte.beats))
+    assert (words[0] >> 16) & 0xFF == ST["ST_ERR_LENGTH"]
+    assert (words[0] >> 61) & 3 == 1
 
 
 # Standalone runner
