@@ -17,7 +17,8 @@ from sdw_model.vectors_top import PARAM_FIELD, matrix_words  # noqa: E402
 ST = pack.STATUS
 P = pack.param
 RECORD_BEATS = 8
-IMAGE_WORDS = 544
+IMAGE_WORDS = P("IMG_BEATS")
+DUAL_IMAGE_WORDS = P("IMG_DUAL_BEATS")
 ABORT_RELEASE = 64
 ABORT_CYCLE = 2
 EPOCHS = 1 << 16
@@ -85,7 +86,8 @@ MEMORIES = {}
 
 
 def image_at(memory, address):
-    words = [memory.get(address + 8 * index, 0) for index in range(IMAGE_WORDS)]
+    dual = memory.get(address + P("IMG_CTRL_OFS"), 0) >> P("IMG_DUAL_BIT") & 1
+    words = [memory.get(address + 8 * index, 0) for index in range(DUAL_IMAGE_WORDS if dual else IMAGE_WORDS)]
     return b"".join(word.to_bytes(8, "little") for word in words)
 
 

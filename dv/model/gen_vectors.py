@@ -48,10 +48,18 @@ def main():
         print("FAIL unknown unit %s (known: %s)" % (args.unit, " ".join(sorted(known))))
         return 2
     writer = importlib.import_module(known[args.unit])
+    cases_of = dict(writer.CASES)
+    writers = {name: writer for name in cases_of}
+
+    # Add the dual-polarized cases to the top level
+    if args.unit == "top":
+        dual = importlib.import_module("sdw_model.vectors_top_dual")
+        cases_of.update(dual.CASES)
+        writers.update({name: dual for name in dual.CASES})
 
     # List cases
     if args.list:
-        for name, text in writer.CASES.items():
+        for name, text in cases_of.items():
             print("%-28s %s" % (name, text))
         return 0
 
@@ -59,14 +67,14 @@ def main():
         parser.error("--case and --out are required unless --list is given")
 
     # Write one case or all
-    cases = list(writer.CASES) if args.case == "all" else [args.case]
+    cases = list(cases_of) if args.case == "all" else [args.case]
     for case in cases:
-        if case not in writer.CASES:
+        if case not in cases_of:
             print("FAIL unknown case %s for unit %s" % (case, args.unit))
             return 2
         out_dir = os.path.join(args.out, case) if args.case == "all" else args.out
         os.makedirs(out_dir, exist_ok=True)
-        writer.write(case, out_dir, args.seed)
+        writers[case].write(case, out_dir, args.seed)
         print("wrote %s %s seed %s to %s" % (args.unit, case, args.seed, out_dir))
     return 0
 

@@ -298,6 +298,8 @@ module tb_top;
   longint unsigned    probe_reads = 0;
   logic               check_counters = 1'b0;
   int unsigned        error_records = 0;
+  int unsigned        dual_records = 0;
+  int unsigned        ref_outside_records = 0;
   int unsigned        error_records_reset = 0;
 
   // Drops found from sequence gaps, write errors and the interrupt handler
@@ -628,7 +630,11 @@ module tb_top;
         end
         for (int b = 0; b < RECORD_BEATS; b++) begin
           beat = u_mem.done_data.pop_front();
-          if (b == 0) record_status = beat[23:16];
+          if (b == 0) begin
+            record_status = beat[23:16];
+            if (beat[REC_DUAL_BIT]) dual_records++;
+            if (beat[REC_REF_OUTSIDE_BIT]) ref_outside_records++;
+          end
           $fdisplay(dump_fd, "%016h", beat);
           $fflush(dump_fd);
           // Count the records dropped before this one from its sequence number
@@ -804,8 +810,8 @@ module tb_top;
 
       // Check fixed values and reserved bits
       case (addr)
-        REG_ID: if (data != 32'h5344_5741) probe_fail(addr, data, "not the block identifier");
-        REG_VERSION: if (data != 32'h0001_0000) probe_fail(addr, data, "not the version");
+        REG_ID: if (data != SDW_ID) probe_fail(addr, data, "not the block identifier");
+        REG_VERSION: if (data != SDW_VERSION) probe_fail(addr, data, "not the version");
         REG_CTRL: if (data[31:5] != 0) probe_fail(addr, data, "reserved bits set");
         REG_STATUS: begin
           if (data[31:10] != 0) probe_fail(addr, data, "reserved bits set");
@@ -1057,6 +1063,13 @@ module tb_top;
         if (paddr == REG_CTRL && pwdata[0] && guard_on && guard_end == 0) guard_end = cycle + 1;
       end
     end
+  end
+
+  // Count read data beats, which only the table loader asks for
+  longint unsigned read_beats = 0;
+
+  always @(negedge clk) begin
+    if (tb_ready && m_axi_rvalid && m_axi_rready) read_beats++;
   end
 
   // Check that every write response carries PRDATA zero
@@ -1663,6 +1676,18 @@ module tb_top;
           end
           guard_offered = 0;
         end
+        "read_beats_clear": begin
+          read_beats = 0;
+        end
+        "read_beats_check": begin
+          void'($fscanf(fd, "%d", count));
+          $display("top: %0d read beats since the last clear, %0d expected", read_beats, count);
+          if (read_beats != count) begin
+            $display("TEST FAILED top %s: the loader read %0d beats, the image has %0d", vec_dir, read_beats,
+                     count);
+            $fatal(1);
+          end
+        end
         "load_grants_clear": begin
           load_grants = 0;
         end
@@ -1803,6 +1828,8 @@ module tb_top;
                irq_seen[7]);
     end
     $display("top: ingest stalled for %0d cycles", ingest_stall_cycles);
+    $display("top: %0d of %0d records with DUAL set, %0d with REF_OUTSIDE set", dual_records, records_seen,
+             ref_outside_records);
     $display("top: %0d write responses, each with PRDATA zero", write_responses);
 
     // Check that every context write-back was seen

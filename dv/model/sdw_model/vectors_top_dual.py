@@ -1,0 +1,859 @@
+"""Dual-polarized cases of the top level"""
+
+import math
+import os
+
+import numpy as np
+
+from . import control, pack, rng
+from .vectors_top import IMAGE_BASE, REG, Script
+from .vectors_top_epochs import BankConfig, Plan, tag_pool
+from .vectors_top_status import coherence_ratio
+
+CASES = {
+    "dual_single_packet": "one 160 us dual packet with 1 us slots through a dual bank, DUAL set in the record",
+    "dual_map_blocks": "a steady stream of repeated tags in a dual bank whose sweep takes one feed after the other",
+    "dual_map_alternate": "a steady stream of repeated tags in a dual bank whose sweep alternates the two feeds",
+    "dual_map_random": "a steady stream of repeated tags in a dual bank with a fresh random port order each sweep",
+    "dual_pure_pol1": "a source of pure polarization 1 against a polarization 0 reference port, then against "
+                      "a polarization 1 reference port",
+    "dual_coherent_smooth": "two coherent paths of different polarizations in a dual smoothing bank",
+    "epoch_commits_dual": "50 commits alternating single and dual banks at random moments under tag traffic",
+    "dual_orthogonal_ref": "sources orthogonal to the reference port, each followed by a packet that solves",
+    "dual_band_edges": "reference positions at both edges of every working band of the drift specification",
+    "dual_errors": "a port repeated in a sweep, short dual packets, an unmapped port and a wrong reference port",
+    "single_image_release10": "a release 1.0 image in a single bank and release 1.0 packets",
+}
+
+ST = pack.STATUS
+P = pack.param
+NAMES = {code: name for name, code in ST.items()}
+
+N_ELEM = P("N_ELEM")
+N_ANT = P("N_ANT")
+N_REF = P("N_REF")
+N_CHAN = P("N_CHAN")
+SWEEP_SINGLE = P("SWEEP_SINGLE")
+SWEEP_DUAL = P("SWEEP_DUAL")
+ANT_MASK = (1 << P("ANT_W")) - 1
+HDR = 1 << P("TUSER_HDR_BIT")
+SW = 1 << P("TUSER_SW_BIT")
+REF = 1 << P("TUSER_REF_BIT")
+BEAT_BYTES = P("AXI_DATA_W") // 8
+DUAL_BIT = 1 << P("REC_DUAL_BIT")
+REF_OUTSIDE_BIT = 1 << P("REC_REF_OUTSIDE_BIT")
+RESTART_BIT = 1 << P("REC_CTX_RESTART_BIT")
+
+# Dual images are 8,448 bytes, so images are placed 16 KB apart
+IMAGE_STRIDE = 0x4000
+TONE_STEP = 0.25
+AMPLITUDE = 8000.0
+SOLVED = ("ST_OK", "ST_NO_SOURCE")
+
+# A reference port must see a quarter of the source power for the accuracy target,
+# and the stream cases keep to that population
+REF_SHARE_MIN = 0.25
+
+
+# Wiring of the antenna switch
+
+class Wiring:
+    """Ports behind the 32 antenna indices, the reference index, the port errors and the sweep order.
+
+    A port is (element, polarization). A single bank has 16 ports of
+    polarization 0 behind 16 of the indices. ``order`` is "blocks" (one feed
+    after the other), "alternate" (the two feeds of an element in turn),
+    "random" (a new permutation every sweep) or "element" (the release 1.0
+    order, one permutation a packet).
+    """
+
+    def __init__(self, generator, dual, order="random", ref_pol=None, stray_pol=False):
+        self.dual = bool(dual)
+        self.order_kind = order
+        self.sweep = SWEEP_DUAL if self.dual else SWEEP_SINGLE
+        pols = 2 if self.dual else 1
+        ports = [(elem, pol) for pol in range(pols) for elem in range(N_ELEM)]
+        indices = [int(value) for value in generator.permutation(N_ANT)[:len(ports)]]
+        self.antenna = {port: index for port, index in zip(ports, indices)}
+        self.entries = [None] * N_ANT
+        for port, index in self.antenna.items():
+            self.entries[index] = port
+
+        # Set stray polarization bits of a single bank, which it must ignore
+        self.stray = [int(stray_pol and generator.random() < 0.5) for _ in range(N_ANT)]
+
+        # Draw the per-port errors that the calibration removes
+        self.error = np.stack([make_error(generator) for _ in range(2)])
+
+        # Fix the sweep order of the bank and the reference port
+        element_order = [int(value) for value in generator.permutation(N_ELEM)]
+        second_order = [int(value) for value in generator.permutation(N_ELEM)]
+        if order == "blocks":
+            self.fixed = [(elem, 0) for elem in element_order] + [(elem, 1) for elem in second_order]
+        elif order == "alternate":
+            self.fixed = [(elem, pol) for elem in element_order for pol in range(2)]
+        else:
+            self.fixed = None
+        if ref_pol is None:
+            ref_pol = int(generator.integers(pols))
+        self.ref_port = (int(generator.integers(N_ELEM)), ref_pol)
+        self.ref_ant = self.antenna[self.ref_port]
+
+    def with_reference(self, port):
+        """The same wiring with another reference port."""
+        other = object.__new__(Wiring)
+        other.__dict__.update(self.__dict__)
+        other.ref_port = port
+        other.ref_ant = self.antenna[port]
+        return other
+
+    def without(self, index):
+        """The same wiring with one antenna index unmapped."""
+        other = object.__new__(Wiring)
+        other.__dict__.update(self.__dict__)
+        other.entries = list(self.entries)
+        other.entries[index] = None
+        return other
+
+    def ports(self, generator, n_sw):
+        """The port of every switched beat of a packet."""
+        out = []
+        packet_order = [(int(elem), 0) for elem in generator.permutation(N_ELEM)]
+        while len(out) < n_sw:
+            if self.fixed is not None:
+                out.extend(self.fixed)
+            elif self.dual:
+                everything = [(elem, pol) for pol in range(2) for elem in range(N_ELEM)]
+                out.extend(everything[int(k)] for k in generator.permutation(SWEEP_DUAL))
+            else:
+                out.extend(packet_order)
+        return out[:n_sw]
+
+    def p0(self, ports):
+        return ports[:self.sweep].index(self.ref_port)
+
+
+def make_error(generator, gain_sigma=0.1, phase_deg=30.0, delay_ns=0.2):
+    """Complex errors of 64 channels x 16 elements of one feed: gain, phase and a delay across the band."""
+    scenario = control.scenario_module()
+    gain = np.clip(1.0 + gain_sigma * generator.standard_normal(N_ELEM), 0.75, 1.3)
+    phase = np.radians(generator.uniform(-phase_deg, phase_deg, N_ELEM))
+    delay = generator.uniform(-delay_ns, delay_ns, N_ELEM) * 1e-3
+    table = np.empty((N_CHAN, N_ELEM), dtype=complex)
+    for channel in range(N_CHAN):
+        offset = 2.0 * math.pi * (scenario.channel_mhz(channel) - scenario.F_REF_MHZ) * delay
+        table[channel] = gain * np.exp(1j * (phase + offset))
+    return table
+
+
+def calibration_word(value):
+    scenario = control.scenario_module()
+    inverse = 1.0 / value
+    i_word = scenario.to_fixed(inverse.real, P("CAL_FRAC"), P("CAL_W")) & 0xFFFF
+    q_word = scenario.to_fixed(inverse.imag, P("CAL_FRAC"), P("CAL_W")) & 0xFFFF
+    return i_word | (q_word << 16)
+
+
+# Bank images
+
+def bank_image(wiring, sweeps=8, fov=30, smooth=False, pitch=1.0):
+    """The image of a bank, 4,352 bytes for a single bank and 8,448 for a dual one."""
+    scenario = control.scenario_module()
+    size = P("IMG_DUAL_BYTES") if wiring.dual else P("IMG_BYTES")
+    image = bytearray(size)
+    control_word = ((sweeps & 0xF) | ((fov & 0x1F) << 8) | ((wiring.ref_ant & 0x1F) << 16)
+                    | (int(smooth) << P("IMG_SMOOTH_BIT")) | (int(wiring.dual) << P("IMG_DUAL_BIT")))
+    image[P("IMG_CTRL_OFS"):P("IMG_CTRL_OFS") + 8] = control_word.to_bytes(8, "little")
+
+    # Geometry, subarray geometry and channel scales
+    pos_x, pos_y = scenario.element_positions()
+    words_x, words_y = scenario.geometry_words(pos_x * pitch, pos_y * pitch)
+    for k in range(P("N_HALF")):
+        word = (words_x[k] & 0xFFFF) | ((words_y[k] & 0xFFFF) << 16)
+        image[P("IMG_GEOM_OFS") + 4 * k:P("IMG_GEOM_OFS") + 4 * k + 4] = word.to_bytes(4, "little")
+    sub_x, sub_y = scenario.sub_geometry_words()
+    for m in range(P("SUB_HALF")):
+        word = (sub_x[m] & 0xFFFF) | ((sub_y[m] & 0xFFFF) << 16)
+        image[P("IMG_SUB_OFS") + 4 * m:P("IMG_SUB_OFS") + 4 * m + 4] = word.to_bytes(4, "little")
+    for channel, word in enumerate(scenario.scale_words()):
+        image[P("IMG_SCALE_OFS") + 2 * channel:P("IMG_SCALE_OFS") + 2 * channel + 2] = word.to_bytes(2, "little")
+
+    # Switching map
+    for index, port in enumerate(wiring.entries):
+        byte = wiring.stray[index] << P("IMG_MAP_POL_BIT")
+        if port is not None:
+            byte = (1 << 7) | (port[1] << P("IMG_MAP_POL_BIT")) | port[0]
+        image[P("IMG_MAP_OFS") + index] = byte
+
+    # Calibration of each feed
+    for pol, base in enumerate((P("IMG_CAL_OFS"), P("IMG_CAL1_OFS"))):
+        if pol and not wiring.dual:
+            break
+        for channel in range(N_CHAN):
+            for elem in range(N_ELEM):
+                entry = N_ELEM * channel + elem
+                word = calibration_word(wiring.error[pol, channel, elem])
+                image[base + 4 * entry:base + 4 * entry + 4] = word.to_bytes(4, "little")
+    return bytes(image)
+
+
+def image_beats(image):
+    return len(image) // BEAT_BYTES
+
+
+# Packets
+
+def random_jones(generator, ref_pol=None, share_min=0.0):
+    """A unit Jones vector uniform on the Poincare sphere, with at least ``share_min`` of the power on ``ref_pol``."""
+    while True:
+        value = generator.standard_normal(2) + 1j * generator.standard_normal(2)
+        value /= np.linalg.norm(value)
+        if ref_pol is None or abs(value[ref_pol]) ** 2 >= share_min:
+            return value
+
+
+def poincare_turn(jones, degrees):
+    """A Jones vector ``degrees`` away on the Poincare sphere, in the plane through H and +45."""
+    half = math.radians(degrees) / 2.0
+    rotation = np.array([[math.cos(half), -math.sin(half)], [math.sin(half), math.cos(half)]])
+    return rotation @ jones
+
+
+class Path:
+    """One path of a tag's tone: direction, power and polarization."""
+
+    def __init__(self, el, az, jones, power=1.0):
+        self.el = el
+        self.az = az
+        self.jones = np.asarray(jones, dtype=complex)
+        self.power = power
+
+
+def synthesize(generator, wiring, paths, dev_addr, timestamp, channel=None, cte_len=20, slot_us=1, snr_db=20.0,
+               step=None, path_phases=None, ports=None):
+    """The IQ beats of one packet and the port of each switched beat.
+
+    Paths are one transmitter's tone, so their relative phases hold for the
+    whole packet. Reference sample k is taken at k us and switched sample n
+    at 8 + (2n + 1) * slot_us us.
+    """
+    scenario = control.scenario_module()
+    if channel is None:
+        channel = int(generator.integers(40))
+    if step is None:
+        step = TONE_STEP + generator.uniform(-0.1, 0.1)
+    n_sw = scenario.switched_count(cte_len, slot_us)
+    if ports is None:
+        ports = wiring.ports(generator, n_sw)
+    phase0 = generator.uniform(0.0, 2.0 * math.pi)
+    if path_phases is None:
+        path_phases = generator.uniform(0.0, 2.0 * math.pi, len(paths))
+        path_phases[0] = 0.0
+    powers = np.array([path.power for path in paths])
+    amplitudes = np.sqrt(powers / powers.max())
+    scale = scenario.channel_scale(channel)
+    steering = [scenario.steering(path.el, path.az, scale) for path in paths]
+
+    def field(port):
+        elem, pol = port
+        total = sum(amplitudes[k] * np.exp(1j * path_phases[k]) * paths[k].jones[pol] * steering[k][elem]
+                    for k in range(len(paths)))
+        return wiring.error[pol, channel, elem] * total
+
+    # Reference and switched samples
+    times = [float(k) for k in range(N_REF)] + [8.0 + (2 * n + 1) * slot_us for n in range(n_sw)]
+    fields = [field(wiring.ref_port)] * N_REF + [field(port) for port in ports]
+    samples = np.array(fields) * np.exp(1j * (phase0 + 2.0 * math.pi * step * np.array(times))) * AMPLITUDE
+    sigma = AMPLITUDE * 10.0 ** (-snr_db / 20.0) / math.sqrt(2.0)
+    samples = samples + sigma * (generator.standard_normal(samples.size) + 1j * generator.standard_normal(samples.size))
+    i_part = np.clip(np.round(samples.real), -32768, 32767).astype(np.int64)
+    q_part = np.clip(np.round(samples.imag), -32768, 32767).astype(np.int64)
+
+    # Header and sample beats
+    slot_flag = 1 if slot_us == 2 else 0
+    beat1 = (((dev_addr >> 32) & 0xFFFF) | (channel << P("HDR1_CHAN_LSB")) | (cte_len << P("HDR1_LEN_LSB"))
+             | (slot_flag << P("HDR1_SLOT_BIT")))
+    beats = [(dev_addr & 0xFFFFFFFF, HDR, 0), (beat1, HDR, 0), (timestamp & 0xFFFFFFFF, HDR, 0)]
+    for k in range(N_REF):
+        beats.append((iq_word(i_part[k], q_part[k]), REF | wiring.ref_ant, 0))
+    for n, port in enumerate(ports):
+        beats.append((iq_word(i_part[N_REF + n], q_part[N_REF + n]), SW | wiring.antenna[port], 0))
+    beats[-1] = (beats[-1][0], beats[-1][1], 1)
+    return beats, ports
+
+
+def iq_word(i_value, q_value):
+    return ((int(q_value) & 0xFFFF) << 16) | (int(i_value) & 0xFFFF)
+
+
+def with_antenna(beats, position, antenna):
+    tdata, tuser, tlast = beats[position]
+    out = list(beats)
+    out[position] = (tdata, (tuser & ~ANT_MASK) | antenna, tlast)
+    return out
+
+
+# Top-level script of the dual cases
+
+class DualScript(Script):
+    """A model-checked script whose packets state the status and flags their records must carry."""
+
+    def __init__(self, name):
+        super().__init__(name)
+        self.ctx_monitor = True
+        self.generator = rng("top_dual", name)
+        self.tags = tag_pool(self.generator, 48)
+        self.next_tag = 0
+        self.timestamp = 3000
+        self.intent = []
+        self.notes = []
+
+    def new_tag(self):
+        tag = self.tags[self.next_tag % len(self.tags)]
+        self.next_tag += 1
+        return tag
+
+    def note(self, text):
+        self.cmds.append("note  " + text)
+
+    def load_commit_image(self, bank_index, image):
+        """Load an image of either size, check the beats the loader read, and commit it."""
+        address = IMAGE_BASE + IMAGE_STRIDE * self.images
+        self.images += 1
+        for offset in range(0, len(image), BEAT_BYTES):
+            self.mem[address + offset] = int.from_bytes(image[offset:offset + BEAT_BYTES], "little")
+        self.cmds.append("read_beats_clear")
+        self.write("LOAD_ADDR_LO", address & 0xFFFFFFF8)
+        self.write("LOAD_ADDR_HI", address >> 32)
+        self.write("LOAD_CTRL", 2 | bank_index)
+        shift = 4 * bank_index
+        self.cmds.append("poll %03x %x %x 200000" % (REG["BANK_STATUS"], 2 << shift, 7 << shift))
+        self.cmds.append("read_beats_check %d" % image_beats(image))
+        self.write("COMMIT", bank_index)
+        self.cmds.append("poll %03x %x %x 200000" % (REG["BANK_STATUS"], 0x100 | (bank_index << 9), 0x700))
+        if not self.engine.load(bank_index, image):
+            raise RuntimeError("the model refuses a bank image of %d bytes" % len(image))
+        if not self.engine.commit(bank_index):
+            raise RuntimeError("the model refuses the commit of bank %d" % bank_index)
+        self.active = bank_index
+
+    def commit_next(self, image):
+        """Load the other bank once its jobs are gone and commit it."""
+        self.wait_records()
+        index = 1 - self.active
+        self.cmds.append("poll %03x 0 %x 200000" % (REG["BANK_STATUS"], 7 << (4 * index)))
+        self.load_commit_image(index, image)
+
+    def start(self, image):
+        self.setup()
+        self.active = None
+        self.load_commit_image(0, image)
+        self.enable()
+
+    def send_packet(self, beats, status, flags=None):
+        """Queue a packet whose record must carry ``status`` (a name or a tuple of names)."""
+        self.intent.append((status, flags or {}))
+        self.packet(beats)
+
+    def draw(self, wiring, paths, status, tag=None, flags=None, **options):
+        self.timestamp += 1500
+        options.setdefault("snr_db", float(self.generator.uniform(15, 30)))
+        beats, ports = synthesize(self.generator, wiring, paths, self.new_tag() if tag is None else tag,
+                                  self.timestamp, **options)
+        self.send_packet(beats, status, flags)
+        return beats, ports
+
+    def send(self):
+        self.cmds.append("send %d" % len(self.entries))
+
+    def wait_records(self):
+        self.cmds.append("wait_records %d" % len(self.entries))
+
+    def files(self, out_dir, **options):
+        super().files(out_dir, **options)
+        check_intent(self)
+
+
+def check_intent(script):
+    """Every model record carries its intended status and flags."""
+    if len(script.intent) != len(script.records):
+        raise RuntimeError("%d packets with an intended status, %d records" % (len(script.intent),
+                                                                               len(script.records)))
+    tally = {}
+    for number, ((status, flags), record) in enumerate(zip(script.intent, script.records)):
+        got = (record[0] >> 16) & 0xFF
+        allowed = status if isinstance(status, tuple) else (status,)
+        if got not in [ST[name] for name in allowed]:
+            raise RuntimeError("%s packet %d: the model record has %s, the case needs %s" % (
+                script.name, number, NAMES.get(got, hex(got)), " or ".join(allowed)))
+        for name, bit in (("dual", DUAL_BIT), ("ref_outside", REF_OUTSIDE_BIT), ("restart", RESTART_BIT)):
+            if name in flags and bool(record[0] & bit) != bool(flags[name]):
+                raise RuntimeError("%s packet %d: the model record has %s %d, the case needs %d" % (
+                    script.name, number, name.upper(), bool(record[0] & bit), flags[name]))
+        key = NAMES.get(got, hex(got))
+        tally[key] = tally.get(key, 0) + 1
+    dual = sum(1 for record in script.records if record[0] & DUAL_BIT)
+    outside = sum(1 for record in script.records if record[0] & REF_OUTSIDE_BIT)
+    print("%s: model records %s; %d with DUAL, %d with REF_OUTSIDE" % (
+        script.name, ", ".join("%s %d" % item for item in sorted(tally.items())), dual, outside), flush=True)
+    for text in script.notes:
+        print("%s: %s" % (script.name, text), flush=True)
+
+
+def one_path(generator, ref_pol=None, share_min=REF_SHARE_MIN, el_range=(0.0, 80.0)):
+    scenario = control.scenario_module()
+    el, az = scenario.random_direction(generator, el_range)
+    return [Path(el, az, random_jones(generator, ref_pol, share_min))]
+
+
+# Cases
+
+def dual_single_packet(script):
+    wiring = Wiring(script.generator, dual=True)
+    script.start(bank_image(wiring))
+    script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), "ST_OK", flags={"dual": 1, "restart": 1},
+                cte_len=20, slot_us=1, snr_db=25.0)
+    script.send()
+    script.wait_records()
+
+
+STREAM_PACKETS = 14
+STREAM_TAGS = 5
+HOLD_WINDOW = 180
+HOLD_LIMIT = 200
+
+
+def dual_map_stream(script, order):
+    """Back-to-back packets of repeated tags, every beat offered at once."""
+    wiring = Wiring(script.generator, dual=True, order=order)
+    script.start(bank_image(wiring))
+    tags = [script.new_tag() for _ in range(STREAM_TAGS)]
+    script.note("%d packets back to back, %s order" % (STREAM_PACKETS, order))
+    script.cmds.append("stalls_clear")
+    first = len(script.beats)
+    for number in range(STREAM_PACKETS):
+        cte_len, slot_us = [(20, 1), (20, 1), (20, 1), (16, 1), (12, 1), (20, 2)][int(script.generator.integers(6))]
+        if number < 4:
+            cte_len, slot_us = 20, 1
+        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED, flags={"dual": 1},
+                    tag=tags[int(script.generator.integers(STREAM_TAGS))], cte_len=cte_len, slot_us=slot_us)
+    script.send()
+    script.cmds.append("wait_sent %d" % len(script.entries))
+    script.cmds.append("hold_check %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT))
+    script.wait_records()
+
+
+def noise_reference(script, wiring, paths, tag=None, **options):
+    """Draw a packet whose reference port sees no signal until its noise fails the coherence limit.
+
+    Noise alone reaches the limit over eight samples in about one draw in
+    ten, so draws are repeated, as the coherence error case of the release
+    1.0 tests does.
+    """
+    limit = script.engine.param["coherence_min"]
+    for attempt in range(20):
+        script.timestamp += 1500
+        beats, _ = synthesize(script.generator, wiring, paths, script.new_tag() if tag is None else tag,
+                              script.timestamp, snr_db=25.0, **options)
+        value, power = coherence_ratio(beats)
+        if value < limit * power:
+            if attempt:
+                script.notes.append("a noise reference took %d draws to fail the coherence limit" % (attempt + 1))
+            return beats
+    raise RuntimeError("no draw of a noise reference fails the coherence limit")
+
+
+def dual_pure_pol1(script):
+    scenario = control.scenario_module()
+    wiring = Wiring(script.generator, dual=True, order="random", ref_pol=0)
+    script.start(bank_image(wiring))
+    tag = script.new_tag()
+
+    # Reference on polarization 0: no signal reaches it
+    script.note("pure polarization 1, reference port on polarization 0")
+    for _ in range(4):
+        el, az = scenario.random_direction(script.generator, (10.0, 70.0))
+        beats = noise_reference(script, wiring, [Path(el, az, [0.0, 1.0])], tag=tag)
+        script.send_packet(beats, "ST_ERR_COHERE", {"dual": 1})
+    script.draw(wiring, one_path(script.generator, 0), "ST_OK", tag=tag, flags={"dual": 1, "restart": 1}, snr_db=25.0)
+    script.send()
+
+    # Same source, reference moved to a polarization 1 port
+    script.note("pure polarization 1, reference port on polarization 1")
+    moved = wiring.with_reference((int(script.generator.integers(N_ELEM)), 1))
+    script.commit_next(bank_image(moved))
+    for number in range(3):
+        el, az = scenario.random_direction(script.generator, (10.0, 70.0))
+        script.draw(moved, [Path(el, az, [0.0, 1.0])], "ST_OK", tag=tag,
+                    flags={"dual": 1, "restart": int(number == 0)}, snr_db=25.0)
+    script.send()
+    script.wait_records()
+
+
+def dual_orthogonal_ref(script):
+    scenario = control.scenario_module()
+    wiring = Wiring(script.generator, dual=True, order="alternate", ref_pol=1)
+    script.start(bank_image(wiring))
+    for _ in range(3):
+        tag = script.new_tag()
+        el, az = scenario.random_direction(script.generator, (10.0, 70.0))
+        phase = np.exp(2j * math.pi * script.generator.random())
+        beats = noise_reference(script, wiring, [Path(el, az, [phase, 0.0])], tag=tag)
+        script.send_packet(beats, "ST_ERR_COHERE", {"dual": 1})
+        script.draw(wiring, one_path(script.generator, 1), "ST_OK", tag=tag, flags={"dual": 1, "restart": 1},
+                    snr_db=25.0)
+    script.send()
+    script.wait_records()
+
+
+def dual_coherent_smooth(script):
+    scenario = control.scenario_module()
+    wiring = Wiring(script.generator, dual=True, order="random")
+    image = bank_image(wiring, sweeps=8, fov=30, smooth=True)
+    script.start(image)
+    for number in range(8):
+        base_el = float(script.generator.uniform(15.0, 50.0))
+        base_az = float(script.generator.uniform(0.0, 360.0))
+        first = random_jones(script.generator, wiring.ref_port[1], REF_SHARE_MIN)
+        second = poincare_turn(first, 90.0 if number % 2 == 0 else 180.0)
+        paths = [Path(base_el, base_az, first), Path(base_el + 12.0, (base_az + 40.0) % 360.0, second)]
+        script.draw(wiring, paths, SOLVED, flags={"dual": 1}, snr_db=20.0, cte_len=20)
+    script.send()
+    script.wait_records()
+
+    # Refuse a model that gives the same records with SMOOTH clear
+    plain = bytearray(image)
+    plain[P("IMG_SMOOTH_BIT") // 8] &= ~(1 << (P("IMG_SMOOTH_BIT") % 8))
+    script.smooth_check = bytes(plain)
+
+
+def smoothing_differs(script):
+    from . import top
+    engine = top.Engine()
+    engine.set_param(**{key: value for key, value in script.engine.param.items()})
+    engine.load(0, script.smooth_check)
+    engine.commit(0)
+    plain = []
+    for beats in packets_of(script):
+        plain.append(engine.packet(beats))
+    return any(got is not None and want is not None and got[3:7] != want[3:7]
+               for got, want in zip(plain, script.records))
+
+
+def packets_of(script):
+    packets, current = [], []
+    for tdata, tuser, tlast, _ in script.beats:
+        current.append((tdata, tuser, tlast))
+        if tlast:
+            packets.append(current)
+            current = []
+    return packets
+
+
+def dual_errors(script):
+    wiring = Wiring(script.generator, dual=True, order="random")
+    script.start(bank_image(wiring))
+
+    def good():
+        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), "ST_OK", flags={"dual": 1},
+                    snr_db=25.0)
+
+    # Port repeated in the first sweep and in the trailing partial sweep
+    for position, label in ((5, "first sweep"), (2 * SWEEP_DUAL + 6, "trailing partial sweep")):
+        script.note("port repeated in the %s" % label)
+        script.timestamp += 1500
+        beats, ports = synthesize(script.generator, wiring, one_path(script.generator, wiring.ref_port[1]),
+                                  script.new_tag(), script.timestamp, cte_len=20, slot_us=1)
+        start = 3 + N_REF
+        sweep_start = (position // SWEEP_DUAL) * SWEEP_DUAL
+        repeated = wiring.antenna[ports[sweep_start + 1]]
+        script.send_packet(with_antenna(beats, start + position, repeated), "ST_ERR_ANTENNA", {"dual": 1})
+        good()
+
+    # Dual packets too short for one sweep
+    for cte_len, slot_us in ((9, 1), (6, 1), (17, 2)):
+        script.note("dual packet of length %d with %d us slots, below one sweep" % (cte_len, slot_us))
+        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), "ST_ERR_LENGTH", flags={"dual": 1},
+                    cte_len=cte_len, slot_us=slot_us)
+        good()
+
+    # Reference beats on another mapped port
+    script.note("reference beats on a port other than the reference port")
+    script.timestamp += 1500
+    beats, _ = synthesize(script.generator, wiring, one_path(script.generator, wiring.ref_port[1]),
+                          script.new_tag(), script.timestamp)
+    other = [index for index in range(N_ANT) if index != wiring.ref_ant][int(script.generator.integers(N_ANT - 1))]
+    script.send_packet(with_antenna(beats, 3 + int(script.generator.integers(N_REF)), other), "ST_ERR_ANTENNA",
+                       {"dual": 1})
+    good()
+    script.send()
+
+    # A bank with one index unmapped, so one port is never reached
+    script.note("a dual bank with one antenna index unmapped")
+    missing = [index for index in range(N_ANT) if index != wiring.ref_ant][int(script.generator.integers(N_ANT - 1))]
+    script.commit_next(bank_image(wiring.without(missing)))
+    script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), "ST_ERR_ANTENNA", flags={"dual": 1})
+    script.send()
+    script.commit_next(bank_image(wiring))
+    good()
+    good()
+    script.send()
+    script.wait_records()
+
+
+# Release 1.0 image in a single bank
+
+RELEASE10_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases",
+                              "single_image_release10.hex")
+RELEASE10_SHAPES = [(20, 1), (20, 1), (12, 1), (16, 2), (20, 2), (8, 1), (6, 1), (14, 2), (20, 1), (10, 1),
+                    (18, 1), (20, 2)]
+
+
+def release10_script(name):
+    """Single-bank packets of release 1.0 shapes; those of one snapshot take the new trailing pairs."""
+    script = DualScript(name)
+    wiring = Wiring(script.generator, dual=False, order="element")
+    image = bank_image(wiring)
+    if len(image) != P("IMG_BYTES"):
+        raise RuntimeError("a release 1.0 image must be %d bytes" % P("IMG_BYTES"))
+    script.start(image)
+    tags = [script.new_tag() for _ in range(4)]
+    scenario = control.scenario_module()
+    for number, (cte_len, slot_us) in enumerate(RELEASE10_SHAPES):
+        el, az = scenario.random_direction(script.generator, (0.0, 80.0))
+        script.draw(wiring, [Path(el, az, [1.0, 0.0])], SOLVED, tag=tags[number % len(tags)],
+                    flags={"dual": 0}, cte_len=cte_len, slot_us=slot_us)
+    script.send()
+    script.wait_records()
+    return script
+
+
+def release10_whole_sweeps(script):
+    """Packet numbers with two snapshots or more, whose records release 1.1 keeps."""
+    scenario = control.scenario_module()
+    return [number for number, (cte_len, slot_us) in enumerate(RELEASE10_SHAPES)
+            if scenario.switched_count(cte_len, slot_us) >= 2 * SWEEP_SINGLE]
+
+
+def read_release10(seed):
+    if not os.path.exists(RELEASE10_FILE):
+        raise RuntimeError("missing %s" % RELEASE10_FILE)
+    records = {}
+    with open(RELEASE10_FILE) as handle:
+        for line in handle:
+            items = line.split("#", 1)[0].split()
+            if not items:
+                continue
+            if items[0] != seed:
+                continue
+            records[int(items[1])] = [int(word, 16) for word in items[2:]]
+    if not records:
+        raise RuntimeError("%s holds no release 1.0 records for seed %s" % (RELEASE10_FILE, seed))
+    return records
+
+
+def check_release10(script, seed):
+    """Records of packets of two snapshots or more equal release 1.0's, apart from the new REF_OUTSIDE flag."""
+    golden = read_release10(seed)
+    numbers = release10_whole_sweeps(script)
+    for number in numbers:
+        if number not in golden:
+            raise RuntimeError("no release 1.0 record of packet %d" % number)
+        got = list(script.records[number])
+        got[0] &= ~REF_OUTSIDE_BIT
+        if got != golden[number]:
+            for beat, (new, old) in enumerate(zip(got, golden[number])):
+                if new != old:
+                    print("%s: packet %d beat %d is %016x, release 1.0 %016x" % (script.name, number, beat, new,
+                                                                                 old))
+            raise RuntimeError("packet %d of two snapshots or more differs from release 1.0" % number)
+    changed = [number for number in range(len(RELEASE10_SHAPES)) if number not in numbers
+               and number in golden and script.records[number] != golden[number]]
+    print("%s: %d records of two snapshots or more equal release 1.0; %d of the %d one-snapshot records changed"
+          % (script.name, len(numbers), len(changed), len(RELEASE10_SHAPES) - len(numbers)), flush=True)
+
+
+def release10_lines(seed, out_dir):
+    """Lines of the release 1.0 record file for one seed: seed, packet number and eight record words."""
+    script = release10_script("single_image_release10_" + seed)
+    script.files(out_dir)
+    return ["%s %d %s" % (seed, number, " ".join("%016x" % word for word in record))
+            for number, record in enumerate(script.records)]
+
+
+# Commits between single and dual banks under traffic
+
+class ModeBank(BankConfig):
+    """A single or dual bank of the replayed commit case."""
+
+    def __init__(self, name, index, dual, smooth=False):
+        generator = rng("top_dual_bank", name, index)
+        order = ["blocks", "alternate", "random"][int(generator.integers(3))] if dual else "element"
+        self.wiring = Wiring(generator, dual=dual, order=order, stray_pol=not dual)
+        self.sweeps = int(generator.integers(4, 9))
+        self.fov = int(generator.integers(1, 31))
+        self.pitch = 1.0 if smooth else float(generator.choice([1.0, 0.96, 1.04]))
+        self.smooth = bool(smooth)
+        self.dual = bool(dual)
+        self.image = bank_image(self.wiring, self.sweeps, self.fov, self.smooth, self.pitch)
+
+    def describe(self):
+        return "sweeps %d, fov %d, pitch %.2f, ref antenna %d, smooth %d, dual %d, order %s" % (
+            self.sweeps, self.fov, self.pitch, self.wiring.ref_ant, self.smooth, self.dual, self.wiring.order_kind)
+
+
+class ModePlan(Plan):
+    def place(self, bank):
+        address = IMAGE_BASE + IMAGE_STRIDE * self.images
+        self.images += 1
+        for offset in range(0, len(bank.image), BEAT_BYTES):
+            self.mem[address + offset] = int.from_bytes(bank.image[offset:offset + BEAT_BYTES], "little")
+        return address
+
+    def mode_packet(self, bank, tag):
+        cte_len, slot_us = [(12, 1), (16, 1), (20, 1), (20, 1), (20, 2)][int(self.generator.integers(5))]
+        paths = one_path(self.generator, bank.wiring.ref_port[1] if bank.dual else 0)
+        beats, _ = synthesize(self.generator, bank.wiring, paths, tag, self.timestamp, cte_len=cte_len,
+                              slot_us=slot_us, snr_db=float(self.generator.uniform(12, 30)))
+        self.timestamp += 1500
+        self.packet(beats)
+
+
+def epoch_commits_dual(plan, commits=50):
+    kinds = ["ready_after_tlast", "ready_mid_packet", "during_load", "load_mid_packet"]
+    tags = tag_pool(plan.generator, 8)
+    plan.setup()
+    bank = ModeBank(plan.name, 1, dual=False)
+    plan.first_bank(bank)
+    plan.note(" epoch 1: " + bank.describe())
+    plan.enable()
+    for epoch in range(2, commits + 1):
+        # Release this epoch's batch
+        for _ in range(int(plan.generator.integers(2, 5))):
+            plan.mode_packet(bank, tags[int(plan.generator.integers(len(tags)))])
+        plan.send()
+        last = plan.packets
+
+        # Commit a bank of the other mode at a moment of the drawn kind
+        index = 1 - plan.active
+        dual = epoch % 2 == 0
+        bank = ModeBank(plan.name, epoch, dual=dual, smooth=epoch % 6 == 0)
+        kind = kinds[int(plan.generator.integers(len(kinds)))]
+        plan.note(" epoch %d by %s: %s" % (epoch, kind, bank.describe()))
+        plan.wait_free(index)
+        if kind == "ready_after_tlast":
+            address = plan.start_load(index, bank)
+            plan.wait_ready(index)
+            plan.wait_sent(last)
+            plan.wait(int(plan.generator.integers(0, 6000)))
+            plan.commit(index, address, bank)
+        elif kind == "ready_mid_packet":
+            address = plan.start_load(index, bank)
+            plan.wait_ready(index)
+            plan.wait_sent(last - 1)
+            plan.wait(int(plan.generator.integers(0, 80)))
+            plan.commit(index, address, bank)
+        elif kind == "during_load":
+            plan.wait_sent(last)
+            plan.wait(int(plan.generator.integers(0, 6000)))
+            address = plan.start_load(index, bank)
+            plan.wait(int(plan.generator.integers(0, 300)))
+            plan.commit(index, address, bank)
+            plan.wait_epoch()
+        else:
+            plan.wait_sent(last - 1)
+            address = plan.start_load(index, bank)
+            plan.wait(int(plan.generator.integers(0, 80)))
+            plan.commit(index, address, bank)
+            plan.wait_epoch()
+
+    # Send the last epoch's traffic
+    for _ in range(3):
+        plan.mode_packet(bank, tags[int(plan.generator.integers(len(tags)))])
+    plan.send()
+
+
+# Working bands of the drift specification
+
+def working_bands():
+    """{(dual, slot_us): [(first p0, last p0), ...]} as the drift specification publishes them."""
+    raise RuntimeError("the working bands of the reference position are not yet published by the drift "
+                       "specification, so dual_band_edges cannot be generated")
+
+
+def dual_band_edges(script):
+    bands = working_bands()
+    wirings = {dual: Wiring(script.generator, dual=dual, order="random" if dual else "element") for dual in (0, 1)}
+    first = True
+    for dual in (1, 0):
+        wiring = wirings[dual]
+        image = bank_image(wiring)
+        if first:
+            script.start(image)
+            first = False
+        else:
+            script.send()
+            script.commit_next(image)
+        for slot_us in (1, 2):
+            cte_len = 20
+            for low, high in bands[(dual, slot_us)]:
+                for p0, outside in ((low, 0), (low - 1, 1), (high, 0), (high + 1, 1)):
+                    if p0 < 0 or p0 >= wiring.sweep:
+                        continue
+                    if any(a <= p0 <= b for a, b in bands[(dual, slot_us)]):
+                        outside = 0
+                    script.note("%s bank, %d us slots, reference at position %d" % (
+                        "dual" if dual else "single", slot_us, p0))
+                    scenario = control.scenario_module()
+                    n_sw = scenario.switched_count(cte_len, slot_us)
+                    ports = placed_ports(script.generator, wiring, n_sw, p0)
+                    script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED,
+                                flags={"dual": dual, "ref_outside": outside}, cte_len=cte_len, slot_us=slot_us,
+                                snr_db=28.0, ports=ports)
+    script.send()
+    script.wait_records()
+
+
+def placed_ports(generator, wiring, n_sw, p0):
+    """A port order, one permutation repeated every sweep, with the reference port at position p0."""
+    ports = [(elem, pol) for pol in range(2 if wiring.dual else 1) for elem in range(N_ELEM)]
+    order = [ports[int(k)] for k in generator.permutation(len(ports))]
+    order.remove(wiring.ref_port)
+    order.insert(p0, wiring.ref_port)
+    return (order * (n_sw // len(order) + 1))[:n_sw]
+
+
+def write(case, out_dir, seed):
+    name = case + "_" + str(seed)
+    if case == "epoch_commits_dual":
+        plan = ModePlan(name)
+        epoch_commits_dual(plan)
+        plan.files(out_dir, mem_ready=60, stream_ready=90)
+        return
+    if case == "single_image_release10":
+        script = release10_script(name)
+        script.files(out_dir)
+        check_release10(script, str(seed))
+        return
+    script = DualScript(name)
+    script.max_latency = 14000
+    if case == "dual_single_packet":
+        dual_single_packet(script)
+    elif case.startswith("dual_map_"):
+        dual_map_stream(script, case[len("dual_map_"):])
+    elif case == "dual_pure_pol1":
+        dual_pure_pol1(script)
+    elif case == "dual_orthogonal_ref":
+        dual_orthogonal_ref(script)
+    elif case == "dual_coherent_smooth":
+        dual_coherent_smooth(script)
+    elif case == "dual_band_edges":
+        dual_band_edges(script)
+    elif case == "dual_errors":
+        dual_errors(script)
+    else:
+        raise KeyError(case)
+    script.files(out_dir, mem_ready=90 if case.startswith("dual_map_") else 80)
+    if case == "dual_coherent_smooth" and not smoothing_differs(script):
+        raise RuntimeError("the model gives the same peaks with SMOOTH clear, so it has no dual smoothing mode "
+                           "to check against")
