@@ -63,8 +63,9 @@ class Wiring:
     A port is (element, polarization). A single bank has 16 ports of
     polarization 0 behind 16 of the indices. ``order`` is "blocks" (one feed
     after the other), "alternate" (the two feeds of an element in turn),
-    "random" (a new permutation every sweep) or "element" (the release 1.0
-    order, one permutation a packet).
+    "random" (one permutation of the 32 ports), "shuffled" (a new permutation
+    every sweep) or "element" (the release 1.0 order, one permutation of the
+    elements a packet).
     """
 
     def __init__(self, generator, dual, order="random", ref_pol=None, stray_pol=False):
@@ -92,6 +93,9 @@ class Wiring:
             self.fixed = [(elem, 0) for elem in element_order] + [(elem, 1) for elem in second_order]
         elif order == "alternate":
             self.fixed = [(elem, pol) for elem in element_order for pol in range(2)]
+        elif order == "random":
+            everything = [(elem, pol) for pol in range(2) for elem in range(N_ELEM)]
+            self.fixed = [everything[int(k)] for k in generator.permutation(SWEEP_DUAL)]
         else:
             self.fixed = None
         if ref_pol is None:
@@ -180,9 +184,10 @@ def bank_image(wiring, sweeps=8, fov=30, smooth=False, pitch=1.0):
 
     # Switching map
     for index, port in enumerate(wiring.entries):
-        byte = wiring.stray[index] << P("IMG_MAP_POL_BIT")
+        pol = wiring.stray[index] if port is None or not wiring.dual else port[1]
+        byte = pol << P("IMG_MAP_POL_BIT")
         if port is not None:
-            byte = (1 << 7) | (port[1] << P("IMG_MAP_POL_BIT")) | port[0]
+            byte |= (1 << 7) | port[0]
         image[P("IMG_MAP_OFS") + index] = byte
 
     # Calibration of each feed
@@ -551,7 +556,7 @@ def packets_of(script):
 
 
 def dual_errors(script):
-    wiring = Wiring(script.generator, dual=True, order="random")
+    wiring = Wiring(script.generator, dual=True, order="shuffled")
     script.start(bank_image(wiring))
 
     def good():
@@ -688,7 +693,7 @@ class ModeBank(BankConfig):
 
     def __init__(self, name, index, dual, smooth=False):
         generator = rng("top_dual_bank", name, index)
-        order = ["blocks", "alternate", "random"][int(generator.integers(3))] if dual else "element"
+        order = ["blocks", "alternate", "random", "shuffled"][int(generator.integers(4))] if dual else "element"
         self.wiring = Wiring(generator, dual=dual, order=order, stray_pol=not dual)
         self.sweeps = int(generator.integers(4, 9))
         self.fov = int(generator.integers(1, 31))
