@@ -218,10 +218,10 @@ def random_jones(generator, ref_pol=None, share_min=0.0):
 
 
 def poincare_turn(jones, degrees):
-    """A Jones vector ``degrees`` away on the Poincare sphere, in the plane through H and +45."""
+    """A Jones vector ``degrees`` away on the Poincare sphere, so that the two correlate by cos(degrees / 2)."""
     half = math.radians(degrees) / 2.0
-    rotation = np.array([[math.cos(half), -math.sin(half)], [math.sin(half), math.cos(half)]])
-    return rotation @ jones
+    orthogonal = np.array([-np.conj(jones[1]), np.conj(jones[0])])
+    return math.cos(half) * np.asarray(jones) + math.sin(half) * orthogonal
 
 
 class Path:
@@ -312,6 +312,7 @@ class DualScript(Script):
         self.timestamp = 3000
         self.intent = []
         self.notes = []
+        self.check_counters = False
 
     def new_tag(self):
         tag = self.tags[self.next_tag % len(self.tags)]
@@ -376,6 +377,9 @@ class DualScript(Script):
 
     def files(self, out_dir, **options):
         super().files(out_dir, **options)
+        if self.check_counters:
+            with open(os.path.join(out_dir, "expect.txt"), "a") as handle:
+                handle.write("check_counters 1\n")
         check_intent(self)
 
 
@@ -437,11 +441,9 @@ def dual_map_stream(script, order):
     script.cmds.append("stalls_clear")
     first = len(script.beats)
     for number in range(STREAM_PACKETS):
-        cte_len, slot_us = [(20, 1), (20, 1), (20, 1), (16, 1), (12, 1), (20, 2)][int(script.generator.integers(6))]
-        if number < 4:
-            cte_len, slot_us = 20, 1
+        cte_len = 20 if number < 4 else int(script.generator.integers(10, 21))
         script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED, flags={"dual": 1},
-                    tag=tags[int(script.generator.integers(STREAM_TAGS))], cte_len=cte_len, slot_us=slot_us)
+                    tag=tags[int(script.generator.integers(STREAM_TAGS))], cte_len=cte_len, slot_us=1)
     script.send()
     script.cmds.append("wait_sent %d" % len(script.entries))
     script.cmds.append("hold_check %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT))
@@ -456,10 +458,11 @@ def noise_reference(script, wiring, paths, tag=None, **options):
     1.0 tests does.
     """
     limit = script.engine.param["coherence_min"]
+    options.setdefault("snr_db", 25.0)
     for attempt in range(20):
         script.timestamp += 1500
         beats, _ = synthesize(script.generator, wiring, paths, script.new_tag() if tag is None else tag,
-                              script.timestamp, snr_db=25.0, **options)
+                              script.timestamp, **options)
         value, power = coherence_ratio(beats)
         if value < limit * power:
             if attempt:
@@ -483,30 +486,38 @@ def dual_pure_pol1(script):
     script.draw(wiring, one_path(script.generator, 0), "ST_OK", tag=tag, flags={"dual": 1, "restart": 1}, snr_db=25.0)
     script.send()
 
-    # Same source, reference moved to a polarization 1 port
+    # Same source, reference moved to a polarization 1 port, so the polarization 0 snapshots carry noise only
     script.note("pure polarization 1, reference port on polarization 1")
     moved = wiring.with_reference((int(script.generator.integers(N_ELEM)), 1))
     script.commit_next(bank_image(moved))
-    for number in range(3):
+    for number in range(6):
         el, az = scenario.random_direction(script.generator, (10.0, 70.0))
-        script.draw(moved, [Path(el, az, [0.0, 1.0])], "ST_OK", tag=tag,
-                    flags={"dual": 1, "restart": int(number == 0)}, snr_db=25.0)
+        script.draw(moved, [Path(el, az, [0.0, 1.0])], SOLVED, tag=tag,
+                    flags={"dual": 1, "restart": int(number == 0)}, snr_db=float(script.generator.uniform(10, 30)))
     script.send()
     script.wait_records()
 
 
 def dual_orthogonal_ref(script):
+    """Each tag solves, then sends a packet orthogonal to the reference port, then one between the feeds.
+
+    The orthogonal packet leaves the context untouched, so the tag's next
+    packet merges as if it had not come, and a fresh tag's restarts.
+    """
     scenario = control.scenario_module()
-    wiring = Wiring(script.generator, dual=True, order="alternate", ref_pol=1)
+    wiring = Wiring(script.generator, dual=True, order="alternate", ref_pol=0)
     script.start(bank_image(wiring))
-    for _ in range(3):
+    for number in range(4):
         tag = script.new_tag()
         el, az = scenario.random_direction(script.generator, (10.0, 70.0))
-        phase = np.exp(2j * math.pi * script.generator.random())
-        beats = noise_reference(script, wiring, [Path(el, az, [phase, 0.0])], tag=tag)
+        if number % 2:
+            script.draw(wiring, [Path(el, az, [1.0, 0.0])], "ST_OK", tag=tag, flags={"dual": 1, "restart": 1},
+                        snr_db=30.0)
+        beats = noise_reference(script, wiring, [Path(el, az, [0.0, 1.0])], tag=tag, snr_db=30.0)
         script.send_packet(beats, "ST_ERR_COHERE", {"dual": 1})
-        script.draw(wiring, one_path(script.generator, 1), "ST_OK", tag=tag, flags={"dual": 1, "restart": 1},
-                    snr_db=25.0)
+        between = np.array([1.0, np.exp(2j * math.pi * script.generator.random())]) / math.sqrt(2.0)
+        script.draw(wiring, [Path(el, az, between)], "ST_OK", tag=tag,
+                    flags={"dual": 1, "restart": int(number % 2 == 0)}, snr_db=30.0)
     script.send()
     script.wait_records()
 
@@ -520,7 +531,7 @@ def dual_coherent_smooth(script):
         base_el = float(script.generator.uniform(15.0, 50.0))
         base_az = float(script.generator.uniform(0.0, 360.0))
         first = random_jones(script.generator, wiring.ref_port[1], REF_SHARE_MIN)
-        second = poincare_turn(first, 90.0 if number % 2 == 0 else 180.0)
+        second = poincare_turn(first, 90.0 if number % 2 == 0 else 0.0)
         paths = [Path(base_el, base_az, first), Path(base_el + 12.0, (base_az + 40.0) % 360.0, second)]
         script.draw(wiring, paths, SOLVED, flags={"dual": 1}, snr_db=20.0, cte_len=20)
     script.send()
@@ -556,52 +567,77 @@ def packets_of(script):
 
 
 def dual_errors(script):
+    """Every dual packet fault, each followed by a good packet of its tag."""
     wiring = Wiring(script.generator, dual=True, order="shuffled")
     script.start(bank_image(wiring))
+    script.check_counters = True
 
-    def good():
-        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), "ST_OK", flags={"dual": 1},
-                    snr_db=25.0)
+    def path():
+        return one_path(script.generator, wiring.ref_port[1])
 
-    # Port repeated in the first sweep and in the trailing partial sweep
-    for position, label in ((5, "first sweep"), (2 * SWEEP_DUAL + 6, "trailing partial sweep")):
-        script.note("port repeated in the %s" % label)
+    def faulty(status, change, tag, **options):
         script.timestamp += 1500
-        beats, ports = synthesize(script.generator, wiring, one_path(script.generator, wiring.ref_port[1]),
-                                  script.new_tag(), script.timestamp, cte_len=20, slot_us=1)
-        start = 3 + N_REF
-        sweep_start = (position // SWEEP_DUAL) * SWEEP_DUAL
-        repeated = wiring.antenna[ports[sweep_start + 1]]
-        script.send_packet(with_antenna(beats, start + position, repeated), "ST_ERR_ANTENNA", {"dual": 1})
-        good()
+        options.setdefault("snr_db", 25.0)
+        beats, ports = synthesize(script.generator, wiring, path(), tag, script.timestamp, **options)
+        script.send_packet(change(beats, ports), status, {"dual": 1})
+
+    def good(tag):
+        script.draw(wiring, path(), "ST_OK", tag=tag, flags={"dual": 1}, snr_db=25.0)
+
+    # Port repeated in a whole sweep and in the trailing partial sweep
+    for position, cte_len, label in ((5, 20, "first sweep"), (SWEEP_DUAL + 31, 20, "second sweep"),
+                                     (2 * SWEEP_DUAL + 6, 20, "trailing sweep at W = 2"),
+                                     (SWEEP_DUAL + 3, 12, "trailing sweep at W = 1")):
+        script.note("port repeated in the %s" % label)
+        tag = script.new_tag()
+        start = (position // SWEEP_DUAL) * SWEEP_DUAL
+
+        def repeat(beats, ports, position=position, start=start):
+            return with_antenna(beats, 3 + N_REF + position, wiring.antenna[ports[start + 1]])
+        faulty("ST_ERR_ANTENNA", repeat, tag, cte_len=cte_len)
+        good(tag)
 
     # Dual packets too short for one sweep
-    for cte_len, slot_us in ((9, 1), (6, 1), (17, 2)):
+    for cte_len, slot_us in ((9, 1), (17, 2), (6, 1)):
         script.note("dual packet of length %d with %d us slots, below one sweep" % (cte_len, slot_us))
-        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), "ST_ERR_LENGTH", flags={"dual": 1},
-                    cte_len=cte_len, slot_us=slot_us)
-        good()
+        tag = script.new_tag()
+        faulty("ST_ERR_LENGTH", lambda beats, ports: beats, tag, cte_len=cte_len, slot_us=slot_us)
+        good(tag)
 
-    # Reference beats on another mapped port
-    script.note("reference beats on a port other than the reference port")
-    script.timestamp += 1500
-    beats, _ = synthesize(script.generator, wiring, one_path(script.generator, wiring.ref_port[1]),
-                          script.new_tag(), script.timestamp)
-    other = [index for index in range(N_ANT) if index != wiring.ref_ant][int(script.generator.integers(N_ANT - 1))]
-    script.send_packet(with_antenna(beats, 3 + int(script.generator.integers(N_REF)), other), "ST_ERR_ANTENNA",
-                       {"dual": 1})
-    good()
+    # Reference beat on the other feed of the reference element
+    script.note("a reference beat on the other feed of the reference element")
+    tag = script.new_tag()
+    other_feed = wiring.antenna[(wiring.ref_port[0], 1 - wiring.ref_port[1])]
+    position = 3 + int(script.generator.integers(N_REF))
+    faulty("ST_ERR_ANTENNA", lambda beats, ports: with_antenna(beats, position, other_feed), tag)
+    good(tag)
+
+    # Saturated trailing beat: drift reads the trailing beats only at W = 1
+    for cte_len, status in ((12, "ST_ERR_SAT"), (20, SOLVED)):
+        script.note("saturated trailing beat, length %d" % cte_len)
+        tag = script.new_tag()
+        n_sw = control.scenario_module().switched_count(cte_len, 1)
+        position = 3 + N_REF + n_sw - 2
+
+        def saturate(beats, ports, position=position):
+            out = list(beats)
+            tdata, tuser, tlast = out[position]
+            out[position] = ((tdata & 0xFFFF0000) | 0x7FFF, tuser, tlast)
+            return out
+        faulty(status, saturate, tag, cte_len=cte_len)
+        good(tag)
     script.send()
 
     # A bank with one index unmapped, so one port is never reached
     script.note("a dual bank with one antenna index unmapped")
     missing = [index for index in range(N_ANT) if index != wiring.ref_ant][int(script.generator.integers(N_ANT - 1))]
     script.commit_next(bank_image(wiring.without(missing)))
-    script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), "ST_ERR_ANTENNA", flags={"dual": 1})
+    tag = script.new_tag()
+    faulty("ST_ERR_ANTENNA", lambda beats, ports: beats, tag)
     script.send()
     script.commit_next(bank_image(wiring))
-    good()
-    good()
+    good(tag)
+    good(tag)
     script.send()
     script.wait_records()
 
@@ -845,7 +881,7 @@ def write(case, out_dir, seed):
     if case == "dual_single_packet":
         dual_single_packet(script)
     elif case.startswith("dual_map_"):
-        dual_map_stream(script, case[len("dual_map_"):])
+        dual_map_stream(script, {"blocks": "blocks", "alternate": "alternate", "random": "shuffled"}[case[9:]])
     elif case == "dual_pure_pol1":
         dual_pure_pol1(script)
     elif case == "dual_orthogonal_ref":
