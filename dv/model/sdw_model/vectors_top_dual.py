@@ -49,6 +49,7 @@ IMAGE_STRIDE = 0x4000
 TONE_STEP = 0.25
 AMPLITUDE = 8000.0
 SOLVED = ("ST_OK", "ST_NO_SOURCE")
+NO_ESTIMATE = [code for name, code in ST.items() if 0x10 <= code <= 0x13] + [ST["ST_ERR_SAT"], ST["ST_ERR_POWER"]]
 
 # A reference port must see a quarter of the source power for the accuracy target,
 # and the stream cases keep to that population
@@ -399,6 +400,9 @@ def check_intent(script):
             if name in flags and bool(record[0] & bit) != bool(flags[name]):
                 raise RuntimeError("%s packet %d: the model record has %s %d, the case needs %d" % (
                     script.name, number, name.upper(), bool(record[0] & bit), flags[name]))
+        if (got in NO_ESTIMATE or got == ST["ST_ABORTED"]) and record[0] & REF_OUTSIDE_BIT:
+            raise RuntimeError("%s packet %d: the model sets REF_OUTSIDE in a record that drift did not estimate"
+                               % (script.name, number))
         key = NAMES.get(got, hex(got))
         tally[key] = tally.get(key, 0) + 1
     dual = sum(1 for record in script.records if record[0] & DUAL_BIT)
