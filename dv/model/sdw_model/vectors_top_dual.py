@@ -664,9 +664,11 @@ def release10_script(name):
     script.start(image)
     tags = [script.new_tag() for _ in range(4)]
     scenario = control.scenario_module()
+    # Keep one-snapshot packets on a tag of their own, because their records change and so would a merge
     for number, (cte_len, slot_us) in enumerate(RELEASE10_SHAPES):
         el, az = scenario.random_direction(script.generator, (0.0, 80.0))
-        script.draw(wiring, [Path(el, az, [1.0, 0.0])], SOLVED, tag=tags[number % len(tags)],
+        whole = scenario.switched_count(cte_len, slot_us) >= 2 * SWEEP_SINGLE
+        script.draw(wiring, [Path(el, az, [1.0, 0.0])], SOLVED, tag=tags[number % 3] if whole else tags[3],
                     flags={"dual": 0}, cte_len=cte_len, slot_us=slot_us)
     script.send()
     script.wait_records()
@@ -821,40 +823,44 @@ def epoch_commits_dual(plan, commits=50):
 # Working bands of the drift specification
 
 def working_bands():
-    """{(dual, slot_us): [(first p0, last p0), ...]} as the drift specification publishes them."""
-    raise RuntimeError("the working bands of the reference position are not yet published by the drift "
-                       "specification, so dual_band_edges cannot be generated")
+    """{(dual, slot_us): [(first p0, last p0), ...]}, the working bands of the drift unit specification.
+
+    The table is copied here rather than read from the drift model, so that
+    the model's REF_OUTSIDE is checked against the specification.
+    """
+    return {(0, 1): [(0, 11)], (0, 2): [(1, 5), (8, 11)], (1, 1): [(2, 11), (16, 24)], (1, 2): []}
 
 
 def dual_band_edges(script):
+    """The reference port at the first and last position of every band and one position outside it.
+
+    A mode and slot length without a band gets its first and last positions,
+    both outside.
+    """
+    scenario = control.scenario_module()
     bands = working_bands()
-    wirings = {dual: Wiring(script.generator, dual=dual, order="random" if dual else "element") for dual in (0, 1)}
-    first = True
-    for dual in (1, 0):
-        wiring = wirings[dual]
-        image = bank_image(wiring)
-        if first:
-            script.start(image)
-            first = False
+    for number, dual in enumerate((1, 0)):
+        wiring = Wiring(script.generator, dual=dual, order="random" if dual else "element")
+        if number == 0:
+            script.start(bank_image(wiring))
         else:
             script.send()
-            script.commit_next(image)
+            script.commit_next(bank_image(wiring))
         for slot_us in (1, 2):
-            cte_len = 20
+            places = []
             for low, high in bands[(dual, slot_us)]:
-                for p0, outside in ((low, 0), (low - 1, 1), (high, 0), (high + 1, 1)):
-                    if p0 < 0 or p0 >= wiring.sweep:
-                        continue
-                    if any(a <= p0 <= b for a, b in bands[(dual, slot_us)]):
-                        outside = 0
-                    script.note("%s bank, %d us slots, reference at position %d" % (
-                        "dual" if dual else "single", slot_us, p0))
-                    scenario = control.scenario_module()
-                    n_sw = scenario.switched_count(cte_len, slot_us)
-                    ports = placed_ports(script.generator, wiring, n_sw, p0)
-                    script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED,
-                                flags={"dual": dual, "ref_outside": outside}, cte_len=cte_len, slot_us=slot_us,
-                                snr_db=28.0, ports=ports)
+                places += [low, low - 1, high, high + 1]
+            if not bands[(dual, slot_us)]:
+                places = [0, wiring.sweep - 1]
+            for p0 in sorted({place for place in places if 0 <= place < wiring.sweep}):
+                outside = int(not any(low <= p0 <= high for low, high in bands[(dual, slot_us)]))
+                script.note("%s bank, %d us slots, reference port at position %d, %s the bands" % (
+                    "dual" if dual else "single", slot_us, p0, "outside" if outside else "inside"))
+                ports = placed_ports(script.generator, wiring, scenario.switched_count(20, slot_us), p0)
+                paths = one_path(script.generator, wiring.ref_port[1]) if dual else [
+                    Path(*scenario.random_direction(script.generator, (0.0, 80.0)), [1.0, 0.0])]
+                script.draw(wiring, paths, SOLVED, flags={"dual": dual, "ref_outside": outside}, cte_len=20,
+                            slot_us=slot_us, snr_db=28.0, ports=ports)
     script.send()
     script.wait_records()
 
