@@ -357,17 +357,17 @@ class DualScript(Script):
         self.load_commit_image(0, image)
         self.enable()
 
-    def send_packet(self, beats, status, flags=None):
+    def send_packet(self, beats, status, flags=None, gap=0):
         """Queue a packet whose record must carry ``status`` (a name or a tuple of names)."""
         self.intent.append((status, flags or {}))
-        self.packet(beats)
+        self.packet(beats, gap)
 
-    def draw(self, wiring, paths, status, tag=None, flags=None, **options):
+    def draw(self, wiring, paths, status, tag=None, flags=None, gap=0, **options):
         self.timestamp += 1500
         options.setdefault("snr_db", float(self.generator.uniform(15, 30)))
         beats, ports = synthesize(self.generator, wiring, paths, self.new_tag() if tag is None else tag,
                                   self.timestamp, **options)
-        self.send_packet(beats, status, flags)
+        self.send_packet(beats, status, flags, gap)
         return beats, ports
 
     def send(self):
@@ -430,27 +430,50 @@ def dual_single_packet(script):
     script.wait_records()
 
 
-STREAM_PACKETS = 14
+BURST_PACKETS = 4
+STREAM_PACKETS = 12
 STREAM_TAGS = 5
+STREAM_GAP = 3000
 HOLD_WINDOW = 180
 HOLD_LIMIT = 200
 
 
 def dual_map_stream(script, order):
-    """Back-to-back packets of repeated tags, every beat offered at once."""
+    """Four packets back to back from idle, then a steady stream of repeated tags.
+
+    The burst fills the job table without overfilling it, so every refused
+    beat must lie in the drift hold. The stream leaves 3,000 cycles after
+    each packet, more than a solve takes, so no beat may be refused at all.
+    """
     wiring = Wiring(script.generator, dual=True, order=order)
     script.start(bank_image(wiring))
     tags = [script.new_tag() for _ in range(STREAM_TAGS)]
-    script.note("%d packets back to back, %s order" % (STREAM_PACKETS, order))
+
+    def tag():
+        return tags[int(script.generator.integers(STREAM_TAGS))]
+
+    # Burst from idle
+    script.note("%d packets back to back, %s order" % (BURST_PACKETS, order))
     script.cmds.append("stalls_clear")
     first = len(script.beats)
-    for number in range(STREAM_PACKETS):
-        cte_len = 20 if number < 4 else int(script.generator.integers(10, 21))
-        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED, flags={"dual": 1},
-                    tag=tags[int(script.generator.integers(STREAM_TAGS))], cte_len=cte_len, slot_us=1)
+    for _ in range(BURST_PACKETS):
+        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED, flags={"dual": 1}, tag=tag(),
+                    cte_len=20, slot_us=1)
     script.send()
     script.cmds.append("wait_sent %d" % len(script.entries))
     script.cmds.append("hold_check %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT))
+    script.wait_records()
+
+    # Steady stream
+    script.note("%d packets %d cycles apart, lengths 10 to 20, %s order" % (STREAM_PACKETS, STREAM_GAP, order))
+    script.cmds.append("stalls_clear")
+    first = len(script.beats)
+    for _ in range(STREAM_PACKETS):
+        script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED, flags={"dual": 1}, tag=tag(),
+                    cte_len=int(script.generator.integers(10, 21)), slot_us=1, gap=STREAM_GAP)
+    script.send()
+    script.cmds.append("wait_sent %d" % len(script.entries))
+    script.cmds.append("stalls_check %d" % (len(script.beats) - first))
     script.wait_records()
 
 
