@@ -773,6 +773,28 @@ class ModeBank(BankConfig):
 
 
 class ModePlan(Plan):
+    """The replayed plan with images 16 KB apart, the latency of every record and the beats of every load checked."""
+
+    def setup(self, param=None):
+        super().setup(param)
+        self.segments[-1]["ring_log2"] = self.ring_log2
+
+    def start_load(self, index, bank):
+        self.cmds.append("read_beats_clear")
+        self.loading = image_beats(bank.image)
+        return super().start_load(index, bank)
+
+    def check_load(self):
+        self.cmds.append("read_beats_check %d" % self.loading)
+
+    def wait_ready(self, index):
+        super().wait_ready(index)
+        self.check_load()
+
+    def wait_epoch(self):
+        super().wait_epoch()
+        self.check_load()
+
     def place(self, bank):
         address = IMAGE_BASE + IMAGE_STRIDE * self.images
         self.images += 1
