@@ -7,22 +7,22 @@ import numpy as np
 
 from . import control, pack, rng
 from .vectors_top import IMAGE_BASE, REG, Script
-from .vectors_top_epochs import BankConfig, Plan, tag_pool
+from .vectors_top_epochs import Plan, tag_pool
 from .vectors_top_status import coherence_ratio
 
 CASES = {
     "dual_single_packet": "one 160 us dual packet with 1 us slots through a dual bank, DUAL set in the record",
-    "dual_map_blocks": "a steady stream of repeated tags in a dual bank whose sweep takes one feed after the other",
-    "dual_map_alternate": "a steady stream of repeated tags in a dual bank whose sweep alternates the two feeds",
-    "dual_map_random": "a steady stream of repeated tags in a dual bank with a fresh random port order each sweep",
-    "dual_pure_pol1": "a source of pure polarization 1 against a polarization 0 reference port, then against "
-                      "a polarization 1 reference port",
-    "dual_coherent_smooth": "two coherent paths of different polarizations in a dual smoothing bank",
+    "dual_map_blocks": "a four-packet burst and a steady stream of repeated tags, one feed after the other",
+    "dual_map_alternate": "a four-packet burst and a steady stream of repeated tags, the two feeds in turn",
+    "dual_map_random": "a four-packet burst and a steady stream of repeated tags, a new port order every sweep",
+    "dual_pure_pol1": "pure polarization 1 against a polarization 0 reference port, then a polarization 1 one",
+    "dual_coherent_smooth": "two coherent paths 90 and 0 degrees apart in polarization in a dual smoothing bank",
     "epoch_commits_dual": "50 commits alternating single and dual banks at random moments under tag traffic",
-    "dual_orthogonal_ref": "sources orthogonal to the reference port, each followed by a packet that solves",
-    "dual_band_edges": "reference positions at both edges of every working band of the drift specification",
-    "dual_errors": "a port repeated in a sweep, short dual packets, an unmapped port and a wrong reference port",
-    "single_image_release10": "a release 1.0 image in a single bank and release 1.0 packets",
+    "dual_orthogonal_ref": "packets orthogonal to the reference port between packets of the same tags",
+    "dual_band_edges": "reference positions at both edges of every working band, single and dual, 1 and 2 us",
+    "dual_errors": "repeated ports, short dual packets, the other reference feed, saturated trailing beats and "
+                   "an unmapped index, each followed by a good packet",
+    "single_image_release10": "a release 1.0 image in a single bank and packets of one to four snapshots",
 }
 
 ST = pack.STATUS
@@ -753,7 +753,7 @@ def release10_lines(seed, out_dir):
 
 # Commits between single and dual banks under traffic
 
-class ModeBank(BankConfig):
+class ModeBank:
     """A single or dual bank of the replayed commit case."""
 
     def __init__(self, name, index, dual, smooth=False):
