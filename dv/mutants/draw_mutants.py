@@ -92,8 +92,10 @@ def main():
     picked += shuf_pick(data, args.count - len(picked), f"{prefix}-data")
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    next_id = sum(1 for line in existing if line and not line.startswith("#") and
-                  not line.startswith("id\t")) + 1
+    # Number after the highest id, because rows whose line is gone have left the table
+    next_id = max((int(line.split("\t", 1)[0][1:]) for line in existing
+                   if line and not line.startswith("#") and not line.startswith("id\t")),
+                  default=0) + 1
     lines = []
     for path, number, line, kind in picked:
         names = operators.applicable(line.split("//", 1)[0])
