@@ -1679,7 +1679,7 @@ module tb_ctrl;
     expect_reg(REG_BANK_STATUS, 32'h0000_8000, 32'h0000_C007);
     if (load_bursts <= skipped_bursts)
       fail($sformatf("only %0d bursts before the error", load_bursts));
-    $display("tb_ctrl: [%0d] dual load failed after %0d beats", cycle, load_beats_read);
+    $display("tb_ctrl: [%0d] dual load failed, %0d beats requested", cycle, load_beats_read);
     if (load_beats_read <= IMG_BEATS) fail("error burst not in the second half");
     u_mem.read_errors_to_inject = 0;
     u_mem.read_bursts_to_skip   = 0;
