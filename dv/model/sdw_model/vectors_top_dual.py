@@ -446,6 +446,11 @@ def dual_map_stream(script, order):
     each packet, more than a solve takes, so no beat may be refused at all.
     """
     wiring = Wiring(script.generator, dual=True, order=order)
+
+    # Switch the reference port inside a working band where the order is fixed
+    if wiring.fixed is not None:
+        inside = [p0 for low, high in working_bands()[(1, 1)] for p0 in range(low, high + 1)]
+        wiring = wiring.with_reference(wiring.fixed[inside[int(script.generator.integers(len(inside)))]])
     script.start(bank_image(wiring))
     tags = [script.new_tag() for _ in range(STREAM_TAGS)]
 
