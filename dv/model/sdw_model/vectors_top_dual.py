@@ -23,6 +23,7 @@ CASES = {
     "dual_errors": "repeated ports, short dual packets, the other reference feed, saturated trailing beats and "
                    "an unmapped index, each followed by a good packet",
     "single_image_release10": "a release 1.0 image in a single bank and packets of one to four snapshots",
+    "dual_short_burst": "bursts of four of the shortest dual packets from idle in a dual smoothing bank, for latency",
 }
 
 ST = pack.STATUS
@@ -674,6 +675,28 @@ def dual_errors(script):
     script.wait_records()
 
 
+def dual_short_burst(script):
+    """Four of the shortest dual packets at a time, the latency case of the dual mode.
+
+    Short packets end soon after the grant, so the fourth job's latency holds
+    three solves ahead of it almost whole. Smoothing, eight sweeps and the
+    full field of view make each solve as long as a bank allows.
+    """
+    wiring = Wiring(script.generator, dual=True, order="shuffled")
+    script.start(bank_image(wiring, sweeps=8, fov=30, smooth=True))
+    for cte_len, slot_us in ((10, 1), (18, 2), (10, 1)):
+        script.note("four dual packets of length %d with %d us slots back to back" % (cte_len, slot_us))
+        script.cmds.append("stalls_clear")
+        first = len(script.beats)
+        for _ in range(BURST_PACKETS):
+            script.draw(wiring, one_path(script.generator, wiring.ref_port[1]), SOLVED, flags={"dual": 1},
+                        cte_len=cte_len, slot_us=slot_us)
+        script.send()
+        script.cmds.append("wait_sent %d" % len(script.entries))
+        script.cmds.append("hold_check %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT))
+        script.wait_records()
+
+
 # Release 1.0 image in a single bank
 
 RELEASE10_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tests", "cases",
@@ -952,6 +975,8 @@ def write(case, out_dir, seed):
         dual_band_edges(script)
     elif case == "dual_errors":
         dual_errors(script)
+    elif case == "dual_short_burst":
+        dual_short_burst(script)
     else:
         raise KeyError(case)
     script.files(out_dir, mem_ready=90 if case.startswith("dual_map_") else 80)
