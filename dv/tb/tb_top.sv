@@ -8,6 +8,8 @@ module tb_top;
   localparam realtime CLK_HALF = 1.25ns;
   localparam int unsigned MAX_PACKETS = 4096;
   localparam int unsigned MAX_BEATS = 1 << 20;
+  // Print each record that comes within 1,000 cycles of the 14,000-cycle latency limit
+  localparam longint unsigned LATENCY_NOTE = 13000;
 
   // Clock and reset
   logic clk;
@@ -683,6 +685,9 @@ module tb_top;
         if (!replay_mode && expected_index < packets_sent) begin
           latency = done - tlast_cycle[expected_index];
           latency_sum += latency;
+          if (latency > LATENCY_NOTE)
+            $display("top: record %0d latency %0d cycles, TLAST taken at cycle %0d, written at cycle %0d",
+                     expected_index, latency, tlast_cycle[expected_index], done);
           if (latency > latency_max) latency_max = latency;
           if (max_latency_limit != 0 && latency > max_latency_limit) begin
             $display("TEST FAILED top %s: record %0d latency %0d cycles, limit %0d", vec_dir,
