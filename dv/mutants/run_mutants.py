@@ -29,10 +29,14 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 UNPROVED_WAIVER_LIMIT = 2
+
+# Testbench builds allowed at once, set by --builds
+BUILD_SLOTS = threading.BoundedSemaphore(64)
 
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
@@ -147,7 +151,8 @@ def run_row(row, build_root):
     test_list(tests, [test])
     cmd = [sys.executable, str(copy / "dv" / "run_tests.py"), "--list", str(tests),
            "--build", str(build_root / ident / "build"), "--jobs", "1", "--timeout", "900"]
-    result = subprocess.run(cmd, cwd=copy, capture_output=True, text=True)
+    with BUILD_SLOTS:
+        result = subprocess.run(cmd, cwd=copy, capture_output=True, text=True)
     text = result.stdout
     if "testbench did not build" in text:
         return [(ident, "error", "mutant does not build")]
@@ -239,7 +244,8 @@ def run_group(bench, rows, build_root, jobs):
            "--build", str(build), "--jobs", str(jobs), "--timeout", "900"]
     print(f"mutants: {bench} copy with {', '.join(row[0] for row in planted)}, "
           f"{len(tests)} tests with no mutant selected", flush=True)
-    baseline = subprocess.run(cmd, cwd=copy, capture_output=True, text=True)
+    with BUILD_SLOTS:
+        baseline = subprocess.run(cmd, cwd=copy, capture_output=True, text=True)
     (root / "baseline.log").write_text(baseline.stdout + baseline.stderr)
     if "testbench did not build" in baseline.stdout:
         return results + [(row[0], "error", "shared copy does not build") for row in planted]
@@ -257,7 +263,14 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", action="append", help="run only these rows")
+    parser.add_argument("--builds", type=int, default=0,
+                        help="testbench builds at once, each with the tests that run inside it (default: no limit)")
     args = parser.parse_args()
+
+    # Hold back builds beyond the limit, because a shared host may allow only one Verilator build at a time
+    global BUILD_SLOTS
+    if args.builds > 0:
+        BUILD_SLOTS = threading.BoundedSemaphore(args.builds)
 
     rows = read_rows(HERE / "mutants.tsv")
     enabled = read_names(HERE / "enabled.list")
