@@ -126,7 +126,7 @@ def population(rows, label):
         print("MISS %s: %s" % (label, describe(row)))
     if not rows:
         print("%s: no packet" % label)
-        return 0.0
+        return None
     statuses = {}
     for row in rows:
         statuses[row["status"]] = statuses.get(row["status"], 0) + 1
@@ -159,13 +159,16 @@ def summarize(rows, label, slot_us, ref_position):
     music_true = sum(1 for row in rows if row["music_true"])
     print("%s: REF_OUTSIDE set in %d of %d records, DUAL clear in %d; MUSIC itself within 1 degree of the true "
           "direction in %d of %d (for information)" % (label, flags, len(rows), single, music_true, len(rows)))
-    print("%s: reference share %.2f or more: %.2f%% of %d; below it: %.2f%% of %d" % (
-        label, SHARE_MIN, 100.0 * rate, len(main_rows), 100.0 * other_rate, len(other_rows)))
+    def figure(value, count):
+        return "no packet" if value is None else "%.2f%% of %d" % (100.0 * value, count)
+
+    print("%s: reference share %.2f or more: %s; below it: %s" % (
+        label, SHARE_MIN, figure(rate, len(main_rows)), figure(other_rate, len(other_rows))))
     ok = single == 0
     if single:
         print("FAIL %s: %d records without the DUAL flag" % (label, single))
     if slot_us == 1 and in_band(slot_us, ref_position):
-        passed = bool(main_rows) and rate >= TARGET
+        passed = rate is not None and rate >= TARGET
         print("%s %s: target %.0f%% over the packets whose reference port receives at least a quarter of the "
               "power" % ("PASS" if passed else "FAIL", label, 100 * TARGET))
         return passed and ok
