@@ -315,7 +315,12 @@ That happens in the first cycle, after the cycle in which the port accepted
 the beat, in which the beat is at the head of the stage, the datapath does
 not hold the stage back and the engine accepts a packet. The engine accepts a
 packet while ``ENABLE`` is 1, ``DRAIN`` is 0, the commit hold is down, a bank
-is active and one of the four job entries is free. A job's entry is free from
+is active, one of the four job entries is free and at most one job in the
+table waits for the Jacobi array. A job waits for the array from its grant
+until ctx has handed its whole matrix to the array, or until the job is
+known to end without a solve (an error status from the front end or an
+accumulate-only job after its context write-back). An aborted job does not
+wait. A job's entry is free from
 the second cycle after the write response of its record, which is the cycle
 after HEAD advances, or, for a dropped record, from the cycle after
 ``RING_DROPS`` counts it. With an empty stage and an engine that accepts, a
@@ -323,6 +328,14 @@ packet is granted in the cycle after the port accepted its first beat. This
 cycle is called the grant of the packet in the rest of this document. A
 packet's first beat can leave the stage in the cycle after the TLAST of the
 packet before it, so packets need no gap between them.
+
+The limit on waiting jobs keeps a third job from queuing behind two whole
+solves, which would bring a short packet over the latency limit. It does not
+slow the solves, because the packet granted when the array takes a matrix
+has a whole solve time to reach the array. In a burst from idle the first
+two packets are granted at once. The third waits until the array has taken
+the first job's matrix, and the fourth until it has taken the second's, that
+is for about one solve (2,917 cycles at 8 sweeps).
 
 While a first beat waits in the stage, the port takes at most one more beat.
 ``s_axis_tready`` is then low from the cycle after that beat up to the grant,
@@ -351,7 +364,13 @@ Removing it would bring the four-packet burst over the latency limit (see
 The latency of a job is counted from the cycle in which the port transfers
 the last beat (TLAST) of its packet to the cycle in which the write response
 of its record is accepted. It must not exceed 14,000 cycles. Refused cycles
-before the last beat therefore do not count.
+before the last beat therefore do not count, the wait for the grant
+included. At its grant a job has at most one job ahead of it waiting for
+the array and one in it, so its last eigenpair leaves the array at most
+2,900 + 2 x 2,917 cycles after the grant, and order, search and the record
+add at most 100, 2,578 and 150. The latency is therefore at most about
+11,560 cycles for any arrival pattern, while software keeps ring space free
+(see :doc:`known_issues`).
 
 Packet checks
 ~~~~~~~~~~~~~

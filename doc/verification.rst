@@ -239,6 +239,14 @@ an abort or a reset the model cannot list the write-backs in advance, so the
 monitor writes every write-back it gathers to ``ctx_writes_out.hex`` instead,
 with a line at each reset, and the replay (below) compares them.
 
+A probe (``dv/tb/sdw_tb_chain_probe.sv``, bound into ``sdw_top``) prints the
+cycle of every job handshake at the unit boundaries when the simulation is
+started with ``+chain``: TLAST, grant, the end markers of ingest and drift,
+the drift event, the first and last matrix beats of cov, rvt and ctx, the
+first and last eigenpairs, the subspace, the result and the record's issue
+and retirement, each with its job slot. It checks nothing and is silent
+without the plusarg. Its cycle count is that of the testbench.
+
 When a case gives ``max_solve_interval``, the testbench also times the solve
 jobs (records with status ``ST_OK`` or ``ST_NO_SOURCE``). The interval is the
 time from the first to the last solve record, divided by the solves in
@@ -363,12 +371,15 @@ The testbench reads these files from the case's vector folder:
      - Clear the port counters, then require at least BEATS beats taken and
        no cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low, inside
        a packet or at a first beat.
-   * - ``hold_check BEATS WINDOW LIMIT``
+   * - ``hold_check BEATS WINDOW LIMIT FREE``
      - As ``stalls_check``, but a packet whose first beat came at most WINDOW
-       cycles after the last beat before it may be refused inside the packet
+       cycles after the last beat before it may be refused from beat 3 on
        for at most LIMIT cycles in all (the drift hold of the interface
-       specification). Every refused packet is printed with its cycles, its
-       first refused beat and its distance from the packet before it
+       specification), and packets after the first FREE of the group may be
+       refused before their beat 2 (the wait for the grant). Every refused
+       packet is printed with its cycles, its first refused beat and its
+       distance from the packet before it, and every wait for a grant with
+       its cycles
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
 
@@ -753,7 +764,9 @@ the ports, with expected records from the model.
    * - ``iq_throughput``
      - Four packets of CTE length 20 back to back from idle with
        ``s_axis_tvalid`` always high, then four of lengths 12, 16, 20 and 14.
-     - In each group no refused first beat, and refusals inside a packet
+     - In each group no refused first beat, no wait for the grant in the
+       first two packets (packets 3 and 4 may wait while two jobs ahead of
+       them have not reached the Jacobi array), and refusals from beat 3 on
        only in the drift hold of the interface specification (a packet whose
        first beat came within 180 cycles of the last beat before it, at most
        200 refused cycles in that packet), with ``hold_check``. No change of
@@ -1944,6 +1957,13 @@ Top-level cases
      - The error statuses of the interface specification, ``ST_ERR_SAT`` only
        at W = 1, ``DUAL`` in the error records, ``PKT_COUNT``, ``REC_COUNT``
        and ``ERR_COUNT``
+   * - ``dual_short_burst``
+     - Three bursts of four dual packets back to back from idle (CTE length
+       10 with 1 us slots, 18 with 2 us and 10 with 1 us) in a dual smoothing
+       bank with 8 sweeps and the full field of view
+     - ``hold_check`` with the first two packets of each burst granted at
+       once. Latency of every record, which the fourth packet of a burst of
+       the shortest packets tests hardest
    * - ``single_image_release10``
      - A release 1.0 image loaded into a single bank, followed by packets of
        one to four snapshots with both slot durations

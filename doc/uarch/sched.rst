@@ -25,7 +25,16 @@ following holds in the current cycle:
 
 - ``cfg_sched_ctrl.enable`` is 1 and ``drain``, ``abort_pulse`` and ``hold`` are 0;
 - ``cfg_sched_ctrl.bank_valid`` is 1;
-- the entry at the allocation pointer is free.
+- the entry at the allocation pointer is free;
+- fewer than two entries are ``queued``.
+
+An entry is ``queued`` while it is valid, not ``aborted``, its state is not
+``JOB_FINAL`` and its ``ctx_written`` is 0. For a solve job the written event
+follows the array's take of the last matrix beat, so a queued entry is one
+whose matrix has not yet reached the Jacobi array. The term is formed from
+flops only. Its purpose and the latency bound it gives are described in the
+interface specification (sections Flow control and the grant, and Drift hold
+and latency).
 
 The open packet is not part of the term. Ingest asks for a grant only at a
 first beat, which can come in the cycle after the TLAST of the packet before

@@ -987,9 +987,11 @@ module tb_top;
   longint unsigned last_beat_cycle = 0;
   longint          packet_gap = -1;
   longint unsigned packet_refused = 0;
+  longint unsigned packet_grant_wait = 0;
   int unsigned     packet_first_refused_beat = 0;
   longint          drift_hold_gap[$];
   longint unsigned drift_hold_refused[$];
+  longint unsigned grant_wait[$];
   int unsigned     drift_hold_beat[$];
 
   always @(negedge clk) begin
@@ -1010,8 +1012,14 @@ module tb_top;
             first_stall_cycle = cycle;
           end
           packet_stalls++;
-          if (packet_refused == 0) packet_first_refused_beat = port_beat;
-          packet_refused++;
+
+          // Split the wait for the grant, before beat 2, from the drift hold
+          if (port_beat <= 2) begin
+            packet_grant_wait++;
+          end else begin
+            if (packet_refused == 0) packet_first_refused_beat = port_beat;
+            packet_refused++;
+          end
         end else begin
           boundary_stalls++;
         end
@@ -1020,12 +1028,14 @@ module tb_top;
       // Close each packet with its distance from the last beat before it
       if (s_axis_tvalid && s_axis_tready) begin
         if (port_beat == 0) begin
-          packet_gap     = last_beat_seen ? longint'(cycle - last_beat_cycle) : -1;
-          packet_refused = 0;
+          packet_gap        = last_beat_seen ? longint'(cycle - last_beat_cycle) : -1;
+          packet_refused    = 0;
+          packet_grant_wait = 0;
         end
         if (s_axis_tlast) begin
           drift_hold_gap.push_back(packet_gap);
           drift_hold_refused.push_back(packet_refused);
+          grant_wait.push_back(packet_grant_wait);
           drift_hold_beat.push_back(packet_first_refused_beat);
           last_beat_seen  = 1'b1;
           last_beat_cycle = cycle;
@@ -1415,15 +1425,21 @@ module tb_top;
     end
   endtask
 
-  // Allow refusals inside a packet only in the drift hold window after the packet before it
+  // Allow refusals inside a packet only in the drift hold window after the packet before it, and
+  // a wait for the grant only from packet grant_free + 1 of the group on
   task automatic hold_check(input longint unsigned beats, input longint unsigned window,
-                            input longint unsigned limit);
+                            input longint unsigned limit, input int unsigned grant_free);
     longint unsigned refused_total = 0;
     longint unsigned refused_max = 0;
     int unsigned held = 0;
     int unsigned outside = 0;
     int unsigned over = 0;
+    int unsigned early_waits = 0;
     for (int i = 0; i < drift_hold_gap.size(); i++) begin
+      if (grant_wait[i] != 0) begin
+        $display("top: packet %0d of the group waited %0d cycles for its grant", i + 1, grant_wait[i]);
+        if (i < int'(grant_free)) early_waits++;
+      end
       refused_total += drift_hold_refused[i];
       if (drift_hold_refused[i] > refused_max) refused_max = drift_hold_refused[i];
       if (drift_hold_refused[i] == 0) continue;
@@ -1435,9 +1451,9 @@ module tb_top;
     end
     $display("top: %0d beats in %0d packets, %0d refused cycles inside %0d packets (at most %0d in one), %0d at first beats",
              stream_beats, drift_hold_gap.size(), refused_total, held, refused_max, boundary_stalls);
-    if (stream_beats < beats || boundary_stalls != 0 || outside != 0 || over != 0) begin
-      $display("TEST FAILED top %s: %0d beats (at least %0d wanted), %0d refused first beats, %0d packets refused outside the %0d-cycle hold window, %0d refused for more than %0d cycles",
-               vec_dir, stream_beats, beats, boundary_stalls, outside, window, over, limit);
+    if (stream_beats < beats || boundary_stalls != 0 || outside != 0 || over != 0 || early_waits != 0) begin
+      $display("TEST FAILED top %s: %0d beats (at least %0d wanted), %0d refused first beats, %0d packets refused outside the %0d-cycle hold window, %0d refused for more than %0d cycles, %0d of the first %0d packets waited for the grant",
+               vec_dir, stream_beats, beats, boundary_stalls, outside, window, over, limit, early_waits, grant_free);
       $fatal(1);
     end
   endtask
@@ -1489,6 +1505,7 @@ module tb_top;
     longint unsigned start;
     longint unsigned window;
     longint unsigned hold_limit;
+    int unsigned     grant_free;
     int offset;
     int line_no;
     fd = $fopen({vec_dir, "/cmd.txt"}, "r");
@@ -1651,12 +1668,14 @@ module tb_top;
           stream_beats = 0;
           drift_hold_gap.delete();
           drift_hold_refused.delete();
+          grant_wait.delete();
           drift_hold_beat.delete();
         end
         "hold_check": begin
-          if ($fscanf(fd, "%d %d %d", count, window, hold_limit) != 3)
-            $fatal(1, "TEST FAILED top: hold_check on line %0d needs beats, window and limit", line_no);
-          hold_check(count, window, hold_limit);
+          if ($fscanf(fd, "%d %d %d %d", count, window, hold_limit, grant_free) != 4)
+            $fatal(1, "TEST FAILED top: hold_check on line %0d needs beats, window, limit and free grants",
+                   line_no);
+          hold_check(count, window, hold_limit, grant_free);
         end
         "stalls_check": begin
           void'($fscanf(fd, "%d", count));

@@ -113,6 +113,23 @@ module sdw_sched_chk
       (!pkt_open_q || ingest_sched_close_valid))
   else $error("grant while acceptance is closed");
 
+  // Count the live jobs whose matrix has not reached the Jacobi array
+  logic [JOB_W:0] array_wait;
+
+  always_comb begin
+    array_wait = '0;
+    for (int j = 0; j < N_JOBS; j++) begin
+      if (valid_q[j] && !aborted_q[j] && !stat_q[j].ctx_written && stat_q[j].state != JOB_FINAL) begin
+        array_wait = array_wait + 1'b1;
+      end
+    end
+  end
+
+  a_grant_array_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sched_ingest_alloc_gnt |-> array_wait < (JOB_W + 1)'(2))
+  else $error("grant while two jobs wait for the Jacobi array");
+
   // Grant nothing from an abort to the next ENABLE
   logic stopped_q;
 

@@ -59,17 +59,38 @@ module sdw_sched
   logic          [SETTLE_W-1:0] settle_q;
 
   logic                         accepting;
+  logic          [  N_JOBS-1:0] queued;
+  logic                         queue_full;
   logic                         grant;
   logic                         retire;
   logic          [     JOB_W:0] job_count;
   logic          [ N_BANKS-1:0] bank_busy;
   sdw_job_stat_t                head_stat;
 
+  // Find the jobs whose matrix has not reached the Jacobi array
+  always_comb begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      queued[j] = valid_q[j] && !aborted_q[j] && !stat_q[j].ctx_written &&
+          stat_q[j].state != JOB_FINAL;
+    end
+  end
+
+  // Hold the grant while two jobs wait for the array. A third would wait behind two whole solves,
+  // and a short packet then misses the latency limit.
+  always_comb begin
+    queue_full = 1'b0;
+    for (int j = 0; j < N_JOBS; j++) begin
+      for (int k = j + 1; k < N_JOBS; k++) begin
+        if (queued[j] && queued[k]) queue_full = 1'b1;
+      end
+    end
+  end
+
   // Decide whether a first beat may be granted
   // The open flag is left out of the grant, because ingest asks only between packets and the
   // flag clears a cycle after the TLAST. This lets a packet follow the one before without a gap.
   assign accepting = cfg_sched_ctrl.enable && !cfg_sched_ctrl.drain && !cfg_sched_ctrl.abort_pulse &&
-      !cfg_sched_ctrl.hold && cfg_sched_ctrl.bank_valid && !valid_q[alloc_ptr_q];
+      !cfg_sched_ctrl.hold && cfg_sched_ctrl.bank_valid && !valid_q[alloc_ptr_q] && !queue_full;
   assign grant = ingest_sched_alloc_req && accepting;
   assign retire = wr_sched_retire && valid_q[head_ptr_q];
 

@@ -437,6 +437,9 @@ STREAM_TAGS = 5
 STREAM_GAP = 3000
 HOLD_WINDOW = 180
 HOLD_LIMIT = 200
+# A packet of a burst from idle waits for its grant while two jobs ahead of it have not reached
+# the Jacobi array, so only the first two are sure to be granted at once
+GRANT_FREE = 2
 
 
 def dual_map_stream(script, order):
@@ -467,7 +470,7 @@ def dual_map_stream(script, order):
                     cte_len=20, slot_us=1)
     script.send()
     script.cmds.append("wait_sent %d" % len(script.entries))
-    script.cmds.append("hold_check %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT))
+    script.cmds.append("hold_check %d %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT, GRANT_FREE))
     script.wait_records()
 
     # Steady stream
@@ -693,7 +696,7 @@ def dual_short_burst(script):
                         cte_len=cte_len, slot_us=slot_us)
         script.send()
         script.cmds.append("wait_sent %d" % len(script.entries))
-        script.cmds.append("hold_check %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT))
+        script.cmds.append("hold_check %d %d %d %d" % (len(script.beats) - first, HOLD_WINDOW, HOLD_LIMIT, GRANT_FREE))
         script.wait_records()
 
 

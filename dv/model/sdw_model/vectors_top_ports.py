@@ -34,6 +34,9 @@ MIN_COUNT_HOLD = 0xFFFF
 # after the last beat of the packet before it may be refused, for at most the limit in all
 HOLD_WINDOW = 180
 HOLD_LIMIT = 200
+# A packet of a burst from idle waits for its grant while two jobs ahead of it have not reached
+# the Jacobi array, so only the first two are sure to be granted at once
+GRANT_FREE = 2
 
 
 class PortScript(Script):
@@ -213,7 +216,7 @@ def iq_throughput(script):
             script.tag_packet(cte_len=length)
         script.send()
         script.wait_sent()
-        script.cmds.append("hold_check %d %d %d" % (len(script.beats) - before, HOLD_WINDOW, HOLD_LIMIT))
+        script.cmds.append("hold_check %d %d %d %d" % (len(script.beats) - before, HOLD_WINDOW, HOLD_LIMIT, GRANT_FREE))
         script.wait_records()
 
 
