@@ -358,8 +358,8 @@ first beat comes later than that window is taken at one beat a cycle.
 
 The hold is kept because it costs nothing at the specified rate of one solve
 per 8,000 cycles, at which a full-length packet is taken in under 400 cycles.
-Removing it would bring the four-packet burst over the latency limit (see
-:doc:`known_issues`).
+Removing it brought the four-packet burst over the latency limit before the
+grant rule of the previous section was added (see :doc:`known_issues`).
 
 The latency of a job is counted from the cycle in which the port transfers
 the last beat (TLAST) of its packet to the cycle in which the write response

@@ -292,14 +292,21 @@ Verification
 - The IQ port does not take a burst of packets at one beat a cycle. A packet
   that follows another within the drift hold window of the interface
   specification (section Drift hold and latency) is refused while drift
-  finishes the estimate of the packet before it. In ``top iq_throughput``
-  four packets of CTE length 20 sent back to back from idle, with
-  ``s_axis_tvalid`` always high and every job entry free, are refused for
-  501 cycles inside packets 2 to 4 (167 each, the first at beat 7 of packet
-  2, a reference beat). This is within the 200 cycles a packet that the rule
-  allows, so the case passes. The specified solve rate does not need a faster
-  input. Packets 400 cycles apart (``iq_spaced_stream``) are taken at one
-  beat a cycle.
+  finishes the estimate of the packet before it, and the third and fourth
+  packets of a burst wait for their grants while two jobs ahead of them have
+  not reached the Jacobi array (interface specification, section Flow
+  control and the grant). In ``top iq_throughput`` four packets of CTE
+  length 20 sent back to back from idle, with ``s_axis_tvalid`` always high
+  and every job entry free, are refused for 167 cycles inside packet 2 and
+  69 inside packet 3 (each from beat 7, a reference beat), and packets 3 and
+  4 wait 98 and 2,763 cycles for their grants. This is within the 200 cycles
+  a packet that the drift hold allows, so the case passes. The specified
+  solve rate does not need a faster input. Packets 400 cycles apart
+  (``iq_spaced_stream``) are taken at one beat a cycle.
+- The top-level testbench checks only which packets of a burst may wait for
+  their grant (from the third on), not how long. A grant held longer than
+  the rule allows is caught only through the latency limit and the solve
+  interval of the cases.
 - The window and the bound of the drift hold are derived from the drift
   timing with cov taking every sample as drift emits it. While rvt holds a
   matrix, cov can stop taking samples and the hold lasts longer. By reasoning
@@ -333,7 +340,8 @@ Verification
   to the estimate ahead of the emit, and at most three jobs held. It refused
   no beat in either group of ``iq_throughput`` and passed the 16 drift cases.
   Of the 34 top cases then in ``dv/tests.list`` it passed 26, and the other 8
-  failed on the latency limit alone (next line). Run with that limit removed,
+  failed on the latency limit alone (next line), before the grant rule of the
+  interface specification was added. Run with that limit removed,
   ``iq_throughput``, ``four_back_to_back``, ``steady_stream`` and
   ``use_case_3`` gave every record equal to the model and used at most 183
   entries of the ring. Synthesized alone at the slow corner (``make -C syn
@@ -360,7 +368,11 @@ Verification
   again. Starting the drift estimate on the last counted sample, vectoring the
   reference sums during the receive and a cov pass of eight entries a cycle
   would save about 45 cycles, which was reckoned from the phase times above
-  and not built.
+  and not built. The grant rule now holds the fourth packet of such a burst
+  for about one solve, which by the bound of the interface specification
+  (section Drift hold and latency) brings these latencies under 11,600
+  cycles also with no refused beat. That drift was not run again with the
+  rule.
 - ``param_at_grant`` places each write against a first beat taken with an
   empty port stage and an engine that accepts a packet. A grant of a first
   beat that waited in the stage is not placed against a write.
@@ -402,13 +414,22 @@ Implementation
   than its zoom points, which would give 2,521 cycles for 591 points,
   because the hardware finishes the suppression in about 60 of the 120
   cycles that the count allows.
-- The latency cases of the top level leave little room under 14,000 cycles
-  with one azimuth pair a cycle and the re-centred zooms: 13,602 cycles in
-  ``top four_back_to_back``, 13,587 in ``top steady_stream`` and 13,577 in
-  ``top use_case_3``. Their searches took 2,214 to 2,368 cycles. Had the
-  search of the slowest record taken the 2,600-cycle limit in place of the
-  shortest search of its case, it would reach about 13,962 cycles. This is
-  added up from the measured figures and was not run.
+- Without the grant rule, a burst of four of the shortest dual packets
+  (``top dual_short_burst``, CTE length 10 with 1 us slots, 8 sweeps, a
+  smoothing bank) gave 14,054 cycles for its fourth record, and with a
+  search at its 2,578-cycle worst case it would have reached 14,231. Its
+  chain was the first job's front end (259 cycles from TLAST to the array),
+  four solves of 2,917 cycles, order 42, search 2,401 and the record 21,
+  less the 336 cycles from the first TLAST to the fourth. The idle cycles in
+  that chain that the design does not need (the array's load waits for the
+  unload of the job before, 33 cycles a job, and about 2 cycles a job of
+  fill and output registers) add up to less than the 231 cycles needed, so
+  the rule was chosen in place of a faster array. With the rule the case
+  gives 11,153 cycles at most, ``top four_back_to_back`` 11,006, ``top
+  steady_stream`` 11,047 and ``top use_case_3`` 11,969 (its one-record ring
+  and consumer every 3,000 cycles add to the bound, see above). The bound
+  of about 11,560 cycles is added up from the unit figures and was not run
+  with a search at its worst case.
 - ``make synth`` is hierarchical: the units are synthesized alone and joined
   under the top for timing, and no flat run of the whole design was made.
   The figures are taken before placement, with ideal clocks and no wire

@@ -1672,10 +1672,14 @@ channels got random states of their own.
      - 5,581
      - 14,000
    * - Four packets back to back from idle (``top four_back_to_back``)
-     - 13,602 at most, 9,602 mean
+     - 11,006 at most, 8,953 mean
      - 14,000
    * - Twelve packets back to back with repeated tags (``top steady_stream``)
-     - 13,587 at most, 10,919 mean
+     - 11,047 at most, 10,300 mean
+     - 14,000
+   * - Three bursts of four of the shortest dual packets from idle (``top
+       dual_short_burst``)
+     - 11,153 at most, 8,790 mean
      - 14,000
    * - 2,000 single-source packets back to back (``make use-case-1-rtl
        COUNT=2000``)
@@ -1685,6 +1689,10 @@ channels got random states of their own.
        use-case-4-rtl``)
      - 13,574 at most, 11,162 mean
      - 14,000
+
+The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` were measured
+before the grant rule of the interface specification (section Flow control
+and the grant) and were not run again with it.
 
 The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the
 solve interval when software keeps up with the ring. The testbench times the
@@ -1700,9 +1708,9 @@ every 3,000 cycles, the interval follows the consumer.
      - Limits
    * - ``top use_case_3``, 96 packets
      - 2,992 mean
-     - 13,577 at most, 11,792 mean
+     - 11,969 at most, 11,641 mean
      - 8,000 and 14,000
-   * - ``make use-case-3 COUNT=2000``
+   * - ``make use-case-3 COUNT=2000``, before the grant rule
      - 3,007 mean
      - 13,530 at most
      - 8,000 and 14,000
