@@ -17,6 +17,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
 import signal
 import subprocess
@@ -72,6 +73,16 @@ FROM_RESET = {
             ["sdw_cfg_pair.u_tab.g_cal.0.u_cal_ram.address", "sdw_cfg_pair.u_tab.tab_q"]),
 }
 
+# Mutant: miter top, module of the mutated file, design files, miter files (read after the design)
+# The miter holds the module and a copy of it with the mutant planted, renamed with _mutant, drives
+# both with the same free inputs from reset and asserts that their outputs are the same. Its helper
+# invariants relate the state of the two copies, so k-induction of a small depth proves it, where
+# abc pdr ran past 14 minutes without a result.
+MITERS = {
+    "M39": ("sdw_cfg_load_miter", "sdw_cfg_load", ["rtl/common/sdw_pkg.sv", "rtl/units/sdw_cfg_load.sv"],
+            ["sdw_cfg_load_miter.sv"]),
+}
+
 EQY = """[gold]
 {gold}
 
@@ -121,6 +132,22 @@ engine abc pdr
 {pins}
 """
 
+MITER_SBY = """[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL {names} --top {top}
+prep -top {top}
+async2sync
+
+[files]
+{paths}
+"""
+
 SBY = """[options]
 mode prove
 
@@ -156,6 +183,35 @@ def prepare(ident, variant, build_root, row):
     names = [pathlib.Path(name).name for name in design] + extra
     sby = work / "proof.sby"
     sby.write_text(SBY.format(names=" ".join(names), top=top,
+                              paths="\n".join(str(work / "src" / name) for name in names)))
+    return sby, ""
+
+
+def prepare_miter(ident, build_root, row):
+    """Copy the design, add a renamed copy of the mutated module with the mutant planted and the miter."""
+    top, module, design, extra = MITERS[ident]
+    work = build_root / ident / "miter"
+    if work.exists():
+        shutil.rmtree(work)
+    (work / "src").mkdir(parents=True)
+    for name in design:
+        shutil.copy(ROOT / name, work / "src" / pathlib.Path(name).name)
+    _, _, _, file_name, number, _, old, new = row[:8]
+    source = pathlib.Path(file_name)
+    mutant_name = f"{source.stem}_mutant{source.suffix}"
+    text, count = re.subn(rf"^module {module}\b", f"module {module}_mutant", (ROOT / source).read_text(),
+                          count=1, flags=re.M)
+    if count != 1:
+        return None, f"module {module} not found in {file_name}"
+    (work / "src" / mutant_name).write_text(text)
+    problem = run_mutants.replace_line(work / "src", mutant_name, int(number), old, new)
+    if problem:
+        return None, problem
+    for name in extra:
+        shutil.copy(HERE / name, work / "src" / name)
+    names = [pathlib.Path(name).name for name in design] + [mutant_name] + extra
+    sby = work / "proof.sby"
+    sby.write_text(MITER_SBY.format(names=" ".join(names), top=top,
                               paths="\n".join(str(work / "src" / name) for name in names)))
     return sby, ""
 
@@ -250,7 +306,7 @@ def prove(sby, timeout):
 
 def waiver_proofs():
     """Mutants whose proof in this script can carry a waiver."""
-    return set(PROOFS) | set(EQUIVALENCE)
+    return set(PROOFS) | set(EQUIVALENCE) | set(MITERS)
 
 
 def main():
@@ -278,6 +334,14 @@ def main():
                 jobs.append((ident, "eqy", script))
             if ident not in PROOFS:
                 continue
+        if ident in MITERS and ident in rows:
+            script, problem = prepare_miter(ident, build_root, rows[ident])
+            if problem:
+                print(f"equivalence {ident} miter: {problem}")
+                status = 1
+                continue
+            jobs.append((ident, "miter", script))
+            continue
         if ident in EQUIVALENCE and ident in rows:
             script, problem = prepare_equivalence(ident, build_root, rows[ident])
             if problem:
