@@ -263,6 +263,7 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--only", action="append", help="run only these rows")
+    parser.add_argument("--proof-jobs", type=int, default=2, help="equivalence proofs at once")
     parser.add_argument("--builds", type=int, default=0,
                         help="testbench builds at once, each with the tests that run inside it (default: no limit)")
     args = parser.parse_args()
@@ -316,7 +317,7 @@ def main():
     proved = [ident for ident in waived if ident in chosen_ids and ident in with_proof]
     prover = subprocess.Popen(
         [sys.executable, str(ROOT / "formal" / "mutants" / "prove_equivalent.py"),
-         "--build", str(build_root / "equivalence"), "--jobs", "2", *proved],
+         "--build", str(build_root / "equivalence"), "--jobs", str(max(1, args.proof_jobs)), *proved],
         stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True) if proved else None
 
     outcomes = []
