@@ -35,6 +35,7 @@ CASES = {
     "dual_load_error": "a bus error in the polarization 1 table fails the load and its commit",
     "commit_mode_change": "commits between single and dual banks with jobs in flight, records carry DUAL of their own bank",
     "record_flags": "DUAL and REF_OUTSIDE in solved, error and ABORTED records",
+    "slow_read_data": "loads whose read data waits until the first half is requested, single, dual and a bad dual control word",
 }
 
 

@@ -140,6 +140,9 @@ module tb_ctrl;
 
   logic            [          31:0] mem_seed;
   logic            [           7:0] mem_ready_percent;
+  logic                             mem_rvalid;
+  logic                             mem_rready;
+  logic                             read_hold;
 
   // Design under test
   sdw_rst_sync u_rst_sync (
@@ -295,9 +298,14 @@ module tb_ctrl;
       .rdata        (m_axi_rdata),
       .rresp        (m_axi_rresp),
       .rlast        (m_axi_rlast),
-      .rvalid       (m_axi_rvalid),
-      .rready       (m_axi_rready)
+      .rvalid       (mem_rvalid),
+      .rready       (mem_rready)
   );
+
+  // Slow read data
+  // A held load sees no read beat until its hold ends, while the memory takes its read addresses.
+  assign m_axi_rvalid = mem_rvalid && !read_hold;
+  assign mem_rready   = m_axi_rready && !read_hold;
 
   // Test state
   string           case_name;
@@ -1146,6 +1154,25 @@ module tb_ctrl;
   int load_beats_read;
   int load_bursts;
 
+  // Hold the read data of the next load from its first read address on
+  int unsigned read_hold_cycles;
+  int unsigned read_hold_request;
+  int unsigned read_hold_served;
+  int unsigned read_hold_left;
+  int read_hold_beats;
+
+  always @(posedge clk) begin
+    if (read_hold_request != read_hold_served && m_axi_arvalid && m_axi_arready) begin
+      read_hold_served <= read_hold_request;
+      read_hold_left   <= read_hold_cycles;
+    end else if (read_hold_left != 0) begin
+      read_hold_left <= read_hold_left - 1;
+      if (read_hold_left == 1) read_hold_beats = load_beats_read;
+    end
+  end
+
+  assign read_hold = (read_hold_request != read_hold_served) || (read_hold_left != 0);
+
   always @(posedge clk) begin
     if (rst_sync_n && m_axi_arvalid && m_axi_arready) begin
       logic [AXI_ADDR_W-1:0] first;
@@ -1701,6 +1728,54 @@ module tb_ctrl;
     if (st[2:0] != BANK_ACTIVE) fail($sformatf("bank status %h after the reload", st));
   endtask
 
+  // Load with the read data held, so the first half is requested before the control word returns
+  task automatic held_load(input int b, input int k);
+    read_hold_cycles = 300 + urand(200);
+    read_hold_request++;
+    load_bank(b, k);
+    $display("tb_ctrl: [%0d] image %0d: %0d beats requested before its control word returned",
+             cycle, k, read_hold_beats);
+    if (read_hold_beats > IMG_BEATS)
+      fail($sformatf("image %0d: %0d beats requested ahead of its control word", k, read_hold_beats));
+  endtask
+
+  task automatic case_slow_read_data();
+    int single_image;
+    int dual_image;
+    bring_up(4);
+    single_image = 2;
+    dual_image   = N_IMAGES;
+    for (int round = 0; round < 6; round++) begin
+      int b;
+      b = (round % 2 == 0) ? 1 : 0;
+      if (round % 2 == 0) begin
+        held_load(b, dual_image);
+        dual_image++;
+      end else begin
+        held_load(b, single_image);
+        single_image++;
+      end
+      read_back_cal(b);
+      commit(b);
+      send(4);
+      run_until_quiet(4000);
+    end
+
+    // Bad control word of a held dual image: the load stops at the first half
+    make_image(N_IMAGES + 3, 1);
+    read_hold_cycles = 400;
+    read_hold_request++;
+    start_load(1, N_IMAGES + 3);
+    wait_irq_bit(IRQ_LOAD_ERR, 5000);
+    if (load_beats_read > IMG_BEATS)
+      fail($sformatf("%0d beats read for a bad control word", load_beats_read));
+    held_load(1, N_IMAGES + 4);
+    read_back_cal(1);
+    commit(1);
+    send(6);
+    run_until_quiet(4000);
+  endtask
+
   // Count flips between a single and a dual bank taken with jobs in the table
   always @(posedge clk) begin
     if (rst_sync_n && $changed(
@@ -1816,6 +1891,11 @@ module tb_ctrl;
     ref_outside_records = 0;
     mode_flips_in_flight = 0;
     drops_seen = 0;
+    read_hold_cycles = 0;
+    read_hold_request = 0;
+    read_hold_served = 0;
+    read_hold_left = 0;
+    read_hold_beats = 0;
     bank_image[0] = 0;
     bank_image[1] = 1;
     for (int k = 0; k < N_IMAGES + N_DUAL_IMAGES; k++) make_image(k, 0);
@@ -1843,6 +1923,7 @@ module tb_ctrl;
       "dual_load_error": case_dual_load_error();
       "commit_mode_change": case_commit_mode_change();
       "record_flags": case_record_flags();
+      "slow_read_data": case_slow_read_data();
       default: begin
         $display("TEST FAILED ctrl %s: unknown case", case_name);
         $fatal(1, "unknown case");
