@@ -1736,7 +1736,7 @@ module tb_ctrl;
     $display("tb_ctrl: [%0d] image %0d: %0d beats requested before its control word returned",
              cycle, k, read_hold_beats);
     if (read_hold_beats > IMG_BEATS)
-      fail($sformatf("image %0d: %0d beats requested ahead of its control word", k, read_hold_beats));
+      fail($sformatf("image %0d: %0d beats ahead of its control word", k, read_hold_beats));
   endtask
 
   task automatic case_slow_read_data();
