@@ -3,8 +3,10 @@
 Files (names of the cov unit specification, Unit test vectors): in_smp.hex
 (sdw_cal_smp_t), abort.hex (input line numbers in hex before which an abort is
 pulsed), out_beat.hex (sdw_cov_beat_t), out_end.hex (sdw_end_evt_t) and, for a
-paced case, pace.hex (idle cycles before each input line).  Job j carries tag
-{j mod 4, j mod 16}.
+paced case, pace.hex (idle cycles before each input line).  A case with long
+output stalls also gets ready_hold.hex, one line {beats[15:0], cycles[15:0]} a
+stall: once that many matrix beats are taken, rvt_cov_ready is held low for
+that many cycles.  Job j carries tag {j mod 4, j mod 16}.
 """
 
 import os
@@ -17,6 +19,13 @@ N_POL = pack.param("N_POL")
 
 # Idle cycles between the packets of a paced case, fewer than drift's receive and estimate take
 PACKET_GAP = 40
+
+# Output stalls of a case: (matrix beats taken before the stall, cycles held)
+READY_HOLDS = {"marker_queue_full": [(1, 3000)]}
+
+# Error markers queued behind a waiting good marker
+QUEUED_ERRORS = ("ST_ERR_SAT", "ST_ERR_POWER", "ST_ERR_ANTENNA", "ST_ERR_COHERE", "ST_ERR_LENGTH",
+                 "ST_ERR_TRUNC", "ST_ERR_OFFSET")
 
 CASES = {
     "single_snapshot": "one scenario packet with one snapshot (CTE length 6, 1 us slots)",
@@ -32,6 +41,7 @@ CASES = {
     "dual_alternate": "dual packets whose sweeps alternate feeds, e0p0 e0p1 e1p0 and so on",
     "dual_random_orders": "sixty dual packets, each sweep a random permutation of the 32 ports, paced as drift sends",
     "mode_change": "single and dual packets interleaved, with an error packet between them",
+    "marker_queue_full": "output held for 3,000 cycles behind two good packets while seven error markers and a dual packet arrive",
 }
 
 
@@ -191,6 +201,16 @@ def build(case, seed):
             else:
                 sweeps = [random_pair(generator)]
                 packets.append(dual_samples(job, sweeps, [alternate_order(generator)]))
+    elif case == "marker_queue_full":
+        # The second marker waits for the held output, and the markers behind it fill the queue
+        packets.append(synthetic_samples(0, [random_snapshot(generator, 12000) for _ in range(2)]))
+        packets.append(synthetic_samples(1, [random_snapshot(generator, 9000)], order=list(generator.permutation(N))))
+        for job, status in enumerate(QUEUED_ERRORS, start=2):
+            packets.append([marker(job, ST[status], 0)])
+        job = 2 + len(QUEUED_ERRORS)
+        sweeps = [random_pair(generator) for _ in range(2)]
+        packets.append(dual_samples(job, sweeps, [random_order(generator) for _ in sweeps]))
+        packets.append(synthetic_samples(job + 1, [random_snapshot(generator, 20000) for _ in range(3)]))
     else:
         raise KeyError(case)
     return packets, cut, paced
@@ -238,5 +258,9 @@ def write(case, out_dir, seed):
         with open(os.path.join(out_dir, "pace.hex"), "w") as handle:
             for gap in pace:
                 handle.write("%x\n" % gap)
+    if case in READY_HOLDS:
+        with open(os.path.join(out_dir, "ready_hold.hex"), "w") as handle:
+            for beats_taken, cycles in READY_HOLDS[case]:
+                handle.write("%08x\n" % ((beats_taken << 16) | cycles))
     print("cov %s: %d input lines, %d packets, %d matrix beats%s" % (
         case, len(stream), len(packets), len(beats), ", paced" if paced else ""))

@@ -26,6 +26,9 @@ module tb_cov;
   logic [END_W-1:0] exp_ends[$];
   int unsigned abort_lines[$];
   int unsigned pace_lines[$];
+  int unsigned hold_after[$];
+  int unsigned hold_cycles[$];
+  int unsigned hold_left;
   bit paced;
 
   string vec_dir;
@@ -124,6 +127,12 @@ module tb_cov;
     foreach (rows[r]) abort_lines.push_back(int'(rows[r][31:0]));
     read_hex("pace.hex", 32, rows, 1'b0);
     foreach (rows[r]) pace_lines.push_back(int'(rows[r][31:0]));
+    read_hex("ready_hold.hex", 32, rows, 1'b0);
+    foreach (rows[r]) begin
+      hold_after.push_back(int'(rows[r][31:16]));
+      hold_cycles.push_back(int'(rows[r][15:0]));
+    end
+    hold_left = 0;
     paced = (pace_lines.size() != 0);
     if (paced && (pace_lines.size() != in_lines.size())) fail("pace.hex must hold one line per input line");
     if (paced) full_ready = 1'b1;    $display("tb_cov: case %s seed %0d: %0d input lines, %0d beats, %0d end events, %0d aborts",
@@ -201,6 +210,17 @@ module tb_cov;
     pick = next_rand(ready_state) % 16;
     ready_cycle++;
     rvt_cov_ready = (pick < 11) || full_ready || ((((ready_cycle / 300) + seed) % 3) == 0);
+
+    // Hold ready low once a case's count of matrix beats has been taken
+    if (hold_left == 0 && hold_after.size() != 0 && beats_seen == hold_after[0]) begin
+      void'(hold_after.pop_front());
+      hold_left = hold_cycles.pop_front();
+      $display("tb_cov: ready held low for %0d cycles after beat %0d", hold_left, beats_seen);
+    end
+    if (hold_left != 0) begin
+      rvt_cov_ready = 1'b0;
+      hold_left--;
+    end
     if (!rst_n) begin
       rvt_cov_ready = 1'b0;
     end else begin
