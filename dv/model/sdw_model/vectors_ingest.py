@@ -50,6 +50,7 @@ CASES = {
     "abort_mid_packet": "aborts in the header, the reference period and the switched samples",
     "back_to_back": "twelve mixed good and bad packets back to back",
     "fuzz": "forty packets, each with up to three random faults (flags, TLAST, length, antenna, bank)",
+    "very_long": "packets of 300 and 600 beats, past the 255 the beat position counts to, each followed by a good one",
     "dual_sweeps": "dual packets at every CTE length of one and two sweeps, 1 and 2 us slots",
     "dual_map_orders": "dual packets in element blocks, alternating feeds, one fixed and a new random order per sweep",
     "dual_too_short": "dual packets of 17 to 31 switched beats, and one below 16, each followed by a good one",
@@ -294,6 +295,22 @@ def build(case, seed):
         ]
         for _ in range(12):
             packets.append(makers[int(generator.integers(len(makers)))]())
+    elif case == "very_long":
+        # Good header and reference beats, then switched beats far past the length
+        beats = good(cte_len=20)
+        set_beat(beats, len(beats) - 1, tlast=0)
+        while len(beats) < 300:
+            beats.append((iq(generator, 3000), SW | info[0][1][len(beats) % N], 0))
+        set_beat(beats, len(beats) - 1, tlast=1)
+        packets.append(beats)
+        packets.append(good(cte_len=6))
+        # A header error at beat 0, then 600 beats that carry header, reference and switched flags
+        beats = [(int(generator.integers(1 << 32)), (HDR, REF, SW)[n % 3] | int(generator.integers(32)), 0)
+                 for n in range(600)]
+        set_beat(beats, 0, tuser=SW)
+        set_beat(beats, len(beats) - 1, tlast=1)
+        packets.append(beats)
+        packets.append(good(cte_len=13, slot_2us=1))
     elif case == "fuzz":
         for _ in range(40):
             bank = int(generator.integers(2))
