@@ -64,6 +64,7 @@ CASES = {
     "abort_mid_job": "aborts while receiving a job and before its marker, then good jobs",
     "back_to_back": "ten scenario packets back to back with random parameters",
     "stress": "twelve packets at 0 to 15 dB, any slot length and step, one or two sources",
+    "step_clamp": "steps near half a turn per microsecond, whose estimates pass the 16-bit step limit both ways",
     "dual_one_us": "dual packets with 1 us slots, one and two whole sweeps, random orders, 10 to 30 dB",
     "dual_two_us": "dual packets with 2 us slots (one whole sweep and up to 5 trailing beats)",
     "trailing_pairs_single": "single-bank packets of one snapshot whose pairs reach into the trailing beats",
@@ -389,6 +390,13 @@ def build(case, seed):
             add(index, slot_us=slot_us, cte_len=int(generator.integers(6 if slot_us == 1 else 10, 21)),
                 snr_db=float(generator.uniform(0, 15)), step=float(generator.uniform(0.02, 0.48)),
                 n_sources=1 + int(generator.integers(2)), param={"offset_max": 0x3FFF, "coherence_min": 0x2000})
+    elif case == "step_clamp":
+        limit = {"offset_max": 0x3FFF}
+        for index, step in enumerate((0.5, 0.4995, 0.5005, 0.499)):
+            for slot_us in (1, 2):
+                add(300 + 2 * index + slot_us, param=limit, step=step, cte_len=20, slot_us=slot_us, snr_db=30.0)
+                add_dual(param=limit, step=step, cte_len=20, slot_us=slot_us, snr_db=30.0, ref_share=0.9)
+        add(320)
     elif case == "dual_one_us":
         for cte_len in (10, 12, 15, 17, 18, 19, 20, 20):
             add_dual(cte_len=cte_len, slot_us=1, snr_db=float(generator.uniform(10, 30)))
