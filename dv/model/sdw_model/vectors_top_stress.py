@@ -3,13 +3,15 @@
 import math
 
 from . import control, ctx, rng
-from .vectors_top import HDR, PARAM_FIELD, REF, SW, REG, SETUP_PARAM, set_address
+from .vectors_top import HDR, IMAGE_BASE, PARAM_FIELD, REF, SW, REG, SETUP_PARAM, set_address
+from .vectors_top_dual import IMAGE_STRIDE, SWEEP_DUAL, Path, Wiring, random_jones, synthesize
+from .vectors_top_dual import bank_image as dual_bank_image
 from .vectors_top_epochs import (CTRL_DRAIN, CTRL_ENABLE, LOAD_BUSY, STATUS_ABORT_BUSY, STATUS_DRAINED,
                                  BankConfig, Plan)
 
 CASES = {
-    "stress": "random mix of good and malformed packets, commits, aborts, resets, drain, drop mode, error "
-              "responses, parameter writes in flight and backpressure",
+    "stress": "random mix of good and malformed packets on single and dual banks, commits, aborts, resets, "
+              "drain, drop mode, error responses, parameter writes in flight and backpressure",
 }
 
 N_REF = 8
@@ -29,8 +31,17 @@ PARAM_CHOICES = {"FORGET_SHIFT": [1, 2, 4, 6, 8], "MIN_COUNT": [0x000, 0x200, 0x
                  "OFFSET_MAX": [0x1000, 0x4000], "COHERENCE_MIN": [0x4000, 0xC000, 0xE000]}
 
 # Read bursts of a bank image, of which the failed load refuses one (not the first
-# few, so that a COMMIT written after the start still finds the bank LOADING)
+# few, so that a COMMIT written after the start still finds the bank LOADING).
+# A dual image is 66 bursts, and the last few are left out in case the loader
+# splits its first read.
 IMAGE_BURSTS = range(3, 34)
+DUAL_IMAGE_BURSTS = range(3, 64)
+
+# Dual banks
+DUAL_FIRST = 0.4
+MODE_FLIP = 0.5
+DUAL_ORDERS = ["blocks", "alternate", "random"]
+DUAL_SHORT_SHARE = 0.12
 
 # CTE lengths of each snapshot count, by slot duration in microseconds
 LENGTHS = {
@@ -38,6 +49,12 @@ LENGTHS = {
     2: {1: range(10, 18), 2: range(18, 21)},
 }
 SHORT_LENGTHS = {1: range(2, 6), 2: range(2, 10)}
+
+# CTE lengths of a dual packet by whole sweeps, then those of 16 to 31
+# switched beats, a whole single sweep but too short for a dual one
+DUAL_LENGTHS = {1: {1: range(10, 18), 2: range(18, 21)}, 2: {1: range(18, 21)}}
+DUAL_SHORT_LENGTHS = {1: range(6, 10), 2: range(10, 18)}
+DUAL_TOO_SHORT = {1: range(2, 10), 2: range(2, 18)}
 BAD_LENGTHS = [0, 1] + list(range(21, 32))
 
 MALFORMED = ["flags", "tlast_beat0", "tlast_beat1", "length_range", "too_short", "too_long", "ref_antenna",
@@ -62,14 +79,59 @@ def with_beat(beats, position, tdata=None, tuser=None, tlast=None):
                        old[2] if tlast is None else tlast)
 
 
+class DualBank:
+    """A dual bank image drawn from the seed and bank number, its ports in one of three orders."""
+
+    dual = True
+
+    def __init__(self, name, index, smooth=False, like=None):
+        generator = rng("top_stress_dual_bank", name, index)
+        order = DUAL_ORDERS[int(generator.integers(len(DUAL_ORDERS)))]
+        self.wiring = Wiring(generator, dual=True, order=order)
+
+        # Keep the wiring and errors of a dual bank whose packets may arrive under this one
+        if like is not None:
+            self.wiring = like.wiring
+        self.sweeps = int(generator.integers(4, 9))
+        self.fov = int(generator.integers(1, 31))
+        self.pitch = 1.0 if smooth else float(generator.choice([1.0, 0.96, 1.04]))
+        self.smooth = bool(smooth)
+        self.image = dual_bank_image(self.wiring, self.sweeps, self.fov, self.smooth, self.pitch)
+
+    def describe(self):
+        return "sweeps %d, fov %d, pitch %.2f, ref antenna %d, smooth %d, dual 1, order %s" % (
+            self.sweeps, self.fov, self.pitch, self.wiring.ref_ant, self.smooth, self.wiring.order_kind)
+
+
+def is_dual(bank):
+    return bool(getattr(bank, "dual", False))
+
+
+def layout(bank):
+    """Mapped antenna indices, reference index and sweep length of a bank."""
+    if is_dual(bank):
+        return sorted(bank.wiring.antenna.values()), bank.wiring.ref_ant, SWEEP_DUAL
+    return [int(antenna) for antenna in bank.switching[0]], int(bank.switching[1]), N_ELEM
+
+
+class StressPlan(Plan):
+    """The replayed plan with images 16 KB apart, since a dual image is 8,448 bytes."""
+
+    def place(self, bank):
+        address = IMAGE_BASE + IMAGE_STRIDE * self.images
+        self.images += 1
+        for offset in range(0, len(bank.image), 8):
+            self.mem[address + offset] = int.from_bytes(bank.image[offset:offset + 8], "little")
+        return address
+
+
 def malform(generator, beats, bank, kind, slot_us):
     """A copy of a good packet's beats with one fault of the interface's packet checks."""
     beats = list(beats)
     n_sw = len(beats) - 3 - N_REF
-    snaps = n_sw // N_ELEM
-    mapped = [int(antenna) for antenna in bank.switching[0]]
+    mapped, ref_ant, sweep = layout(bank)
+    whole = n_sw // sweep
     unmapped = [antenna for antenna in range(32) if antenna not in mapped]
-    ref_ant = int(bank.switching[1])
 
     def pick(low, high):
         return int(generator.integers(low, high))
@@ -86,14 +148,15 @@ def malform(generator, beats, bank, kind, slot_us):
         beats = beats[:2]
         with_beat(beats, 1, tlast=1)
     elif kind in ("length_range", "too_short"):
-        lengths = BAD_LENGTHS if kind == "length_range" else list(SHORT_LENGTHS[slot_us])
+        short = DUAL_TOO_SHORT if is_dual(bank) else SHORT_LENGTHS
+        lengths = BAD_LENGTHS if kind == "length_range" else list(short[slot_us])
         length = lengths[pick(0, len(lengths))]
         with_beat(beats, 1, tdata=(beats[1][0] & ~(0x1F << 22)) | (length << 22))
     elif kind == "too_long":
         extra = pick(1, 6)
         with_beat(beats, len(beats) - 1, tlast=0)
         for _ in range(extra):
-            beats.append((int(generator.integers(1 << 32)), SW | mapped[pick(0, N_ELEM)], 0))
+            beats.append((int(generator.integers(1 << 32)), SW | mapped[pick(0, len(mapped))], 0))
         with_beat(beats, len(beats) - 1, tlast=1)
     elif kind == "ref_antenna":
         position = pick(3, 3 + N_REF)
@@ -104,9 +167,9 @@ def malform(generator, beats, bank, kind, slot_us):
         with_beat(beats, position, tuser=SW | unmapped[pick(0, len(unmapped))])
     elif kind in ("repeated", "repeated_partial"):
         if kind == "repeated":
-            start, size = 3 + N_REF + N_ELEM * pick(0, snaps), N_ELEM
+            start, size = 3 + N_REF + sweep * pick(0, whole), sweep
         else:
-            start, size = 3 + N_REF + N_ELEM * snaps, n_sw - N_ELEM * snaps
+            start, size = 3 + N_REF + sweep * whole, n_sw - sweep * whole
         offset = pick(1, size)
         earlier = pick(0, offset)
         with_beat(beats, start + offset, tuser=beats[start + earlier][1])
@@ -115,7 +178,9 @@ def malform(generator, beats, bank, kind, slot_us):
         beats = beats[:position + 1]
         with_beat(beats, position, tlast=1)
     elif kind == "saturated":
-        used = list(range(3, 3 + N_REF)) + list(range(3 + N_REF, 3 + N_REF + N_ELEM * snaps))
+        # Drift also takes the trailing beats of a packet of one whole sweep
+        last = 3 + N_REF + (n_sw if whole == 1 else sweep * whole)
+        used = list(range(3, 3 + N_REF)) + list(range(3 + N_REF, last))
         position = used[pick(0, len(used))]
         value = [0x7FFF, 0x8000, 0x8001][pick(0, 3)]
         shift = 16 * pick(0, 2)
@@ -139,7 +204,7 @@ class Stress:
     """One seed: the plan of the replay plus the traffic state of the generator."""
 
     def __init__(self, name):
-        self.plan = Plan(name)
+        self.plan = StressPlan(name)
         self.generator = rng("top_stress", name)
         self.name = name
         generator = self.generator
@@ -175,10 +240,23 @@ class Stress:
         generator = self.generator
         self.banks_made += 1
         smooth = generator.random() < 0.3
-        like = self.bank if self.bank is not None and generator.random() < 0.5 else None
-        bank = BankConfig(self.name, self.banks_made, smooth=smooth, pitch=1.0 if smooth else None, like=like)
+
+        # Draw the mode, flipping it at half of the banks
+        if self.bank is None:
+            dual = generator.random() < DUAL_FIRST
+        else:
+            dual = is_dual(self.bank) != (generator.random() < MODE_FLIP)
+        same_mode = self.bank is not None and is_dual(self.bank) == dual
+        like = self.bank if same_mode and generator.random() < 0.5 else None
+        if dual:
+            bank = DualBank(self.name, self.banks_made, smooth=smooth, like=like)
+            self.count("dual banks, %s order" % bank.wiring.order_kind)
+        else:
+            bank = BankConfig(self.name, self.banks_made, smooth=smooth, pitch=1.0 if smooth else None, like=like)
         if smooth:
-            self.count("smoothing banks")
+            self.count("%s smoothing banks" % ("dual" if dual else "single"))
+        if self.bank is not None and not same_mode:
+            self.count("banks of the other mode")
         return bank
 
     def enable(self):
@@ -256,9 +334,14 @@ class Stress:
     def packet(self, gap_allowed=True, kind=None):
         generator = self.generator
         scenario = control.scenario_module()
+        dual = is_dual(self.bank)
         slot_us = 1 if generator.random() < 0.6 else 2
-        snaps = int(generator.choice(sorted(LENGTHS[slot_us])))
-        lengths = LENGTHS[slot_us][snaps]
+        table = DUAL_LENGTHS[slot_us] if dual else LENGTHS[slot_us]
+        snaps = int(generator.choice(sorted(table)))
+        lengths = table[snaps]
+        if dual and kind is None and generator.random() < DUAL_SHORT_SHARE:
+            kind = "dual_short"
+            lengths = DUAL_SHORT_LENGTHS[slot_us]
         cte_len = int(lengths[int(generator.integers(len(lengths)))])
         tag = self.next_tag()
 
@@ -273,6 +356,10 @@ class Stress:
             self.count("stale stamps before a miss in the set" if same_set else "stale stamps")
         if kind is None and generator.random() < 0.25:
             kind = MALFORMED[int(generator.integers(len(MALFORMED)))]
+        if dual:
+            beats = self.dual_beats(tag, stamp, cte_len, slot_us, kind)
+            self.finish_packet(beats, gap_allowed, kind, slot_us, dual, snaps)
+            return
         options = {"coherent": True, "error": self.bank.error, "switching": self.bank.switching,
                    "dev_addr": tag, "timestamp": stamp & 0xFFFFFFFF, "cte_len": cte_len, "slot_us": slot_us}
         if kind == "offset":
@@ -285,12 +372,51 @@ class Stress:
             options["snr_db"] = 20.0
         cte = scenario.random_cte("top_stress_" + self.name, self.draws, **options)
         self.draws += 1
-        beats = list(cte.beats)
-        if kind is not None:
-            if kind == "repeated_partial" and len(beats) - 3 - N_REF - N_ELEM * cte.n_snap < 2:
+        self.finish_packet(list(cte.beats), gap_allowed, kind, slot_us, dual, snaps)
+
+    def dual_beats(self, tag, stamp, cte_len, slot_us, kind):
+        """The beats of a packet on the dual bank's wiring, one path or, in a smoothing bank, two coherent ones."""
+        generator = self.generator
+        scenario = control.scenario_module()
+        wiring = self.bank.wiring
+        draw = rng("top_stress_dual_packet", self.name, self.draws)
+        self.draws += 1
+
+        # Keep a quarter of the power on the reference feed in most packets, and none at all in some
+        share = 0.25 if generator.random() < 0.8 else 0.0
+        jones = random_jones(draw, wiring.ref_port[1], share)
+        el, az = scenario.random_direction(draw)
+        paths = [Path(el, az, jones)]
+        options = {"cte_len": cte_len, "slot_us": slot_us, "snr_db": float(draw.uniform(10.0, 30.0))}
+        if kind == "offset":
+            options["step"] = 0.25 + float(generator.choice([-1, 1])) * float(generator.uniform(0.16, 0.24))
+        if self.bank.smooth and generator.random() < 0.5:
+            base_el = float(generator.uniform(10.0, 50.0))
+            base_az = float(generator.uniform(0.0, 360.0))
+            paths = [Path(base_el + 15.0 * path, (base_az + 40.0 * path) % 360.0, jones) for path in range(2)]
+            options["snr_db"] = 20.0
+        beats, _ = synthesize(draw, wiring, paths, tag, stamp & 0xFFFFFFFF, **options)
+        return beats
+
+    def finish_packet(self, beats, gap_allowed, kind, slot_us, dual, snaps):
+        """Malform the packet if its kind says so, count it and queue it."""
+        generator = self.generator
+        _, _, sweep = layout(self.bank)
+        mode = "dual " if dual else ""
+        if kind == "dual_short":
+            self.count("dual packets of %d to 31 switched beats" % N_ELEM)
+        elif kind is not None:
+            n_sw = len(beats) - 3 - N_REF
+            if kind == "repeated_partial" and n_sw - sweep * (n_sw // sweep) < 2:
+                kind = "repeated"
+
+            # Every index is mapped in a dual bank
+            if dual and kind == "unmapped":
                 kind = "repeated"
             beats = malform(generator, beats, self.bank, kind, slot_us)
-            self.count("malformed " + kind)
+            self.count("malformed %s%s" % (mode, kind))
+        elif dual:
+            self.count("good dual %d sweep%s, %d us slots" % (snaps, "" if snaps == 1 else "s", slot_us))
         else:
             self.count("good %d snapshot%s, %d us slots" % (snaps, "" if snaps == 1 else "s", slot_us))
 
@@ -621,12 +747,13 @@ class Stress:
         self.settle_commit()
         index = 1 - plan.active
         plan.wait_free(index)
-        burst = int(generator.choice(IMAGE_BURSTS))
+        bank = self.new_bank()
+        burst = int(generator.choice(DUAL_IMAGE_BURSTS if is_dual(bank) else IMAGE_BURSTS))
         with_commit = generator.random() < 0.5
-        plan.note(" stress load of bank %d failing on read burst %d%s" % (index, burst + 1,
-                                                                         ", committed" if with_commit else ""))
+        plan.note(" stress load of %s bank %d failing on read burst %d%s" % (
+            "a dual" if is_dual(bank) else "a single", index, burst + 1, ", committed" if with_commit else ""))
         plan.cmds.append("read_error_after %d" % burst)
-        plan.start_load(index, self.new_bank())
+        plan.start_load(index, bank)
         if with_commit:
             plan.write("COMMIT", index)
         self.batch(1, 3)
