@@ -44,11 +44,17 @@ def summary(tool_output, kind):
     return float(match.group(1)), int(match.group(2)), int(match.group(3))
 
 
+def point_name(source, label):
+    """A cover point named by its checker and label, since two checkers may use one label."""
+    return f"{pathlib.Path(source).stem}.{label}"
+
+
 def cover_names():
     """Every cover property label of the checkers."""
     names = []
     for path in COVER_SOURCES:
-        names += re.findall(r"^\s*(c_\w+)\s*:\s*cover\s+property", path.read_text(), re.M)
+        labels = re.findall(r"^\s*(c_\w+)\s*:\s*cover\s+property", path.read_text(), re.M)
+        names += [point_name(path, label) for label in labels]
     return names
 
 
@@ -108,7 +114,7 @@ def main():
         source = fields.get("f", "")
         kind = fields.get("t", "")
         if kind == "user" and source.startswith("rtl/check/"):
-            name = fields.get("o", "")
+            name = point_name(source, fields.get("o", ""))
             hits[name] = hits.get(name, 0) + count
             continue
         if kind not in ("line", "branch") or not source.startswith("rtl/"):
@@ -178,7 +184,7 @@ def main():
                 record = parse_record(line)
                 if record and record[1] > 0 and record[0].get("t") == "user" and \
                         record[0].get("f", "").startswith("rtl/check/"):
-                    case_hits.add(record[0].get("o", ""))
+                    case_hits.add(point_name(record[0].get("f", ""), record[0].get("o", "")))
             handle.write(f"{path.stem}: {' '.join(name for name in names if name in case_hits)}\n")
     print(f"coverage: cover points of every case in {out / 'points_by_case.txt'}")
 
