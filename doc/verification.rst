@@ -375,11 +375,16 @@ The testbench reads these files from the case's vector folder:
      - As ``stalls_check``, but a packet whose first beat came at most WINDOW
        cycles after the last beat before it may be refused from beat 3 on
        for at most LIMIT cycles in all (the drift hold of the interface
-       specification), and packets after the first FREE of the group may be
-       refused before their beat 2 (the wait for the grant). Every refused
-       packet is printed with its cycles, its first refused beat and its
-       distance from the packet before it, and every wait for a grant with
-       its cycles
+       specification). The first FREE packets of the group must be granted
+       without a wait, and the packets after them may be refused before their
+       beat 2 (the wait for the grant) for any number of cycles. Every
+       refused packet is printed with its cycles, its first refused beat and
+       its distance from the packet before it, and every wait for a grant
+       with its cycles
+   * - ``read_beats_clear``, ``read_beats_check N``
+     - Clear the count of read beats that the memory model returns, then
+       require exactly N beats since the clear (544 for a single image and
+       1,056 for a dual one)
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
 
@@ -1800,14 +1805,21 @@ different path.
 Dual-polarized arrays
 ---------------------
 
-The cases of this section are the planned cases of the dual-polarized
-feature. They follow the interface specification (sections IQ stream, Packet
-checks, Bank image and Records and the ring), and their expected values come
-from the bit-true model. None of them had been run when the section was
-written, so it gives no results.
+The cases below check the dual-polarized banks of the interface
+specification (sections IQ stream, Packet checks, Dual-polarized banks, Bank
+image and Records and the ring) and the single banks beside them. Their
+expected values come from the bit-true model, which runs a job of either mode
+from the DUAL bit of its bank. Every case is a row of ``dv/tests.list`` and
+passes. The cases were built from the plan of the feature and differ from it
+where the descriptions below say so.
 
 Unit cases
 ~~~~~~~~~~
+
+Each unit case compares every output beat with the model, as in Unit
+testbenches. The bound checkers of ingest, drift and cov add the rules of the
+dual mode (polarization 0 on every beat of a single bank, the forwarded beat
+count, a pass that starts only on 16 distinct elements, and others).
 
 .. list-table::
    :header-rows: 1
@@ -1815,109 +1827,203 @@ Unit cases
    * - Case
      - What it sets up
    * - ``ingest dual_sweeps``
-     - Dual packets of every legal length with 1 and 2 us slots, so W is 1
-       and 2, in one fixed port order. Every forwarded beat must carry its
-       ``elem`` and ``pol``, the marker ``n_snap`` must be 2W, and the
-       trailing beats must be forwarded exactly when W is 1
+     - Dual packets of every CTE length with 1 us slots (10 to 20, so W is 1
+       and 2) and with 2 us slots (18 to 20, W = 1)
    * - ``ingest dual_map_orders``
-     - The same packets in element blocks (the 16 ports of polarization 0,
-       then those of polarization 1), with alternating feeds, in a random
-       permutation, and in an order that changes from one sweep to the next
+     - Packets of lengths 20 and 12 in element blocks and with alternating
+       feeds, each starting with either feed, in one fixed random
+       permutation, and in a new permutation every sweep
    * - ``ingest dual_too_short``
-     - Dual packets of length 2 to 10 with 1 us slots and 2 to 18 with 2 us
-       slots. Every length up to 9 (1 us, N_sw 30) and 17 (2 us, N_sw 31)
-       must fail at beat 1 with ``ST_ERR_LENGTH`` and be consumed to TLAST,
-       and lengths 10 and 18 pass. The same lengths in a single bank pass
-       from 6 and 10
+     - Dual packets of 17 to 31 switched beats (lengths 9 and 6 with 1 us
+       slots, 17, 10 and 13 with 2 us slots) and one of 14 (length 5), each
+       followed by a good packet. Each must end with ``ST_ERR_LENGTH``
    * - ``ingest dual_repeated_port``
-     - A port repeated in a whole sweep, at its first and last positions and
-       in either sweep of a two-sweep packet, for ``ST_ERR_ANTENNA``. The
-       other feed of the same element in the same sweep is not a repeat
+     - A port repeated in the first sweep and in the second sweep of
+       two-sweep packets and at the start of the trailing beats of a
+       one-sweep packet, beside a good packet with alternating feeds, whose
+       two feeds of one element are two ports
    * - ``ingest dual_repeated_port_trailing``
-     - A port repeated in the trailing partial sweep, at W = 1 and W = 2, for
-       ``ST_ERR_ANTENNA``
+     - A port repeated in the trailing beats of a one-sweep packet (the
+       trailing beats before the repeat are forwarded) and of a two-sweep
+       packet, and a repeat on the TLAST beat
    * - ``ingest dual_unmapped_port``
-     - An unmapped antenna index in a whole sweep and in the trailing sweep,
-       and a bank whose reference antenna is unmapped
+     - An unmapped index at the first and at the last position of a dual
+       sweep, each followed by a good packet
    * - ``ingest dual_wrong_ref_port``
-     - Reference beats that carry the index of the other feed of the
-       reference element, for ``ST_ERR_ANTENNA``
+     - A reference beat on the other feed of the reference element, a
+       reference beat with another index, and a bank whose reference port
+       is unmapped
    * - ``ingest single_ignores_pol``
-     - A single bank whose map has the polarization bit set on random
-       indices. The forwarded beats must equal those of the same map with
-       the bits clear, all with ``pol`` 0, and two indices of one element
-       with different polarization bits in one snapshot must give
+     - A single bank whose map sets polarization bits at random, with packets
+       of both slot durations, then element 7 reached twice in one snapshot
+       through two indices whose polarization bits differ, for
        ``ST_ERR_ANTENNA``
    * - ``ingest trailing_forward``
-     - Single and dual packets of one and of two or more whole sweeps. The
-       trailing beats must be forwarded at W = 1 and dropped at W of 2 or
-       more, in both modes
+     - One-sweep packets of both modes at every length, some followed at once
+       by a packet of one or two beats, which must wait behind the held
+       marker
    * - ``ingest mode_change``
-     - Packets back to back from a single and a dual bank, alternating with
-       no gap, so each job must use the mode of its own bank
+     - Twelve packets alternating between a single bank (lengths 6 to 20) and
+       a dual bank (10 to 20), back to back
+   * - ``ingest dual_fuzz``
+     - Forty packets on a dual bank and on a single bank with random
+       polarization bits, each with up to three random faults (a flag, an
+       early TLAST, an antenna index, the length field, or another beat's
+       index, which often repeats a port). Seeds ``nominal`` and
+       ``second_walk``
+   * - ``ingest very_long``
+     - Packets of 300 and 600 beats, past the 255 that the beat position
+       counts to, the second with a header error at beat 0 and mixed flags,
+       each followed by a good packet
    * - ``cov dual_blocks``
-     - Dual jobs in element-block order at one beat a cycle with full ready.
-       ``cov_drift_ready`` must not fall inside a job
+     - Eight dual packets of one and two sweeps, each sweep one feed after
+       the other, starting with either
    * - ``cov dual_alternate``
-     - As ``dual_blocks`` with alternating feeds
+     - As ``dual_blocks`` with the two feeds of each element in turn
    * - ``cov dual_random_orders``
-     - As ``dual_blocks`` with a new random permutation in every sweep. The
-       testbench prints the refused cycles of each job
+     - Sixty dual packets, each sweep a new random permutation of the 32
+       ports, with the input paced as drift sends it. No refused sample is
+       allowed
    * - ``cov mode_change``
-     - Single and dual jobs back to back, so the snapshot buffers of a dual
-       job are followed at once by a single job's beats
+     - Single and dual packets interleaved, with a dual error packet cut after
+       one and a half sweeps between them
+   * - ``cov marker_queue_full``
+     - The output held for 3,000 cycles behind two good packets while seven
+       error markers and a dual packet arrive, so the markers fill the queue
+       behind a good marker that waits on the output
    * - ``drift dual_one_us``
-     - Dual packets with 1 us slots, W = 1 and 2, random port orders, 10 to
-       30 dB, random polarizations
+     - Dual packets with 1 us slots of lengths 10 to 20 (W = 1 and 2), random
+       port orders, 10 to 30 dB
    * - ``drift dual_two_us``
-     - Dual packets with 2 us slots, W = 1, so every refinement pairs into
-       the trailing beats
+     - Dual packets with 2 us slots of lengths 18 to 20 (one whole sweep and
+       1 to 5 trailing beats), 10 to 30 dB
    * - ``drift trailing_pairs_single``
-     - Single-bank packets of one snapshot with both slot durations, whose
-       steps are refined with pairs into the trailing beats
+     - Single-bank packets of one snapshot (lengths 6 to 9 with 1 us slots,
+       10, 13 and 17 with 2 us slots), refined with pairs into the trailing
+       beats
    * - ``drift trailing_pairs_dual``
-     - Dual packets of one whole sweep with 1 to 30 trailing beats (every
-       length of both slot durations), so the pair count ranges from its
-       smallest to its largest
+     - Dual packets of one whole sweep with 2 to 30 trailing beats (lengths
+       10 to 17 with 1 us slots), 15 to 30 dB
    * - ``drift trailing_sat``
-     - A saturated sample in the trailing beats of a packet of one whole
-       sweep, in both modes, for ``ST_ERR_SAT``
+     - A saturated sample in a trailing beat of a one-sweep packet, single with
+       1 us slots and dual with 1 and 2 us slots, each followed by a good
+       packet, for ``ST_ERR_SAT``
    * - ``drift band_edges``
-     - For each mode and slot length, the reference port at the first and
-       last position of every working band of the drift unit specification
-       and one position outside it. The event's ``ref_outside`` must follow
-       the band table
+     - The reference port at and next to both edges of every working band of
+       the drift unit specification, dual with 1 us slots (lengths 20 and
+       14) and 2 us slots, and single with both slot durations. The event's
+       ``ref_outside`` must equal the model's
    * - ``drift mode_change``
-     - Single and dual jobs of two banks back to back. Every calibration
-       request must carry the polarization of its sample
+     - Single and dual jobs on two banks back to back, then one bank that
+       changes mode between jobs, with single packets of one snapshot among
+       them. Every calibration request must carry the polarization of its
+       sample
    * - ``drift dual_orders``
-     - The port orders of the cov cases, and orders that change between
-       sweeps, so that the pair count and the bridge set change with the
-       order
+     - Element blocks, alternating feeds and random orders at lengths 20 and
+       14, orders that change between sweeps, the reference port first and
+       last in the sweep, and a packet whose reference port moves between
+       sweeps
+   * - ``drift dual_power``
+     - Dual packets below ``POWER_MIN`` in every beat, in the reference beats
+       and in the switched beats, one with only its trailing beats weak, which
+       passes because the power is summed over whole sweeps, then a good one
+   * - ``drift dual_cohere``
+     - A source orthogonal to the reference port and reference samples of
+       random value, for ``ST_ERR_COHERE``, then a good packet
+   * - ``drift dual_offset_limit``
+     - Dual steps beyond ``OFFSET_MAX`` in both directions and within it,
+       with both slot durations
+   * - ``drift dual_ingest_error``
+     - Dual markers with the ingest errors ``ST_ERR_LENGTH``,
+       ``ST_ERR_ANTENNA`` and ``ST_ERR_TRUNC`` after a random number of
+       forwarded beats, then a good packet
+   * - ``drift dual_abort``
+     - Aborts and resets inside dual jobs, then good dual jobs and a single
+       job of one snapshot
+   * - ``drift dual_stress``
+     - Twelve packets, two in three of them dual in any port order and with
+       any share of the power on the reference port, at 0 to 15 dB, either
+       slot duration and steps of 0.05 to 0.45 turn/us. Seeds ``nominal``
+       and ``second_draw``
+   * - ``drift step_clamp``
+     - Steps of 0.499 to 0.5005 turn/us with ``OFFSET_MAX`` 0x3FFF, single and
+       dual with both slot durations, whose estimates pass the 16-bit step
+       limit in both directions
    * - ``ctrl dual_image_load``
-     - An 8,448-byte image with ``DUAL`` set at an address that puts a 4 KB
-       boundary inside each calibration table. The bursts must follow the
-       burst rules, 1,056 words must be read, and every calibration word of
-       both tables is read back through the calibration read port
+     - 8,448-byte images with ``DUAL`` set loaded into both banks and
+       committed under traffic. All 2,048 calibration entries of each bank
+       are read back through the calibration read port, and the model's dual
+       image is loaded last
    * - ``ctrl single_image_load``
-     - A 4,352-byte release 1.0 image with ``DUAL`` clear. The memory model
-       fails the test on any read past the image
+     - A 4,352-byte release 1.0 image with the polarization bit set in every
+       map byte and the second half of a dual image stored right behind it.
+       The bank must have no polarization bit, the loader must read 544 beats
+       and nothing past the image, and ``VERSION`` and ``ID`` must read
+       their new values. The model's release 1.0 image is loaded last
    * - ``ctrl dual_load_error``
-     - An error response in the polarization 1 table (cause 2 after every
-       issued burst has returned), and a control word with ``DUAL`` set and
-       a sweep count of 9 (cause 3)
+     - An error response on a read burst of the polarization 1 table with a
+       commit pending (``LOAD_ERR``, ``COMMIT_ERR``, cause 2), then a dual
+       image whose control word is invalid, whose load must stop within the
+       first 544 beats (cause 3), then a good load of the same bank
    * - ``ctrl commit_mode_change``
-     - Commits from a single to a dual bank and back with jobs of the old
-       bank in flight. Each job must keep the ``dual`` bit of the bank it was
-       granted with
+     - Eight commits alternating single and dual banks, each behind a burst of
+       four to seven packets, so that jobs of the old bank are in the table.
+       At least four flips with jobs in flight and records of both modes are
+       required
    * - ``ctrl record_flags``
-     - Records of every status from single and dual banks, with and without
-       ``ref_outside``. ``DUAL`` must be set in every record of a dual job,
-       ABORTED and error records included, and ``REF_OUTSIDE`` must be 0 in
-       ABORTED records and in records of jobs that drift did not estimate
+     - Four rounds of eight packets with an abort inside them and eight clean
+       packets, on a dual bank and then a single one. Dual ABORTED, dual error
+       and ``REF_OUTSIDE`` records are required
+   * - ``ctrl slow_read_data``
+     - Six loads, dual and single in turn, whose read data is held for 300 to
+       500 cycles so that the loader has requested the first 544 beats before
+       the control word returns, then a held dual image with an invalid
+       control word. No beat past the first half may be requested before the
+       control word is in
+
+The unit runs below are those of the final design (``python3
+dv/run_tests.py --build build/test --jobs 2 --unit <unit>``). Every case of
+each unit passed: ingest 30, drift 32, cov 15, ctrl 17.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - ``cov dual_random_orders``
+     - 60 packets, 88 sweeps of mixed order, no refused sample
+   * - ``cov dual_blocks``, ``dual_alternate``, ``mode_change``
+     - 1, 16 and 1 refused sample cycles, all under the random output
+       backpressure of the testbench
+   * - ``cov marker_queue_full``
+     - 3,017 refused marker cycles and 15 refused sample cycles while the
+       output was held
+   * - drift cases of both modes
+     - The hold from the input marker to the input release was at most 172
+       cycles with cov taking every sample, and at most 194 cycles with cov
+       stalls (``dual_orders``)
+   * - ``drift step_clamp``
+     - 17 events equal to the model's
+   * - ``ctrl commit_mode_change``
+     - 8 flips with jobs of the old bank in the table, 30 dual records of 71
+   * - ``ctrl record_flags``
+     - 64 records, 32 dual, of which 6 ABORTED and 13 errors, and 20 with
+       ``REF_OUTSIDE``
+   * - ``ctrl dual_load_error``
+     - The failed dual load had requested all 1,056 beats when its error
+       response came
+   * - ``ctrl slow_read_data``
+     - 544 beats requested ahead of the control word in every held load
 
 Top-level cases
 ~~~~~~~~~~~~~~~
+
+The top-level cases of the dual mode come from
+``dv/model/sdw_model/vectors_top_dual.py``. Its vector writer checks that
+every model record carries the status and the ``DUAL`` and ``REF_OUTSIDE``
+flags that the case intends, and fails otherwise. Every load is checked with
+``read_beats_check``, for 1,056 read beats of a dual image and 544 of a single
+one.
 
 .. list-table::
    :header-rows: 1
@@ -1926,84 +2032,248 @@ Top-level cases
      - Stimulus
      - Checks beyond records and write-backs
    * - ``dual_single_packet``
-     - One 160 us dual packet with 1 us slots into an idle engine
+     - One 160 us dual packet with 1 us slots in a random port order at 25
+       dB, into an idle engine
      - Latency
    * - ``dual_map_blocks``, ``dual_map_alternate``, ``dual_map_random``
-     - Dual packets back to back in element-block order, with alternating
-       feeds, or in a random permutation in every sweep, lengths 10 to 20
-     - ``hold_check``: one beat a cycle except in the drift hold. Latency
+     - Four packets of CTE length 20 back to back from idle, then 12 packets
+       3,000 cycles apart of lengths 10 to 20, from five tags with the
+       memory ready 90% of the time. The blocks and alternating orders are
+       fixed per bank with the reference port inside a working band, and
+       ``dual_map_random`` draws a new permutation every sweep. The random
+       case also runs with the seed ``second_walk``
+     - ``hold_check`` on the burst (window 180 cycles, limit 200, the first
+       two packets granted at once), ``stalls_check`` on the spaced packets
+       (no refused beat), latency
    * - ``dual_pure_pol1``
-     - Sources of pure polarization 1 with the reference port on
-       polarization 1, 10 to 30 dB, so the polarization 0 snapshots carry
-       noise only
-     - Latency
+     - Sources of pure polarization 1. First the reference port is on
+       polarization 0, and four packets from one tag give ``ST_ERR_COHERE``
+       (a draw whose reference noise passes the coherence limit is drawn
+       again), followed by a solved packet with at least a quarter of its
+       power on polarization 0. Then a
+       commit moves the reference to a polarization 1 port, and six packets
+       at 10 to 30 dB solve while the polarization 0 snapshots carry noise
+       only
+     - The four error records, the restart after them, latency
    * - ``dual_coherent_smooth``
-     - Two coherent paths of one tag's tone in a dual smoothing bank, with
-       polarizations 90 degrees apart on the Poincare sphere and of one
-       polarization
-     - Source counts and ranked peaks as the model
+     - Eight packets of two coherent paths 12 degrees of elevation and 40 of
+       azimuth apart at 20 dB in a dual smoothing bank, their polarizations
+       90 degrees apart on the Poincare sphere in half of the packets and
+       equal in the other half
+     - Source counts and ranked peaks as the model. The vector writer fails
+       if the model's records do not change with ``SMOOTH`` clear
    * - ``epoch_commits_dual``
-     - As ``epoch_commits``, with single, dual and dual smoothing banks, so
-       that commits change the mode at random moments (replayed)
-     - Every job in the mode of its bank, and the first packet of a tag after
-       each flip restarting
+     - As ``epoch_commits``, with 50 commits alternating single and dual
+       banks (a dual smoothing bank every sixth epoch), dual port orders
+       drawn per bank, packets of lengths 12 to 20, 12 to 30 dB, and images
+       16 KB apart. Replayed, with the seeds ``nominal`` and ``second_walk``
+     - Every job in the mode of its bank, the restart of a tag after a flip,
+       the read beats of every load, and the latency of every record in the
+       replay
    * - ``dual_orthogonal_ref``
-     - The reference port on polarization 0 and sources of pure
-       polarization 1 at 30 dB, then the same tags at a polarization between
-       the feeds
+     - Four tags on a bank with alternating feeds and the reference port on
+       polarization 0. Two of them first solve a packet of polarization 0.
+       Each tag then sends a packet of pure polarization 1 at 30 dB and a
+       packet of a polarization between the feeds
      - ``ST_ERR_COHERE`` for the orthogonal packets, and the next packet of
        each tag restarting or merging as if they had not come
    * - ``dual_band_edges``
-     - Banks whose reference port lies at the edges of the working bands and
-       just outside them, with both slot durations
-     - ``REF_OUTSIDE`` as the band table gives it
+     - A dual bank and then a single bank, each with both slot durations.
+       The reference port sits at the first and the last position of every
+       working band and next to each edge outside it (both ends of the sweep
+       for dual packets with 2 us slots), in one permutation repeated every
+       sweep, at 28 dB
+     - ``REF_OUTSIDE`` as the band table gives it. The writer holds its own
+       copy of the table, so the model's flag is checked against the drift
+       unit specification
    * - ``dual_errors``
-     - Dual packets of length 9 (1 us) and 17 (2 us), a repeated port in a
-       whole and in the trailing sweep, an unmapped index, the other feed of
-       the reference element in a reference beat, a saturated trailing beat
-       at W = 1 and at W = 2, each followed by a good packet of its tag
+     - A port repeated in the first sweep, in the second sweep, and in the
+       trailing sweep at W = 2 and at W = 1, dual packets of length 9 (1 us),
+       17 (2 us) and 6 (1 us), a reference beat on the other feed of the
+       reference element, a saturated trailing beat at W = 1 and at W = 2,
+       and a bank with one index unmapped, each followed by a good packet of
+       its tag
      - The error statuses of the interface specification, ``ST_ERR_SAT`` only
-       at W = 1, ``DUAL`` in the error records, ``PKT_COUNT``, ``REC_COUNT``
-       and ``ERR_COUNT``
+       at W = 1, ``DUAL`` in the error records, ``PKT_COUNT``,
+       ``REC_COUNT``, ``ERR_COUNT`` and ``RING_HEAD``
    * - ``dual_short_burst``
      - Three bursts of four dual packets back to back from idle (CTE length
        10 with 1 us slots, 18 with 2 us and 10 with 1 us) in a dual smoothing
-       bank with 8 sweeps and the full field of view
+       bank with 8 sweeps and the full field of view, each burst after the
+       records of the one before
      - ``hold_check`` with the first two packets of each burst granted at
        once. Latency of every record, which the fourth packet of a burst of
        the shortest packets tests hardest
    * - ``single_image_release10``
-     - A release 1.0 image loaded into a single bank, followed by packets of
-       one to four snapshots with both slot durations
-     - No read past the image. ``DUAL`` clear in every record, and the
-       records of the packets of two or more snapshots equal to those that
-       the release 1.0 model gives the same packets
+     - A release 1.0 image loaded into a single bank, then 12 packets of one
+       to four snapshots with both slot durations. The packets of one
+       snapshot use a tag of their own, because their records change and a
+       merge would carry the change into the other tags
+     - 544 read beats. ``DUAL`` clear in every record. The vector writer
+       compares the model's records of the eight packets of two or more
+       snapshots with the release 1.0 model's records of the same packets,
+       stored in ``dv/tests/cases/single_image_release10.hex``, with
+       ``REF_OUTSIDE`` masked
 
-Cover points
-~~~~~~~~~~~~
+Results of the top-level cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The planned points below join the cover checkers of Cover points.
+The figures below come from ``python3 dv/run_tests.py --unit top --build
+build/test --jobs 2`` on the final design, in which all 61 top-level cases
+passed. Latency is counted as in Latency and throughput. Every record and
+every context write-back equals the model's.
 
 .. list-table::
    :header-rows: 1
 
-   * - Points
+   * - Case and seed
+     - Records
+     - Latency (cycles)
+     - Outcome
+   * - ``dual_single_packet`` nominal
+     - 1
+     - 5,597
+     - ``DUAL`` set
+   * - ``dual_map_blocks`` nominal
+     - 16
+     - 11,001 at most, 6,390 mean
+     - Burst: packets 2 and 3 refused for 165 and 67 cycles from beat 7,
+       packets 3 and 4 waited 98 and 2,765 cycles for their grants. No
+       refused beat in the spaced packets
+   * - ``dual_map_alternate`` nominal
+     - 16
+     - 10,960 at most, 6,412 mean
+     - Burst: 165 and 52 refused cycles, grant waits of 113 and 2,780 cycles.
+       No refused beat in the spaced packets
+   * - ``dual_map_random`` nominal, second_walk
+     - 16, 16
+     - 11,010 and 10,973 at most
+     - Burst: 97 and 53, then 165 and 53 refused cycles, grant waits of 112
+       and 2,779 cycles in both. No refused beat in the spaced packets. 7 and
+       12 records with ``REF_OUTSIDE``, because a new order every sweep moves
+       the reference port
+   * - ``dual_pure_pol1`` nominal
+     - 11
+     - 11,007 at most
+     - 4 ``ST_ERR_COHERE`` and 7 solved records
+   * - ``dual_coherent_smooth`` nominal
+     - 8
+     - 11,107 at most
+     - 8 ``ST_OK``, source counts and peaks as the model
+   * - ``dual_orthogonal_ref`` nominal
+     - 10
+     - 10,727 at most
+     - 4 ``ST_ERR_COHERE`` and 6 ``ST_OK``, all with ``REF_OUTSIDE``, because
+       the drawn reference position of the bank lies outside the bands
+   * - ``dual_band_edges`` nominal
+     - 21
+     - 11,115 at most
+     - 10 dual records, 11 with ``REF_OUTSIDE``, each as the band table gives
+       it
+   * - ``dual_errors`` nominal
+     - 23
+     - 8,615 at most
+     - 10 error records of the intended statuses, every record with
+       ``DUAL``, the counters as the records give them
+   * - ``dual_short_burst`` nominal
+     - 12
+     - 11,153 at most, 8,790 mean
+     - Packet 2 of each burst refused for 67 cycles, packets 3 and 4 waited
+       about 165 and 2,872 cycles for their grants. 8 records with
+       ``REF_OUTSIDE``
+   * - ``single_image_release10`` nominal
+     - 12
+     - 11,126 at most
+     - The 8 records of two or more snapshots equal release 1.0's apart from
+       ``REF_OUTSIDE``, which 4 of the 12 records carry. All 4 one-snapshot
+       records differ from release 1.0's
+   * - ``epoch_commits_dual`` nominal, second_walk
+     - 148, 147
+     - 10,513 and 10,897 at most
+     - 50 flips each, 75 and 74 dual records, 125 and 128 restarts of a tag
+       last seen under an older epoch. Every record equals the model under
+       its epoch
+
+Before the grant rule of the interface specification (section Flow control
+and the grant), ``dual_short_burst`` failed its latency limit with 14,054
+cycles for the fourth record of its first burst, and was listed as a known
+failure. It showed that a burst of the shortest packets with a full table
+breaks the latency limit that the plan had claimed for any arrival pattern.
+The known issues give the chain of that job.
+
+Cover points of the dual mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers of cfg, ingest, drift and cov and the record cover checker carry
+these points. They are counted with the others (Coverage, above) and were
+all hit in the coverage run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Points
      - Hit when
-   * - ``c_dual_job_<n>``
-     - A dual job with ``n_snap`` n (2 or 4) leaves cov (``sdw_top_cover``)
-   * - ``c_dual_trailing_forward``
-     - Ingest forwards the trailing beats of a packet of one whole sweep, in
-       a single and in a dual bank
-   * - ``c_cov_both_polarizations``
-     - Cov holds an incomplete snapshot of each polarization at once
-   * - ``c_commit_mode_change``
-     - A commit flips between a single and a dual bank while a job of the
-       old bank is in the table
-   * - ``c_abort_dual``
-     - An abort starts while a dual job is in drift or cov
-   * - ``c_record_dual``, ``c_record_ref_outside``
-     - A record with ``DUAL`` or ``REF_OUTSIDE`` set is issued
-       (``sdw_wr_cover``)
+   * - ``sdw_cfg_chk``
+     - ``c_dual_load``, ``c_single_load``
+     - A load of 1,056 beats ends, or a load of a single image ends after 544
+   * - ``sdw_cfg_chk``
+     - ``c_cal_pol1``
+     - Drift requests a polarization 1 calibration entry
+   * - ``sdw_cfg_chk``
+     - ``c_commit_single_to_dual``, ``c_commit_dual_to_single``
+     - A flip changes the mode while jobs are in the table
+   * - ``sdw_ingest_chk``
+     - ``c_dual_sweep_blocks``, ``c_dual_sweep_alternate``,
+       ``c_dual_sweep_mixed``
+     - A dual sweep ends that was one feed after the other, alternated the
+       feeds, or neither
+   * - ``sdw_ingest_chk``
+     - ``c_dual_one_sweep``, ``c_dual_two_sweeps``,
+       ``c_single_one_snapshot``
+     - A good packet of that shape ends
+   * - ``sdw_ingest_chk``
+     - ``c_dual_too_short``
+     - A dual packet of 16 to 31 switched beats ends with ``ST_ERR_LENGTH``
+   * - ``sdw_ingest_chk``
+     - ``c_repeat_trailing``, ``c_dual_repeat_trailing``
+     - A port repeated in the trailing sweep gives ``ST_ERR_ANTENNA``, in
+       either mode or in a dual bank
+   * - ``sdw_ingest_chk``
+     - ``c_marker_held``, ``c_marker_held_one_beat_next``
+     - The end marker is held, and a one-beat packet arrives behind it
+   * - ``sdw_drift_chk``
+     - ``c_dual_blocks``, ``c_dual_alternating``, ``c_dual_mixed``,
+       ``c_dual_order_change``, ``c_dual_two_sweeps``
+     - A dual marker arrives after sweeps in blocks, alternating, or mixed
+       order, after two sweeps of different order, or after two good sweeps
+   * - ``sdw_drift_chk``
+     - ``c_trailing_pairs_single``, ``c_trailing_pairs_dual``,
+       ``c_trailing_saturated``
+     - An estimate of a one-sweep job starts with trailing pairs, or a
+       one-sweep job has a saturated trailing beat
+   * - ``sdw_drift_chk``
+     - ``c_ref_outside``, ``c_dual_after_single``, ``c_single_after_dual``
+     - An event carries ``ref_outside``, or a good job follows one of the
+       other mode
+   * - ``sdw_cov_chk``
+     - ``c_dual_blocks``, ``c_dual_alternate``, ``c_dual_mixed``
+     - A dual sweep of that order ends
+   * - ``sdw_cov_chk``
+     - ``c_pol_buffers_full``, ``c_both_pols_pending``, ``c_refused_sample``
+     - Both buffers of one polarization are full, both polarizations have a
+       buffer in use, or a sample is refused
+   * - ``sdw_wr_cover``
+     - ``c_record_dual``, ``c_record_dual_aborted``,
+       ``c_record_dual_error``, ``c_record_ref_outside``
+     - A record is issued with ``DUAL``, a dual ABORTED or error record, or
+       a record with ``REF_OUTSIDE``
+
+The planned points ``c_abort_dual`` (an abort while a dual job is in drift or
+cov) and a top-level count of dual jobs by ``n_snap`` were not built. Aborts
+inside dual jobs are placed by ``drift dual_abort`` and ``ctrl
+record_flags`` and drawn by the stress cases, and no cover point shows one
+at the top level.
 
 Accuracy and latency
 ~~~~~~~~~~~~~~~~~~~~
@@ -2015,28 +2285,43 @@ calibration removes. The CTEs are 160 us with 1 us slots, and the switching
 order puts the reference port inside a working band. The reference MUSIC
 de-rotates with the true carrier offset and calibrates exactly, as in use
 case 1, and sums the two polarizations' snapshots into one covariance as the
-engine does.
+engine does. ``make use-case-dual-rtl`` writes the same packets as a
+top-level vector folder, runs the top-level testbench on them and judges the
+records.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Target
+     - Result
    * - ``make use-case-dual``, packets whose reference port receives at
        least a quarter of the source power
      - At least 98% within 0.25 degree of MUSIC, error records counted as
        misses
+     - no result here, the run had not ended
    * - ``make use-case-dual``, the other packets
      - None. Counted, and their figure printed beside the target
-   * - ``make use-case-dual --slot 2``
-     - None. Measured and listed
+     - no result here, the run had not ended
+   * - ``make use-case-dual USE_CASE_DUAL_ARGS="--slot 2"``
+     - None
+     - not run
    * - Reference positions outside the working bands
-     - None. Measured and listed
-   * - Use case 1 of mixed CTE length in a single bank, with the trailing
-       pairs
-     - None. Measured and listed beside the 59.0% of release 1.0
+       (``--ref-position``)
+     - None
+     - not run
+   * - ``make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``,
+       single bank with the trailing pairs
+     - 98% (use case 1)
+     - 275 of 300 (91.67%), against 177 (59.0%) in release 1.0 (Results,
+       above)
    * - ``make use-case-dual-rtl``
      - Every record equal to the model's, every job within 14,000 cycles
+     - not run
+
+The latency of dual jobs through the RTL is measured by the top-level cases
+above, whose longest record took 11,153 cycles (``dual_short_burst``), and by
+the stress run (Randomized stress).
 
 Proofs
 ------
