@@ -1251,7 +1251,8 @@ coverage (``--coverage-user``), runs every case of ``dv/tests.list`` and
 judges each case exactly as ``make test`` does. The instrumented build keeps
 every assertion, and coverage counters do not change what the design or the
 testbench does, so CI does not run the cases a second time without coverage.
-On the same design all 177 cases passed both with and without coverage.
+On an earlier design, all 177 cases then in the list passed both with and
+without coverage.
 Every passing case writes its own data file, and the data of a failing case
 is discarded.
 
@@ -1286,9 +1287,14 @@ the line can be removed.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are SVA cover properties in five cover checkers in
-``rtl/check``, bound like the assertion checkers and listed in
-``rtl/sdw_check.f``. ``sdw_top_cover`` is bound to ``sdw_top`` and sees only
+The cover points are SVA cover properties in ``rtl/check``, bound like the
+assertion checkers and listed in ``rtl/sdw_check.f``. The report counts the
+cover properties of every checker file there, 83 in nine files: the five
+cover checkers and the checkers of cfg, ingest, drift and cov, whose points
+are those of the dual mode (Cover points of the dual mode, below). A point is
+named by its checker and its label (``sdw_wr_cover.c_ring_drop``), because
+two checkers can use one label, and ``dv/coverage_shortfalls.list`` names
+points the same way. ``sdw_top_cover`` is bound to ``sdw_top`` and sees only
 top-level cases. ``sdw_ctx_cover`` (bound to ``sdw_ctx_lookup``),
 ``sdw_search_cover`` (``sdw_search``), ``sdw_order_cover`` (``sdw_order``) and
 ``sdw_wr_cover`` (``sdw_wr``) are also compiled into the unit testbenches of
@@ -1359,8 +1365,11 @@ stage takes on a job.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage``, run by ``.ci/run`` on 8 cores in a fresh clone, passed
-all 230 cases of ``dv/tests.list`` and gave the figures below.
+The figures below are from a ``make coverage`` run of the final design on
+two cores, over the 281 cases then in ``dv/tests.list``, all of which
+passed. The second walks of ``dual_map_random`` and ``epoch_commits_dual``
+and ``dual_short_burst`` were not in its list. CI repeats the run over every
+row of the list.
 
 .. list-table::
    :header-rows: 1
@@ -1369,18 +1378,27 @@ all 230 cases of ``dv/tests.list`` and gave the figures below.
      - Result
      - Target
    * - Line points of ``rtl/``
-     - 1,599 of 1,661 (96.3%)
+     - 1,616 of 1,678 (96.3%)
      - 90%
    * - Branch points of ``rtl/``
-     - 1,672 of 1,752 (95.4%)
+     - 1,706 of 1,784 (95.6%)
      - 90%
    * - Cover points
-     - 46 of 46 hit
+     - 83 of 83 hit
      - every point
+
+The last ``make coverage`` of release 1.0, run by ``.ci/run`` on 8 cores in a
+fresh clone over 230 cases, gave 1,599 of 1,661 line points, 1,672 of 1,752
+branch points and 46 of 46 cover points.
 
 Most of the line points that are not hit are the constant functions of
 ``sdw_rvt``, which build its tables during elaboration and never run in
-simulation. An earlier point, ``c_evict_read_pending``, which no case hit, counted a
+simulation. Verilator also counts 0 for a line of a function that ends in a
+``return`` inside a branch, whether or not it runs. The clamp branches of
+``clamp_step`` in drift therefore show as not hit, although ``drift
+step_clamp`` drives both and its events equal the model's, and so does the
+branch of ``shift_round`` in cov for a zero or negative exponent, which the
+counts cannot show to be reached or not. An earlier point, ``c_evict_read_pending``, which no case hit, counted a
 lookup that evicts a context read for a job whose merge has not started. A
 lookup commits only after the merge of the job ahead has read the input
 buffer, so that event breaks the context store specification. The checker
@@ -1390,7 +1408,7 @@ removed from ``sdw_ctx_cover``. The ctx case ``evict_job_ahead`` still evicts
 the stale way of the job just ahead 28 times, and 26 of those lookups wait
 for its write-back first (``c_evict_merge_in_flight``).
 ``c_sources_0_smooth`` is hit only by the two seeds of the top-level case
-``no_source_smooth``. The records of status ``no_source`` and
+``no_source_smooth`` and by the stress seed ``stress_walk_047``. The records of status ``no_source`` and
 ``err_cohere`` and the drop mode are reached at the top level by
 ``no_source``, ``no_source_smooth``, ``no_source_reset``, ``coherence_error``
 and ``drop_mode``. ``accumulated`` records are written at the top level by
