@@ -934,8 +934,14 @@ Each seed draws its own setting:
    * - Banks
      - A new image for every commit and reset: sweeps 4 to 8, field of view 1
        to 30 steps, pitch 0.96, 1 or 1.04, and smoothing mode in three banks
-       of ten (pitch 1). Half of the banks keep the switching map of the one
-       before, so that packets in flight across a flip stay valid
+       of ten (pitch 1) in both modes. The first bank of a seed is dual with
+       probability 0.4, and each later bank takes the other mode with
+       probability 0.5, so commits flip between single and dual banks. The
+       32 ports of a dual bank follow element blocks, alternating feeds or
+       one random permutation repeated every sweep, drawn per bank. Half of
+       the banks of the same mode as the one before keep its switching map
+       and calibration, so that packets in flight across a flip stay valid.
+       Images are placed 16 KB apart
 
 The tags are ten addresses in two sets, five to a set so that lookups evict,
 and four addresses alone in their sets. A packet repeats the tag before it
@@ -944,9 +950,16 @@ Timestamps start at a random point of the 32-bit range and advance 50 to
 3,000 us a packet. A packet that another tag of its set follows is stamped
 further back than ``AGE_LIMIT`` with probability 0.5, and any other packet
 with probability 0.05, so that a miss can evict the way of the job just
-before it while that job's write-back is pending. A good packet has 1 to 4 snapshots with 1 us slots or 1 to 2
-with 2 us slots, and in a smoothing bank half of them carry two coherent
-paths. One packet in four is malformed with one fault drawn from this
+before it while that job's write-back is pending. On a single bank a good
+packet has 1 to 4 snapshots with 1 us slots or 1 to 2 with 2 us slots. On a
+dual bank it has one or two whole sweeps with 1 us slots (CTE length 10 to
+20) or one with 2 us slots (18 to 20), and about one in eight has 16 to 31
+switched beats (length 6 to 9 at 1 us, 10 to 17 at 2 us) and gets
+``ST_ERR_LENGTH``. The source polarization is uniform on the Poincare
+sphere, with at least a quarter of the power on the reference port's feed in
+four packets of five and no floor in the fifth. In a smoothing bank half of
+the packets carry two coherent paths, of one polarization in a dual bank.
+One packet in four is malformed with one fault drawn from this
 table:
 
 .. list-table::
@@ -959,22 +972,25 @@ table:
    * - ``tlast_beat0``, ``tlast_beat1``
      - TLAST on beat 0 or 1
    * - ``length_range``, ``too_short``
-     - Length field 0, 1 or 21 to 31, or a length that gives N_sw below 16
+     - Length field 0, 1 or 21 to 31, or a length that gives N_sw below 16,
+       or below 32 on a dual bank
    * - ``too_long``
      - One to five switched beats after the expected last beat
    * - ``ref_antenna``
      - A reference beat with another antenna index
    * - ``unmapped``
-     - A switched beat with an unmapped antenna index
+     - A switched beat with an unmapped antenna index. A dual bank maps every
+       index, so there it is drawn as ``repeated``
    * - ``repeated``, ``repeated_partial``
-     - An element repeated within a full snapshot, or within the trailing
-       partial snapshot
+     - A port repeated within a whole sweep (16 or 32 beats), or within the
+       trailing partial sweep
    * - ``truncated``
      - TLAST on a beat from 2 to 9 + N_sw
    * - ``truncated_early``
      - TLAST on beat 2, 3 or 4, drawn only by the ``short_packets`` event
    * - ``saturated``
-     - One used sample at 32767, -32768 or -32767
+     - One sample that drift uses at 32767, -32768 or -32767, the trailing
+       beats of a one-sweep packet included
    * - ``low_power``, ``incoherent``, ``offset``
      - Samples of magnitude 3 or less, reference samples of random phase, or
        a phase step 0.16 to 0.24 turn/us off the tone
@@ -1045,8 +1061,8 @@ ends the run.
        packets. The interrupt handler clears ``WRITE_ERR``, and the writer
        must send the same record to the same slot again
    * - ``failed_load``
-     - A load of the free bank whose read burst 4 to 34 is answered with
-       SLVERR, under one or two packets, and in half of them a ``COMMIT`` of
+     - A load of the free bank whose read burst 4 to 34 of a single image,
+       or 4 to 64 of a dual one, is answered with SLVERR, under one or two packets, and in half of them a ``COMMIT`` of
        that bank while it loads. ``BANK_STATUS`` must then show the bank FREE,
        no load or commit pending and cause 2
    * - ``wait_done``
@@ -1151,7 +1167,20 @@ expects.
    * - Run
      - Seeds
      - Outcome
-   * - ``make stress SEEDS=200``
+   * - ``make stress SEEDS=200 JOBS=2`` with dual banks drawn, on the design
+       before the grant rule of the interface specification
+     - ``stress_walk_001`` to ``stress_walk_200``
+     - Every seed passed. 18,152 records equal the model, 9,451 of them with
+       ``DUAL`` (2,087 ``OK``, 491 ``ACCUMULATED``, 47 ``NO_SOURCE``, 1,548
+       ``ABORTED`` and 5,278 error records) and 4,021 with ``REF_OUTSIDE``,
+       and 336 were dropped. 7,133 context write-backs equal the model's
+       merge, and 271,857 probe reads passed. Of the records, 11,153 were
+       timed (5,747 dual, 5,406 single), at most 13,808 cycles
+       (``stress_walk_097``, a single bank) and at most 13,446 for a dual
+       record (``stress_walk_164``). 4,968 were not timed because of a full
+       ring, 591 because of a write error and 1,440 as packets under three
+       beats. 223 packets were cut by a reset. A seed took about 13 seconds
+   * - ``make stress SEEDS=200``, release 1.0
      - ``stress_walk_001`` to ``stress_walk_200``
      - Every seed passed. 18,116 records of 19,575 packets equal the model
        (5,505 ``OK``, 181 ``NO_SOURCE``, 1,769 ``ACCUMULATED``, 3,247
@@ -1202,6 +1231,20 @@ expects.
      - Passed, in 7 to 8 seconds each on the shared host, vectors and
        replay included, together with the other 44 top-level cases on the
        same testbench
+
+In the run with dual banks, the longest latency, 13,808 cycles, belongs to
+the fourth of four packets of one tag sent back to back right after an
+abort in a single bank, with two or three sources each and the memory ready
+about 30% of the time. It is the shape of the release 1.0 worst case with
+other draws. Dual records fail the power and coherence checks more often
+than single ones (1,224 ``ERR_POWER`` records of dual jobs against 279 of
+single ones), because the reference port receives only its feed's share of
+the source and the seeds draw ``POWER_MIN`` and ``COHERENCE_MIN`` up to
+0x3000000 and 0xE000, so the run has fewer write-backs than release 1.0.
+Every such record equals the model. The three stress rows of
+``dv/tests.list`` (``mixed_walk``, ``stress_walk_010`` and
+``stress_walk_047``) now draw dual banks too, with 15, 46 and 63 dual records
+of 85, 92 and 93, and pass.
 
 No run found a record or a write-back that differs from the model, a
 broken register rule, a wrong interrupt count, a latency above the limit or
