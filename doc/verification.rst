@@ -677,7 +677,12 @@ after the release, as the port specification's reset section describes.
      - 65,536 flips in 62 million cycles. The packets of T and U granted
        before the flip to epoch 0 looked up after it and merged under epoch
        0xFFFF. T, U and the third tag then restarted under epoch 0, and T
-       merged again. Every record equals the model
+       merged again. Every record equals the model. Run again on release
+       1.1 with ``JOBS=1``, it passed with every record (all ``OK``) and
+       every context write-back equal to the model, 3 restarts of a tag
+       first seen under an older epoch and the wrap at cycle 62,221,346, in
+       36 minutes. Both banks are single banks, so the run checks the
+       release 1.0 image path of the loader over 65,536 loads
    * - ``abort_at_grant`` nominal
      - 12
      - Each abort's first access cycle came at the planned distance from the
@@ -1656,11 +1661,14 @@ Results
        degree). MUSIC itself is within 1 degree of the true direction in
        1,728 of the 2,000 (for information).
      - 98%
-   * - Use case 1, model, 300 packets of mixed CTE length (seed
-       ``mixed_length_walk``)
-     - 177 within 0.25 degree (59.0%). Misses by snapshot count: 118 of 150
+   * - Use case 1, model, 300 packets of mixed CTE length (``make
+       use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``)
+     - 275 within 0.25 degree (91.67%). Misses by snapshot count: 20 of 150
        with one snapshot, 4 of 75 with two, 1 of 47 with three and none of
-       28 with four.
+       28 with four. Of the 20 one-snapshot misses, 2 are ``NO_SOURCE`` (11
+       dB) and 18 angle errors of 0.29 to 2.1 degrees, 10 of them 75 degrees
+       or more from the zenith. Release 1.0 gave 177 (59.0%), with 118 of
+       the 150 one-snapshot packets missed.
      - 98%
    * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
        COUNT=2000``)
@@ -1692,10 +1700,13 @@ Results
 The elevation misses of use case 1 come from the carrier-offset estimate. A
 step error of 10^-4 turn per us moves the direction cosines by about 10^-3,
 which is 0.25 degree of elevation near 75 degrees and more toward the
-horizon, where the elevation is least defined. A packet of one snapshot has
-no snapshot-to-snapshot phase to refine the step, and the eight reference
-samples alone leave it too coarse, which the drift unit specification states
-for the step alone.
+horizon, where the elevation is least defined. A packet of one snapshot is
+refined only with the pairs that reach into its trailing partial sweep, and
+the shortest of them have one or two such pairs, so their step stays
+coarser (drift unit specification, section Packets of one sweep). In the
+mixed-length run the packets of two or more snapshots miss as many as in
+release 1.0, whose records they keep. Only the counts were compared there,
+not the records.
 
 The use case 4 misses fall into two groups. Two coherent paths can cancel each
 other at the reference antenna, and the reference samples then fail the drift
@@ -1737,6 +1748,9 @@ channels got random states of their own.
    * - One packet, idle engine (``top single_packet``)
      - 5,581
      - 14,000
+   * - One dual packet, idle engine (``top dual_single_packet``)
+     - 5,597
+     - 14,000
    * - Four packets back to back from idle (``top four_back_to_back``)
      - 11,006 at most, 8,953 mean
      - 14,000
@@ -1759,6 +1773,15 @@ channels got random states of their own.
 The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` were measured
 before the grant rule of the interface specification (section Flow control
 and the grant) and were not run again with it.
+
+Before the grant rule, the same seeds gave 13,602 cycles in
+``four_back_to_back``, 13,587 in ``steady_stream``, 13,662 in
+``iq_throughput``, 13,577 in ``use_case_3`` and 14,054 in
+``dual_short_burst``, which failed. ``single_packet`` is unchanged. The
+rule moves the wait from after TLAST to before the grant: the records of
+``dual_short_burst`` are written in the same cycles as before, and the last
+record of ``use_case_3`` in the same cycle, with the same mean solve interval
+of 2,992 cycles.
 
 The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the
 solve interval when software keeps up with the ring. The testbench times the
