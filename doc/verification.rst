@@ -2540,8 +2540,13 @@ on the shared 8-core host at a load of about 15. All twelve lines passed in
 208 s of task time: the control-plane proof in 6 s and its covers in 50 s,
 the context store's ``prove`` in 16 s, ``induct`` in 4 s, ``prove_full`` in
 33 s, ``induct_full`` in 7 s, ``cover`` in 37 s and ``cover_deep`` in 23 s,
-and the Jacobi proof in 1 s with its covers in 8, 22 and 1 s. The stage has
-not been timed on an idle host or on two cores.
+and the Jacobi proof in 1 s with its covers in 8, 22 and 1 s. On the final
+release 1.1 design, ``make formal JOBS=2`` passed all twelve lines on the
+shared host, with the tasks taking 15 s (control-plane proof), 103 s (its
+covers), 36, 16, 101, 15, 82 and 48 s (the context store's ``prove``,
+``induct``, ``prove_full``, ``induct_full``, ``cover`` and
+``cover_deep``), and 2, 14, 35 and 2 s (the Jacobi proof and its covers).
+The stage has not been timed on an idle host.
 
 Mutants
 -------
