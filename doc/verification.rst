@@ -17,7 +17,10 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. Cases listed in ``dv/known_failures.list`` still run. They are
+exits cleanly. The list holds 284 cases: 61 top-level cases and 223 unit
+cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
+5, search 43 and the control plane 17). Cases listed in
+``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
 :doc:`known_issues`. CI runs the same cases through ``make coverage``
 (Coverage, below).
@@ -2090,6 +2093,11 @@ each unit passed: ingest 30, drift 32, cov 15, ctrl 17.
    * - ``cov marker_queue_full``
      - 3,017 refused marker cycles and 15 refused sample cycles while the
        output was held
+   * - ``python3 dv/unit/cov/measure_refusals.py``
+     - 60 dual packets in each port order with no gap between packets are
+       refused for 1,137 to 1,161 cycles in all, which is the gap of the
+       normalization pass, as in a single bank. With gaps of 20 or 40 cycles
+       no sample is refused
    * - drift cases of both modes
      - The hold from the input marker to the input release was at most 172
        cycles with cov taking every sample, and at most 194 cycles with cov
