@@ -445,9 +445,9 @@ Review of the dual-polarized array amendment
 The amended plan (dual-polarized arrays) was read by one reviewer who had only
 the requirements and the plan. The reviewer also checked the offset estimator
 with a floating-point Monte Carlo set beside the study of the drift unit
-specification. The covering tests below are the planned cases of the dual
-test plan in :doc:`verification`. None of them had been run when the rows
-were written.
+specification. The covering runs below are those of :doc:`verification`
+(section Dual-polarized arrays). Each row names the runs that were made and
+their results, and a run that was not made is named as such.
 
 .. list-table::
    :header-rows: 1
@@ -471,9 +471,17 @@ were written.
        records as misses and applies to packets whose reference port
        receives at least a quarter of the source power. The other packets
        are counted and their figure is printed beside it.
-     - top cases ``dual_pure_pol1`` and ``dual_orthogonal_ref`` (a source
-       orthogonal to the reference port gives ``ST_ERR_COHERE``);
-       ``make use-case-dual``, which prints both populations. Planned
+     - top case ``dual_pure_pol1`` passes: with the reference port on
+       polarization 0, the four packets of pure polarization 1 give
+       ``ST_ERR_COHERE``, and with the reference moved to polarization 1 the
+       same sources solve. ``dual_orthogonal_ref`` passes with four
+       ``ST_ERR_COHERE`` records, after which each tag restarts or merges as
+       the model does. Drift case ``dual_cohere`` passes. ``make
+       use-case-dual``, which prints both populations, had not run to its
+       end, so the target has no result here. The drift study gives 0.19 to
+       0.73% coherence errors and wrong turns inside the bands for the
+       counted packets and 15.7 to 19.6% for the others (drift unit
+       specification, section Dual use case)
    * - 1 us slots in a dual bank with the reference port at p0 = 29, where
        Lb/Ls is near 1 and neighbouring turns look alike. For p0 from 27 to
        31, 15 to 35% of the packets take a wrong turn at 10 dB. With 2 us
@@ -487,9 +495,11 @@ were written.
        record's ``REF_OUTSIDE`` marks a packet outside them, and the
        switching order of the dual accuracy run lies inside a band.
      - the working-band table of the drift unit specification (section
-       Working bands); drift case ``band_edges``; top case
-       ``dual_band_edges``; ``make use-case-dual --slot 2``, measured and
-       listed without a target. Planned
+       Working bands), from ``offset_study.py --part bands``. Drift case
+       ``band_edges`` passes with every ``ref_outside`` equal to the model's,
+       and top case ``dual_band_edges`` passes with ``REF_OUTSIDE`` in 11 of
+       21 records, each as the table gives it. ``make use-case-dual`` with 2
+       us slots was not run
    * - A single bank with N_sw = 74. Release 1.0 sums 48 pairs, and a rule
        over every n + 16 < N_sw sums 58, so the step and the angles of nearly
        every packet change and the release 1.0 vectors fail. Also, an
@@ -501,18 +511,26 @@ were written.
        the refinement, and their records change. The loader reads the
        polarization 1 table only when the control word, which returns first,
        has ``DUAL`` set. ``VERSION`` is 0x0001_0001.
-     - every release 1.0 drift and top case with its stimulus unchanged
-       (expected records of packets of two or more snapshots equal to those
-       of release 1.0); drift case ``trailing_pairs_single``; control-plane
-       case ``single_image_load``; top case ``single_image_release10``.
-       Planned
+     - every release 1.0 drift and top case passes with its stimulus
+       unchanged, against expected values of the release 1.1 model. Top case
+       ``single_image_release10`` passes: the loader reads 544 beats, and
+       the 8 records of two or more snapshots equal the stored records of the
+       release 1.0 model apart from ``REF_OUTSIDE``, while all 4
+       one-snapshot records change. The model's self-test finds the release
+       1.0 and 1.1 drift models equal on every single-bank job of two or more
+       snapshots (60 vector jobs and 216 random packets). Drift case
+       ``trailing_pairs_single`` and control-plane case ``single_image_load``
+       pass. :doc:`known_issues` lists the ``REF_OUTSIDE`` bit that single
+       banks now set
    * - The plan asked for MUSIC on the same dual covariance, which could mean
        the engine's own covariance. That reference would share drift's
        offset errors and hide them.
      - ambiguity (accuracy figure)
      - The reference MUSIC of the dual run de-rotates with the true carrier
        offset and calibrates exactly, as in use case 1.
-     - the reference of ``make use-case-dual``. Planned
+     - the reference of ``make use-case-dual``, as built in
+       ``dv/accuracy/use_case_dual.py``. The run had not ended, so no figure
+       rests on it yet
    * - The plan said that two polarizations decorrelate coherent paths. Two
        coherent paths of Jones vectors h1 and h2 keep a correlation of
        abs(h1^H h2) after the sum, 0.71 for paths 90 degrees apart on the
@@ -520,10 +538,18 @@ were written.
      - misleading claim
      - The plan and the interface specification call the decorrelation
        partial, and ``SMOOTH`` stays the multipath mode in a dual bank.
-     - top case ``dual_coherent_smooth``. Planned
+     - top case ``dual_coherent_smooth`` passes, with every source count
+       and ranked peak equal to the model's in 8 packets of two coherent
+       paths, of polarizations 90 degrees apart or equal. It checks the
+       records against the model and does not measure the decorrelation
 
 The reviewer checked these and found them to hold: the rank one of the summed
 covariance for any Jones vector, cov at one beat a cycle over 30,000 random
 port orders with four snapshot buffers, the calibration index, the image
 size, N_SNAP, N_eff and T with ``SMOOTH`` and ``DUAL``, the widths of the pair
 sums, the shortest dual CTEs and the latency.
+
+The top case ``dual_short_burst`` found the latency claim of the plan, that
+the limit holds for any arrival pattern with a full table, false for bursts
+of the shortest packets (14,054 cycles), and the grant rule of the interface
+specification (section Flow control and the grant) fixes it (11,153 cycles).
