@@ -61,11 +61,14 @@ Accuracy
   rule before would pass 410.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
-  4 snapshots, 59.0% of 300 packets are within 0.25 degree, because of the
-  one-snapshot limit in the next line. The mixed-length run was not repeated
-  with the truth of the lowest local minima. Every miss of the full-length
-  run is an elevation error at 60 to 90 degrees from the zenith, where a residual offset step of about 1e-4
-  turn/us moves the direction cosine most.
+  4 snapshots, 275 of 300 packets (91.67%) are within 0.25 degree (``make
+  use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``), against
+  59.0% in release 1.0. 20 of the 25 misses are packets of one snapshot (2
+  ``NO_SOURCE`` records and 18 angle errors of 0.29 to 2.1 degrees), because
+  their refined step is coarser (next lines). Every miss of the full-length
+  run is an elevation error at 60 to 90 degrees from the zenith, where a
+  residual offset step of about 1e-4 turn/us moves the direction cosine
+  most.
 - One source in a smoothing bank was measured only on 120 use case 1 packets
   of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the zoom
   1 factor limited to D of 2 or more, 118 are within 0.25 degree of
@@ -74,12 +77,17 @@ Accuracy
   packet that the source count makes D = 2 (4 of the 120) still takes the
   factor, so it can end about 0.4 degree off, as a lone source did with the
   factor for every D.
-- A packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to 17 with
-  2 us slots) keeps the carrier offset of the eight reference samples, because
-  no same-element pair one snapshot apart exists. In a floating-point study of
-  the offset estimate at 20 dB, 37% (1 us slots) and 19% (2 us slots) of such
-  packets stay within 1 degree. Averaging in the context store helps only
-  after several packets of the tag.
+- A single packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to
+  17 with 2 us slots) refines its step only with the pairs that reach into
+  its trailing partial sweep, so it stays less accurate than a packet of two
+  snapshots. In the floating-point study of the drift unit specification
+  (section Packets of one sweep), 97.1 to 100% of such packets keep the row
+  tilt within 1 degree at 20 dB and 47.2 to 95.4% at 10 dB, against 18.5 to
+  36.6% at 20 dB with the reference samples alone, as release 1.0 left them.
+- The shortest single packets refine only coarsely, because the 18-beat
+  packet (1 us slots) has two trailing pairs and the 17-beat packet (2 us
+  slots) one: at 10 dB 65.5% and 47.2% of them keep the row tilt within 1
+  degree (drift unit specification, section Packets of one sweep).
 - The offset refinement assumes that every source of a packet is a path of one
   transmitter's tone, so the sources keep fixed relative phases. Two sources
   whose relative phase changes between snapshots (two transmitters at once)
@@ -98,13 +106,61 @@ Accuracy
   study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,
   the SNR of use case 4, it counts three fewer of 194 packets right than
   T = 2 count. Merged contexts (count above 4) were not studied.
-- When the reference antenna is switched late in each snapshot (positions 12
-  to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
-  the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such
-  packets stay within 1 degree. At 15 dB and above at least 95.8% do. The
-  reference antenna should be switched early in the snapshot.
+- The whole-turn choice of the offset refinement depends on the position of
+  the reference port in the sweep, because the bridge cannot tell
+  neighbouring turns apart where ``Lb / Ls`` is near a whole number or one
+  half. You should place the reference port inside the working bands of the
+  drift unit specification (section Working bands): 0 to 11 for single
+  banks with 1 us slots, 1 to 5 and 8 to 11 with 2 us slots, and 2 to 11 and
+  16 to 24 for dual banks with 1 us slots. Outside them a single packet takes
+  a wrong turn in up to 6.8% (1 us slots) and 36.4% (2 us slots) of packets
+  at 10 dB, and the record carries ``REF_OUTSIDE``.
 - Sources more than about 89.6 degrees from the zenith can be 0.3 to 0.4
   degree off, because the cost changes very little there.
+- Dual packets with 2 us slots have no working band, so every one of them
+  carries ``REF_OUTSIDE``. Their pairs lie 128 us apart, and at 10 dB the
+  reference estimate cannot pick the whole turn over that span reliably: the
+  best positions take a wrong turn in about 3% of packets (3 to 5%), and they
+  stay within 1% only from 15 dB on (drift unit specification, section
+  Limits).
+- Dual packets keep a larger residual step error after the right turn,
+  because each port receives only its feed's share of the source: 2.0e-4
+  turn/us rms at 10 dB against 1.4e-4 with the whole power at every port. On
+  the row-tilt measure of the drift study, 2.0 to 2.9% of the counted
+  packets inside the band exceed 0.25 degree when the rows of each
+  polarization are switched 8 us apart, and 11.9 to 13.3% when the map
+  alternates the two feeds of each element (rows 16 us apart), against 0.37%
+  and 5.3% for release 1.0 single packets of four snapshots. Switching orders
+  that alternate the feeds are therefore the weaker choice, and only the
+  accuracy run decides the target (drift unit specification, section Dual
+  use case).
+- The band edges are weaker for packets of one sweep than for the longer
+  packets that define the bands, because they have fewer pairs: 4.1% wrong
+  turns at ``p0 = 2`` in a 34-beat dual packet and 1.8% at ``p0 = 11`` in an
+  18-beat single packet, at 10 dB. ``p0 = 8`` of dual packets with 1 us slots
+  sits on the 1% limit (1.0% at 74 beats), because turns three apart predict
+  nearly the same bridge phase there.
+- The reference period of a dual bank samples one port, so the offset
+  estimate works at the SNR of that feed's share of the source, which is
+  uniform on 0 to 1 for a polarization uniform on the Poincare sphere. A
+  source orthogonal to the reference port fails the coherence check
+  (``top dual_pure_pol1`` and ``dual_orthogonal_ref``). In the drift study,
+  coherence errors and wrong turns take 0.19 to 0.73% of the packets whose
+  reference port receives at least a quarter of the power and 15.7 to 19.6%
+  of the others, inside the bands at 10 to 30 dB. The dual accuracy run
+  (``make use-case-dual``) had not ended, so its figures for the two
+  populations are not given here.
+- A feed response that varies with direction is not modelled. The design
+  and the scenario generator assume that both feeds of an element share a
+  phase centre and that the per-port calibration removes every difference
+  between them, so a real array whose feeds differ with direction can lose
+  accuracy that no test here shows.
+- Two polarizations decorrelate coherent paths only in part, because two
+  paths of Jones vectors h1 and h2 keep a correlation of abs(h1^H h2) in the
+  summed covariance (0.71 for paths 90 degrees apart on the Poincare sphere,
+  1 for paths of one polarization). ``SMOOTH`` stays the multipath mode of a
+  dual bank, and ``top dual_coherent_smooth`` checks its records against the
+  model without measuring the angles.
 
 Verification
 ------------
