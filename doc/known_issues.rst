@@ -362,7 +362,50 @@ Verification
 - The top-level testbench checks only which packets of a burst may wait for
   their grant (from the third on), not how long. A grant held longer than
   the rule allows is caught only through the latency limit and the solve
-  interval of the cases.
+  interval of the cases. No cover point of the control-plane testbench or of
+  the formal covers shows the rule holding a grant, and only the top-level
+  cases ``iq_throughput``, ``dual_short_burst`` and the dual map cases reach
+  it. The bound of about 11,560 cycles is added up from unit figures.
+- Past four packets back to back, the wait for a free job entry shows as
+  refusals from beat 2, which the top-level testbench cannot tell from
+  refusals of the drift hold, so ``hold_check`` is used only on groups of
+  four.
+- The dual accuracy runs have no result here: ``make use-case-dual`` had not
+  ended, and ``make use-case-dual`` with 2 us slots or with the reference
+  port outside the bands and ``make use-case-dual-rtl`` were not run. The
+  latency of dual jobs through the RTL rests on the top-level cases (at most
+  11,153 cycles) and on the stress run.
+- The 200-seed stress run with dual banks was made before the grant rule of
+  the interface specification. Its records all equal the model and its
+  longest latency is 13,808 cycles, but it has not been repeated on the
+  final design.
+- The coverage run that gives the figures of :doc:`verification` held 281
+  of the 284 cases of ``dv/tests.list``: the second walks of
+  ``dual_map_random`` and ``epoch_commits_dual`` and ``dual_short_burst``
+  were not in it.
+- Verilator 5.052 counts 0 for a line of a function that ends in a
+  ``return`` inside a branch, even when the line runs. The clamp branches of
+  ``clamp_step`` in drift (run by ``drift step_clamp``) and the branch of
+  ``shift_round`` in cov for an exponent of 0 or less (run by ``cov
+  random_mix`` and ``cov dual_random_orders``) therefore show as not hit,
+  and a line of that form that no case runs would look the same.
+- An abort in the cycle in which the ring writer is in ``WR_BUILD`` can
+  happen, but no case places one there, so that cycle of the release 1.0
+  writer is not covered.
+- No cover point shows an abort while a dual job is in drift or cov at the
+  top level. Such aborts are placed by ``drift dual_abort`` and ``ctrl
+  record_flags`` and drawn by the stress cases.
+- That a single bank ignores the polarization bit of its map is checked at
+  the top level only through the stray bits of the single banks of
+  ``epoch_commits_dual``. The unit cases ``ingest single_ignores_pol`` and
+  ``ctrl single_image_load`` check it directly.
+- The release 1.0 records that ``single_image_release10`` compares with were
+  made by the release 1.0 model for the seed ``nominal`` only, and cover 8
+  packets of two or more snapshots. The other release 1.0 cases pass against
+  expected values of the release 1.1 model.
+- The top-level generator of the dual cases holds its own copy of the
+  working-band table, so that the model's ``REF_OUTSIDE`` is checked against
+  the drift unit specification. A change of the bands must be made in both.
 - The window and the bound of the drift hold are derived from the drift
   timing with cov taking every sample as drift emits it. While rvt holds a
   matrix, cov can stop taking samples and the hold lasts longer. By reasoning
