@@ -495,9 +495,9 @@ Implementation
 - The steer lookup evaluates every phase half a phase step late (0.75 urad),
   because the octant mirror is a bit inversion. The error is included in the
   0.73 LSB worst case of the steering vector specification.
-- sdw_search maps and meets 2,500 ps before placement (781 ps of
-  slack), but with the zoom 1 elevation factor it is 339,688 cells
-  (41,049 um^2). Its 48 product multipliers of 18 by 19 bits take about
+- sdw_search maps and meets 2,500 ps before placement (797.9 ps of
+  slack in the synthesis of the unchanged units for release 1.1), but with
+  the zoom 1 elevation factor it is 331,954 cells (40,631.9 um^2). Its 48 product multipliers of 18 by 19 bits take about
   156,000 of them. That is far over the size at which a unit is laid out
   whole, so search is laid out only as ``search_zoom`` and the rest of it
   has no routed timing.
@@ -534,9 +534,14 @@ Implementation
   The figures are taken before placement, with ideal clocks and no wire
   load.
 - ``make synth`` (1,653,750 cells) and the gate-level runs on its netlists
-  were made before the zoom 1 elevation factor was added to search, and
-  they have not been run again with it. Only search and ``search_zoom``
-  were synthesized again with the factor.
+  were made before the zoom 1 elevation factor was added to search and
+  before the dual-polarized feature changed ingest, drift, cov, cfg, sched
+  and wr. The unchanged units were synthesized again for release 1.1 (jac
+  461,426 cells and 1,354.5 ps of slack, search 331,954 and 797.9 ps, steer
+  190,505 and 1,166.1 ps, order 58,564 and 811.3 ps, rvt 88,001 and 949.2
+  ps, ctx 127,869 and 1,035.3 ps). No gate-level run of release 1.1 is
+  recorded here, and the synthesis figures of the changed units are not
+  given.
 - The reset check of ``make gls`` runs on each unit netlist and on the glue,
   not on the whole joined netlist started from X, because the Icarus compile
   of the whole netlist (1,653,750 cells) was stopped unfinished after 31
@@ -582,9 +587,16 @@ Implementation
   gives the value of the one still active. Every flop with both inputs in
   the unit netlists has one of them tied inactive.
 - The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block. The routed trees of ``order_count`` (184.8 ps),
-  ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps) are over it at the slow
-  corner, so these blocks fail that check of ``syn/pnr_report.py``. Timed
+  of every block, and ``syn/config.mk`` now gives ``order_count``,
+  ``ctx_lookup`` and cfg budgets of their own (190, 245 and 280 ps), a few
+  ps over their routed trees, so that the hold repair after clock tree
+  synthesis times their outputs against their own tree. Laid out again with
+  its budget, ``order_count`` passes every check of ``syn/pnr_report.py``
+  (tree 180.6 ps at WC, 421.0 ps of setup slack at WC, 13.3 ps of hold slack
+  at BC). ``ctx_lookup`` and cfg have not been laid out again with theirs.
+  With the common budget, the routed trees of ``order_count`` (184.8 ps),
+  ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps) were over it at the slow
+  corner, so these blocks failed that check. Timed
   again with ``tree_latency`` at their own figure, ``order_count`` fails
   hold at BC by 7.1 ps, ``ctx_lookup`` by 10.7 ps and cfg by 43.1 ps, each
   on a path from a flop to an output port (Implementation, section Clock
@@ -634,8 +646,11 @@ Implementation
   ``search_zoom``, ``rvt_root2``, ``drift_pick``, ``steer_sine`` and the
   four blocks of the Jacobi array at N = 8 (``jac_ctrl``, ``jac_vpe``,
   ``jac_dpe`` and ``jac_ope``) pass every check of ``syn/pnr_report.py``.
-  ``order_count``, ``ctx_lookup`` and cfg fail it on the insertion delay
-  budget alone (see above).
+  ``ctx_lookup`` and cfg fail it on the insertion delay budget alone, and
+  ``order_count`` passes it with its own budget (see above). These results
+  are those of the release 1.0 RTL. The release 1.1 versions of ingest,
+  sched, wr, cfg and ``drift_pick`` have no layout result here, and the grant
+  rule changed sched after its final synthesis was started.
 - cfg (19,641 cells after synthesis, 28,585 after layout with 4,799 hold
   buffers) is routed at the common utilization of 45%. A layout at 20%,
   tried for its 3,850 port bits, stopped in the hold repair after clock tree
@@ -683,6 +698,24 @@ Implementation
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.
+- In a packet of exactly one whole sweep the TLAST beat is a sample that
+  ingest forwards, so ingest holds the end marker one cycle in a register,
+  and a one-beat packet right behind it has its allocation request held back
+  one cycle. This costs one cycle before a malformed packet only.
+- ``cov_drift_ready`` depends on the ``pol`` and ``eop`` fields of the beat
+  that drift offers, so a combinational path runs from drift's output FIFO
+  through cov's ready to the pop of that FIFO and to cov's input stage. A
+  ready from flops alone refused 5 cycles in the paced random-order case,
+  where no refusal is allowed. ``make lint`` is clean, and the timing of the
+  path after synthesis is not given here.
+- Single-bank records now carry ``REF_OUTSIDE`` (beat 0 bit 62), which
+  release 1.0 wrote as 0, for a reference position outside the single bands
+  (12 to 15 with 1 us slots, 0, 6, 7 and 12 to 15 with 2 us slots). Bits 0 to
+  61 of the records of packets of two or more snapshots are those of release
+  1.0. Software that checked bit 62 for 0 sees the change.
+- Records of single-bank packets of one snapshot differ from those of release
+  1.0, because their step is now refined with the trailing pairs (all 4 such
+  records of ``top single_image_release10``).
 - The normalization pass of cov now takes 34 cycles, so a good packet leaves
   21 cycles without a row issue and a continuous stream of one-snapshot
   packets stalls the input for about 20 cycles a packet. This is well inside
