@@ -304,7 +304,7 @@ Verification
   behind up to three others, so its latency is about four record intervals.
   In use case 3 at 40 packets with a one-record ring, a consumer every 3,000
   cycles gave 12,422 cycles at most and a consumer every 4,000 cycles gave
-  15,967.
+  15,967, both measured before the grant rule.
 - The testbench times solves at their records, not at the jac input, so a
   slow consumer sets the measured solve interval. Use case 3 shows the
   consumer's 3,000 cycles rather than the Jacobi array's 2,917.
@@ -344,7 +344,9 @@ Verification
   outside CI. ``EPOCH`` is read-only, is zero after reset and advances only
   by a commit, and every commit needs a load of 544 words, so CI has no
   honest way to reach the wrap. The run takes 62 million cycles and 28 to 41
-  minutes of simulation on the shared host.
+  minutes of simulation on the shared host (36 minutes for the target on
+  release 1.1). Its banks are single banks, so no dual image is loaded in
+  it.
 - The IQ port does not take a burst of packets at one beat a cycle. A packet
   that follows another within the drift hold window of the interface
   specification (section Drift hold and latency) is refused while drift
@@ -649,8 +651,8 @@ Implementation
   ``ctx_lookup`` and cfg fail it on the insertion delay budget alone, and
   ``order_count`` passes it with its own budget (see above). These results
   are those of the release 1.0 RTL. The release 1.1 versions of ingest,
-  sched, wr, cfg and ``drift_pick`` have no layout result here, and the grant
-  rule changed sched after its final synthesis was started.
+  sched, wr, cfg and ``drift_pick`` have no layout result here, and sched
+  changed again with the grant rule.
 - cfg (19,641 cells after synthesis, 28,585 after layout with 4,799 hold
   buffers) is routed at the common utilization of 45%. A layout at 20%,
   tried for its 3,850 port bits, stopped in the hold repair after clock tree
