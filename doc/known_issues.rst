@@ -244,10 +244,12 @@ Verification
   fixed when each target starts, and the other core is idle after ``make
   mutants`` and the short targets end.
 - The mutant stage took 2.5 minutes in the 8-core CI run and 5.8 minutes on
-  one core of the two-core run (full table, 26 killed and 4 waived with their
-  proofs), but 36 minutes once on the shared host at a load of about 25, so
-  it does not always fit the 10 minutes that Verification (section Mutants)
-  gives it.
+  one core of the two-core run (full table of release 1.0, 26 killed and 4
+  waived with their proofs), but 36 minutes once on the shared host at a
+  load of about 25, so it does not always fit the 10 minutes that
+  Verification (section Mutants) gives it. ``make mutants`` was not run over
+  the whole table of release 1.1. The rows of the dual-polarized lines were
+  run with ``run_mutants.py --only``, before sched took the grant rule.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to
@@ -257,12 +259,12 @@ Verification
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- Four surviving mutants are waived (M09, M13, M20 and M26), each with an
-  equivalence proof in ``formal/mutants`` that ``make mutants`` runs. The
+- Five surviving mutants are waived (M09, M13, M20, M26 and M39), each with
+  an equivalence proof in ``formal/mutants`` that ``make mutants`` runs. The
   limit of two waivers is applied only to mutants without such a proof, and
   no mutant is waived without one. Counted as the requirements word the
-  limit, at most two waived, the table has two waivers too many.
-- 21 of the 30 rows of the mutant table are on control lines and 9 on
+  limit, at most two waived, the table has three waivers too many.
+- 26 of the 38 rows of the mutant table are on control lines and 12 on
   datapath lines, where half must be on control lines.
   ``dv/mutants/draw_mutants.py`` rounds the control share of each unit's
   draw up, so every unit drawn with an odd count took one control line more,
@@ -279,7 +281,8 @@ Verification
   line equivalent to the design (``formal/mutants/prove_equivalent.py M20``),
   so no test can kill M20.
 - The equivalence proofs of M09, M13 and M26 use SymbiYosys property proofs
-  from reset, not eqy or mcy as the requirements name. M20 is proved with
+  from reset, and that of M39 a SymbiYosys k-induction proof of a miter of
+  the loader and its mutant copy, not eqy or mcy as the requirements name. M20 is proved with
   eqy. eqy proves matched partitions from any matched state, and these
   mutants differ from the design only in state that the unit never
   observes, so the check has to start from the reset state with that state
@@ -293,8 +296,8 @@ Verification
   ``prove_equivalent.py --from-reset``, outside the waiver. For M13 the eqy
   run of ``sdw_cov`` (memories mapped to registers) did not get past
   partitioning in 12 minutes, because every bit of the covariance arrays
-  becomes a partition. M09 was not run with eqy. The requirement that
-  survivors be proved by eqy or mcy is not met for these three.
+  becomes a partition. M09 and M39 were not run with eqy. The requirement
+  that survivors be proved by eqy or mcy is not met for these four.
 - The use case 1 run of CI (``make use-case-1-ci``, 40 packets) has no miss,
   but 40 packets say little about a 98% target. The first 100 packets of the
   same seed give 97 within 0.25 degree, and only the 2,000-packet run
