@@ -2559,8 +2559,10 @@ The stage has not been timed on an idle host.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults of the
-RTL. They are deliberate test bugs, never part of the design: each is planted
+The mutant table ``dv/mutants/mutants.tsv`` holds 38 one-line faults of the
+RTL: the 30 rows of release 1.0 and 8 rows drawn on the lines that the
+dual-polarized feature added (M34 to M41, with ``--new-since`` and the source
+name ``dual``). They are deliberate test bugs, never part of the design: each is planted
 only in a copy of the RTL under the build folder. A row gives the unit, the
 kind (control or data), the file and line, the operator, the old and new text
 and the test that must catch the fault. ``dv/mutants/draw_mutants.py`` drew
@@ -2677,6 +2679,27 @@ not finish partitioning in 12 minutes, and M09 was not run.
    * - M29, M30 (wr)
      - ``ctrl ring_full_stall``
      - killed
+   * - M34, M35 (ingest)
+     - ``ingest trailing_forward``
+     - killed
+   * - M36 (ingest)
+     - ``ingest single_ignores_pol``
+     - killed
+   * - M37 (cov)
+     - ``cov dual_random_orders``
+     - killed
+   * - M38 (cov)
+     - ``cov error_then_good``
+     - killed
+   * - M39 (cfg, control word seen one beat late)
+     - ``ctrl single_image_load``
+     - survives, proved equivalent, waived
+   * - M40 (cfg)
+     - ``ctrl dual_image_load``
+     - killed
+   * - M41 (sched)
+     - ``ctrl record_flags``
+     - killed
 
 In all, 26 of the 30 mutants are killed and 4 are waived, each with its
 proof, and none is listed as a survivor. That is the result of the full
@@ -2686,6 +2709,18 @@ of about 25, because the control-plane copy compiles to one very large C++
 file, so the stage fits its 10 minutes only on a host with cores to spare.
 
 M33 took the place of M03, whose line is gone, and is killed.
+
+The eight rows of release 1.1 were run alone (``run_mutants.py --only M34
+... --only M41``) before sched took the grant rule: 7 were killed, each by a
+checker assertion or the testbench, and M39 survived. M39 sets the loader's
+``control_seen_q`` one beat late, which cannot change an output, because the
+two copies differ only while a single image has every burst issued and its
+second beat is not yet in, and the load cannot finish then. The miter of
+``formal/mutants/prove_equivalent.py M39`` proves the loader and its mutant
+copy equivalent by k-induction of depth 3 from reset, fails with the M40
+line planted instead, and carries the waiver. The grant rule moved the lines
+of M23, M24, M25 and M41, and the table points at their lines again. A full
+``make mutants`` was not run on release 1.1.
 
 M20 was run again alone (``dv/mutants/run_mutants.py --only M20``) against
 ``search tied_minima`` and then ``search tied_coarse_minima``, and survived
