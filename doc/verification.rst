@@ -2701,9 +2701,9 @@ not finish partitioning in 12 minutes, and M09 was not run.
      - ``ctrl record_flags``
      - killed
 
-In all, 26 of the 30 mutants are killed and 4 are waived, each with its
+Of the 30 rows of release 1.0, 26 are killed and 4 are waived, each with its
 proof, and none is listed as a survivor. That is the result of the full
-``make mutants`` in the 8-core CI run in a fresh clone, where the stage took
+``make mutants`` of release 1.0 in the 8-core CI run in a fresh clone, where the stage took
 2.5 minutes (5.8 minutes on one core of the two-core run). An earlier full run took 36 minutes on the shared host at a load
 of about 25, because the control-plane copy compiles to one very large C++
 file, so the stage fits its 10 minutes only on a host with cores to spare.
