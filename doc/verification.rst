@@ -1905,8 +1905,7 @@ specification (sections IQ stream, Packet checks, Dual-polarized banks, Bank
 image and Records and the ring) and the single banks beside them. Their
 expected values come from the bit-true model, which runs a job of either mode
 from the DUAL bit of its bank. Every case is a row of ``dv/tests.list`` and
-passes. The cases were built from the plan of the feature and differ from it
-where the descriptions below say so.
+passes.
 
 Unit cases
 ~~~~~~~~~~
@@ -2298,7 +2297,8 @@ Before the grant rule of the interface specification (section Flow control
 and the grant), ``dual_short_burst`` failed its latency limit with 14,054
 cycles for the fourth record of its first burst, and was listed as a known
 failure. It showed that a burst of the shortest packets with a full table
-breaks the latency limit that the plan had claimed for any arrival pattern.
+breaks the latency limit for some arrival patterns, which the design review
+(section Review of the dual-polarized array amendment) records.
 The known issues give the chain of that job.
 
 Cover points of the dual mode
@@ -2937,8 +2937,10 @@ shows that every output is connected.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The reset checks below are from one ``make gls-reset GLS_JOBS=2`` on the
-netlists of the last ``make synth``, on the shared machine at a load of 13
+The gate-level results below are those of the release 1.0 netlists, and no
+gate-level run of release 1.1 is recorded here. The reset checks are from
+one ``make gls-reset GLS_JOBS=2`` on the netlists of the last ``make
+synth``, on the shared machine at a load of 13
 to 17. It took 15.3 minutes, and its largest step, the compile of jac,
 peaked at 3.1 GB. Every unit and the glue passed both runs, with no output
 unknown in any of the 40 cycles after reset. The compile times grow with the
