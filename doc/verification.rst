@@ -2369,8 +2369,8 @@ all hit in the coverage run.
      - A record is issued with ``DUAL``, a dual ABORTED or error record, or
        a record with ``REF_OUTSIDE``
 
-The planned points ``c_abort_dual`` (an abort while a dual job is in drift or
-cov) and a top-level count of dual jobs by ``n_snap`` were not built. Aborts
+No point counts an abort while a dual job is in drift or cov, or the dual
+jobs that leave cov by ``n_snap`` at the top level. Aborts
 inside dual jobs are placed by ``drift dual_abort`` and ``ctrl
 record_flags`` and drawn by the stress cases, and no cover point shows one
 at the top level.
