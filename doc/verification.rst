@@ -2296,10 +2296,10 @@ every context write-back equals the model's.
 Before the grant rule of the interface specification (section Flow control
 and the grant), ``dual_short_burst`` failed its latency limit with 14,054
 cycles for the fourth record of its first burst, and was listed as a known
-failure. It showed that a burst of the shortest packets with a full table
-breaks the latency limit for some arrival patterns, which the design review
-(section Review of the dual-polarized array amendment) records.
-The known issues give the chain of that job.
+failure. A burst of the shortest packets, which end soon after their
+grants, left the fourth job behind three whole solves. :doc:`design_review`
+(section Review of the dual-polarized array amendment) records the finding,
+and :doc:`known_issues` gives the chain of that job.
 
 Cover points of the dual mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
