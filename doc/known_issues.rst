@@ -150,6 +150,10 @@ Accuracy
   of the others, inside the bands at 10 to 30 dB. The dual accuracy run
   (``make use-case-dual``) had not ended, so its figures for the two
   populations are not given here.
+- The power check of drift sums only the beats of whole sweeps, while the
+  trailing pairs of a packet of one sweep feed the estimate, so a packet whose
+  trailing beats alone are weak passes the check and is refined with them
+  (``drift dual_power``, as the drift unit specification gives the rule).
 - A feed response that varies with direction is not modelled. The design
   and the scenario generator assume that both feeds of an element share a
   phase centre and that the per-port calibration removes every difference

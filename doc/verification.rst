@@ -2293,6 +2293,10 @@ every context write-back equals the model's.
        last seen under an older epoch. Every record equals the model under
        its epoch
 
+Before the grant rule, the bursts of the dual map cases were refused for 359
+to 495 cycles over three packets, all inside the drift hold, and no first
+beat was refused.
+
 Before the grant rule of the interface specification (section Flow control
 and the grant), ``dual_short_burst`` failed its latency limit with 14,054
 cycles for the fourth record of its first burst, and was listed as a known
