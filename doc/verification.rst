@@ -2294,8 +2294,7 @@ every context write-back equals the model's.
        its epoch
 
 Before the grant rule, the bursts of the dual map cases were refused for 359
-to 495 cycles over three packets, all inside the drift hold, and no first
-beat was refused.
+to 495 cycles over three packets, all inside the drift hold.
 
 Before the grant rule of the interface specification (section Flow control
 and the grant), ``dual_short_burst`` failed its latency limit with 14,054
