@@ -2087,8 +2087,8 @@ each unit passed: ingest 30, drift 32, cov 15, ctrl 17.
    * - ``cov dual_random_orders``
      - 60 packets, 88 sweeps of mixed order, no refused sample
    * - ``cov dual_blocks``, ``dual_alternate``, ``mode_change``
-     - 1, 16 and 1 refused sample cycles, all under the random output
-       backpressure of the testbench
+     - 1, 16 and 1 refused sample cycles, with the input not paced and the
+       output under the random backpressure of the testbench
    * - ``cov marker_queue_full``
      - 3,017 refused marker cycles and 15 refused sample cycles while the
        output was held
@@ -2109,8 +2109,8 @@ each unit passed: ingest 30, drift 32, cov 15, ctrl 17.
      - 64 records, 32 dual, of which 6 ABORTED and 13 errors, and 20 with
        ``REF_OUTSIDE``
    * - ``ctrl dual_load_error``
-     - The failed dual load had requested all 1,056 beats when its error
-       response came
+     - The failed dual load had requested all 1,056 beats by the time it
+       failed
    * - ``ctrl slow_read_data``
      - 544 beats requested ahead of the control word in every held load
 
