@@ -1810,9 +1810,13 @@ every 3,000 cycles, the interval follows the consumer.
      - 2,992 mean
      - 11,969 at most, 11,641 mean
      - 8,000 and 14,000
-   * - ``make use-case-3 COUNT=2000``, before the grant rule
+   * - ``make use-case-3 COUNT=2000``, release 1.0
      - 3,007 mean
      - 13,530 at most
+     - 8,000 and 14,000
+   * - ``make use-case-3 COUNT=2000``, release 1.1 before the grant rule
+     - 3,007 mean
+     - 13,543 at most, 11,939 mean
      - 8,000 and 14,000
    * - ``make use-case-3 COUNT=2000 LATE=0.5``, on a copy of the design with
        the specified victim rule, before steer and search were resized
@@ -1821,7 +1825,10 @@ every 3,000 cycles, the interval follows the consumer.
      - 8,000 and 14,000
 
 In the 2,000-packet run of use case 3 every record and all 2,000 context
-write-backs equal the model's. The 256 tags give 686 merges and 1,314
+write-backs equal the model's, in release 1.0 and again in release 1.1, where
+507 of the single-bank records carry ``REF_OUTSIDE``. The 13 more cycles of
+the worst record of release 1.1 could not be traced from the records, which
+equal the model's, because the run logs no cycles of the units. The 256 tags give 686 merges and 1,314
 restarts, with 440 adjacent same-tag pairs. Of the lookups, 1,301 found their
 tag (merged or restarted in place), 204 took an invalid way, 258 evicted a
 stale way and 237 the least recently used way. 1,997 records found the ring
