@@ -596,32 +596,26 @@ Implementation
   gives the value of the one still active. Every flop with both inputs in
   the unit netlists has one of them tied inactive.
 - The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block, and ``syn/config.mk`` now gives ``order_count``,
-  ``ctx_lookup`` and cfg budgets of their own (190, 245 and 280 ps), a few
-  ps over their routed trees, so that the hold repair after clock tree
-  synthesis times their outputs against their own tree. Laid out again with
-  its budget, ``order_count`` passes every check of ``syn/pnr_report.py``
-  (tree 180.6 ps at WC, 421.0 ps of setup slack at WC, 13.3 ps of hold slack
-  at BC). ``ctx_lookup`` and cfg have not been laid out again with theirs.
-  With the common budget, the routed trees of ``order_count`` (184.8 ps),
+  of every block, but the routed trees of ``order_count`` (184.8 ps),
   ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps) were over it at the slow
-  corner, so these blocks failed that check. Timed
-  again with ``tree_latency`` at their own figure, ``order_count`` fails
-  hold at BC by 7.1 ps, ``ctx_lookup`` by 10.7 ps and cfg by 43.1 ps, each
-  on a path from a flop to an output port (Implementation, section Clock
-  trees over the budget). A second layout of ``order_count`` at 60%
-  utilization brought its tree to 176.3 ps with the same three levels, and
-  timed at 177 ps it fails hold at BC by 2.8 ps. A second layout of
-  ``ctx_lookup`` with clock-tree clusters of at most 40 sinks within 60 um
-  and BUFx12f and BUFx8 clock buffers (``CTS_CLUSTER_SIZE``,
-  ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST`` on the command line) brought
-  its tree to 219.1 ps, still over the budget, with 183.3 ps of setup slack
-  at WC and 17.5 ps of hold slack at BC against the 150 ps budget. It was
-  not timed again at its own figure, and ``syn/config.mk`` keeps the first
-  layout's settings. Of the blocks inside the budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr 15 ps
-  and the diagonal PE 19 ps. The top-level tree must balance every block to
-  one budget, so a larger budget for these blocks means that every block
-  must be timed again.
+  corner, so these blocks failed that check of ``syn/pnr_report.py``. Timed
+  again with ``tree_latency`` at their own figure after layout, they failed
+  hold at BC by 7.1 ps, 10.7 ps and 43.1 ps, each on a path from a flop to an
+  output port (Implementation, section Clock trees over the budget).
+  ``syn/config.mk`` now gives these three blocks budgets of their own (190,
+  245 and 280 ps, a few ps over their trees), so that the hold repair after
+  clock tree synthesis times their outputs against their own tree. Laid out
+  again with its budget, ``order_count`` passes every check (tree 180.6 ps
+  at WC, 421.0 ps of setup slack at WC, 13.3 ps of hold slack at BC).
+  ``ctx_lookup`` and cfg have not been laid out again with theirs. An
+  earlier second layout of ``ctx_lookup`` with clock-tree clusters of at most
+  40 sinks within 60 um and BUFx12f and BUFx8 clock buffers
+  (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST``)
+  brought its tree to 219.1 ps, still over 150 ps. Of the blocks inside the
+  common budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr
+  15 ps and the diagonal PE 19 ps. The top-level tree must balance every
+  block to its budget, so the larger budgets of these three blocks must be
+  met there, which no top-level clock tree has been built to show.
 - Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
