@@ -613,9 +613,8 @@ Implementation
   (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST``)
   brought its tree to 219.1 ps, still over 150 ps. Of the blocks inside the
   common budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr
-  15 ps and the diagonal PE 19 ps. The top-level tree must balance every
-  block to its budget, so the larger budgets of these three blocks must be
-  met there, which no top-level clock tree has been built to show.
+  15 ps and the diagonal PE 19 ps. The top-level tree must then give each
+  block the insertion delay of its own budget.
 - Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
