@@ -1566,6 +1566,15 @@ exp(+j psi(k)).
        the reference antenna is one of them. The switch pattern visits the
        elements in a random order per packet, repeated, so every full
        snapshot covers each element once
+   * - Dual-polarized arrays
+     - Each element has two feeds at its position, so the 32 antenna indices
+       map onto 32 ports. A source has a unit Jones vector, by default
+       uniform on the Poincare sphere, so the share of feed 0 is uniform on 0
+       to 1, and port (element, polarization) receives the element's sample
+       times that feed's component. Gain, phase and delay errors are drawn
+       per port and calibrated per port. A sweep visits the ports in element
+       blocks, with alternating feeds or in a random order. The SNR counts
+       the whole source power against the noise of one port
 
 Use-case measurements
 ---------------------
