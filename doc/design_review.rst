@@ -474,9 +474,9 @@ their results, and a run that was not made is named as such.
      - top case ``dual_pure_pol1`` passes: with the reference port on
        polarization 0, the four packets of pure polarization 1 give
        ``ST_ERR_COHERE``, and with the reference moved to polarization 1 six
-       packets of pure polarization 1 solve. ``dual_orthogonal_ref`` passes with four
-       ``ST_ERR_COHERE`` records, after which each tag restarts or merges as
-       the model does. Drift case ``dual_cohere`` passes. ``make
+       packets of pure polarization 1 solve. ``dual_orthogonal_ref`` passes
+       with four ``ST_ERR_COHERE`` records, after which each tag restarts or
+       merges as the model does. Drift case ``dual_cohere`` passes. ``make
        use-case-dual``, which prints both populations, had not run to its
        end, so the target has no result here. The drift study gives 0.19 to
        0.73% coherence errors and wrong turns inside the bands for the

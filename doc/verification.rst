@@ -2288,8 +2288,9 @@ every context write-back equals the model's.
    * - ``dual_errors`` nominal
      - 23
      - 8,615 at most
-     - 10 error records of the intended statuses, every record with
-       ``DUAL``, the counters as the records give them
+     - 6 ``ST_ERR_ANTENNA``, 3 ``ST_ERR_LENGTH``, 1 ``ST_ERR_SAT`` and 13
+       ``ST_OK``, every record with ``DUAL``, the counters as the records
+       give them
    * - ``dual_short_burst`` nominal
      - 12
      - 11,153 at most, 8,790 mean
