@@ -721,5 +721,7 @@ Implementation
 - The normalization pass of cov now takes 34 cycles, so a good packet leaves
   21 cycles without a row issue and a continuous stream of one-snapshot
   packets stalls the input for about 20 cycles a packet. This is well inside
-  the solve rate, but the stall figures in the cov document were derived by
-  reasoning and not measured by a testbench.
+  the solve rate. ``dv/unit/cov/measure_refusals.py`` measured it on the
+  unit testbench for packets of one and two sweeps: 60 packets with no gap
+  between them are refused for 1,137 to 1,161 cycles in all, single or dual
+  and in every port order, and none with gaps of 20 or 40 cycles.
