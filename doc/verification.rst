@@ -1175,6 +1175,19 @@ expects.
    * - Run
      - Seeds
      - Outcome
+   * - ``make stress SEEDS=200 JOBS=2`` with dual banks drawn, on the final
+       release 1.1 design
+     - ``stress_walk_001`` to ``stress_walk_200``
+     - Every seed passed. 18,163 records equal the model, 9,441 of them with
+       ``DUAL`` (2,097 ``OK``, 500 ``ACCUMULATED``, 46 ``NO_SOURCE``, 1,462
+       ``ABORTED`` and 5,336 error records) and 4,035 with ``REF_OUTSIDE``,
+       and 335 were dropped. 7,224 context write-backs equal the model's
+       merge, and 272,937 probe reads passed. Of the records, 11,177 were
+       timed (5,747 dual, 5,430 single), at most 11,151 cycles
+       (``stress_walk_097``, a single bank) and at most 10,958 for a dual
+       record (``stress_walk_073``). 4,959 were not timed because of a full
+       ring, 587 because of a write error and 1,440 as packets under three
+       beats. 232 packets were cut by a reset. The run took 33 minutes
    * - ``make stress SEEDS=200 JOBS=2`` with dual banks drawn, on the design
        before the grant rule of the interface specification
      - ``stress_walk_001`` to ``stress_walk_200``
@@ -1240,11 +1253,15 @@ expects.
        replay included, together with the other 44 top-level cases on the
        same testbench
 
-In the run with dual banks, the longest latency, 13,808 cycles, belongs to
-the fourth of four packets of one tag sent back to back right after an
-abort in a single bank, with two or three sources each and the memory ready
-about 30% of the time. It is the shape of the release 1.0 worst case with
-other draws. Dual records fail the power and coherence checks more often
+In the run with dual banks before the grant rule, the longest latency,
+13,808 cycles, belongs to packet 42 of ``stress_walk_097``, the fourth of
+four packets of one tag sent back to back right after an abort in a single
+bank, with two or three sources each and the memory ready about 30% of the
+time. It is the shape of the release 1.0 worst case with other draws. With
+the grant rule the same packet is the worst again, at 11,151 cycles, 2,849
+inside the limit. Both runs draw the same stimulus seed by seed, and their
+counts differ a little because the timing moves which packets are aborted,
+dropped or cut by a reset. Dual records fail the power and coherence checks more often
 than single ones (1,224 ``ERR_POWER`` records of dual jobs against 279 of
 single ones), because the reference port receives only its feed's share of
 the source and the seeds draw ``POWER_MIN`` and ``COHERENCE_MIN`` up to
