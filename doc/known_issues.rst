@@ -251,9 +251,11 @@ Verification
   one core of the two-core run (full table of release 1.0, 26 killed and 4
   waived with their proofs), but 36 minutes once on the shared host at a
   load of about 25, so it does not always fit the 10 minutes that
-  Verification (section Mutants) gives it. ``make mutants`` was not run over
-  the whole table of release 1.1. The rows of the dual-polarized lines were
-  run with ``run_mutants.py --only``, before sched took the grant rule.
+  Verification (section Mutants) gives it. The full table of release 1.1
+  was run with the command of ``make mutants`` at one job
+  (``run_mutants.py --jobs 1 --builds 1 --proof-jobs 1``), because a helper
+  may build one testbench at a time, and ``make mutants`` itself was not
+  run on release 1.1.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to
@@ -268,7 +270,7 @@ Verification
   limit of two waivers is applied only to mutants without such a proof, and
   no mutant is waived without one. Counted as the requirements word the
   limit, at most two waived, the table has three waivers too many.
-- 26 of the 38 rows of the mutant table are on control lines and 12 on
+- 29 of the 43 rows of the mutant table are on control lines and 14 on
   datapath lines, where half must be on control lines.
   ``dv/mutants/draw_mutants.py`` rounds the control share of each unit's
   draw up, so every unit drawn with an odd count took one control line more,
@@ -384,10 +386,6 @@ Verification
   port outside the bands and ``make use-case-dual-rtl`` were not run. The
   latency of dual jobs through the RTL rests on the top-level cases (at most
   11,153 cycles) and on the stress run.
-- The 200-seed stress run with dual banks was made before the grant rule of
-  the interface specification. Its records all equal the model and its
-  longest latency is 13,808 cycles, but it has not been repeated on the
-  final design.
 - The coverage run that gives the figures of :doc:`verification` held 281
   of the 284 cases of ``dv/tests.list``: the second walks of
   ``dual_map_random`` and ``epoch_commits_dual`` and ``dual_short_burst``

@@ -2596,10 +2596,10 @@ The stage has not been timed on an idle host.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 38 one-line faults of the
-RTL: the 30 rows of release 1.0 and 8 rows drawn on the lines that the
-dual-polarized feature added (M34 to M41, with ``--new-since`` and the source
-name ``dual``). They are deliberate test bugs, never part of the design: each is planted
+The mutant table ``dv/mutants/mutants.tsv`` holds 43 one-line faults of the
+RTL: the 30 rows of release 1.0 and 13 rows drawn on the lines that the
+dual-polarized feature added (M34 to M46, with ``--new-since`` and the source
+names ``dual`` and, for the grant rule of sched, ``dual-grant``). They are deliberate test bugs, never part of the design: each is planted
 only in a copy of the RTL under the build folder. A row gives the unit, the
 kind (control or data), the file and line, the operator, the old and new text
 and the test that must catch the fault. ``dv/mutants/draw_mutants.py`` drew
@@ -2737,6 +2737,21 @@ not finish partitioning in 12 minutes, and M09 was not run.
    * - M41 (sched)
      - ``ctrl record_flags``
      - killed
+   * - M42 (drift)
+     - ``drift dual_one_us``
+     - killed
+   * - M43 (drift)
+     - ``drift dual_power``
+     - killed
+   * - M44 (drift)
+     - ``drift dual_abort``
+     - killed
+   * - M45 (drift)
+     - ``drift dual_two_us``
+     - killed
+   * - M46 (sched, grant rule)
+     - ``ctrl random_mix``
+     - killed
 
 Of the 30 rows of release 1.0, 26 are killed and 4 are waived, each with its
 proof, and none is listed as a survivor. That is the result of the full
@@ -2747,17 +2762,21 @@ file, so the stage fits its 10 minutes only on a host with cores to spare.
 
 M33 took the place of M03, whose line is gone, and is killed.
 
-The eight rows of release 1.1 were run alone (``run_mutants.py --only M34
-... --only M41``) before sched took the grant rule: 7 were killed, each by a
-checker assertion or the testbench, and M39 survived. M39 sets the loader's
+On the final release 1.1 design the whole table was run with the command
+that ``make mutants`` runs, at one job (``python3 dv/mutants/run_mutants.py
+--build build/mutants --jobs 1 --builds 1 --proof-jobs 1``): 38 rows are
+killed and 5 are waived (M09, M13, M20, M26 and M39), each with its proof
+passing in the same run, and none is left as a survivor. Of the 13 rows of
+release 1.1, 12 are killed by their unit case and M39 survives. M39 sets the loader's
 ``control_seen_q`` one beat late, which cannot change an output, because the
 two copies differ only while a single image has every burst issued and its
 second beat is not yet in, and the load cannot finish then. The miter of
 ``formal/mutants/prove_equivalent.py M39`` proves the loader and its mutant
 copy equivalent by k-induction of depth 3 from reset, fails with the M40
-line planted instead, and carries the waiver. The grant rule moved the lines
-of M23, M24, M25 and M41, and the table points at their lines again. A full
-``make mutants`` was not run on release 1.1.
+line planted instead, and carries the waiver. M40 and M44 are release 1.0
+statements whose alignment changed, so the difference shows them as added.
+The grant rule moved the lines of M23, M24, M25 and M41, and the table points
+at their lines again. ``make mutants`` itself was not run on release 1.1.
 
 M20 was run again alone (``dv/mutants/run_mutants.py --only M20``) against
 ``search tied_minima`` and then ``search tied_coarse_minima``, and survived
