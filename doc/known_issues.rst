@@ -546,9 +546,12 @@ Implementation
   and wr. The unchanged units were synthesized again for release 1.1 (jac
   461,426 cells and 1,354.5 ps of slack, search 331,954 and 797.9 ps, steer
   190,505 and 1,166.1 ps, order 58,564 and 811.3 ps, rvt 88,001 and 949.2
-  ps, ctx 127,869 and 1,035.3 ps). No gate-level run of release 1.1 is
-  recorded here, and the synthesis figures of the changed units are not
-  given.
+  ps, ctx 127,869 and 1,035.3 ps). A provisional join of the netlists of
+  the changed units before the grant rule with the unchanged ones has
+  1,661,533 cells and 949.2 ps of slack (in rvt). sched, synthesized again
+  with the grant rule, has 6,880 cells and 1,567.1 ps of slack, and the join
+  was not repeated with it. No gate-level run of release 1.1 is recorded
+  here.
 - The reset check of ``make gls`` runs on each unit netlist and on the glue,
   not on the whole joined netlist started from X, because the Icarus compile
   of the whole netlist (1,653,750 cells) was stopped unfinished after 31
@@ -601,11 +604,13 @@ Implementation
   hold at BC by 7.1 ps, 10.7 ps and 43.1 ps, each on a path from a flop to an
   output port (Implementation, section Clock trees over the budget).
   ``syn/config.mk`` now gives these three blocks budgets of their own (190,
-  245 and 280 ps, a few ps over their trees), so that the hold repair after
-  clock tree synthesis times their outputs against their own tree. Laid out
-  again with its budget, ``order_count`` passes every check (tree 180.6 ps
-  at WC, 421.0 ps of setup slack at WC, 13.3 ps of hold slack at BC).
-  ``ctx_lookup`` and cfg have not been laid out again with theirs. An
+  245 and 300 ps), so that the hold repair after clock tree synthesis times
+  their outputs against their own tree. Laid out again with its budget,
+  ``order_count`` passes every check (tree 180.6 ps at WC, 421.0 ps of setup
+  slack at WC, 13.3 ps of hold slack at BC). ``ctx_lookup`` has not been
+  laid out again with its budget. The release 1.1 cfg, with four
+  calibration macros, has a tree of 340.1 to 417.7 ps at WC after clock
+  tree synthesis, far over its 300 ps, and its layout had not ended. An
   earlier second layout of ``ctx_lookup`` with clock-tree clusters of at most
   40 sinks within 60 um and BUFx12f and BUFx8 clock buffers
   (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST``)
