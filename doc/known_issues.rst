@@ -385,7 +385,8 @@ Verification
   ended, and ``make use-case-dual`` with 2 us slots or with the reference
   port outside the bands and ``make use-case-dual-rtl`` were not run. The
   latency of dual jobs through the RTL rests on the top-level cases (at most
-  11,153 cycles) and on the stress run.
+  11,153 cycles) and on the stress run (at most 10,958 cycles over 5,747
+  timed dual records).
 - The coverage run that gives the figures of :doc:`verification` held 281
   of the 284 cases of ``dv/tests.list``: the second walks of
   ``dual_map_random`` and ``epoch_commits_dual`` and ``dual_short_burst``

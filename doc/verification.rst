@@ -2462,7 +2462,8 @@ records.
 
 The latency of dual jobs through the RTL is measured by the top-level cases
 above, whose longest record took 11,153 cycles (``dual_short_burst``), and by
-the stress run (Randomized stress).
+the stress run on the final design, whose 5,747 timed dual records took at
+most 10,958 cycles (Randomized stress).
 
 Proofs
 ------
