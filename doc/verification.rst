@@ -1730,9 +1730,10 @@ Results
        directions in 338 of the 500.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - 455 with both paths within 1 degree of MUSIC (91.0%). Every source
-       count and ranked peak of the 500 records equals the model's, in
-       release 1.0 and again in release 1.1 before the grant rule. Latency
+     - 455 with both paths within 1 degree of MUSIC (91.0%) in release 1.0.
+       Every source count and ranked peak of the 500 records equals the
+       model's, in release 1.0 and again in release 1.1 before the grant
+       rule, whose angles were not scored again. Latency
        13,574 cycles at most.
      - bit-exact, 90%
 
