@@ -59,6 +59,13 @@ Accuracy
   in cost to about one part in a million. The truth merges grid minima whose
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
+- The dual accuracy target is missed. ``make use-case-dual`` puts 1,291 of
+  the 1,493 counted packets (86.47%) within 0.25 degree of MUSIC, against
+  98%. The misses follow the engine's offset step: MUSIC de-rotated with that
+  step in floating point misses 195 of the same 202 packets, the step slips
+  by whole turns in some packets at 10 to 15 dB, and the misses gather far
+  from the zenith (101 of 253 packets at 80 to 90 degrees). The analysis of
+  the cause was not finished.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
   4 snapshots, 275 of 300 packets (91.67%) are within 0.25 degree (``make
@@ -147,9 +154,8 @@ Accuracy
   (``top dual_pure_pol1`` and ``dual_orthogonal_ref``). In the drift study,
   coherence errors and wrong turns take 0.19 to 0.73% of the packets whose
   reference port receives at least a quarter of the power and 15.7 to 19.6%
-  of the others, inside the bands at 10 to 30 dB. The dual accuracy run
-  (``make use-case-dual``) had not ended, so its figures for the two
-  populations are not given here.
+  of the others, inside the bands at 10 to 30 dB. The figure of the packets
+  below a quarter of the power in the dual accuracy run is not given here.
 - The power check of drift sums only the beats of whole sweeps, while the
   trailing pairs of a packet of one sweep feed the estimate, so a packet whose
   trailing beats alone are weak passes the check and is refined with them
@@ -381,9 +387,9 @@ Verification
   refusals from beat 2, which the top-level testbench cannot tell from
   refusals of the drift hold, so ``hold_check`` is used only on groups of
   four.
-- The dual accuracy runs have no result here: ``make use-case-dual`` had not
-  ended, and ``make use-case-dual`` with 2 us slots or with the reference
-  port outside the bands and ``make use-case-dual-rtl`` were not run. The
+- ``make use-case-dual`` with 2 us slots or with the reference port
+  outside the bands and ``make use-case-dual-rtl`` were not run, so no dual
+  accuracy figure comes from the RTL. The
   latency of dual jobs through the RTL rests on the top-level cases (at most
   11,153 cycles) and on the stress run (at most 10,958 cycles over 5,747
   timed dual records).

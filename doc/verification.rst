@@ -1845,9 +1845,13 @@ every 3,000 cycles, the interval follows the consumer.
      - 3,007 mean
      - 13,530 at most
      - 8,000 and 14,000
-   * - ``make use-case-3 COUNT=2000``, release 1.1 before the grant rule
+   * - ``make use-case-3``, release 1.1 before the grant rule
      - 3,007 mean
      - 13,543 at most, 11,939 mean
+     - 8,000 and 14,000
+   * - ``make use-case-3``, final release 1.1 design
+     - 3,007 mean
+     - 11,986 at most, 11,932 mean
      - 8,000 and 14,000
    * - ``make use-case-3 COUNT=2000 LATE=0.5``, on a copy of the design with
        the specified victim rule, before steer and search were resized
@@ -1856,8 +1860,8 @@ every 3,000 cycles, the interval follows the consumer.
      - 8,000 and 14,000
 
 In the 2,000-packet run of use case 3 every record and all 2,000 context
-write-backs equal the model's, in release 1.0 and again in release 1.1, where
-507 of the single-bank records carry ``REF_OUTSIDE``. The 13 more cycles of
+write-backs equal the model's, in release 1.0 and again in both runs of
+release 1.1, where 507 of the single-bank records carry ``REF_OUTSIDE``. The 13 more cycles of
 the worst record of release 1.1 could not be traced from the records, which
 equal the model's, because the run logs no cycles of the units. The 256 tags give 686 merges and 1,314
 restarts, with 440 adjacent same-tag pairs. Of the lookups, 1,301 found their
@@ -2441,10 +2445,12 @@ records.
        least a quarter of the source power
      - At least 98% within 0.25 degree of MUSIC, error records counted as
        misses
-     - no result here, the run had not ended
+     - 1,291 of 1,493 (86.47%), missed. 101 of the 202 misses lie 80 to 90
+       degrees from the zenith (of 253 packets there), 77 at 60 to 80
+       degrees (of 486) and 24 below 60 degrees (of 754)
    * - ``make use-case-dual``, the other packets
      - None. Counted, and their figure printed beside the target
-     - no result here, the run had not ended
+     - no figure given here
    * - ``make use-case-dual USE_CASE_DUAL_ARGS="--slot 2"``
      - None
      - not run
@@ -2460,6 +2466,15 @@ records.
    * - ``make use-case-dual-rtl``
      - Every record equal to the model's, every job within 14,000 cycles
      - not run
+
+The misses follow the offset step. MUSIC de-rotated in floating point with
+the engine's own step, with exact calibration and no fixed point, misses 210
+of the 1,493 counted packets, 195 of them among the 202 misses of the
+bit-true run. At 10 to 15 dB the engine's step slips by whole turns in some
+packets, and above 15 dB its rms error is 2.8e-5 to 8.8e-5 turn/us. The
+drift output itself equals a floating-point de-rotation and calibration
+with the engine's step to about 1 LSB. The analysis of the cause was not
+finished, and :doc:`known_issues` lists the miss.
 
 The latency of dual jobs through the RTL is measured by the top-level cases
 above, whose longest record took 11,153 cycles (``dual_short_burst``), and by
