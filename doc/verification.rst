@@ -2465,16 +2465,52 @@ records.
        above)
    * - ``make use-case-dual-rtl``
      - Every record equal to the model's, every job within 14,000 cycles
-     - not run
+     - All 2,000 records equal the model's, with ``DUAL`` set and
+       ``REF_OUTSIDE`` clear. Latency 11,131 cycles at most, 10,753 mean.
+       The angle score through the RTL is not given here
 
-The misses follow the offset step. MUSIC de-rotated in floating point with
-the engine's own step, with exact calibration and no fixed point, misses 210
-of the 1,493 counted packets, 195 of them among the 202 misses of the
-bit-true run. At 10 to 15 dB the engine's step slips by whole turns in some
-packets, and above 15 dB its rms error is 2.8e-5 to 8.8e-5 turn/us. The
-drift output itself equals a floating-point de-rotation and calibration
-with the engine's step to about 1 LSB. The analysis of the cause was not
-finished, and :doc:`known_issues` lists the miss.
+The misses follow the offset step and the sweep order of the run. MUSIC
+de-rotated in floating point with the engine's own step, with exact
+calibration and no fixed point, misses 210 of the 1,493 counted packets, 195
+of them among the 202 misses of the bit-true run. At 10 to 15 dB the step
+slips by whole turns in some packets, and above 15 dB its rms error is
+2.8e-5 to 8.8e-5 turn/us, below the 2.0e-4 of the drift study. The run
+switches the ports in element blocks, each feed in raster order, so the
+residual step error becomes a linear phase across the array, the same in
+every snapshot, and MUSIC reads it as a tilt of the direction. The tilt
+moves the elevation by a factor of 1 / cos(el), which grows toward the
+horizon. The drift study's tilt measure leaves that factor out and so
+understates the loss of this order about five times. In floating point with
+the engine's step, the share of counted packets missed from the step alone
+depends on the order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep order
+     - Counted packets
+     - Missed from the step alone
+   * - Element blocks (the run above)
+     - 1,493
+     - 210 (14.07%)
+   * - Alternating feeds
+     - 749
+     - 213 (28.44%)
+   * - One random permutation per bank
+     - 765
+     - 23 (3.01%)
+   * - Blocks of an element order whose time moments against the element
+       positions are zero in each feed
+     - 765
+     - 5 (0.65%)
+
+In bit-true runs of 31 misses among the first 300 packets, an exact step in
+drift recovers 16. The others also miss with the true step, through the
+fixed-point path from cov to search, at 59 to 87 degrees from the zenith and
+mostly at 10 to 15 dB. The drift output equals a floating-point
+de-rotation and calibration with the engine's step to about 1 LSB. The
+analysis of the cause was not finished, and :doc:`known_issues` lists the
+miss.
 
 The latency of dual jobs through the RTL is measured by the top-level cases
 above, whose longest record took 11,153 cycles (``dual_short_burst``), and by
