@@ -61,11 +61,16 @@ Accuracy
   rule before would pass 410.
 - The dual accuracy target is missed. ``make use-case-dual`` puts 1,291 of
   the 1,493 counted packets (86.47%) within 0.25 degree of MUSIC, against
-  98%. The misses follow the engine's offset step: MUSIC de-rotated with that
-  step in floating point misses 195 of the same 202 packets, the step slips
-  by whole turns in some packets at 10 to 15 dB, and the misses gather far
-  from the zenith (101 of 253 packets at 80 to 90 degrees). The analysis of
-  the cause was not finished.
+  98%, because the run switches the ports in element blocks, in which the
+  residual error of the offset step becomes a tilt of the direction that
+  grows toward the horizon (101 misses among the 253 packets at 80 to 90
+  degrees from the zenith). MUSIC de-rotated with the engine's step in
+  floating point misses 195 of the same 202 packets. With one random
+  permutation per bank the step alone costs 3.01% of the packets, and with
+  alternating feeds 28.44% (Verification, section Accuracy and latency).
+  About half of the misses remain with the true step, through the
+  fixed-point path from cov to search at low SNR near the horizon. The
+  analysis of the cause was not finished.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
   4 snapshots, 275 of 300 packets (91.67%) are within 0.25 degree (``make
@@ -137,10 +142,12 @@ Accuracy
   packets inside the band exceed 0.25 degree when the rows of each
   polarization are switched 8 us apart, and 11.9 to 13.3% when the map
   alternates the two feeds of each element (rows 16 us apart), against 0.37%
-  and 5.3% for release 1.0 single packets of four snapshots. Switching orders
-  that alternate the feeds are therefore the weaker choice, and only the
-  accuracy run decides the target (drift unit specification, section Dual
-  use case).
+  and 5.3% for release 1.0 single packets of four snapshots (drift unit
+  specification, section Dual use case). That measure reads the tilt near
+  the zenith and leaves out the growth of the elevation error toward the
+  horizon, so it understates the loss of an order with a fixed time ramp
+  across the array, such as element blocks, about five times (previous
+  line). Switching orders that alternate the feeds are the weaker choice.
 - The band edges are weaker for packets of one sweep than for the longer
   packets that define the bands, because they have fewer pairs: 4.1% wrong
   turns at ``p0 = 2`` in a 34-beat dual packet and 1.8% at ``p0 = 11`` in an
@@ -388,8 +395,9 @@ Verification
   refusals of the drift hold, so ``hold_check`` is used only on groups of
   four.
 - ``make use-case-dual`` with 2 us slots or with the reference port
-  outside the bands and ``make use-case-dual-rtl`` were not run, so no dual
-  accuracy figure comes from the RTL. The
+  outside the bands was not run. ``make use-case-dual-rtl`` wrote all 2,000
+  records equal to the model's within 11,131 cycles, but its angle score is
+  not given here. The
   latency of dual jobs through the RTL rests on the top-level cases (at most
   11,153 cycles) and on the stress run (at most 10,958 cycles over 5,747
   timed dual records).
