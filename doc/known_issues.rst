@@ -146,8 +146,8 @@ Accuracy
   specification, section Dual use case). That measure reads the tilt near
   the zenith and leaves out the growth of the elevation error toward the
   horizon, so it understates the loss of an order with a fixed time ramp
-  across the array, such as element blocks, about five times (previous
-  line). Switching orders that alternate the feeds are the weaker choice.
+  across the array, such as element blocks, about five times (see the dual
+  accuracy line above). Switching orders that alternate the feeds are the weaker choice.
 - The band edges are weaker for packets of one sweep than for the longer
   packets that define the bands, because they have fewer pairs: 4.1% wrong
   turns at ``p0 = 2`` in a 34-beat dual packet and 1.8% at ``p0 = 11`` in an
