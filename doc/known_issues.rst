@@ -61,7 +61,8 @@ Accuracy
   rule before would pass 410.
 - The dual accuracy target is missed. ``make use-case-dual`` puts 1,291 of
   the 1,493 counted packets (86.47%) within 0.25 degree of MUSIC, against
-  98%, because the run switches the ports in element blocks, in which the
+  98% (and 77.12% of the other 507 packets), because the run switches the
+  ports in element blocks, in which the
   residual error of the offset step becomes a tilt of the direction that
   grows toward the horizon (101 misses among the 253 packets at 80 to 90
   degrees from the zenith). MUSIC de-rotated with the engine's step in
@@ -69,13 +70,21 @@ Accuracy
   permutation per bank the step alone costs 3.01% of the packets, and with
   alternating feeds 28.44% (Verification, section Accuracy and latency).
   About half of the misses remain with the true step, through the
-  fixed-point path from cov to search at low SNR near the horizon. The
-  analysis of the cause was not finished.
+  fixed-point path from cov to search at low SNR near the horizon. The run
+  applies the SNR to the whole source power, split between the feeds, so a
+  dual covariance holds half the signal energy of a single-bank packet of
+  160 us at the same SNR. No estimator within drift's reach brings element
+  blocks near 2% (13.40% in floating point with the reference and bridge
+  samples added), and pairs into the trailing beats of two-sweep packets,
+  which ingest does not forward, would give about 8%. ``make
+  use-case-dual-rtl`` wrote every record equal to the model's, but its angle
+  score was not measured.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
   4 snapshots, 275 of 300 packets (91.67%) are within 0.25 degree (``make
   use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``), against
-  59.0% in release 1.0. 20 of the 25 misses are packets of one snapshot (2
+  59.0% in release 1.0, which was taken with the older MUSIC truth. How much
+  of the change the truth accounts for was not measured. 20 of the 25 misses are packets of one snapshot (2
   ``NO_SOURCE`` records and 18 angle errors of 0.29 to 2.1 degrees), because
   their refined step is coarser (next lines). Every miss of the full-length
   run is an elevation error at 60 to 90 degrees from the zenith, where a
@@ -396,8 +405,9 @@ Verification
   four.
 - ``make use-case-dual`` with 2 us slots or with the reference port
   outside the bands was not run. ``make use-case-dual-rtl`` wrote all 2,000
-  records equal to the model's within 11,131 cycles, but its angle score is
-  not given here. The
+  records equal to the model's within 11,131 cycles, but its angle score was
+  not measured. The angle scores of ``make use-case-1`` and ``make
+  use-case-1-rtl`` were not measured again on release 1.1. The
   latency of dual jobs through the RTL rests on the top-level cases (at most
   11,153 cycles) and on the stress run (at most 10,958 cycles over 5,747
   timed dual records).
@@ -555,18 +565,12 @@ Implementation
   under the top for timing, and no flat run of the whole design was made.
   The figures are taken before placement, with ideal clocks and no wire
   load.
-- ``make synth`` (1,653,750 cells) and the gate-level runs on its netlists
-  were made before the zoom 1 elevation factor was added to search and
-  before the dual-polarized feature changed ingest, drift, cov, cfg, sched
-  and wr. The unchanged units were synthesized again for release 1.1 (jac
-  461,426 cells and 1,354.5 ps of slack, search 331,954 and 797.9 ps, steer
-  190,505 and 1,166.1 ps, order 58,564 and 811.3 ps, rvt 88,001 and 949.2
-  ps, ctx 127,869 and 1,035.3 ps). A provisional join of the netlists of
-  the changed units before the grant rule with the unchanged ones has
-  1,661,533 cells and 949.2 ps of slack (in rvt). sched, synthesized again
-  with the grant rule, has 6,880 cells and 1,567.1 ps of slack, and the join
-  was not repeated with it. No gate-level run of release 1.1 is recorded
-  here.
+- The gate-level runs were made on the netlists of release 1.0, before the
+  zoom 1 elevation factor was added to search and before the dual-polarized
+  feature changed ingest, drift, cov, cfg, sched and wr, and no gate-level
+  run of release 1.1 is recorded here. The joined netlist of release 1.1
+  (``make -C syn synth-join``, 1,661,274 cells) meets 2,500 ps before
+  placement with 949.2 ps of slack, in rvt.
 - The reset check of ``make gls`` runs on each unit netlist and on the glue,
   not on the whole joined netlist started from X, because the Icarus compile
   of the whole netlist (1,653,750 cells) was stopped unfinished after 31
@@ -655,8 +659,9 @@ Implementation
   This pessimism is what fails output hold at BC in ``order_count``,
   ``ctx_lookup`` and cfg when they are timed with their own longer trees.
 - The area script of ABC maps every unit. Timing after placement may need
-  the speed script on the paths with the least slack (drift at 754 ps,
-  order at 829 ps).
+  the speed script on the paths with the least slack (drift at 747.8 ps
+  and search at 797.9 ps alone, rvt at 949.2 ps in the joined netlist of
+  release 1.1).
 - The steer and search testbenches both instantiate steer, so the steer
   unit is built twice in every test run.
 
@@ -726,8 +731,9 @@ Implementation
   that drift offers, so a combinational path runs from drift's output FIFO
   through cov's ready to the pop of that FIFO and to cov's input stage. A
   ready from flops alone refused 5 cycles in the paced random-order case,
-  where no refusal is allowed. ``make lint`` is clean, and the timing of the
-  path after synthesis is not given here.
+  where no refusal is allowed. ``make lint`` is clean. The path is timed
+  only in the joined netlist of release 1.1, whose worst path has 949.2 ps
+  of slack before placement (in rvt), and has no routed timing.
 - Single-bank records now carry ``REF_OUTSIDE`` (beat 0 bit 62), which
   release 1.0 wrote as 0, for a reference position outside the single bands
   (12 to 15 with 1 us slots, 0, 6, 7 and 12 to 15 with 2 us slots). Bits 0 to
