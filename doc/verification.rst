@@ -1705,7 +1705,9 @@ Results
        28 with four. Of the 20 one-snapshot misses, 2 are ``NO_SOURCE`` (11
        dB) and 18 angle errors of 0.29 to 2.1 degrees, 10 of them 75 degrees
        or more from the zenith. Release 1.0 gave 177 (59.0%), with 118 of
-       the 150 one-snapshot packets missed.
+       the 150 one-snapshot packets missed, against the older MUSIC truth,
+       and how much of the change the truth accounts for was not
+       measured.
      - 98%
    * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
        COUNT=2000``)
@@ -1730,10 +1732,10 @@ Results
        directions in 338 of the 500.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - 455 with both paths within 1 degree of MUSIC (91.0%) in release 1.0.
-       Every source count and ranked peak of the 500 records equals the
-       model's, in release 1.0 and again in release 1.1 before the grant
-       rule, whose angles were not scored again. Latency
+     - 455 with both paths within 1 degree of MUSIC (91.0%). Every source
+       count and ranked peak of the 500 records equals the model's, in
+       release 1.0 and again in release 1.1 before the grant rule, which
+       also scores 455. Latency
        13,574 cycles at most.
      - bit-exact, 90%
 
@@ -2450,7 +2452,9 @@ records.
        degrees (of 486) and 24 below 60 degrees (of 754)
    * - ``make use-case-dual``, the other packets
      - None. Counted, and their figure printed beside the target
-     - no figure given here
+     - 391 of 507 (77.12%), with 44 ``ERR_COHERE`` and 1 ``ERR_OFFSET``
+       records among the misses. MUSIC itself is within 1 degree of the
+       true direction in 1,573 of the 2,000 packets
    * - ``make use-case-dual USE_CASE_DUAL_ARGS="--slot 2"``
      - None
      - not run
@@ -2467,7 +2471,7 @@ records.
      - Every record equal to the model's, every job within 14,000 cycles
      - All 2,000 records equal the model's, with ``DUAL`` set and
        ``REF_OUTSIDE`` clear. Latency 11,131 cycles at most, 10,753 mean.
-       The angle score through the RTL is not given here
+       The angle score was not measured
 
 The misses follow the offset step and the sweep order of the run. MUSIC
 de-rotated in floating point with the engine's own step, with exact
@@ -2505,7 +2509,9 @@ depends on the order:
      - 5 (0.65%)
 
 In bit-true runs of 31 misses among the first 300 packets, an exact step in
-drift recovers 16. The others also miss with the true step, through the
+drift recovers 16. The run applies the SNR to the whole source power, which
+the two feeds share, so at one SNR a dual covariance holds half the signal
+energy of a single-bank packet of 160 us. The others also miss with the true step, through the
 fixed-point path from cov to search, at 59 to 87 degrees from the zenith and
 mostly at 10 to 15 dB. The drift output equals a floating-point
 de-rotation and calibration with the engine's step to about 1 LSB. The
