@@ -60,33 +60,26 @@ Accuracy
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
 - The dual accuracy target is missed. ``make use-case-dual`` puts 1,291 of
-  the 1,493 counted packets (86.47%) within 0.25 degree of MUSIC, against
-  98% (and 77.12% of the other 507 packets), because the run switches the
-  ports in element blocks, in which the
-  residual error of the offset step becomes a tilt of the direction that
-  grows toward the horizon (101 misses among the 253 packets at 80 to 90
-  degrees from the zenith). MUSIC de-rotated with the engine's step in
-  floating point misses 195 of the same 202 packets. With one random
-  permutation per bank the step alone costs 3.01% of the packets, and with
-  alternating feeds 28.44% (Verification, section Accuracy and latency).
-  About half of the misses remain with the true step, through the
-  fixed-point path from cov to search at low SNR near the horizon. The run
-  applies the SNR to the whole source power, split between the feeds, so a
-  dual covariance holds half the signal energy of a single-bank packet of
-  160 us at the same SNR. No estimator within drift's reach brings element
-  blocks near 2% (13.40% in floating point with the reference and bridge
-  samples added), and pairs into the trailing beats of two-sweep packets,
-  which ingest does not forward, would give about 8%. ``make
-  use-case-dual-rtl`` wrote every record equal to the model's, but its angle
-  score was not measured.
+  the 1,493 counted packets (86.47%) within 0.25 degree of MUSIC against
+  98%, and 391 of the other 507 (77.12%). The run switches the ports in
+  element blocks, so the residual error of the offset step becomes a tilt of
+  the direction that grows toward the horizon (101 of the 202 misses lie 80
+  to 90 degrees from the zenith). In floating point the engine's step alone
+  misses 195 of the same packets, and 3.01% with one random permutation per
+  bank or 28.44% with alternating feeds (Verification, section Accuracy and
+  latency). About half of the misses remain with the true step, near the
+  horizon at low SNR. No estimator within drift's reach brings element
+  blocks near 2% (13.40% at best in floating point). The analysis of the
+  cause was not finished.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
   4 snapshots, 275 of 300 packets (91.67%) are within 0.25 degree (``make
   use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``), against
-  59.0% in release 1.0, which was taken with the older MUSIC truth. How much
-  of the change the truth accounts for was not measured. 20 of the 25 misses are packets of one snapshot (2
-  ``NO_SOURCE`` records and 18 angle errors of 0.29 to 2.1 degrees), because
-  their refined step is coarser (next lines). Every miss of the full-length
+  59.0% in release 1.0, which was taken with the older MUSIC truth. How
+  much of the change the truth accounts for was not measured. 20 of the 25
+  misses are packets of one snapshot (2 ``NO_SOURCE`` records and 18 angle
+  errors of 0.29 to 2.1 degrees), because their refined step is coarser
+  (next lines). Every miss of the full-length
   run is an elevation error at 60 to 90 degrees from the zenith, where a
   residual offset step of about 1e-4 turn/us moves the direction cosine
   most.
