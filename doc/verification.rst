@@ -2429,8 +2429,10 @@ Accuracy and latency
 ``make use-case-dual`` draws 2,000 CTEs of one source at random angles and
 at a polarization drawn uniformly on the Poincare sphere, 10 to 30 dB, with a
 random carrier offset and per-port gain and phase errors that the
-calibration removes. The CTEs are 160 us with 1 us slots, and the switching
-order puts the reference port inside a working band. The reference MUSIC
+calibration removes. The CTEs are 160 us with 1 us slots. The ports are
+switched in element blocks, each feed in raster order, with the reference
+port at position 5, inside a working band (``--order`` and
+``--ref-position`` change them). The reference MUSIC
 de-rotates with the true carrier offset and calibrates exactly, as in use
 case 1, and sums the two polarizations' snapshots into one covariance as the
 engine does. ``make use-case-dual-rtl`` writes the same packets as a
