@@ -268,9 +268,9 @@ Verification
   load of about 25, so it does not always fit the 10 minutes that
   Verification (section Mutants) gives it. The full table of release 1.1
   was run with the command of ``make mutants`` at one job
-  (``run_mutants.py --jobs 1 --builds 1 --proof-jobs 1``), because a helper
-  may build one testbench at a time, and ``make mutants`` itself was not
-  run on release 1.1.
+  (``run_mutants.py --jobs 1 --builds 1 --proof-jobs 1``), to build one
+  testbench at a time on the shared host, in 9 minutes. ``make mutants``
+  itself was not run on release 1.1.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to
