@@ -2097,7 +2097,7 @@ count, a pass that starts only on 16 distinct elements, and others).
        map byte and the second half of a dual image stored right behind it.
        The bank must have no polarization bit, the loader must read 544 beats
        and nothing past the image, and ``VERSION`` and ``ID`` must read
-       their new values. The model's release 1.0 image is loaded last
+       ``SDW_VERSION`` and ``SDW_ID`` of the package. The model's release 1.0 image is loaded last
    * - ``ctrl dual_load_error``
      - An error response on a read burst of the polarization 1 table with a
        commit pending (``LOAD_ERR``, ``COMMIT_ERR``, cause 2), then a dual
