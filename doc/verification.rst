@@ -1805,18 +1805,20 @@ channels got random states of their own.
      - 14,000
    * - 2,000 single-source packets back to back (``make use-case-1-rtl
        COUNT=2000``)
-     - 13,564 at most, 11,579 mean
+     - 11,116 at most, 10,976 mean
      - 14,000
    * - 500 packets of two coherent paths back to back (``make
        use-case-4-rtl``)
      - 13,574 at most, 11,162 mean
      - 14,000
 
-The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` were measured
-before the grant rule of the interface specification (section Flow control
-and the grant) and were not run again with it. Release 1.1 before the rule
-gave the same figures as release 1.0 (13,564 and 13,574 cycles at most,
-11,579 and 11,162 mean).
+The row of ``make use-case-1-rtl`` comes from the steps of the target up to
+its score, run one by one on the final design, with every record equal to
+the model's. Before the grant rule it gave 13,564 cycles at most (11,579
+mean), in release 1.0 and in release 1.1 alike. The row of ``make
+use-case-4-rtl`` was measured before the grant rule of the interface
+specification (section Flow control and the grant), with the same figures
+in release 1.0 and 1.1, and was not run again with it.
 
 Before the grant rule, the same seeds gave 13,602 cycles in
 ``four_back_to_back``, 13,587 in ``steady_stream``, 13,662 in
