@@ -1712,8 +1712,8 @@ Results
    * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
        COUNT=2000``)
      - 1,961 within 0.25 degree (98.05%) in release 1.0. All 2,000 records
-       equal the model's, in release 1.0 and again in release 1.1 before the
-       grant rule, whose angles were not scored again. The 39 misses are in elevation at MUSIC elevations above 60
+       equal the model's, in release 1.0 and again in release 1.1 before and
+       after the grant rule, whose angles were not scored again. The 39 misses are in elevation at MUSIC elevations above 60
        degrees (26 above 85 degrees), and the azimuth error along the sphere
        is at most 0.133 degree. At 10 degrees of elevation and more, 1,969
        of 1,970 raw azimuth errors are within 0.25 degree.
