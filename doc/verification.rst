@@ -1809,16 +1809,15 @@ channels got random states of their own.
      - 14,000
    * - 500 packets of two coherent paths back to back (``make
        use-case-4-rtl``)
-     - 13,574 at most, 11,162 mean
+     - 11,157 at most, 10,654 mean
      - 14,000
 
-The row of ``make use-case-1-rtl`` comes from the steps of the target up to
-its score, run one by one on the final design, with every record equal to
-the model's. Before the grant rule it gave 13,564 cycles at most (11,579
-mean), in release 1.0 and in release 1.1 alike. The row of ``make
-use-case-4-rtl`` was measured before the grant rule of the interface
-specification (section Flow control and the grant), with the same figures
-in release 1.0 and 1.1, and was not run again with it.
+The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` come from
+the steps of these targets up to their scores, run one by one on the final
+design, with every record equal to the model's. Before the grant rule of the
+interface specification (section Flow control and the grant) they gave
+13,564 and 13,574 cycles at most (11,579 and 11,162 mean), in release 1.0
+and in release 1.1 alike.
 
 Before the grant rule, the same seeds gave 13,602 cycles in
 ``four_back_to_back``, 13,587 in ``steady_stream``, 13,662 in
