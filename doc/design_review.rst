@@ -477,8 +477,11 @@ their results, and a run that was not made is named as such.
        packets of pure polarization 1 solve. ``dual_orthogonal_ref`` passes
        with four ``ST_ERR_COHERE`` records, after which each tag restarts or
        merges as the model does. Drift case ``dual_cohere`` passes. ``make
-       use-case-dual`` puts 86.47% of the counted packets within 0.25
-       degree, so the target is missed, and :doc:`known_issues` lists it.
+       use-case-dual`` in element blocks puts 86.47% of the counted packets
+       within 0.25 degree and misses the target. Bit-true in the balanced
+       order of the interface specification, 98.71% of the 233 counted
+       packets of 300 are within 0.25 degree, and the 2,000-packet run in
+       that order was not made (:doc:`known_issues`).
        The drift study gives 0.19 to
        0.73% coherence errors and wrong turns inside the bands for the
        counted packets and 15.7 to 19.6% for the others (drift unit
@@ -530,8 +533,8 @@ their results, and a run that was not made is named as such.
      - The reference MUSIC of the dual run de-rotates with the true carrier
        offset and calibrates exactly, as in use case 1.
      - the reference of ``make use-case-dual``, as built in
-       ``dv/accuracy/use_case_dual.py``, against which the run scores 86.47%
-       of the counted packets
+       ``dv/accuracy/use_case_dual.py``, against which the runs above are
+       scored
    * - The plan said that two polarizations decorrelate coherent paths. Two
        coherent paths of Jones vectors h1 and h2 keep a correlation of
        abs(h1^H h2) after the sum, 0.71 for paths 90 degrees apart on the

@@ -59,18 +59,18 @@ Accuracy
   in cost to about one part in a million. The truth merges grid minima whose
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
-- The dual accuracy target is missed. ``make use-case-dual`` puts 1,291 of
-  the 1,493 counted packets (86.47%) within 0.25 degree of MUSIC against
-  98%, and 391 of the other 507 (77.12%). The run switches the ports in
-  element blocks, so the residual error of the offset step becomes a tilt of
-  the direction that grows toward the horizon (101 of the 202 misses lie 80
-  to 90 degrees from the zenith). In floating point the engine's step alone
-  misses 195 of the same packets, and 3.01% with one random permutation per
-  bank or 28.44% with alternating feeds (Verification, section Accuracy and
-  latency). About half of the misses remain with the true step, near the
-  horizon at low SNR. No estimator within drift's reach brings element
-  blocks near 2% (13.40% at best in floating point). The analysis of the
-  cause was not finished.
+- The dual accuracy target is met only with the balanced switching order
+  and only on 300 packets. Bit-true, 230 of the 233 counted packets of 300
+  (98.71%) are within 0.25 degree of MUSIC, and the 2,000-packet run in that
+  order was not made. In element blocks, each feed in raster order, ``make
+  use-case-dual`` puts 1,291 of 1,493 counted packets (86.47%) and 391 of the
+  other 507 (77.12%) within 0.25 degree, because that order turns the
+  residual error of the offset step into a tilt of the direction that grows
+  toward the horizon (101 of the 202 misses lie 80 to 90 degrees from the
+  zenith). The true step in drift recovers every miss that was rerun, and in
+  floating point the step alone costs 3.01% of the packets with one random
+  permutation per bank and 28.44% with alternating feeds (Verification,
+  section Accuracy and latency).
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
   4 snapshots, 275 of 300 packets (91.67%) are within 0.25 degree (``make
@@ -620,9 +620,13 @@ Implementation
   their outputs against their own tree. Laid out again with its budget,
   ``order_count`` passes every check (tree 180.6 ps at WC, 421.0 ps of setup
   slack at WC, 13.3 ps of hold slack at BC). ``ctx_lookup`` has not been
-  laid out again with its budget. The release 1.1 cfg, with four
-  calibration macros, has a tree of 340.1 to 417.7 ps at WC after clock
-  tree synthesis, far over its 300 ps, and its layout had not ended. An
+  laid out again with its budget, and its new layout had not finished
+  routing. The release 1.1 cfg, with four calibration macros, has a tree of
+  340.1 to 417.7 ps at WC after clock tree synthesis on placement
+  parasitics, far over the 300 ps it was laid out with. ``syn/config.mk``
+  now gives it 430 ps, so the layout made with 300 ps fails the port
+  latency check until cfg is laid out again, and that layout had not
+  finished routing either. An
   earlier second layout of ``ctx_lookup`` with clock-tree clusters of at most
   40 sinks within 60 um and BUFx12f and BUFx8 clock buffers
   (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST``)
@@ -667,7 +671,8 @@ Implementation
   ``ctx_lookup`` and cfg fail it on the insertion delay budget alone, and
   ``order_count`` passes it with its own budget (see above). These results
   are those of the release 1.0 RTL. The release 1.1 versions of ingest,
-  sched, wr, cfg and ``drift_pick`` have no layout result here, and sched
+  sched, wr, cfg and ``drift_pick`` have no layout result here. ingest and
+  ``drift_pick`` were synthesized for layout but not laid out, and sched
   changed again with the grant rule.
 - cfg (19,641 cells after synthesis, 28,585 after layout with 4,799 hold
   buffers) is routed at the common utilization of 45%. A layout at 20%,

@@ -2430,10 +2430,12 @@ Accuracy and latency
 ``make use-case-dual`` draws 2,000 CTEs of one source at random angles and
 at a polarization drawn uniformly on the Poincare sphere, 10 to 30 dB, with a
 random carrier offset and per-port gain and phase errors that the
-calibration removes. The CTEs are 160 us with 1 us slots. The ports are
-switched in element blocks, each feed in raster order, with the reference
-port at position 5, inside a working band (``--order`` and
-``--ref-position`` change them). The reference MUSIC
+calibration removes. The CTEs are 160 us with 1 us slots, and the reference
+port lies inside a working band. The ports are switched in the balanced
+order that the interface specification advises (section Dual-polarized
+banks). The first run below used element blocks, each feed in raster order,
+with the reference port at position 5 (``--order`` and ``--ref-position``
+choose them). The reference MUSIC
 de-rotates with the true carrier offset and calibrates exactly, as in use
 case 1, and sums the two polarizations' snapshots into one covariance as the
 engine does. ``make use-case-dual-rtl`` writes the same packets as a
@@ -2446,14 +2448,18 @@ records.
    * - Run
      - Target
      - Result
-   * - ``make use-case-dual``, packets whose reference port receives at
-       least a quarter of the source power
+   * - ``make use-case-dual`` in element blocks, packets whose reference
+       port receives at least a quarter of the source power
      - At least 98% within 0.25 degree of MUSIC, error records counted as
        misses
      - 1,291 of 1,493 (86.47%), missed. 101 of the 202 misses lie 80 to 90
        degrees from the zenith (of 253 packets there), 77 at 60 to 80
        degrees (of 486) and 24 below 60 degrees (of 754)
-   * - ``make use-case-dual``, the other packets
+   * - Bit-true run of 300 packets in the balanced order, counted packets
+     - 98%
+     - 230 of 233 (98.71%). The same packets in element blocks give 86.7%.
+       The 2,000-packet run in the balanced order was not made
+   * - ``make use-case-dual`` in element blocks, the other packets
      - None. Counted, and their figure printed beside the target
      - 391 of 507 (77.12%), with 44 ``ERR_COHERE`` and 1 ``ERR_OFFSET``
        records among the misses. MUSIC itself is within 1 degree of the
@@ -2511,15 +2517,14 @@ depends on the order:
      - 765
      - 5 (0.65%)
 
-In bit-true runs of 31 misses among the first 300 packets, an exact step in
-drift recovers 16. The run applies the SNR to the whole source power, which
+In a bit-true rerun of the 31 misses among the first 300 packets, the true
+step in drift recovers all 31, so the fixed-point path costs nothing once
+the step is right. The run applies the SNR to the whole source power, which
 the two feeds share, so at one SNR a dual covariance holds half the signal
-energy of a single-bank packet of 160 us. The others also miss with the true step, through the
-fixed-point path from cov to search, at 59 to 87 degrees from the zenith and
-mostly at 10 to 15 dB. The drift output equals a floating-point
-de-rotation and calibration with the engine's step to about 1 LSB. The
-analysis of the cause was not finished, and :doc:`known_issues` lists the
-miss.
+energy of a single-bank packet of 160 us. The drift output equals a floating-point
+de-rotation and calibration with the engine's step to about 1 LSB, and no
+fault was found in the dual path of the model or the scenario.
+:doc:`known_issues` lists the miss of the element-block order.
 
 The latency of dual jobs through the RTL is measured by the top-level cases
 above, whose longest record took 11,153 cycles (``dual_short_burst``), and by
