@@ -51,7 +51,18 @@ def added_lines(path, base):
     return numbers
 
 
-def candidates(unit, base=None):
+def drawn_lines():
+    """File and text of every line that already has a row."""
+    drawn = set()
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines():
+            if line and not line.startswith("#") and not line.startswith("id\t"):
+                fields = line.split("\t")
+                drawn.add((fields[3], fields[6]))
+    return drawn
+
+
+def candidates(unit, base=None, skip=frozenset()):
     rows = []
     for path in sorted((ROOT / "rtl" / "units").glob(f"sdw_{unit}*.sv")):
         added = added_lines(path, base) if base else None
@@ -69,6 +80,8 @@ def candidates(unit, base=None):
                 continue
             if not operators.applicable(line.split("//", 1)[0]):
                 continue
+            if (path.relative_to(ROOT).as_posix(), stripped) in skip:
+                continue
             kind = "control" if CONTROL_WORDS.search(line) else "data"
             rows.append((path.relative_to(ROOT).as_posix(), number, line, kind))
     return rows
@@ -81,9 +94,10 @@ def main():
     parser.add_argument("--test", required=True, help="unit case seed of the catching test")
     parser.add_argument("--new-since", help="draw only from the lines added since this revision")
     parser.add_argument("--source-name", help="readable name of the random source of this draw")
+    parser.add_argument("--skip-drawn", action="store_true", help="leave out lines that already have a row")
     args = parser.parse_args()
 
-    pool = candidates(args.unit, args.new_since)
+    pool = candidates(args.unit, args.new_since, drawn_lines() if args.skip_drawn else frozenset())
     control = [row for row in pool if row[3] == "control"]
     data = [row for row in pool if row[3] == "data"]
     control_count = (args.count + 1) // 2
