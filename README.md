@@ -6,7 +6,8 @@ covariance, averages it per tag over 256 tags, makes it real with the unitary
 transform, solves it with a Brent-Luk Jacobi array, counts the sources by MDL
 and searches azimuth and elevation. Every packet gives one 64-byte record in a
 ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
-ASAP7 as the reference flow.
+ASAP7 as the reference flow. This is release 1.1, which adds dual-polarized
+arrays to release 1.0.
 
 ```
  IQ (AXI4-Stream)
@@ -25,8 +26,13 @@ ASAP7 as the reference flow.
   combinational path to `s_axis_tready` or `pready`), with header parse,
   antenna-switching map, snapshot checks and malformed-packet records.
 - Carrier-offset removal: CORDIC estimate from the reference period, refined
-  from same-element samples one snapshot apart, then per-channel, per-element
-  calibration.
+  from same-port samples one sweep apart (into the trailing partial sweep in
+  packets of one whole sweep), then per-channel, per-port calibration. The
+  record flags a reference port outside the working bands of its mode.
+- Dual-polarized arrays, selected per bank: two feeds on each of the 16
+  elements, reached as 32 ports, sweeps of 32 beats in any port order, two
+  snapshots a sweep accumulated into one covariance, and a second calibration
+  table read only for a dual image, so a release 1.0 image still loads.
 - Covariance by sixteen complex MACs with block-floating normalization, and
   the multiplier-free unitary transform with forward-backward averaging.
 - Spatial smoothing over the four 3x3 subarrays, selected per bank, for
@@ -45,6 +51,8 @@ ASAP7 as the reference flow.
   first zoom takes a coarser elevation step toward the horizon.
 - Two configuration banks loaded over AXI4 and committed as epochs between
   packets, drain and abort, and a ring writer with stall or drop modes.
+- A grant rule that holds a new packet while two jobs wait for the Jacobi
+  array, so the 14,000-cycle latency holds for any arrival pattern.
 
 ## Layout
 
@@ -89,7 +97,9 @@ in `dv/coverage_shortfalls.list`, runs and is reported but does not fail the
 run. Each is also listed in Known issues.
 
 Targets outside CI: `make use-case-1`, `make use-case-1-rtl`,
-`make use-case-4` and `make use-case-4-rtl` (accuracy), `make use-case-3`
+`make use-case-4`, `make use-case-4-rtl`, `make use-case-dual` and
+`make use-case-dual-rtl` (accuracy; `use-case-dual` takes `ORDER`, `SLOT`
+and `REF_POSITION`), `make use-case-3`
 (2,000 packets of 256 tags through the RTL), `make epoch-wrap` (65,536
 commits through the RTL and a wrap of the epoch with jobs in flight, about
 60 million cycles), `make stress SEEDS=N` (N randomized top-level runs
