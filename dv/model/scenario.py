@@ -329,17 +329,23 @@ def make_port_error(generator, gain_sigma=0.1, phase_deg=30.0, delay_ns=0.2):
     return table
 
 
-SWEEP_ORDERS = ("blocks", "alternating", "random")
+SWEEP_ORDERS = ("blocks", "alternating", "random", "balanced")
+
+# Element order of each feed whose switching times have zero first moment along both array axes
+# (rows and columns of the 4x4 grid), so a residual offset step adds no linear phase across the array
+BALANCED_ELEMENTS = (11, 14, 1, 8, 6, 7, 0, 12, 4, 5, 15, 3, 13, 2, 10, 9)
 
 
 def sweep_order(kind, generator=None):
-    """Ports of one sweep: element blocks (all of polarization 0, then 1), alternating feeds, or random."""
+    """Ports of one sweep: element blocks (all of polarization 0, then 1), alternating feeds, random, or balanced blocks."""
     if kind == "blocks":
         return np.arange(N_PORT, dtype=np.int64)
     if kind == "alternating":
         return np.array([N_ELEM * (n % 2) + n // 2 for n in range(N_PORT)], dtype=np.int64)
     if kind == "random":
         return generator.permutation(N_PORT).astype(np.int64)
+    if kind == "balanced":
+        return np.array(list(BALANCED_ELEMENTS) + [N_ELEM + elem for elem in BALANCED_ELEMENTS], dtype=np.int64)
     raise ValueError("unknown sweep order %r" % kind)
 
 
