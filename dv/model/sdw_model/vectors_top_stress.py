@@ -178,7 +178,7 @@ def malform(generator, beats, bank, kind, slot_us):
         beats = beats[:position + 1]
         with_beat(beats, position, tlast=1)
     elif kind == "saturated":
-        # Drift also takes the trailing beats of a packet of one whole sweep
+        # Include the trailing beats, which drift takes in a packet of one whole sweep
         last = 3 + N_REF + (n_sw if whole == 1 else sweep * whole)
         used = list(range(3, 3 + N_REF)) + list(range(3 + N_REF, last))
         position = used[pick(0, len(used))]
@@ -382,7 +382,7 @@ class Stress:
         draw = rng("top_stress_dual_packet", self.name, self.draws)
         self.draws += 1
 
-        # Keep a quarter of the power on the reference feed in most packets, and none at all in some
+        # Keep at least a quarter of the power on the reference feed in four packets of five
         share = 0.25 if generator.random() < 0.8 else 0.0
         jones = random_jones(draw, wiring.ref_port[1], share)
         el, az = scenario.random_direction(draw)
@@ -410,7 +410,7 @@ class Stress:
             if kind == "repeated_partial" and n_sw - sweep * (n_sw // sweep) < 2:
                 kind = "repeated"
 
-            # Every index is mapped in a dual bank
+            # Draw unmapped as repeated, since a dual bank maps every index
             if dual and kind == "unmapped":
                 kind = "repeated"
             beats = malform(generator, beats, self.bank, kind, slot_us)
