@@ -50,7 +50,7 @@ LENGTHS = {
 }
 SHORT_LENGTHS = {1: range(2, 6), 2: range(2, 10)}
 
-# CTE lengths of a dual packet by whole sweeps, then those of 16 to 31
+# CTE lengths of a dual packet by whole sweeps, then those of 17 to 31
 # switched beats, a whole single sweep but too short for a dual one
 DUAL_LENGTHS = {1: {1: range(10, 18), 2: range(18, 21)}, 2: {1: range(18, 21)}}
 DUAL_SHORT_LENGTHS = {1: range(6, 10), 2: range(10, 18)}
@@ -404,7 +404,7 @@ class Stress:
         _, _, sweep = layout(self.bank)
         mode = "dual " if dual else ""
         if kind == "dual_short":
-            self.count("dual packets of %d to 31 switched beats" % N_ELEM)
+            self.count("dual packets of 17 to 31 switched beats")
         elif kind is not None:
             n_sw = len(beats) - 3 - N_REF
             if kind == "repeated_partial" and n_sw - sweep * (n_sw // sweep) < 2:
