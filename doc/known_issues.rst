@@ -59,13 +59,28 @@ Accuracy
   in cost to about one part in a million. The truth merges grid minima whose
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
+- The dual accuracy target is missed. ``make use-case-dual`` puts 1,291 of
+  the 1,493 counted packets (86.47%) within 0.25 degree of MUSIC, against
+  98%, because the run switches the ports in element blocks, in which the
+  residual error of the offset step becomes a tilt of the direction that
+  grows toward the horizon (101 misses among the 253 packets at 80 to 90
+  degrees from the zenith). MUSIC de-rotated with the engine's step in
+  floating point misses 195 of the same 202 packets. With one random
+  permutation per bank the step alone costs 3.01% of the packets, and with
+  alternating feeds 28.44% (Verification, section Accuracy and latency).
+  About half of the misses remain with the true step, through the
+  fixed-point path from cov to search at low SNR near the horizon. The
+  analysis of the cause was not finished.
 - Use case 1 meets its target only for full-length CTEs (98.05% of 2,000
   packets of 160 us, ``make use-case-1``). With CTE lengths drawn across 1 to
-  4 snapshots, 59.0% of 300 packets are within 0.25 degree, because of the
-  one-snapshot limit in the next line. The mixed-length run was not repeated
-  with the truth of the lowest local minima. Every miss of the full-length
-  run is an elevation error at 60 to 90 degrees from the zenith, where a residual offset step of about 1e-4
-  turn/us moves the direction cosine most.
+  4 snapshots, 275 of 300 packets (91.67%) are within 0.25 degree (``make
+  use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``), against
+  59.0% in release 1.0. 20 of the 25 misses are packets of one snapshot (2
+  ``NO_SOURCE`` records and 18 angle errors of 0.29 to 2.1 degrees), because
+  their refined step is coarser (next lines). Every miss of the full-length
+  run is an elevation error at 60 to 90 degrees from the zenith, where a
+  residual offset step of about 1e-4 turn/us moves the direction cosine
+  most.
 - One source in a smoothing bank was measured only on 120 use case 1 packets
   of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the zoom
   1 factor limited to D of 2 or more, 118 are within 0.25 degree of
@@ -74,12 +89,17 @@ Accuracy
   packet that the source count makes D = 2 (4 of the 120) still takes the
   factor, so it can end about 0.4 degree off, as a lone source did with the
   factor for every D.
-- A packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to 17 with
-  2 us slots) keeps the carrier offset of the eight reference samples, because
-  no same-element pair one snapshot apart exists. In a floating-point study of
-  the offset estimate at 20 dB, 37% (1 us slots) and 19% (2 us slots) of such
-  packets stay within 1 degree. Averaging in the context store helps only
-  after several packets of the tag.
+- A single packet of one snapshot (CTE length 6 to 9 with 1 us slots, 10 to
+  17 with 2 us slots) refines its step only with the pairs that reach into
+  its trailing partial sweep, so it stays less accurate than a packet of two
+  snapshots. In the floating-point study of the drift unit specification
+  (section Packets of one sweep), 97.1 to 100% of such packets keep the row
+  tilt within 1 degree at 20 dB and 47.2 to 95.4% at 10 dB, against 18.5 to
+  36.6% at 20 dB with the reference samples alone, as release 1.0 left them.
+- The shortest single packets refine only coarsely, because the 18-beat
+  packet (1 us slots) has two trailing pairs and the 17-beat packet (2 us
+  slots) one: at 10 dB 65.5% and 47.2% of them keep the row tilt within 1
+  degree (drift unit specification, section Packets of one sweep).
 - The offset refinement assumes that every source of a packet is a path of one
   transmitter's tone, so the sources keep fixed relative phases. Two sources
   whose relative phase changes between snapshots (two transmitters at once)
@@ -98,13 +118,66 @@ Accuracy
   study at 10, 20 and 30 dB with one packet per context (count 4). At 20 dB,
   the SNR of use case 4, it counts three fewer of 194 packets right than
   T = 2 count. Merged contexts (count above 4) were not studied.
-- When the reference antenna is switched late in each snapshot (positions 12
-  to 14 with 1 us slots, 13 to 15 with 2 us slots), the whole-turn choice of
-  the offset refinement can slip at 10 dB: 93% (1 us) and 70% (2 us) of such
-  packets stay within 1 degree. At 15 dB and above at least 95.8% do. The
-  reference antenna should be switched early in the snapshot.
+- The whole-turn choice of the offset refinement depends on the position of
+  the reference port in the sweep, because the bridge cannot tell
+  neighbouring turns apart where ``Lb / Ls`` is near a whole number or one
+  half. You should place the reference port inside the working bands of the
+  drift unit specification (section Working bands): 0 to 11 for single
+  banks with 1 us slots, 1 to 5 and 8 to 11 with 2 us slots, and 2 to 11 and
+  16 to 24 for dual banks with 1 us slots. Outside them a single packet takes
+  a wrong turn in up to 6.8% (1 us slots) and 36.4% (2 us slots) of packets
+  at 10 dB, and the record carries ``REF_OUTSIDE``.
 - Sources more than about 89.6 degrees from the zenith can be 0.3 to 0.4
   degree off, because the cost changes very little there.
+- Dual packets with 2 us slots have no working band, so every one of them
+  carries ``REF_OUTSIDE``. Their pairs lie 128 us apart, and at 10 dB the
+  reference estimate cannot pick the whole turn over that span reliably: the
+  best positions take a wrong turn in about 3% of packets (3 to 5%), and they
+  stay within 1% only from 15 dB on (drift unit specification, section
+  Limits).
+- Dual packets keep a larger residual step error after the right turn,
+  because each port receives only its feed's share of the source: 2.0e-4
+  turn/us rms at 10 dB against 1.4e-4 with the whole power at every port. On
+  the row-tilt measure of the drift study, 2.0 to 2.9% of the counted
+  packets inside the band exceed 0.25 degree when the rows of each
+  polarization are switched 8 us apart, and 11.9 to 13.3% when the map
+  alternates the two feeds of each element (rows 16 us apart), against 0.37%
+  and 5.3% for release 1.0 single packets of four snapshots (drift unit
+  specification, section Dual use case). That measure reads the tilt near
+  the zenith and leaves out the growth of the elevation error toward the
+  horizon, so it understates the loss of an order with a fixed time ramp
+  across the array, such as element blocks, about five times (see the dual
+  accuracy line above). Switching orders that alternate the feeds are the weaker choice.
+- The band edges are weaker for packets of one sweep than for the longer
+  packets that define the bands, because they have fewer pairs: 4.1% wrong
+  turns at ``p0 = 2`` in a 34-beat dual packet and 1.8% at ``p0 = 11`` in an
+  18-beat single packet, at 10 dB. ``p0 = 8`` of dual packets with 1 us slots
+  sits on the 1% limit (1.0% at 74 beats), because turns three apart predict
+  nearly the same bridge phase there.
+- The reference period of a dual bank samples one port, so the offset
+  estimate works at the SNR of that feed's share of the source, which is
+  uniform on 0 to 1 for a polarization uniform on the Poincare sphere. A
+  source orthogonal to the reference port fails the coherence check
+  (``top dual_pure_pol1`` and ``dual_orthogonal_ref``). In the drift study,
+  coherence errors and wrong turns take 0.19 to 0.73% of the packets whose
+  reference port receives at least a quarter of the power and 15.7 to 19.6%
+  of the others, inside the bands at 10 to 30 dB. The figure of the packets
+  below a quarter of the power in the dual accuracy run is not given here.
+- The power check of drift sums only the beats of whole sweeps, while the
+  trailing pairs of a packet of one sweep feed the estimate, so a packet whose
+  trailing beats alone are weak passes the check and is refined with them
+  (``drift dual_power``, as the drift unit specification gives the rule).
+- A feed response that varies with direction is not modelled. The design
+  and the scenario generator assume that both feeds of an element share a
+  phase centre and that the per-port calibration removes every difference
+  between them, so a real array whose feeds differ with direction can lose
+  accuracy that no test here shows.
+- Two polarizations decorrelate coherent paths only in part, because two
+  paths of Jones vectors h1 and h2 keep a correlation of abs(h1^H h2) in the
+  summed covariance (0.71 for paths 90 degrees apart on the Poincare sphere,
+  1 for paths of one polarization). ``SMOOTH`` stays the multipath mode of a
+  dual bank, and ``top dual_coherent_smooth`` checks its records against the
+  model without measuring the angles.
 
 Verification
 ------------
@@ -188,10 +261,14 @@ Verification
   fixed when each target starts, and the other core is idle after ``make
   mutants`` and the short targets end.
 - The mutant stage took 2.5 minutes in the 8-core CI run and 5.8 minutes on
-  one core of the two-core run (full table, 26 killed and 4 waived with their
-  proofs), but 36 minutes once on the shared host at a load of about 25, so
-  it does not always fit the 10 minutes that Verification (section Mutants)
-  gives it.
+  one core of the two-core run (full table of release 1.0, 26 killed and 4
+  waived with their proofs), but 36 minutes once on the shared host at a
+  load of about 25, so it does not always fit the 10 minutes that
+  Verification (section Mutants) gives it. The full table of release 1.1
+  was run with the command of ``make mutants`` at one job
+  (``run_mutants.py --jobs 1 --builds 1 --proof-jobs 1``), because a helper
+  may build one testbench at a time, and ``make mutants`` itself was not
+  run on release 1.1.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to
@@ -201,12 +278,12 @@ Verification
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- Four surviving mutants are waived (M09, M13, M20 and M26), each with an
-  equivalence proof in ``formal/mutants`` that ``make mutants`` runs. The
+- Five surviving mutants are waived (M09, M13, M20, M26 and M39), each with
+  an equivalence proof in ``formal/mutants`` that ``make mutants`` runs. The
   limit of two waivers is applied only to mutants without such a proof, and
   no mutant is waived without one. Counted as the requirements word the
-  limit, at most two waived, the table has two waivers too many.
-- 21 of the 30 rows of the mutant table are on control lines and 9 on
+  limit, at most two waived, the table has three waivers too many.
+- 29 of the 43 rows of the mutant table are on control lines and 14 on
   datapath lines, where half must be on control lines.
   ``dv/mutants/draw_mutants.py`` rounds the control share of each unit's
   draw up, so every unit drawn with an odd count took one control line more,
@@ -223,7 +300,8 @@ Verification
   line equivalent to the design (``formal/mutants/prove_equivalent.py M20``),
   so no test can kill M20.
 - The equivalence proofs of M09, M13 and M26 use SymbiYosys property proofs
-  from reset, not eqy or mcy as the requirements name. M20 is proved with
+  from reset, and that of M39 a SymbiYosys k-induction proof of a miter of
+  the loader and its mutant copy, not eqy or mcy as the requirements name. M20 is proved with
   eqy. eqy proves matched partitions from any matched state, and these
   mutants differ from the design only in state that the unit never
   observes, so the check has to start from the reset state with that state
@@ -237,8 +315,8 @@ Verification
   ``prove_equivalent.py --from-reset``, outside the waiver. For M13 the eqy
   run of ``sdw_cov`` (memories mapped to registers) did not get past
   partitioning in 12 minutes, because every bit of the covariance arrays
-  becomes a partition. M09 was not run with eqy. The requirement that
-  survivors be proved by eqy or mcy is not met for these three.
+  becomes a partition. M09 and M39 were not run with eqy. The requirement
+  that survivors be proved by eqy or mcy is not met for these four.
 - The use case 1 run of CI (``make use-case-1-ci``, 40 packets) has no miss,
   but 40 packets say little about a 98% target. The first 100 packets of the
   same seed give 97 within 0.25 degree, and only the 2,000-packet run
@@ -248,7 +326,7 @@ Verification
   behind up to three others, so its latency is about four record intervals.
   In use case 3 at 40 packets with a one-record ring, a consumer every 3,000
   cycles gave 12,422 cycles at most and a consumer every 4,000 cycles gave
-  15,967.
+  15,967, both measured before the grant rule.
 - The testbench times solves at their records, not at the jac input, so a
   slow consumer sets the measured solve interval. Use case 3 shows the
   consumer's 3,000 cycles rather than the Jacobi array's 2,917.
@@ -288,7 +366,9 @@ Verification
   outside CI. ``EPOCH`` is read-only, is zero after reset and advances only
   by a commit, and every commit needs a load of 544 words, so CI has no
   honest way to reach the wrap. The run takes 62 million cycles and 28 to 41
-  minutes of simulation on the shared host.
+  minutes of simulation on the shared host (36 minutes for the target on
+  release 1.1). Its banks are single banks, so no dual image is loaded in
+  it.
 - The IQ port does not take a burst of packets at one beat a cycle. A packet
   that follows another within the drift hold window of the interface
   specification (section Drift hold and latency) is refused while drift
@@ -306,7 +386,48 @@ Verification
 - The top-level testbench checks only which packets of a burst may wait for
   their grant (from the third on), not how long. A grant held longer than
   the rule allows is caught only through the latency limit and the solve
-  interval of the cases.
+  interval of the cases. No cover point of the control-plane testbench or of
+  the formal covers shows the rule holding a grant, and only the top-level
+  cases ``iq_throughput``, ``dual_short_burst`` and the dual map cases reach
+  it. The bound of about 11,560 cycles is added up from unit figures.
+- Past four packets back to back, the wait for a free job entry shows as
+  refusals from beat 2, which the top-level testbench cannot tell from
+  refusals of the drift hold, so ``hold_check`` is used only on groups of
+  four.
+- ``make use-case-dual`` with 2 us slots or with the reference port
+  outside the bands was not run. ``make use-case-dual-rtl`` wrote all 2,000
+  records equal to the model's within 11,131 cycles, but its angle score is
+  not given here. The
+  latency of dual jobs through the RTL rests on the top-level cases (at most
+  11,153 cycles) and on the stress run (at most 10,958 cycles over 5,747
+  timed dual records).
+- The coverage run that gives the figures of :doc:`verification` held 281
+  of the 284 cases of ``dv/tests.list``: the second walks of
+  ``dual_map_random`` and ``epoch_commits_dual`` and ``dual_short_burst``
+  were not in it.
+- Verilator 5.052 counts 0 for a line of a function that ends in a
+  ``return`` inside a branch, even when the line runs. The clamp branches of
+  ``clamp_step`` in drift (run by ``drift step_clamp``) and the branch of
+  ``shift_round`` in cov for an exponent of 0 or less (run by ``cov
+  random_mix`` and ``cov dual_random_orders``) therefore show as not hit,
+  and a line of that form that no case runs would look the same.
+- An abort in the cycle in which the ring writer is in ``WR_BUILD`` can
+  happen, but no case places one there, so that cycle of the release 1.0
+  writer is not covered.
+- No cover point shows an abort while a dual job is in drift or cov at the
+  top level. Such aborts are placed by ``drift dual_abort`` and ``ctrl
+  record_flags`` and drawn by the stress cases.
+- That a single bank ignores the polarization bit of its map is checked at
+  the top level only through the stray bits of the single banks of
+  ``epoch_commits_dual``. The unit cases ``ingest single_ignores_pol`` and
+  ``ctrl single_image_load`` check it directly.
+- The release 1.0 records that ``single_image_release10`` compares with were
+  made by the release 1.0 model for the seed ``nominal`` only, and cover 8
+  packets of two or more snapshots. The other release 1.0 cases pass against
+  expected values of the release 1.1 model.
+- The top-level generator of the dual cases holds its own copy of the
+  working-band table, so that the model's ``REF_OUTSIDE`` is checked against
+  the drift unit specification. A change of the bands must be made in both.
 - The window and the bound of the drift hold are derived from the drift
   timing with cov taking every sample as drift emits it. While rvt holds a
   matrix, cov can stop taking samples and the hold lasts longer. By reasoning
@@ -396,9 +517,9 @@ Implementation
 - The steer lookup evaluates every phase half a phase step late (0.75 urad),
   because the octant mirror is a bit inversion. The error is included in the
   0.73 LSB worst case of the steering vector specification.
-- sdw_search maps and meets 2,500 ps before placement (781 ps of
-  slack), but with the zoom 1 elevation factor it is 339,688 cells
-  (41,049 um^2). Its 48 product multipliers of 18 by 19 bits take about
+- sdw_search maps and meets 2,500 ps before placement (797.9 ps of
+  slack in the synthesis of the unchanged units for release 1.1), but with
+  the zoom 1 elevation factor it is 331,954 cells (40,631.9 um^2). Its 48 product multipliers of 18 by 19 bits take about
   156,000 of them. That is far over the size at which a unit is laid out
   whole, so search is laid out only as ``search_zoom`` and the rest of it
   has no routed timing.
@@ -435,9 +556,17 @@ Implementation
   The figures are taken before placement, with ideal clocks and no wire
   load.
 - ``make synth`` (1,653,750 cells) and the gate-level runs on its netlists
-  were made before the zoom 1 elevation factor was added to search, and
-  they have not been run again with it. Only search and ``search_zoom``
-  were synthesized again with the factor.
+  were made before the zoom 1 elevation factor was added to search and
+  before the dual-polarized feature changed ingest, drift, cov, cfg, sched
+  and wr. The unchanged units were synthesized again for release 1.1 (jac
+  461,426 cells and 1,354.5 ps of slack, search 331,954 and 797.9 ps, steer
+  190,505 and 1,166.1 ps, order 58,564 and 811.3 ps, rvt 88,001 and 949.2
+  ps, ctx 127,869 and 1,035.3 ps). A provisional join of the netlists of
+  the changed units before the grant rule with the unchanged ones has
+  1,661,533 cells and 949.2 ps of slack (in rvt). sched, synthesized again
+  with the grant rule, has 6,880 cells and 1,567.1 ps of slack, and the join
+  was not repeated with it. No gate-level run of release 1.1 is recorded
+  here.
 - The reset check of ``make gls`` runs on each unit netlist and on the glue,
   not on the whole joined netlist started from X, because the Icarus compile
   of the whole netlist (1,653,750 cells) was stopped unfinished after 31
@@ -483,25 +612,27 @@ Implementation
   gives the value of the one still active. Every flop with both inputs in
   the unit netlists has one of them tied inactive.
 - The port constraints budget 150 ps of clock insertion delay for the flops
-  of every block. The routed trees of ``order_count`` (184.8 ps),
-  ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps) are over it at the slow
-  corner, so these blocks fail that check of ``syn/pnr_report.py``. Timed
-  again with ``tree_latency`` at their own figure, ``order_count`` fails
-  hold at BC by 7.1 ps, ``ctx_lookup`` by 10.7 ps and cfg by 43.1 ps, each
-  on a path from a flop to an output port (Implementation, section Clock
-  trees over the budget). A second layout of ``order_count`` at 60%
-  utilization brought its tree to 176.3 ps with the same three levels, and
-  timed at 177 ps it fails hold at BC by 2.8 ps. A second layout of
-  ``ctx_lookup`` with clock-tree clusters of at most 40 sinks within 60 um
-  and BUFx12f and BUFx8 clock buffers (``CTS_CLUSTER_SIZE``,
-  ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST`` on the command line) brought
-  its tree to 219.1 ps, still over the budget, with 183.3 ps of setup slack
-  at WC and 17.5 ps of hold slack at BC against the 150 ps budget. It was
-  not timed again at its own figure, and ``syn/config.mk`` keeps the first
-  layout's settings. Of the blocks inside the budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr 15 ps
-  and the diagonal PE 19 ps. The top-level tree must balance every block to
-  one budget, so a larger budget for these blocks means that every block
-  must be timed again.
+  of every block, but the routed trees of ``order_count`` (184.8 ps),
+  ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps) were over it at the slow
+  corner, so these blocks failed that check of ``syn/pnr_report.py``. Timed
+  again with ``tree_latency`` at their own figure after layout, they failed
+  hold at BC by 7.1 ps, 10.7 ps and 43.1 ps, each on a path from a flop to an
+  output port (Implementation, section Clock trees over the budget).
+  ``syn/config.mk`` now gives these three blocks budgets of their own (190,
+  245 and 300 ps), so that the hold repair after clock tree synthesis times
+  their outputs against their own tree. Laid out again with its budget,
+  ``order_count`` passes every check (tree 180.6 ps at WC, 421.0 ps of setup
+  slack at WC, 13.3 ps of hold slack at BC). ``ctx_lookup`` has not been
+  laid out again with its budget. The release 1.1 cfg, with four
+  calibration macros, has a tree of 340.1 to 417.7 ps at WC after clock
+  tree synthesis, far over its 300 ps, and its layout had not ended. An
+  earlier second layout of ``ctx_lookup`` with clock-tree clusters of at most
+  40 sinks within 60 um and BUFx12f and BUFx8 clock buffers
+  (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST``)
+  brought its tree to 219.1 ps, still over 150 ps. Of the blocks inside the
+  common budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr
+  15 ps and the diagonal PE 19 ps. The top-level tree must then give each
+  block the insertion delay of its own budget.
 - Routed hold slack at the fast corner is 8.5 ps (ingest), 6.3 ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
@@ -535,8 +666,11 @@ Implementation
   ``search_zoom``, ``rvt_root2``, ``drift_pick``, ``steer_sine`` and the
   four blocks of the Jacobi array at N = 8 (``jac_ctrl``, ``jac_vpe``,
   ``jac_dpe`` and ``jac_ope``) pass every check of ``syn/pnr_report.py``.
-  ``order_count``, ``ctx_lookup`` and cfg fail it on the insertion delay
-  budget alone (see above).
+  ``ctx_lookup`` and cfg fail it on the insertion delay budget alone, and
+  ``order_count`` passes it with its own budget (see above). These results
+  are those of the release 1.0 RTL. The release 1.1 versions of ingest,
+  sched, wr, cfg and ``drift_pick`` have no layout result here, and sched
+  changed again with the grant rule.
 - cfg (19,641 cells after synthesis, 28,585 after layout with 4,799 hold
   buffers) is routed at the common utilization of 45%. A layout at 20%,
   tried for its 3,850 port bits, stopped in the hold repair after clock tree
@@ -584,8 +718,28 @@ Implementation
 - The rvt checker reads the mode of a matrix when its last input beat is
   accepted, while the unit reads it when the matrix enters the add network.
   Both rely on the bank of a job staying the same for the job's life.
+- In a packet of exactly one whole sweep the TLAST beat is a sample that
+  ingest forwards, so ingest holds the end marker one cycle in a register,
+  and a one-beat packet right behind it has its allocation request held back
+  one cycle. This costs one cycle before a malformed packet only.
+- ``cov_drift_ready`` depends on the ``pol`` and ``eop`` fields of the beat
+  that drift offers, so a combinational path runs from drift's output FIFO
+  through cov's ready to the pop of that FIFO and to cov's input stage. A
+  ready from flops alone refused 5 cycles in the paced random-order case,
+  where no refusal is allowed. ``make lint`` is clean, and the timing of the
+  path after synthesis is not given here.
+- Single-bank records now carry ``REF_OUTSIDE`` (beat 0 bit 62), which
+  release 1.0 wrote as 0, for a reference position outside the single bands
+  (12 to 15 with 1 us slots, 0, 6, 7 and 12 to 15 with 2 us slots). Bits 0 to
+  61 of the records of packets of two or more snapshots are those of release
+  1.0. Software that checked bit 62 for 0 sees the change.
+- Records of single-bank packets of one snapshot differ from those of release
+  1.0, because their step is now refined with the trailing pairs (all 4 such
+  records of ``top single_image_release10``).
 - The normalization pass of cov now takes 34 cycles, so a good packet leaves
   21 cycles without a row issue and a continuous stream of one-snapshot
   packets stalls the input for about 20 cycles a packet. This is well inside
-  the solve rate, but the stall figures in the cov document were derived by
-  reasoning and not measured by a testbench.
+  the solve rate. ``dv/unit/cov/measure_refusals.py`` measured it on the
+  unit testbench for packets of one and two sweeps: 60 packets with no gap
+  between them are refused for 1,137 to 1,161 cycles in all, single or dual
+  and in every port order, and none with gaps of 20 or 40 cycles.

@@ -17,7 +17,10 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. Cases listed in ``dv/known_failures.list`` still run. They are
+exits cleanly. The list holds 284 cases: 61 top-level cases and 223 unit
+cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
+5, search 43 and the control plane 17). Cases listed in
+``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
 :doc:`known_issues`. CI runs the same cases through ``make coverage``
 (Coverage, below).
@@ -375,11 +378,16 @@ The testbench reads these files from the case's vector folder:
      - As ``stalls_check``, but a packet whose first beat came at most WINDOW
        cycles after the last beat before it may be refused from beat 3 on
        for at most LIMIT cycles in all (the drift hold of the interface
-       specification), and packets after the first FREE of the group may be
-       refused before their beat 2 (the wait for the grant). Every refused
-       packet is printed with its cycles, its first refused beat and its
-       distance from the packet before it, and every wait for a grant with
-       its cycles
+       specification). The first FREE packets of the group must be granted
+       without a wait, and the packets after them may be refused before their
+       beat 2 (the wait for the grant) for any number of cycles. Every
+       refused packet is printed with its cycles, its first refused beat and
+       its distance from the packet before it, and every wait for a grant
+       with its cycles
+   * - ``read_beats_clear``, ``read_beats_check N``
+     - Clear the count of read beats that the memory model returns, then
+       require exactly N beats since the clear (544 for a single image and
+       1,056 for a dual one)
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
 
@@ -672,7 +680,12 @@ after the release, as the port specification's reset section describes.
      - 65,536 flips in 62 million cycles. The packets of T and U granted
        before the flip to epoch 0 looked up after it and merged under epoch
        0xFFFF. T, U and the third tag then restarted under epoch 0, and T
-       merged again. Every record equals the model
+       merged again. Every record equals the model. Run again on release
+       1.1 with ``JOBS=1``, it passed with every record (all ``OK``) and
+       every context write-back equal to the model, 3 restarts of a tag
+       first seen under an older epoch and the wrap at cycle 62,221,346, in
+       36 minutes. Both banks are single banks, so the run checks the
+       release 1.0 image path of the loader over 65,536 loads
    * - ``abort_at_grant`` nominal
      - 12
      - Each abort's first access cycle came at the planned distance from the
@@ -929,8 +942,14 @@ Each seed draws its own setting:
    * - Banks
      - A new image for every commit and reset: sweeps 4 to 8, field of view 1
        to 30 steps, pitch 0.96, 1 or 1.04, and smoothing mode in three banks
-       of ten (pitch 1). Half of the banks keep the switching map of the one
-       before, so that packets in flight across a flip stay valid
+       of ten (pitch 1) in both modes. The first bank of a seed is dual with
+       probability 0.4, and each later bank takes the other mode with
+       probability 0.5, so commits flip between single and dual banks. The
+       32 ports of a dual bank follow element blocks, alternating feeds or
+       one random permutation repeated every sweep, drawn per bank. Half of
+       the banks of the same mode as the one before keep its switching map
+       and calibration, so that packets in flight across a flip stay valid.
+       Images are placed 16 KB apart
 
 The tags are ten addresses in two sets, five to a set so that lookups evict,
 and four addresses alone in their sets. A packet repeats the tag before it
@@ -939,9 +958,16 @@ Timestamps start at a random point of the 32-bit range and advance 50 to
 3,000 us a packet. A packet that another tag of its set follows is stamped
 further back than ``AGE_LIMIT`` with probability 0.5, and any other packet
 with probability 0.05, so that a miss can evict the way of the job just
-before it while that job's write-back is pending. A good packet has 1 to 4 snapshots with 1 us slots or 1 to 2
-with 2 us slots, and in a smoothing bank half of them carry two coherent
-paths. One packet in four is malformed with one fault drawn from this
+before it while that job's write-back is pending. On a single bank a good
+packet has 1 to 4 snapshots with 1 us slots or 1 to 2 with 2 us slots. On a
+dual bank it has one or two whole sweeps with 1 us slots (CTE length 10 to
+20) or one with 2 us slots (18 to 20), and about one in eight has 16 to 31
+switched beats (length 6 to 9 at 1 us, 10 to 17 at 2 us) and gets
+``ST_ERR_LENGTH``. The source polarization is uniform on the Poincare
+sphere, with at least a quarter of the power on the reference port's feed in
+four packets of five and no floor in the fifth. In a smoothing bank half of
+the packets carry two coherent paths, of one polarization in a dual bank.
+One packet in four is malformed with one fault drawn from this
 table:
 
 .. list-table::
@@ -954,22 +980,25 @@ table:
    * - ``tlast_beat0``, ``tlast_beat1``
      - TLAST on beat 0 or 1
    * - ``length_range``, ``too_short``
-     - Length field 0, 1 or 21 to 31, or a length that gives N_sw below 16
+     - Length field 0, 1 or 21 to 31, or a length that gives N_sw below 16,
+       or below 32 on a dual bank
    * - ``too_long``
      - One to five switched beats after the expected last beat
    * - ``ref_antenna``
      - A reference beat with another antenna index
    * - ``unmapped``
-     - A switched beat with an unmapped antenna index
+     - A switched beat with an unmapped antenna index. A dual bank maps every
+       index, so there it is drawn as ``repeated``
    * - ``repeated``, ``repeated_partial``
-     - An element repeated within a full snapshot, or within the trailing
-       partial snapshot
+     - A port repeated within a whole sweep (16 or 32 beats), or within the
+       trailing partial sweep
    * - ``truncated``
      - TLAST on a beat from 2 to 9 + N_sw
    * - ``truncated_early``
      - TLAST on beat 2, 3 or 4, drawn only by the ``short_packets`` event
    * - ``saturated``
-     - One used sample at 32767, -32768 or -32767
+     - One sample that drift uses at 32767, -32768 or -32767, the trailing
+       beats of a one-sweep packet included
    * - ``low_power``, ``incoherent``, ``offset``
      - Samples of magnitude 3 or less, reference samples of random phase, or
        a phase step 0.16 to 0.24 turn/us off the tone
@@ -1040,8 +1069,8 @@ ends the run.
        packets. The interrupt handler clears ``WRITE_ERR``, and the writer
        must send the same record to the same slot again
    * - ``failed_load``
-     - A load of the free bank whose read burst 4 to 34 is answered with
-       SLVERR, under one or two packets, and in half of them a ``COMMIT`` of
+     - A load of the free bank whose read burst 4 to 34 of a single image,
+       or 4 to 64 of a dual one, is answered with SLVERR, under one or two packets, and in half of them a ``COMMIT`` of
        that bank while it loads. ``BANK_STATUS`` must then show the bank FREE,
        no load or commit pending and cause 2
    * - ``wait_done``
@@ -1146,7 +1175,33 @@ expects.
    * - Run
      - Seeds
      - Outcome
-   * - ``make stress SEEDS=200``
+   * - ``make stress SEEDS=200 JOBS=2`` with dual banks drawn, on the final
+       release 1.1 design
+     - ``stress_walk_001`` to ``stress_walk_200``
+     - Every seed passed. 18,163 records equal the model, 9,441 of them with
+       ``DUAL`` (2,097 ``OK``, 500 ``ACCUMULATED``, 46 ``NO_SOURCE``, 1,462
+       ``ABORTED`` and 5,336 error records) and 4,035 with ``REF_OUTSIDE``,
+       and 335 were dropped. 7,224 context write-backs equal the model's
+       merge, and 272,937 probe reads passed. Of the records, 11,177 were
+       timed (5,747 dual, 5,430 single), at most 11,151 cycles
+       (``stress_walk_097``, a single bank) and at most 10,958 for a dual
+       record (``stress_walk_073``). 4,959 were not timed because of a full
+       ring, 587 because of a write error and 1,440 as packets under three
+       beats. 232 packets were cut by a reset. The run took 33 minutes
+   * - ``make stress SEEDS=200 JOBS=2`` with dual banks drawn, on the design
+       before the grant rule of the interface specification
+     - ``stress_walk_001`` to ``stress_walk_200``
+     - Every seed passed. 18,152 records equal the model, 9,451 of them with
+       ``DUAL`` (2,087 ``OK``, 491 ``ACCUMULATED``, 47 ``NO_SOURCE``, 1,548
+       ``ABORTED`` and 5,278 error records) and 4,021 with ``REF_OUTSIDE``,
+       and 336 were dropped. 7,133 context write-backs equal the model's
+       merge, and 271,857 probe reads passed. Of the records, 11,153 were
+       timed (5,747 dual, 5,406 single), at most 13,808 cycles
+       (``stress_walk_097``, a single bank) and at most 13,446 for a dual
+       record (``stress_walk_164``). 4,968 were not timed because of a full
+       ring, 591 because of a write error and 1,440 as packets under three
+       beats. 223 packets were cut by a reset. A seed took about 13 seconds
+   * - ``make stress SEEDS=200``, release 1.0
      - ``stress_walk_001`` to ``stress_walk_200``
      - Every seed passed. 18,116 records of 19,575 packets equal the model
        (5,505 ``OK``, 181 ``NO_SOURCE``, 1,769 ``ACCUMULATED``, 3,247
@@ -1198,6 +1253,24 @@ expects.
        replay included, together with the other 44 top-level cases on the
        same testbench
 
+In the run with dual banks before the grant rule, the longest latency,
+13,808 cycles, belongs to packet 42 of ``stress_walk_097``, the fourth of
+four packets of one tag sent back to back right after an abort in a single
+bank, with two or three sources each and the memory ready about 30% of the
+time. It is the shape of the release 1.0 worst case with other draws. With
+the grant rule the same packet is the worst again, at 11,151 cycles, 2,849
+inside the limit. Both runs draw the same stimulus seed by seed, and their
+counts differ a little because the timing moves which packets are aborted,
+dropped or cut by a reset. Dual records fail the power and coherence checks more often
+than single ones (1,224 ``ERR_POWER`` records of dual jobs against 279 of
+single ones), because the reference port receives only its feed's share of
+the source and the seeds draw ``POWER_MIN`` and ``COHERENCE_MIN`` up to
+0x3000000 and 0xE000, so the run has fewer write-backs than release 1.0.
+Every such record equals the model. The three stress rows of
+``dv/tests.list`` (``mixed_walk``, ``stress_walk_010`` and
+``stress_walk_047``) now draw dual banks too, with 15, 46 and 63 dual records
+of 85, 92 and 93, and pass.
+
 No run found a record or a write-back that differs from the model, a
 broken register rule, a wrong interrupt count, a latency above the limit or
 a hang, so no stress case is listed in ``dv/known_failures.list``. The
@@ -1246,7 +1319,8 @@ coverage (``--coverage-user``), runs every case of ``dv/tests.list`` and
 judges each case exactly as ``make test`` does. The instrumented build keeps
 every assertion, and coverage counters do not change what the design or the
 testbench does, so CI does not run the cases a second time without coverage.
-On the same design all 177 cases passed both with and without coverage.
+On an earlier design, all 177 cases then in the list passed both with and
+without coverage.
 Every passing case writes its own data file, and the data of a failing case
 is discarded.
 
@@ -1281,9 +1355,14 @@ the line can be removed.
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are SVA cover properties in five cover checkers in
-``rtl/check``, bound like the assertion checkers and listed in
-``rtl/sdw_check.f``. ``sdw_top_cover`` is bound to ``sdw_top`` and sees only
+The cover points are SVA cover properties in ``rtl/check``, bound like the
+assertion checkers and listed in ``rtl/sdw_check.f``. The report counts the
+cover properties of every checker file there, 83 in nine files: the five
+cover checkers and the checkers of cfg, ingest, drift and cov, whose points
+are those of the dual mode (Cover points of the dual mode, below). A point is
+named by its checker and its label (``sdw_wr_cover.c_ring_drop``), because
+two checkers can use one label, and ``dv/coverage_shortfalls.list`` names
+points the same way. ``sdw_top_cover`` is bound to ``sdw_top`` and sees only
 top-level cases. ``sdw_ctx_cover`` (bound to ``sdw_ctx_lookup``),
 ``sdw_search_cover`` (``sdw_search``), ``sdw_order_cover`` (``sdw_order``) and
 ``sdw_wr_cover`` (``sdw_wr``) are also compiled into the unit testbenches of
@@ -1354,8 +1433,11 @@ stage takes on a job.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage``, run by ``.ci/run`` on 8 cores in a fresh clone, passed
-all 230 cases of ``dv/tests.list`` and gave the figures below.
+The figures below are from ``make coverage JOBS=2`` on the final design,
+over the 281 cases then in ``dv/tests.list``, all of which passed. It took
+16 minutes on a loaded host. The second walks of ``dual_map_random`` and ``epoch_commits_dual``
+and ``dual_short_burst`` were not in its list. CI repeats the run over every
+row of the list.
 
 .. list-table::
    :header-rows: 1
@@ -1364,18 +1446,35 @@ all 230 cases of ``dv/tests.list`` and gave the figures below.
      - Result
      - Target
    * - Line points of ``rtl/``
-     - 1,599 of 1,661 (96.3%)
+     - 1,616 of 1,678 (96.3%)
      - 90%
    * - Branch points of ``rtl/``
-     - 1,672 of 1,752 (95.4%)
+     - 1,706 of 1,784 (95.6%)
      - 90%
    * - Cover points
-     - 46 of 46 hit
+     - 83 of 83 hit
      - every point
+
+Every line point and every branch point of the lines added for the
+dual-polarized feature is hit (40 of 40 and 79 of 79).
+
+The last ``make coverage`` of release 1.0, run by ``.ci/run`` on 8 cores in a
+fresh clone over 230 cases, gave 1,599 of 1,661 line points, 1,672 of 1,752
+branch points and 46 of 46 cover points.
 
 Most of the line points that are not hit are the constant functions of
 ``sdw_rvt``, which build its tables during elaboration and never run in
-simulation. An earlier point, ``c_evict_read_pending``, which no case hit, counted a
+simulation. Verilator also counts 0 for a line of a function that ends in a
+``return`` inside a branch, whether or not it runs. The clamp branches of
+``clamp_step`` in drift therefore show as not hit, although ``drift
+step_clamp`` drives both and its events equal the model's, and so does the
+branch of ``shift_round`` in cov for a zero or negative exponent, which ``cov
+random_mix`` and ``cov dual_random_orders`` run. The other points not hit
+are case defaults of the state registers of ``sdw_cfg``, ``sdw_cfg_load`` and
+``sdw_wr``, the wait of the APB front end for ``PSEL`` without ``PENABLE``
+(``FE_RESP``) and ``norm_lead`` of ``sdw_cov``, which runs only at
+elaboration, none of which any input can reach, and an abort in the
+writer's ``WR_BUILD`` cycle, which can happen but which no case places. An earlier point, ``c_evict_read_pending``, which no case hit, counted a
 lookup that evicts a context read for a job whose merge has not started. A
 lookup commits only after the merge of the job ahead has read the input
 buffer, so that event breaks the context store specification. The checker
@@ -1385,7 +1484,7 @@ removed from ``sdw_ctx_cover``. The ctx case ``evict_job_ahead`` still evicts
 the stale way of the job just ahead 28 times, and 26 of those lookups wait
 for its write-back first (``c_evict_merge_in_flight``).
 ``c_sources_0_smooth`` is hit only by the two seeds of the top-level case
-``no_source_smooth``. The records of status ``no_source`` and
+``no_source_smooth`` and by the stress seed ``stress_walk_047``. The records of status ``no_source`` and
 ``err_cohere`` and the drop mode are reached at the top level by
 ``no_source``, ``no_source_smooth``, ``no_source_reset``, ``coherence_error``
 and ``drop_mode``. ``accumulated`` records are written at the top level by
@@ -1484,6 +1583,15 @@ exp(+j psi(k)).
        the reference antenna is one of them. The switch pattern visits the
        elements in a random order per packet, repeated, so every full
        snapshot covers each element once
+   * - Dual-polarized arrays
+     - Each element has two feeds at its position, so the 32 antenna indices
+       map onto 32 ports. A source has a unit Jones vector, by default
+       uniform on the Poincare sphere, so the share of feed 0 is uniform on 0
+       to 1, and port (element, polarization) receives the element's sample
+       times that feed's component. Gain, phase and delay errors are drawn
+       per port and calibrated per port. A sweep visits the ports in element
+       blocks, with alternating feeds or in a random order. The SNR counts
+       the whole source power against the noise of one port
 
 Use-case measurements
 ---------------------
@@ -1590,16 +1698,20 @@ Results
        degree). MUSIC itself is within 1 degree of the true direction in
        1,728 of the 2,000 (for information).
      - 98%
-   * - Use case 1, model, 300 packets of mixed CTE length (seed
-       ``mixed_length_walk``)
-     - 177 within 0.25 degree (59.0%). Misses by snapshot count: 118 of 150
+   * - Use case 1, model, 300 packets of mixed CTE length (``make
+       use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``)
+     - 275 within 0.25 degree (91.67%). Misses by snapshot count: 20 of 150
        with one snapshot, 4 of 75 with two, 1 of 47 with three and none of
-       28 with four.
+       28 with four. Of the 20 one-snapshot misses, 2 are ``NO_SOURCE`` (11
+       dB) and 18 angle errors of 0.29 to 2.1 degrees, 10 of them 75 degrees
+       or more from the zenith. Release 1.0 gave 177 (59.0%), with 118 of
+       the 150 one-snapshot packets missed.
      - 98%
    * - Use case 1, top level, 2,000 packets (``make use-case-1-rtl
        COUNT=2000``)
-     - 1,961 within 0.25 degree (98.05%). All 2,000 records equal the
-       model's. The 39 misses are in elevation at MUSIC elevations above 60
+     - 1,961 within 0.25 degree (98.05%) in release 1.0. All 2,000 records
+       equal the model's, in release 1.0 and again in release 1.1 before the
+       grant rule, whose angles were not scored again. The 39 misses are in elevation at MUSIC elevations above 60
        degrees (26 above 85 degrees), and the azimuth error along the sphere
        is at most 0.133 degree. At 10 degrees of elevation and more, 1,969
        of 1,970 raw azimuth errors are within 0.25 degree.
@@ -1618,18 +1730,23 @@ Results
        directions in 338 of the 500.
      - 90%
    * - Use case 4, top level (``make use-case-4-rtl``)
-     - 455 with both paths within 1 degree of MUSIC (91.0%). Every source
-       count and ranked peak of the 500 records equals the model's. Latency
+     - 455 with both paths within 1 degree of MUSIC (91.0%) in release 1.0.
+       Every source count and ranked peak of the 500 records equals the
+       model's, in release 1.0 and again in release 1.1 before the grant
+       rule, whose angles were not scored again. Latency
        13,574 cycles at most.
      - bit-exact, 90%
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A
 step error of 10^-4 turn per us moves the direction cosines by about 10^-3,
 which is 0.25 degree of elevation near 75 degrees and more toward the
-horizon, where the elevation is least defined. A packet of one snapshot has
-no snapshot-to-snapshot phase to refine the step, and the eight reference
-samples alone leave it too coarse, which the drift unit specification states
-for the step alone.
+horizon, where the elevation is least defined. A packet of one snapshot is
+refined only with the pairs that reach into its trailing partial sweep, and
+the shortest of them have one or two such pairs, so their step stays
+coarser (drift unit specification, section Packets of one sweep). In the
+mixed-length run the packets of two or more snapshots miss as many as in
+release 1.0, whose records they keep. Only the counts were compared there,
+not the records.
 
 The use case 4 misses fall into two groups. Two coherent paths can cancel each
 other at the reference antenna, and the reference samples then fail the drift
@@ -1671,6 +1788,9 @@ channels got random states of their own.
    * - One packet, idle engine (``top single_packet``)
      - 5,581
      - 14,000
+   * - One dual packet, idle engine (``top dual_single_packet``)
+     - 5,597
+     - 14,000
    * - Four packets back to back from idle (``top four_back_to_back``)
      - 11,006 at most, 8,953 mean
      - 14,000
@@ -1692,7 +1812,18 @@ channels got random states of their own.
 
 The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` were measured
 before the grant rule of the interface specification (section Flow control
-and the grant) and were not run again with it.
+and the grant) and were not run again with it. Release 1.1 before the rule
+gave the same figures as release 1.0 (13,564 and 13,574 cycles at most,
+11,579 and 11,162 mean).
+
+Before the grant rule, the same seeds gave 13,602 cycles in
+``four_back_to_back``, 13,587 in ``steady_stream``, 13,662 in
+``iq_throughput``, 13,577 in ``use_case_3`` and 14,054 in
+``dual_short_burst``, which failed. ``single_packet`` is unchanged. The
+rule moves the wait from after TLAST to before the grant: the records of
+``dual_short_burst`` are written in the same cycles as before, and the last
+record of ``use_case_3`` in the same cycle, with the same mean solve interval
+of 2,992 cycles.
 
 The Jacobi array takes 2,917 cycles for a job at 8 sweeps, which bounds the
 solve interval when software keeps up with the ring. The testbench times the
@@ -1710,9 +1841,17 @@ every 3,000 cycles, the interval follows the consumer.
      - 2,992 mean
      - 11,969 at most, 11,641 mean
      - 8,000 and 14,000
-   * - ``make use-case-3 COUNT=2000``, before the grant rule
+   * - ``make use-case-3 COUNT=2000``, release 1.0
      - 3,007 mean
      - 13,530 at most
+     - 8,000 and 14,000
+   * - ``make use-case-3``, release 1.1 before the grant rule
+     - 3,007 mean
+     - 13,543 at most, 11,939 mean
+     - 8,000 and 14,000
+   * - ``make use-case-3``, final release 1.1 design
+     - 3,007 mean
+     - 11,986 at most, 11,932 mean
      - 8,000 and 14,000
    * - ``make use-case-3 COUNT=2000 LATE=0.5``, on a copy of the design with
        the specified victim rule, before steer and search were resized
@@ -1721,7 +1860,10 @@ every 3,000 cycles, the interval follows the consumer.
      - 8,000 and 14,000
 
 In the 2,000-packet run of use case 3 every record and all 2,000 context
-write-backs equal the model's. The 256 tags give 686 merges and 1,314
+write-backs equal the model's, in release 1.0 and again in both runs of
+release 1.1, where 507 of the single-bank records carry ``REF_OUTSIDE``. The 13 more cycles of
+the worst record of release 1.1 could not be traced from the records, which
+equal the model's, because the run logs no cycles of the units. The 256 tags give 686 merges and 1,314
 restarts, with 440 adjacent same-tag pairs. Of the lookups, 1,301 found their
 tag (merged or restarted in place), 204 took an invalid way, 258 evicted a
 stale way and 237 the least recently used way. 1,997 records found the ring
@@ -1800,14 +1942,20 @@ different path.
 Dual-polarized arrays
 ---------------------
 
-The cases of this section are the planned cases of the dual-polarized
-feature. They follow the interface specification (sections IQ stream, Packet
-checks, Bank image and Records and the ring), and their expected values come
-from the bit-true model. None of them had been run when the section was
-written, so it gives no results.
+The cases below check the dual-polarized banks of the interface
+specification (sections IQ stream, Packet checks, Dual-polarized banks, Bank
+image and Records and the ring) and the single banks beside them. Their
+expected values come from the bit-true model, which runs a job of either mode
+from the DUAL bit of its bank. Every case is a row of ``dv/tests.list`` and
+passes.
 
 Unit cases
 ~~~~~~~~~~
+
+Each unit case compares every output beat with the model, as in Unit
+testbenches. The bound checkers of ingest, drift and cov add the rules of the
+dual mode (polarization 0 on every beat of a single bank, the forwarded beat
+count, a pass that starts only on 16 distinct elements, and others).
 
 .. list-table::
    :header-rows: 1
@@ -1815,109 +1963,208 @@ Unit cases
    * - Case
      - What it sets up
    * - ``ingest dual_sweeps``
-     - Dual packets of every legal length with 1 and 2 us slots, so W is 1
-       and 2, in one fixed port order. Every forwarded beat must carry its
-       ``elem`` and ``pol``, the marker ``n_snap`` must be 2W, and the
-       trailing beats must be forwarded exactly when W is 1
+     - Dual packets of every CTE length with 1 us slots (10 to 20, so W is 1
+       and 2) and with 2 us slots (18 to 20, W = 1)
    * - ``ingest dual_map_orders``
-     - The same packets in element blocks (the 16 ports of polarization 0,
-       then those of polarization 1), with alternating feeds, in a random
-       permutation, and in an order that changes from one sweep to the next
+     - Packets of lengths 20 and 12 in element blocks and with alternating
+       feeds, each starting with either feed, in one fixed random
+       permutation, and in a new permutation every sweep
    * - ``ingest dual_too_short``
-     - Dual packets of length 2 to 10 with 1 us slots and 2 to 18 with 2 us
-       slots. Every length up to 9 (1 us, N_sw 30) and 17 (2 us, N_sw 31)
-       must fail at beat 1 with ``ST_ERR_LENGTH`` and be consumed to TLAST,
-       and lengths 10 and 18 pass. The same lengths in a single bank pass
-       from 6 and 10
+     - Dual packets of 17 to 31 switched beats (lengths 9 and 6 with 1 us
+       slots, 17, 10 and 13 with 2 us slots) and one of 14 (length 5), each
+       followed by a good packet. Each must end with ``ST_ERR_LENGTH``
    * - ``ingest dual_repeated_port``
-     - A port repeated in a whole sweep, at its first and last positions and
-       in either sweep of a two-sweep packet, for ``ST_ERR_ANTENNA``. The
-       other feed of the same element in the same sweep is not a repeat
+     - A port repeated in the first sweep and in the second sweep of
+       two-sweep packets and at the start of the trailing beats of a
+       one-sweep packet, beside a good packet with alternating feeds, whose
+       two feeds of one element are two ports
    * - ``ingest dual_repeated_port_trailing``
-     - A port repeated in the trailing partial sweep, at W = 1 and W = 2, for
-       ``ST_ERR_ANTENNA``
+     - A port repeated in the trailing beats of a one-sweep packet (the
+       trailing beats before the repeat are forwarded) and of a two-sweep
+       packet, and a repeat on the TLAST beat
    * - ``ingest dual_unmapped_port``
-     - An unmapped antenna index in a whole sweep and in the trailing sweep,
-       and a bank whose reference antenna is unmapped
+     - An unmapped index at the first and at the last position of a dual
+       sweep, each followed by a good packet
    * - ``ingest dual_wrong_ref_port``
-     - Reference beats that carry the index of the other feed of the
-       reference element, for ``ST_ERR_ANTENNA``
+     - A reference beat on the other feed of the reference element, a
+       reference beat with another index, and a bank whose reference port
+       is unmapped
    * - ``ingest single_ignores_pol``
-     - A single bank whose map has the polarization bit set on random
-       indices. The forwarded beats must equal those of the same map with
-       the bits clear, all with ``pol`` 0, and two indices of one element
-       with different polarization bits in one snapshot must give
+     - A single bank whose map sets polarization bits at random, with packets
+       of both slot durations, then element 7 reached twice in one snapshot
+       through two indices whose polarization bits differ, for
        ``ST_ERR_ANTENNA``
    * - ``ingest trailing_forward``
-     - Single and dual packets of one and of two or more whole sweeps. The
-       trailing beats must be forwarded at W = 1 and dropped at W of 2 or
-       more, in both modes
+     - One-sweep packets of both modes at every length, some followed at once
+       by a packet of one or two beats, which must wait behind the held
+       marker
    * - ``ingest mode_change``
-     - Packets back to back from a single and a dual bank, alternating with
-       no gap, so each job must use the mode of its own bank
+     - Twelve packets alternating between a single bank (lengths 6 to 20) and
+       a dual bank (10 to 20), back to back
+   * - ``ingest dual_fuzz``
+     - Forty packets on a dual bank and on a single bank with random
+       polarization bits, each with up to three random faults (a flag, an
+       early TLAST, an antenna index, the length field, or another beat's
+       index, which often repeats a port). Seeds ``nominal`` and
+       ``second_walk``
+   * - ``ingest very_long``
+     - Packets of 300 and 600 beats, past the 255 that the beat position
+       counts to, the second with a header error at beat 0 and mixed flags,
+       each followed by a good packet
    * - ``cov dual_blocks``
-     - Dual jobs in element-block order at one beat a cycle with full ready.
-       ``cov_drift_ready`` must not fall inside a job
+     - Eight dual packets of one and two sweeps, each sweep one feed after
+       the other, starting with either
    * - ``cov dual_alternate``
-     - As ``dual_blocks`` with alternating feeds
+     - As ``dual_blocks`` with the two feeds of each element in turn
    * - ``cov dual_random_orders``
-     - As ``dual_blocks`` with a new random permutation in every sweep. The
-       testbench prints the refused cycles of each job
+     - Sixty dual packets, each sweep a new random permutation of the 32
+       ports, with the input paced as drift sends it. No refused sample is
+       allowed
    * - ``cov mode_change``
-     - Single and dual jobs back to back, so the snapshot buffers of a dual
-       job are followed at once by a single job's beats
+     - Single and dual packets interleaved, with a dual error packet cut after
+       one and a half sweeps between them
+   * - ``cov marker_queue_full``
+     - The output held for 3,000 cycles behind two good packets while seven
+       error markers and a dual packet arrive, so the markers fill the queue
+       behind a good marker that waits on the output
    * - ``drift dual_one_us``
-     - Dual packets with 1 us slots, W = 1 and 2, random port orders, 10 to
-       30 dB, random polarizations
+     - Dual packets with 1 us slots of lengths 10 to 20 (W = 1 and 2), random
+       port orders, 10 to 30 dB
    * - ``drift dual_two_us``
-     - Dual packets with 2 us slots, W = 1, so every refinement pairs into
-       the trailing beats
+     - Dual packets with 2 us slots of lengths 18 to 20 (one whole sweep and
+       1 to 5 trailing beats), 10 to 30 dB
    * - ``drift trailing_pairs_single``
-     - Single-bank packets of one snapshot with both slot durations, whose
-       steps are refined with pairs into the trailing beats
+     - Single-bank packets of one snapshot (lengths 6 to 9 with 1 us slots,
+       10, 13 and 17 with 2 us slots), refined with pairs into the trailing
+       beats
    * - ``drift trailing_pairs_dual``
-     - Dual packets of one whole sweep with 1 to 30 trailing beats (every
-       length of both slot durations), so the pair count ranges from its
-       smallest to its largest
+     - Dual packets of one whole sweep with 2 to 30 trailing beats (lengths
+       10 to 17 with 1 us slots), 15 to 30 dB
    * - ``drift trailing_sat``
-     - A saturated sample in the trailing beats of a packet of one whole
-       sweep, in both modes, for ``ST_ERR_SAT``
+     - A saturated sample in a trailing beat of a one-sweep packet, single with
+       1 us slots and dual with 1 and 2 us slots, each followed by a good
+       packet, for ``ST_ERR_SAT``
    * - ``drift band_edges``
-     - For each mode and slot length, the reference port at the first and
-       last position of every working band of the drift unit specification
-       and one position outside it. The event's ``ref_outside`` must follow
-       the band table
+     - The reference port at and next to both edges of every working band of
+       the drift unit specification, dual with 1 us slots (lengths 20 and
+       14) and 2 us slots, and single with both slot durations. The event's
+       ``ref_outside`` must equal the model's
    * - ``drift mode_change``
-     - Single and dual jobs of two banks back to back. Every calibration
-       request must carry the polarization of its sample
+     - Single and dual jobs on two banks back to back, then one bank that
+       changes mode between jobs, with single packets of one snapshot among
+       them. Every calibration request must carry the polarization of its
+       sample
    * - ``drift dual_orders``
-     - The port orders of the cov cases, and orders that change between
-       sweeps, so that the pair count and the bridge set change with the
-       order
+     - Element blocks, alternating feeds and random orders at lengths 20 and
+       14, orders that change between sweeps, the reference port first and
+       last in the sweep, and a packet whose reference port moves between
+       sweeps
+   * - ``drift dual_power``
+     - Dual packets below ``POWER_MIN`` in every beat, in the reference beats
+       and in the switched beats, one with only its trailing beats weak, which
+       passes because the power is summed over whole sweeps, then a good one
+   * - ``drift dual_cohere``
+     - A source orthogonal to the reference port and reference samples of
+       random value, for ``ST_ERR_COHERE``, then a good packet
+   * - ``drift dual_offset_limit``
+     - Dual steps beyond ``OFFSET_MAX`` in both directions and within it,
+       with both slot durations
+   * - ``drift dual_ingest_error``
+     - Dual markers with the ingest errors ``ST_ERR_LENGTH``,
+       ``ST_ERR_ANTENNA`` and ``ST_ERR_TRUNC`` after a random number of
+       forwarded beats, then a good packet
+   * - ``drift dual_abort``
+     - Aborts and resets inside dual jobs, then good dual jobs and a single
+       job of one snapshot
+   * - ``drift dual_stress``
+     - Twelve packets, two in three of them dual in any port order and with
+       any share of the power on the reference port, at 0 to 15 dB, either
+       slot duration and steps of 0.05 to 0.45 turn/us. Seeds ``nominal``
+       and ``second_draw``
+   * - ``drift step_clamp``
+     - Steps of 0.499 to 0.5005 turn/us with ``OFFSET_MAX`` 0x3FFF, single and
+       dual with both slot durations, whose estimates pass the 16-bit step
+       limit in both directions
    * - ``ctrl dual_image_load``
-     - An 8,448-byte image with ``DUAL`` set at an address that puts a 4 KB
-       boundary inside each calibration table. The bursts must follow the
-       burst rules, 1,056 words must be read, and every calibration word of
-       both tables is read back through the calibration read port
+     - 8,448-byte images with ``DUAL`` set loaded into both banks and
+       committed under traffic. All 2,048 calibration entries of each bank
+       are read back through the calibration read port, and the model's dual
+       image is loaded last
    * - ``ctrl single_image_load``
-     - A 4,352-byte release 1.0 image with ``DUAL`` clear. The memory model
-       fails the test on any read past the image
+     - A 4,352-byte release 1.0 image with the polarization bit set in every
+       map byte and the second half of a dual image stored right behind it.
+       The bank must have no polarization bit, the loader must read 544 beats
+       and nothing past the image, and ``VERSION`` and ``ID`` must read
+       their new values. The model's release 1.0 image is loaded last
    * - ``ctrl dual_load_error``
-     - An error response in the polarization 1 table (cause 2 after every
-       issued burst has returned), and a control word with ``DUAL`` set and
-       a sweep count of 9 (cause 3)
+     - An error response on a read burst of the polarization 1 table with a
+       commit pending (``LOAD_ERR``, ``COMMIT_ERR``, cause 2), then a dual
+       image whose control word is invalid, whose load must stop within the
+       first 544 beats (cause 3), then a good load of the same bank
    * - ``ctrl commit_mode_change``
-     - Commits from a single to a dual bank and back with jobs of the old
-       bank in flight. Each job must keep the ``dual`` bit of the bank it was
-       granted with
+     - Eight commits alternating single and dual banks, each behind a burst of
+       four to seven packets, so that jobs of the old bank are in the table.
+       At least four flips with jobs in flight and records of both modes are
+       required
    * - ``ctrl record_flags``
-     - Records of every status from single and dual banks, with and without
-       ``ref_outside``. ``DUAL`` must be set in every record of a dual job,
-       ABORTED and error records included, and ``REF_OUTSIDE`` must be 0 in
-       ABORTED records and in records of jobs that drift did not estimate
+     - Four rounds of eight packets with an abort inside them and eight clean
+       packets, on a dual bank and then a single one. Dual ABORTED, dual error
+       and ``REF_OUTSIDE`` records are required
+   * - ``ctrl slow_read_data``
+     - Six loads, dual and single in turn, whose read data is held for 300 to
+       500 cycles so that the loader has requested the first 544 beats before
+       the control word returns, then a held dual image with an invalid
+       control word. No beat past the first half may be requested before the
+       control word is in
+
+The unit runs below are those of the final design (``python3
+dv/run_tests.py --build build/test --jobs 2 --unit <unit>``). Every case of
+each unit passed: ingest 30, drift 32, cov 15, ctrl 17.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - ``cov dual_random_orders``
+     - 60 packets, 88 sweeps of mixed order, no refused sample
+   * - ``cov dual_blocks``, ``dual_alternate``, ``mode_change``
+     - 1, 16 and 1 refused sample cycles, with the input not paced and the
+       output under the random backpressure of the testbench
+   * - ``cov marker_queue_full``
+     - 3,017 refused marker cycles and 15 refused sample cycles while the
+       output was held
+   * - ``python3 dv/unit/cov/measure_refusals.py``
+     - 60 dual packets in each port order with no gap between packets are
+       refused for 1,137 to 1,161 cycles in all, which is the gap of the
+       normalization pass, as in a single bank. With gaps of 20 or 40 cycles
+       no sample is refused
+   * - drift cases of both modes
+     - The hold from the input marker to the input release was at most 172
+       cycles with cov taking every sample, and at most 194 cycles with cov
+       stalls (``dual_orders``)
+   * - ``drift step_clamp``
+     - 17 events equal to the model's
+   * - ``ctrl commit_mode_change``
+     - 8 flips with jobs of the old bank in the table, 30 dual records of 71
+   * - ``ctrl record_flags``
+     - 64 records, 32 dual, of which 6 ABORTED and 13 errors, and 20 with
+       ``REF_OUTSIDE``
+   * - ``ctrl dual_load_error``
+     - The failed dual load had requested all 1,056 beats by the time it
+       failed
+   * - ``ctrl slow_read_data``
+     - 544 beats requested ahead of the control word in every held load
 
 Top-level cases
 ~~~~~~~~~~~~~~~
+
+The top-level cases of the dual mode come from
+``dv/model/sdw_model/vectors_top_dual.py``. Its vector writer checks that
+every model record carries the status and the ``DUAL`` and ``REF_OUTSIDE``
+flags that the case intends, and fails otherwise. Every load is checked with
+``read_beats_check``, for 1,056 read beats of a dual image and 544 of a single
+one.
 
 .. list-table::
    :header-rows: 1
@@ -1926,84 +2173,253 @@ Top-level cases
      - Stimulus
      - Checks beyond records and write-backs
    * - ``dual_single_packet``
-     - One 160 us dual packet with 1 us slots into an idle engine
+     - One 160 us dual packet with 1 us slots in a random port order at 25
+       dB, into an idle engine
      - Latency
    * - ``dual_map_blocks``, ``dual_map_alternate``, ``dual_map_random``
-     - Dual packets back to back in element-block order, with alternating
-       feeds, or in a random permutation in every sweep, lengths 10 to 20
-     - ``hold_check``: one beat a cycle except in the drift hold. Latency
+     - Four packets of CTE length 20 back to back from idle, then 12 packets
+       3,000 cycles apart of lengths 10 to 20, from five tags with the
+       memory ready 90% of the time. The blocks and alternating orders are
+       fixed per bank with the reference port inside a working band, and
+       ``dual_map_random`` draws a new permutation every sweep. The random
+       case also runs with the seed ``second_walk``
+     - ``hold_check`` on the burst (window 180 cycles, limit 200, the first
+       two packets granted at once), ``stalls_check`` on the spaced packets
+       (no refused beat), latency
    * - ``dual_pure_pol1``
-     - Sources of pure polarization 1 with the reference port on
-       polarization 1, 10 to 30 dB, so the polarization 0 snapshots carry
-       noise only
-     - Latency
+     - Sources of pure polarization 1. First the reference port is on
+       polarization 0, and four packets from one tag give ``ST_ERR_COHERE``
+       (a draw whose reference noise passes the coherence limit is drawn
+       again), followed by a solved packet with at least a quarter of its
+       power on polarization 0. Then a
+       commit moves the reference to a polarization 1 port, and six packets
+       at 10 to 30 dB solve while the polarization 0 snapshots carry noise
+       only
+     - The four error records, the restart after them, latency
    * - ``dual_coherent_smooth``
-     - Two coherent paths of one tag's tone in a dual smoothing bank, with
-       polarizations 90 degrees apart on the Poincare sphere and of one
-       polarization
-     - Source counts and ranked peaks as the model
+     - Eight packets of two coherent paths 12 degrees of elevation and 40 of
+       azimuth apart at 20 dB in a dual smoothing bank, their polarizations
+       90 degrees apart on the Poincare sphere in half of the packets and
+       equal in the other half
+     - Source counts and ranked peaks as the model. The vector writer fails
+       if the model's records do not change with ``SMOOTH`` clear
    * - ``epoch_commits_dual``
-     - As ``epoch_commits``, with single, dual and dual smoothing banks, so
-       that commits change the mode at random moments (replayed)
-     - Every job in the mode of its bank, and the first packet of a tag after
-       each flip restarting
+     - As ``epoch_commits``, with 50 commits alternating single and dual
+       banks (a dual smoothing bank every sixth epoch), dual port orders
+       drawn per bank, packets of lengths 12 to 20, 12 to 30 dB, and images
+       16 KB apart. Replayed, with the seeds ``nominal`` and ``second_walk``
+     - Every job in the mode of its bank, the restart of a tag after a flip,
+       the read beats of every load, and the latency of every record in the
+       replay
    * - ``dual_orthogonal_ref``
-     - The reference port on polarization 0 and sources of pure
-       polarization 1 at 30 dB, then the same tags at a polarization between
-       the feeds
+     - Four tags on a bank with alternating feeds and the reference port on
+       polarization 0. Two of them first solve a packet of polarization 0.
+       Each tag then sends a packet of pure polarization 1 at 30 dB and a
+       packet of a polarization between the feeds
      - ``ST_ERR_COHERE`` for the orthogonal packets, and the next packet of
        each tag restarting or merging as if they had not come
    * - ``dual_band_edges``
-     - Banks whose reference port lies at the edges of the working bands and
-       just outside them, with both slot durations
-     - ``REF_OUTSIDE`` as the band table gives it
+     - A dual bank and then a single bank, each with both slot durations.
+       The reference port sits at the first and the last position of every
+       working band and next to each edge outside it (both ends of the sweep
+       for dual packets with 2 us slots), in one permutation repeated every
+       sweep, at 28 dB
+     - ``REF_OUTSIDE`` as the band table gives it. The writer holds its own
+       copy of the table, so the model's flag is checked against the drift
+       unit specification
    * - ``dual_errors``
-     - Dual packets of length 9 (1 us) and 17 (2 us), a repeated port in a
-       whole and in the trailing sweep, an unmapped index, the other feed of
-       the reference element in a reference beat, a saturated trailing beat
-       at W = 1 and at W = 2, each followed by a good packet of its tag
+     - A port repeated in the first sweep, in the second sweep, and in the
+       trailing sweep at W = 2 and at W = 1, dual packets of length 9 (1 us),
+       17 (2 us) and 6 (1 us), a reference beat on the other feed of the
+       reference element, a saturated trailing beat at W = 1 and at W = 2,
+       and a bank with one index unmapped, each followed by a good packet of
+       its tag
      - The error statuses of the interface specification, ``ST_ERR_SAT`` only
-       at W = 1, ``DUAL`` in the error records, ``PKT_COUNT``, ``REC_COUNT``
-       and ``ERR_COUNT``
+       at W = 1, ``DUAL`` in the error records, ``PKT_COUNT``,
+       ``REC_COUNT``, ``ERR_COUNT`` and ``RING_HEAD``
    * - ``dual_short_burst``
      - Three bursts of four dual packets back to back from idle (CTE length
        10 with 1 us slots, 18 with 2 us and 10 with 1 us) in a dual smoothing
-       bank with 8 sweeps and the full field of view
+       bank with 8 sweeps and the full field of view, each burst after the
+       records of the one before
      - ``hold_check`` with the first two packets of each burst granted at
        once. Latency of every record, which the fourth packet of a burst of
        the shortest packets tests hardest
    * - ``single_image_release10``
-     - A release 1.0 image loaded into a single bank, followed by packets of
-       one to four snapshots with both slot durations
-     - No read past the image. ``DUAL`` clear in every record, and the
-       records of the packets of two or more snapshots equal to those that
-       the release 1.0 model gives the same packets
+     - A release 1.0 image loaded into a single bank, then 12 packets of one
+       to four snapshots with both slot durations. The packets of one
+       snapshot use a tag of their own, because their records change and a
+       merge would carry the change into the other tags
+     - 544 read beats. ``DUAL`` clear in every record. The vector writer
+       compares the model's records of the eight packets of two or more
+       snapshots with the release 1.0 model's records of the same packets,
+       stored in ``dv/tests/cases/single_image_release10.hex``, with
+       ``REF_OUTSIDE`` masked
 
-Cover points
-~~~~~~~~~~~~
+Results of the top-level cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The planned points below join the cover checkers of Cover points.
+The figures below come from ``python3 dv/run_tests.py --unit top --build
+build/test --jobs 2`` on the final design, in which all 61 top-level cases
+passed. Latency is counted as in Latency and throughput. Every record and
+every context write-back equals the model's.
 
 .. list-table::
    :header-rows: 1
 
-   * - Points
+   * - Case and seed
+     - Records
+     - Latency (cycles)
+     - Outcome
+   * - ``dual_single_packet`` nominal
+     - 1
+     - 5,597
+     - ``DUAL`` set
+   * - ``dual_map_blocks`` nominal
+     - 16
+     - 11,001 at most, 6,390 mean
+     - Burst: packets 2 and 3 refused for 165 and 67 cycles from beat 7,
+       packets 3 and 4 waited 98 and 2,765 cycles for their grants. No
+       refused beat in the spaced packets
+   * - ``dual_map_alternate`` nominal
+     - 16
+     - 10,960 at most, 6,412 mean
+     - Burst: 165 and 52 refused cycles, grant waits of 113 and 2,780 cycles.
+       No refused beat in the spaced packets
+   * - ``dual_map_random`` nominal, second_walk
+     - 16, 16
+     - 11,010 and 10,973 at most
+     - Burst: 97 and 53, then 165 and 53 refused cycles, grant waits of 112
+       and 2,779 cycles in both. No refused beat in the spaced packets. 7 and
+       12 records with ``REF_OUTSIDE``, because a new order every sweep moves
+       the reference port
+   * - ``dual_pure_pol1`` nominal
+     - 11
+     - 11,007 at most
+     - 4 ``ST_ERR_COHERE`` and 7 solved records
+   * - ``dual_coherent_smooth`` nominal
+     - 8
+     - 11,107 at most
+     - 8 ``ST_OK``, source counts and peaks as the model
+   * - ``dual_orthogonal_ref`` nominal
+     - 10
+     - 10,727 at most
+     - 4 ``ST_ERR_COHERE`` and 6 ``ST_OK``, all with ``REF_OUTSIDE``, because
+       the drawn reference position of the bank lies outside the bands
+   * - ``dual_band_edges`` nominal
+     - 21
+     - 11,115 at most
+     - 10 dual records, 11 with ``REF_OUTSIDE``, each as the band table gives
+       it
+   * - ``dual_errors`` nominal
+     - 23
+     - 8,615 at most
+     - 6 ``ST_ERR_ANTENNA``, 3 ``ST_ERR_LENGTH``, 1 ``ST_ERR_SAT`` and 13
+       ``ST_OK``, every record with ``DUAL``, the counters as the records
+       give them
+   * - ``dual_short_burst`` nominal
+     - 12
+     - 11,153 at most, 8,790 mean
+     - Packet 2 of each burst refused for 67 cycles, packets 3 and 4 waited
+       about 165 and 2,872 cycles for their grants. 8 records with
+       ``REF_OUTSIDE``
+   * - ``single_image_release10`` nominal
+     - 12
+     - 11,126 at most
+     - The 8 records of two or more snapshots equal release 1.0's apart from
+       ``REF_OUTSIDE``, which 4 of the 12 records carry. All 4 one-snapshot
+       records differ from release 1.0's
+   * - ``epoch_commits_dual`` nominal, second_walk
+     - 148, 147
+     - 10,513 and 10,897 at most
+     - 50 flips each, 75 and 74 dual records, 125 and 128 restarts of a tag
+       last seen under an older epoch. Every record equals the model under
+       its epoch
+
+Before the grant rule, the bursts of the dual map cases were refused for 359
+to 495 cycles over three packets, all inside the drift hold.
+
+Before the grant rule of the interface specification (section Flow control
+and the grant), ``dual_short_burst`` failed its latency limit with 14,054
+cycles for the fourth record of its first burst, and was listed as a known
+failure. A burst of the shortest packets, which end soon after their
+grants, left the fourth job behind three whole solves. :doc:`design_review`
+(section Review of the dual-polarized array amendment) records the finding,
+and :doc:`known_issues` gives the chain of that job.
+
+Cover points of the dual mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers of cfg, ingest, drift and cov and the record cover checker carry
+these points. They are counted with the others (Coverage, above) and were
+all hit in the coverage run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Points
      - Hit when
-   * - ``c_dual_job_<n>``
-     - A dual job with ``n_snap`` n (2 or 4) leaves cov (``sdw_top_cover``)
-   * - ``c_dual_trailing_forward``
-     - Ingest forwards the trailing beats of a packet of one whole sweep, in
-       a single and in a dual bank
-   * - ``c_cov_both_polarizations``
-     - Cov holds an incomplete snapshot of each polarization at once
-   * - ``c_commit_mode_change``
-     - A commit flips between a single and a dual bank while a job of the
-       old bank is in the table
-   * - ``c_abort_dual``
-     - An abort starts while a dual job is in drift or cov
-   * - ``c_record_dual``, ``c_record_ref_outside``
-     - A record with ``DUAL`` or ``REF_OUTSIDE`` set is issued
-       (``sdw_wr_cover``)
+   * - ``sdw_cfg_chk``
+     - ``c_dual_load``, ``c_single_load``
+     - A load of 1,056 beats ends, or a load of a single image ends after 544
+   * - ``sdw_cfg_chk``
+     - ``c_cal_pol1``
+     - Drift requests a polarization 1 calibration entry
+   * - ``sdw_cfg_chk``
+     - ``c_commit_single_to_dual``, ``c_commit_dual_to_single``
+     - A flip changes the mode while jobs are in the table
+   * - ``sdw_ingest_chk``
+     - ``c_dual_sweep_blocks``, ``c_dual_sweep_alternate``,
+       ``c_dual_sweep_mixed``
+     - A dual sweep ends that was one feed after the other, alternated the
+       feeds, or neither
+   * - ``sdw_ingest_chk``
+     - ``c_dual_one_sweep``, ``c_dual_two_sweeps``,
+       ``c_single_one_snapshot``
+     - A good packet of that shape ends
+   * - ``sdw_ingest_chk``
+     - ``c_dual_too_short``
+     - A dual packet of 16 to 31 switched beats ends with ``ST_ERR_LENGTH``
+   * - ``sdw_ingest_chk``
+     - ``c_repeat_trailing``, ``c_dual_repeat_trailing``
+     - A port repeated in the trailing sweep gives ``ST_ERR_ANTENNA``, in
+       either mode or in a dual bank
+   * - ``sdw_ingest_chk``
+     - ``c_marker_held``, ``c_marker_held_one_beat_next``
+     - The end marker is held, and a one-beat packet arrives behind it
+   * - ``sdw_drift_chk``
+     - ``c_dual_blocks``, ``c_dual_alternating``, ``c_dual_mixed``,
+       ``c_dual_order_change``, ``c_dual_two_sweeps``
+     - A dual marker arrives after sweeps in blocks, alternating, or mixed
+       order, after two sweeps of different order, or after two good sweeps
+   * - ``sdw_drift_chk``
+     - ``c_trailing_pairs_single``, ``c_trailing_pairs_dual``,
+       ``c_trailing_saturated``
+     - An estimate of a one-sweep job starts with trailing pairs, or a
+       one-sweep job has a saturated trailing beat
+   * - ``sdw_drift_chk``
+     - ``c_ref_outside``, ``c_dual_after_single``, ``c_single_after_dual``
+     - An event carries ``ref_outside``, or a good job follows one of the
+       other mode
+   * - ``sdw_cov_chk``
+     - ``c_dual_blocks``, ``c_dual_alternate``, ``c_dual_mixed``
+     - A dual sweep of that order ends
+   * - ``sdw_cov_chk``
+     - ``c_pol_buffers_full``, ``c_both_pols_pending``, ``c_refused_sample``
+     - Both buffers of one polarization are full, both polarizations have a
+       buffer in use, or a sample is refused
+   * - ``sdw_wr_cover``
+     - ``c_record_dual``, ``c_record_dual_aborted``,
+       ``c_record_dual_error``, ``c_record_ref_outside``
+     - A record is issued with ``DUAL``, a dual ABORTED or error record, or
+       a record with ``REF_OUTSIDE``
+
+No point counts an abort while a dual job is in drift or cov, or the dual
+jobs that leave cov by ``n_snap`` at the top level. Aborts
+inside dual jobs are placed by ``drift dual_abort`` and ``ctrl
+record_flags`` and drawn by the stress cases, and no cover point shows one
+at the top level.
 
 Accuracy and latency
 ~~~~~~~~~~~~~~~~~~~~
@@ -2015,28 +2431,91 @@ calibration removes. The CTEs are 160 us with 1 us slots, and the switching
 order puts the reference port inside a working band. The reference MUSIC
 de-rotates with the true carrier offset and calibrates exactly, as in use
 case 1, and sums the two polarizations' snapshots into one covariance as the
-engine does.
+engine does. ``make use-case-dual-rtl`` writes the same packets as a
+top-level vector folder, runs the top-level testbench on them and judges the
+records.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Target
+     - Result
    * - ``make use-case-dual``, packets whose reference port receives at
        least a quarter of the source power
      - At least 98% within 0.25 degree of MUSIC, error records counted as
        misses
+     - 1,291 of 1,493 (86.47%), missed. 101 of the 202 misses lie 80 to 90
+       degrees from the zenith (of 253 packets there), 77 at 60 to 80
+       degrees (of 486) and 24 below 60 degrees (of 754)
    * - ``make use-case-dual``, the other packets
      - None. Counted, and their figure printed beside the target
-   * - ``make use-case-dual --slot 2``
-     - None. Measured and listed
+     - no figure given here
+   * - ``make use-case-dual USE_CASE_DUAL_ARGS="--slot 2"``
+     - None
+     - not run
    * - Reference positions outside the working bands
-     - None. Measured and listed
-   * - Use case 1 of mixed CTE length in a single bank, with the trailing
-       pairs
-     - None. Measured and listed beside the 59.0% of release 1.0
+       (``--ref-position``)
+     - None
+     - not run
+   * - ``make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``,
+       single bank with the trailing pairs
+     - 98% (use case 1)
+     - 275 of 300 (91.67%), against 177 (59.0%) in release 1.0 (Results,
+       above)
    * - ``make use-case-dual-rtl``
      - Every record equal to the model's, every job within 14,000 cycles
+     - All 2,000 records equal the model's, with ``DUAL`` set and
+       ``REF_OUTSIDE`` clear. Latency 11,131 cycles at most, 10,753 mean.
+       The angle score through the RTL is not given here
+
+The misses follow the offset step and the sweep order of the run. MUSIC
+de-rotated in floating point with the engine's own step, with exact
+calibration and no fixed point, misses 210 of the 1,493 counted packets, 195
+of them among the 202 misses of the bit-true run. At 10 to 15 dB the step
+slips by whole turns in some packets, and above 15 dB its rms error is
+2.8e-5 to 8.8e-5 turn/us, below the 2.0e-4 of the drift study. The run
+switches the ports in element blocks, each feed in raster order, so the
+residual step error becomes a linear phase across the array, the same in
+every snapshot, and MUSIC reads it as a tilt of the direction. The tilt
+moves the elevation by a factor of 1 / cos(el), which grows toward the
+horizon. The drift study's tilt measure leaves that factor out and so
+understates the loss of this order about five times. In floating point with
+the engine's step, the share of counted packets missed from the step alone
+depends on the order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep order
+     - Counted packets
+     - Missed from the step alone
+   * - Element blocks (the run above)
+     - 1,493
+     - 210 (14.07%)
+   * - Alternating feeds
+     - 749
+     - 213 (28.44%)
+   * - One random permutation per bank
+     - 765
+     - 23 (3.01%)
+   * - Blocks of an element order whose time moments against the element
+       positions are zero in each feed
+     - 765
+     - 5 (0.65%)
+
+In bit-true runs of 31 misses among the first 300 packets, an exact step in
+drift recovers 16. The others also miss with the true step, through the
+fixed-point path from cov to search, at 59 to 87 degrees from the zenith and
+mostly at 10 to 15 dB. The drift output equals a floating-point
+de-rotation and calibration with the engine's step to about 1 LSB. The
+analysis of the cause was not finished, and :doc:`known_issues` lists the
+miss.
+
+The latency of dual jobs through the RTL is measured by the top-level cases
+above, whose longest record took 11,153 cycles (``dual_short_burst``), and by
+the stress run on the final design, whose 5,747 timed dual records took at
+most 10,958 cycles (Randomized stress).
 
 Proofs
 ------
@@ -2077,7 +2556,8 @@ proofs in its ``FORMAL`` branch.
      - smtbmc with yices, k-induction
      - unbounded (induction depth 4)
    * - Exactly one record per accepted packet, no job reading two epochs,
-       ring pointers never overrunning
+       ring pointers never overrunning, no grant while two jobs wait for the
+       Jacobi array (``a_grant_array_wait``)
      - ``formal/ctrl/ctrl.sby prove``
      - smtbmc with yices, k-induction
      - unbounded (induction depth 2)
@@ -2108,9 +2588,11 @@ without them, and the assertions are proved with every input free.
      - Covers and the step each was reached at
      - Assumptions of the search
    * - ``formal/ctrl/ctrl.sby cover``
-     - commit flip with a job of the old bank in flight (17), record retired
-       (25), record held by a full ring (28)
-     - bank image of two beats, as in the ``bmc`` task
+     - commit flip with a job of the old bank in flight (17), flip between a
+       single and a dual bank with a job of the old bank in flight (18),
+       record retired (25), record held by a full ring (28)
+     - bank image of two beats, four for a dual image, as in the ``bmc``
+       task
    * - ``formal/ctx/ctx.sby cover``
      - lookup waiting on a pinned victim (28), eviction of the context it
        waited on, whose merge was in flight (52), second job of one tag at
@@ -2160,14 +2642,21 @@ on the shared 8-core host at a load of about 15. All twelve lines passed in
 208 s of task time: the control-plane proof in 6 s and its covers in 50 s,
 the context store's ``prove`` in 16 s, ``induct`` in 4 s, ``prove_full`` in
 33 s, ``induct_full`` in 7 s, ``cover`` in 37 s and ``cover_deep`` in 23 s,
-and the Jacobi proof in 1 s with its covers in 8, 22 and 1 s. The stage has
-not been timed on an idle host or on two cores.
+and the Jacobi proof in 1 s with its covers in 8, 22 and 1 s. On the final
+release 1.1 design, ``make formal JOBS=2`` passed all twelve lines on the
+shared host, with the tasks taking 15 s (control-plane proof), 103 s (its
+covers), 36, 16, 101, 15, 82 and 48 s (the context store's ``prove``,
+``induct``, ``prove_full``, ``induct_full``, ``cover`` and
+``cover_deep``), and 2, 14, 35 and 2 s (the Jacobi proof and its covers).
+The stage has not been timed on an idle host.
 
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 30 one-line faults of the
-RTL. They are deliberate test bugs, never part of the design: each is planted
+The mutant table ``dv/mutants/mutants.tsv`` holds 43 one-line faults of the
+RTL: the 30 rows of release 1.0 and 13 rows drawn on the lines that the
+dual-polarized feature added (M34 to M46, with ``--new-since`` and the source
+names ``dual`` and, for the grant rule of sched, ``dual-grant``). They are deliberate test bugs, never part of the design: each is planted
 only in a copy of the RTL under the build folder. A row gives the unit, the
 kind (control or data), the file and line, the operator, the old and new text
 and the test that must catch the fault. ``dv/mutants/draw_mutants.py`` drew
@@ -2284,15 +2773,68 @@ not finish partitioning in 12 minutes, and M09 was not run.
    * - M29, M30 (wr)
      - ``ctrl ring_full_stall``
      - killed
+   * - M34, M35 (ingest)
+     - ``ingest trailing_forward``
+     - killed
+   * - M36 (ingest)
+     - ``ingest single_ignores_pol``
+     - killed
+   * - M37 (cov)
+     - ``cov dual_random_orders``
+     - killed
+   * - M38 (cov)
+     - ``cov error_then_good``
+     - killed
+   * - M39 (cfg, control word seen one beat late)
+     - ``ctrl single_image_load``
+     - survives, proved equivalent, waived
+   * - M40 (cfg)
+     - ``ctrl dual_image_load``
+     - killed
+   * - M41 (sched)
+     - ``ctrl record_flags``
+     - killed
+   * - M42 (drift)
+     - ``drift dual_one_us``
+     - killed
+   * - M43 (drift)
+     - ``drift dual_power``
+     - killed
+   * - M44 (drift)
+     - ``drift dual_abort``
+     - killed
+   * - M45 (drift)
+     - ``drift dual_two_us``
+     - killed
+   * - M46 (sched, grant rule)
+     - ``ctrl random_mix``
+     - killed
 
-In all, 26 of the 30 mutants are killed and 4 are waived, each with its
+Of the 30 rows of release 1.0, 26 are killed and 4 are waived, each with its
 proof, and none is listed as a survivor. That is the result of the full
-``make mutants`` in the 8-core CI run in a fresh clone, where the stage took
+``make mutants`` of release 1.0 in the 8-core CI run in a fresh clone, where the stage took
 2.5 minutes (5.8 minutes on one core of the two-core run). An earlier full run took 36 minutes on the shared host at a load
 of about 25, because the control-plane copy compiles to one very large C++
 file, so the stage fits its 10 minutes only on a host with cores to spare.
 
 M33 took the place of M03, whose line is gone, and is killed.
+
+On the final release 1.1 design the whole table was run with the command
+that ``make mutants`` runs, at one job (``python3 dv/mutants/run_mutants.py
+--build build/mutants --jobs 1 --builds 1 --proof-jobs 1``): 38 rows are
+killed and 5 are waived (M09, M13, M20, M26 and M39), each with its proof
+passing in the same run, and none is left as a survivor. The run took 9
+minutes on the shared host. Of the 13 rows of
+release 1.1, 12 are killed by their unit case and M39 survives. M39 sets the loader's
+``control_seen_q`` one beat late, which cannot change an output, because the
+two copies differ only while a single image has every burst issued and its
+second beat is not yet in, and the load cannot finish then. The miter of
+``formal/mutants/prove_equivalent.py M39`` proves the loader and its mutant
+copy equivalent by k-induction of depth 3 from reset, fails with the M40
+line planted instead, and carries the waiver. M40 and M44 are release 1.0
+statements whose alignment changed, so the difference shows them as added.
+The grant rule moved the lines of M23, M24, M25 and M41, and the table points
+at their lines again. ``make mutants`` itself was not run on release 1.1.
 
 M20 was run again alone (``dv/mutants/run_mutants.py --only M20``) against
 ``search tied_minima`` and then ``search tied_coarse_minima``, and survived
@@ -2509,8 +3051,10 @@ shows that every output is connected.
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The reset checks below are from one ``make gls-reset GLS_JOBS=2`` on the
-netlists of the last ``make synth``, on the shared machine at a load of 13
+The gate-level results below are those of the release 1.0 netlists, and no
+gate-level run of release 1.1 is recorded here. The reset checks are from
+one ``make gls-reset GLS_JOBS=2`` on the netlists of the last ``make
+synth``, on the shared machine at a load of 13
 to 17. It took 15.3 minutes, and its largest step, the compile of jac,
 peaked at 3.1 GB. Every unit and the glue passed both runs, with no output
 unknown in any of the 40 cycles after reset. The compile times grow with the
