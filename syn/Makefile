@@ -107,7 +107,8 @@ synth-units:
 
 # Place and route every block, time it at both corners and check the figures.
 # The summaries of the last run are removed first, so a block whose flow fails
-# is reported as failed instead of with old figures.
+# is reported as failed instead of with old figures. A block given its own
+# tree latency by config.mk is checked against that figure.
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD); for b in $(PNR_BLOCKS); do \
@@ -119,4 +120,8 @@ pnr:
 	    > $(BUILD)/$$b.pnr.log 2>&1 || echo "pnr: $$b flow FAILED"; \
 	  grep "^summary:" $(BUILD)/$$b.pnr.log || true; \
 	done
-	@python3 $(ROOT)/syn/pnr_report.py --build $(BUILD) --sdc $(ROOT)/syn/constraint.sdc $(PNR_BLOCKS)
+	@budgets=""; for b in $(PNR_BLOCKS); do \
+	  latency=$$($(FLOW) SDW_BLOCK=$$b print-SDW_TREE_LATENCY | sed -n 's/^SDW_TREE_LATENCY: *//p'); \
+	  if [ -n "$$latency" ]; then budgets="$$budgets --budget $$b=$$latency"; fi; \
+	done; \
+	python3 $(ROOT)/syn/pnr_report.py --build $(BUILD) --sdc $(ROOT)/syn/constraint.sdc $$budgets $(PNR_BLOCKS)

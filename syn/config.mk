@@ -87,6 +87,15 @@ SDW_UTILIZATION_ingest = 4
 # buffer limit of the resizer
 export CORE_UTILIZATION ?= $(or $(SDW_UTILIZATION_$(SDW_BLOCK)),45)
 export PLACE_DENSITY ?= 0.55
+# Clock insertion delay of the blocks whose own tree is longer than the 150 ps
+# of constraint.sdc, a few ps over the tree of their last layout. The ports of
+# such a block are timed against its own figure, so hold repair after clock
+# tree synthesis meets the output hold of the real tree.
+SDW_TREE_LATENCY_order_count = 190
+SDW_TREE_LATENCY_ctx_lookup = 245
+SDW_TREE_LATENCY_cfg = 280
+export SDW_TREE_LATENCY ?= $(SDW_TREE_LATENCY_$(SDW_BLOCK))
+
 # Repair hold to 35 ps, because repair works on estimated parasitics and the
 # extracted clock tree at BC comes out 11 to 15 ps faster than the estimate,
 # which took that much off the output ports of the routed blocks at margin 20

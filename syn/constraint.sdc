@@ -8,10 +8,15 @@ set input_min 50
 set output_max 500
 set output_min 50
 
-# Clock insertion delay budgeted for every block. The ports are timed against a
+# Clock insertion delay budgeted for a block. The ports are timed against a
 # virtual clock with this latency, because the flops on the far side of every
 # port sit at the same depth of the top-level clock tree as the block's own.
+# A block whose own tree is longer gets its figure from config.mk, so hold
+# repair after clock tree synthesis meets the output hold it will really see.
 set tree_latency 150
+if { [info exists ::env(SDW_TREE_LATENCY)] && $::env(SDW_TREE_LATENCY) ne "" } {
+  set tree_latency $::env(SDW_TREE_LATENCY)
+}
 
 # Clocks
 create_clock -name core_clock -period $clk_period [get_ports clk]

@@ -167,6 +167,19 @@ def read_budget(path):
     return float(match.group(1))
 
 
+def parse_budgets(items, blocks):
+    # Take block=ps pairs, each for a block of the run
+    budgets = {}
+    for item in items:
+        block, _, value = item.partition("=")
+        if block not in blocks:
+            raise BlockError(f"budget for {block}, which is not in the run")
+        if block in budgets:
+            raise BlockError(f"two budgets for {block}")
+        budgets[block] = parse_number(value, f"budget of {block}")
+    return budgets
+
+
 def check_block(build, block, budget):
     base = Path("asap7") / f"sdw_{block}" / "base"
     work = build / block
@@ -202,23 +215,27 @@ def main():
     parser = argparse.ArgumentParser(description="Print the figures of every routed block")
     parser.add_argument("--build", required=True, type=Path, help="work folder of make pnr")
     parser.add_argument("--sdc", required=True, type=Path, help="constraints with tree_latency")
+    parser.add_argument("--budget", action="append", default=[], metavar="BLOCK=PS",
+                        help="tree latency of a block that config.mk gives its own figure")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
     try:
-        budget = read_budget(args.sdc)
+        default_budget = read_budget(args.sdc)
+        budgets = parse_budgets(args.budget, args.blocks)
     except BlockError as error:
         sys.exit(f"pnr_report: {error}")
 
     header = ("block", "cells", "routed", "drc", "setup WC", "hold WC", "setup BC", "hold BC",
-              "insertion WC", "insertion BC", "result")
+              "insertion WC", "insertion BC", "budget", "result")
     rows = []
     failed = []
     for block in args.blocks:
         print(f"pnr_report: reading {block}", flush=True)
+        budget = budgets.get(block, default_budget)
         try:
             figures, failures = check_block(args.build, block, budget)
         except BlockError as error:
-            rows.append((block,) + ("-",) * 9 + ("FAIL",))
+            rows.append((block,) + ("-",) * 9 + (f"{budget:.0f}", "FAIL"))
             failed.append((block, [str(error)]))
             continue
         latency = figures["latency"]
@@ -233,6 +250,7 @@ def main():
             f"{figures['hold']['BC']:.1f}",
             f"{latency['WC'][0]:.1f}/{latency['WC'][1]:.1f}",
             f"{latency['BC'][0]:.1f}/{latency['BC'][1]:.1f}",
+            f"{budget:.0f}",
             "FAIL" if failures else "pass",
         ))
         if failures:
@@ -242,7 +260,7 @@ def main():
     widths = [max(len(row[column]) for row in rows + [header]) for column in range(len(header))]
     for row in [header] + rows:
         print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
-    print(f"pnr_report: insertion delay budget {budget:.0f} ps")
+    print(f"pnr_report: insertion delay budget {default_budget:.0f} ps unless the budget column differs")
     for block, failures in failed:
         for failure in failures:
             print(f"pnr_report: {block} FAILED: {failure}")
