@@ -135,9 +135,12 @@ Constraints
    * - Constraint
      - Value
    * - Clock ``core_clock`` on ``clk``
-     - period 2,500, ideal latency 150 until the clock tree is built
+     - period 2,500, ideal latency ``tree_latency`` until the clock tree is
+       built
    * - Virtual clock ``io_clock`` for the ports
-     - period 2,500, source latency 150
+     - period 2,500, source latency ``tree_latency``
+   * - ``tree_latency``
+     - 150, or the block's own figure from ``SDW_TREE_LATENCY``
    * - Clock uncertainty
      - 50 for setup, 20 for hold
    * - Input delay against ``io_clock``, max and min
@@ -166,10 +169,44 @@ block. ``core_clock`` carries the same figure as ideal latency, so every path
 is timed exactly as before until the clock tree is built, and the synthesis
 figures below do not depend on it. After clock tree synthesis ``core_clock``
 is propagated and the ports are timed against the real arrival at each flop.
-The top-level tree must balance every block to the insertion delay that
-``tree_latency`` states. When a block's own tree comes out longer, you must
-set ``tree_latency`` to that figure and time the block again, because the
-input setup and output hold checks are then optimistic by the difference.
+The top-level tree must balance the flops of every block to one insertion
+delay, so it reaches the clock pin of a block with a shorter tree later. Seen
+from the clock pin of a block, the flops beyond its ports therefore sit at
+the latency of the block's own tree, whatever the trees of the other blocks
+are. A budget of 150 ps covers most blocks. A block whose tree comes out
+longer is given its own figure in ``config.mk``
+(``SDW_TREE_LATENCY_<block>``, exported to the constraints as
+``SDW_TREE_LATENCY``), because its input setup and output hold checks would
+otherwise be optimistic by the difference. The figure is set a few ps over
+the tree of the block's last layout, since it must be known before the tree
+is built. It is read when the block is synthesized and is written into every
+later constraints file of the flow, so a block whose figure changes must be
+laid out again from synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - ``tree_latency`` (ps)
+     - Tree of the layout before (ps, WC)
+   * - ``order_count``
+     - 190
+     - 184.8
+   * - ``ctx_lookup``
+     - 245
+     - 238.0
+   * - cfg
+     - 280
+     - 267.3
+   * - every other block and ``make synth``
+     - 150
+     - 147.8 or less
+
+The hold repair after clock tree synthesis then times each output against
+the block's own figure, which is where the output hold of these blocks
+failed before (see Clock trees over the budget). Synthesis timing does not
+change with the figure, because both clocks move together until the tree is
+built.
 
 The 50 ps minimum delays stand for the clock-to-output delay of the far flop.
 Hold uncertainty is 20 ps, because period jitter does not act on a hold check

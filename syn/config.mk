@@ -93,8 +93,13 @@ export PLACE_DENSITY ?= 0.55
 # tree synthesis meets the output hold of the real tree.
 SDW_TREE_LATENCY_order_count = 190
 SDW_TREE_LATENCY_ctx_lookup = 245
-SDW_TREE_LATENCY_cfg = 280
+SDW_TREE_LATENCY_cfg = 300
 export SDW_TREE_LATENCY ?= $(SDW_TREE_LATENCY_$(SDW_BLOCK))
+# Time the hold side of the ports of cfg against one of its own flops (see
+# constraint.sdc). Its figure is 33 ps over the tree of its last layout,
+# because the dual banks add two calibration macros.
+SDW_HOLD_REFERENCE_cfg = 1
+export SDW_HOLD_REFERENCE ?= $(SDW_HOLD_REFERENCE_$(SDW_BLOCK))
 
 # Repair hold to 35 ps, because repair works on estimated parasitics and the
 # extracted clock tree at BC comes out 11 to 15 ps faster than the estimate,

@@ -35,9 +35,25 @@ set_clock_uncertainty -hold $hold_uncertainty [all_clocks]
 set reset_port [get_ports -quiet rst_n]
 set data_inputs [delete_from_list [all_inputs] [get_ports -quiet {clk rst_n}]]
 set_input_delay -max $input_max -clock io_clock $data_inputs
-set_input_delay -min $input_min -clock io_clock $data_inputs
 set_output_delay -max $output_max -clock io_clock [all_outputs]
-set_output_delay -min $output_min -clock io_clock [all_outputs]
+
+# Time the hold side of the ports against the clock pin of one of the block's
+# own flops when config.mk asks for it. Its arrival follows the block's tree at
+# each corner, where io_clock keeps the slow-corner figure at the fast corner
+# too. cfg needs this, because at its tree latency every one of its 3,600
+# output bits would need about 100 ps of hold buffers at the fast corner.
+if { [info exists ::env(SDW_HOLD_REFERENCE)] && $::env(SDW_HOLD_REFERENCE) eq "1" } {
+  set clock_pins {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend clock_pins [get_full_name $pin]
+  }
+  set hold_reference [get_pins [lindex [lsort $clock_pins] 0]]
+  set_input_delay -min $input_min -add_delay -clock core_clock -reference_pin $hold_reference $data_inputs
+  set_output_delay -min $output_min -add_delay -clock core_clock -reference_pin $hold_reference [all_outputs]
+} else {
+  set_input_delay -min $input_min -clock io_clock $data_inputs
+  set_output_delay -min $output_min -clock io_clock [all_outputs]
+}
 
 # The reset input asserts asynchronously and is released through sdw_rst_sync,
 # so only its path into the synchronizer is left untimed. The datapath
