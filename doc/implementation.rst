@@ -141,6 +141,9 @@ Constraints
      - period 2,500, source latency ``tree_latency``
    * - ``tree_latency``
      - 150, or the block's own figure from ``SDW_TREE_LATENCY``
+   * - Hold side of the ports of cfg
+     - input and output minimum delays against the clock pin of one of its
+       own flops (``SDW_HOLD_REFERENCE``)
    * - Clock uncertainty
      - 50 for setup, 20 for hold
    * - Input delay against ``io_clock``, max and min
@@ -196,8 +199,8 @@ laid out again from synthesis.
      - 245
      - 238.0
    * - cfg
-     - 280
-     - 267.3
+     - 300
+     - 267.3, before the dual banks added two calibration macros
    * - every other block and ``make synth``
      - 150
      - 147.8 or less
@@ -207,6 +210,24 @@ the block's own figure, which is where the output hold of these blocks
 failed before (see Clock trees over the budget). Synthesis timing does not
 change with the figure, because both clocks move together until the tree is
 built.
+
+The latency of ``io_clock`` is one figure for both corners, the slow-corner
+tree, while the tree at the fast corner is 40 to 45% shorter. Output hold at
+BC is therefore pessimistic by about the difference, which costs a few hold
+buffers on the handful of outputs of ``order_count`` and ``ctx_lookup``. cfg
+has about 3,600 output bits, most of them straight from the bank table
+flops. At 300 ps each of them would need about 100 ps of hold buffers at BC,
+some 8 buffers of 12 ps, far past the buffer limit of the resizer that a
+first layout of cfg already met at a 20% utilization. ``config.mk``
+therefore sets ``SDW_HOLD_REFERENCE`` for cfg. Its minimum input and output
+delays are then given against ``core_clock`` with the clock pin of one of
+its own flops as reference pin (the first in name order, ``abort_q``), and
+its maximum delays stay on ``io_clock``. The arrival at that pin follows the
+block's own tree at each corner, so hold at the ports is timed with the far
+flop at the depth of that flop, and setup with the far flop at the budget.
+The reference flop lies somewhere between the earliest and the latest flop
+of the tree, so the port hold checks of cfg cover the skew of its tree only
+through the 20 ps of hold uncertainty.
 
 The 50 ps minimum delays stand for the clock-to-output delay of the far flop.
 Hold uncertainty is 20 ps, because period jitter does not act on a hold check
@@ -222,10 +243,12 @@ clock tree synthesis of wr found no hold violation at its 20 ps margin.
 Synthesis of the units
 ----------------------
 
-The figures below come from the last run of ``make synth``, which
-synthesized every unit alone and timed it at the slow corner. Area includes
-the macros. Slack is the worst setup slack of any path in ps, against the
-2,500 ps clock with the setup uncertainty.
+The figures below come from the unit runs of the last ``make synth``
+(``make -C syn unit-<unit>``), which synthesized every unit alone with the
+dual-polarized arrays and timed it at the slow corner. Area includes the
+macros. Slack is the worst setup slack of any path in ps, against the
+2,500 ps clock with the setup uncertainty. The last column gives the cells of
+the run before the dual-polarized arrays.
 
 .. list-table::
    :header-rows: 1
@@ -235,79 +258,95 @@ the macros. Slack is the worst setup slack of any path in ps, against the
      - Area (um^2)
      - Slack (ps)
      - Worst path
+     - Cells before
    * - ingest
+     - 3,202
+     - 400
+     - 1,167
+     - ``sched_ingest_alloc_bank`` to ``marker_pending_q``
      - 2,947
-     - 369
-     - 1,261
-     - ``sched_ingest_alloc_bank`` to ``u_skid.spare_valid_q``
    * - drift
+     - 110,111
+     - 13,339
+     - 748
+     - ``sched_all_desc[32]`` to ``u_pick/d1_q[30]``
      - 108,412
-     - 13,087
-     - 754
-     - ``sched_all_desc[289]`` to ``u_pick/d1_q[29]``
    * - cov
+     - 256,639
+     - 32,092
+     - 1,173
+     - a flop of ``u_array`` to ``u_array/prod_qi_s2[1][152]``
      - 243,235
-     - 30,648
-     - 1,205
-     - a flop of ``u_array`` to ``u_array/prod_ii_s2[0][90]``
    * - rvt
      - 88,001
      - 10,906
      - 949
      - ``e1_op_s1[189]`` to ``g_part[14].g_used.value_q[23]``
+     - 88,001
    * - ctx
-     - 127,663
-     - 58,745
+     - 127,869
+     - 58,758
      - 1,035
      - ``cfg_ctx_epoch_zero`` to ``ctx_sched_evt[10]``
+     - 127,663
    * - jac (N = 16)
      - 461,426
      - 49,060
      - 1,355
      - ``order_jac_ready`` to ``u_ctrl.step_q[4]``
+     - 461,426
    * - order
      - 58,564
      - 7,546
      - 811
      - ``jac_order_beat[389]`` to ``lam_q[365]``
+     - 58,564
    * - steer
      - 190,505
      - 21,699
      - 1,166
      - ``gain_round_q[1]`` through the operand select and a shared
        multiplier to a product register of the job constants
+     - 190,505
    * - search
-     - 340,351
-     - 41,019
-     - 781
-     - ``steer_search_vec[151]`` to ``square_q[27]`` of the folded square of
-       lane 7 in the norm
+     - 331,954
+     - 40,632
+     - 798
+     - ``steer_search_vec[248]`` to ``square_q[27]`` of the folded square of
+       lane 13 in the norm
+     - 339,688
    * - sched
+     - 7,139
+     - 994
+     - 1,572
+     - ``cfg_sched_ctrl[152]`` to ``stat_q[126]``
      - 7,151
-     - 993
-     - 1,566
-     - ``cfg_sched_ctrl[149]`` to ``stat_q[119]``
    * - cfg
+     - 20,283
+     - 8,914
+     - 1,418
+     - ``sched_cfg_stat[2]`` to ``pkt_count_q[14]``
      - 19,641
-     - 5,960
-     - 1,438
-     - ``sched_cfg_stat[1]`` to ``rec_count_q[14]``
    * - wr
+     - 5,835
+     - 832
+     - 1,281
+     - ``cfg_wr_ring[67]`` to ``full_events_q[16]``
      - 5,849
-     - 834
-     - 1,294
-     - ``cfg_wr_ring[66]`` to ``full_events_q[16]``
 
 Every unit meets the 2.5 ns clock at the slow corner before placement. In
 every unit but cov, rvt and steer the worst path starts at an input port, so it
 includes the 500 ps input delay of the constraints. Inside the full design
 every such input comes from a flop of the sending unit.
 
-Every row was run again after steer and search were resized, before the
-zoom 1 elevation factor was added to search. Against the runs before, ingest grew from 2,390 to 2,947 cells with
-the registered IQ port stage and cfg went from 20,074 to 19,641 cells with
-the registered ``pready``. ctx gained 617 cells, order 863 and sched 22, and
-the other units gave the same cell counts as before.
+The sources of jac, search, steer, order, rvt and ctx, the common blocks
+and the sine table are the same as before the dual-polarized arrays, so
+these six were synthesized on those sources. cfg grew by 642 cells and
+2,954 um^2 with its two further calibration macros, cov by 13,404 cells with
+its four snapshot buffers, and drift by 1,699 cells. The figures before for
+search (339,688) and ctx (127,663) were taken before the zoom 1 elevation
+factor was limited to jobs of two or more sources and before ctx gained its
+matrix size parameter, and neither unit was synthesized in between.
 
 ``sdw_jac8_top`` was not synthesized again with the settings above. Its last
 figures (184,650 cells and 973 ps) were taken with the Kogge-Stone adder map.
@@ -935,15 +974,15 @@ taps. The first five blocks were laid out with a hold repair margin of
      - 56.7 to 69.8
      - ``make -C syn pnr PNR_BLOCKS=steer_sine NUM_CORES=2``
    * - order_count
-     - 20,343
-     - 20,808
+     - 20,458
+     - 20,925
      - 0
-     - 460.5
-     - 70.4
-     - 1,205.0
-     - 27.9
-     - 148.2 to 184.8
-     - 84.0 to 109.5
+     - 421.0
+     - 78.1
+     - 1,166.2
+     - 13.3
+     - 148.3 to 180.6
+     - 84.1 to 106.1
      - ``make -C syn pnr PNR_BLOCKS=order_count NUM_CORES=2``
    * - ctx_lookup
      - 19,664
@@ -1019,76 +1058,85 @@ Clock trees over the budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The clock trees of ``order_count``, ``ctx_lookup`` and cfg come out longer
-than the 150 ps of ``tree_latency``, because they drive more flops.
-``order_count`` has 1,400 flops and ``ctx_lookup`` 1,948 and its two tag
-macros, and the flow builds three levels below the root buffer for each.
-cfg has 4,243 flops and two calibration macros and gets five levels. The
-432 flops of ``drift_pick`` and the 313 of ``steer_sine`` take one level.
-In ``order_count`` most of the delay is in the buffers, and the clock
-reaches its latest flop (``sum_tail_q[11]``) through four buffers of 36 to
-63 ps each at WC.
+than 150 ps, because they drive more flops. ``order_count`` has 1,400 flops
+and ``ctx_lookup`` 1,948 and its two tag macros, and the flow builds three
+levels below the root buffer for each. cfg had 4,243 flops and two
+calibration macros and got five levels. The 432 flops of ``drift_pick`` and
+the 313 of ``steer_sine`` take one level. In ``order_count`` most of the
+delay is in the buffers, and the clock reaches its latest flop through four
+buffers of 36 to 63 ps each at WC.
 
-Each block was timed again with ``tree_latency`` set to its own figure,
-rounded up to the next ps. ``syn/sta_route.tcl`` was run on a copy of the
-routed block whose ``6_final.sdc`` gives ``io_clock`` that source latency
-(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
-SDW_BLOCK=<block> WORK_HOME=<copy> run RUN_SCRIPT=syn/sta_route.tcl``), and
-``syn/pnr_report.py`` read it with a copy of the constraints holding the same
-``tree_latency``. The constraints file itself keeps 150 ps.
+The three blocks were first laid out against the common 150 ps. Timed again
+afterwards with ``io_clock`` at their own tree, each failed hold at BC on a
+path from a flop to an output port, because hold repair had worked against
+150 ps:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Latency timed
+     - Hold BC
+     - Failing path
+   * - order_count
+     - 185
+     - -7.1
+     - ``quality[9]`` to its output port
+   * - ctx_lookup
+     - 238
+     - -10.7
+     - ``force_acc_q`` to the output ``lookup_solve``
+   * - cfg
+     - 268
+     - -43.1
+     - ``u_tab/cfg_all_tab[2517]`` to its output port
+
+A layout of ``order_count`` at 60% utilization only brought its tree to
+176.3 ps, and one of ``ctx_lookup`` with smaller clock-tree clusters and
+larger clock buffers to 219.1 ps, so neither tree fits 150 ps. The blocks
+are therefore laid out with their own figure from ``config.mk`` (see
+Blocks laid out alone), each with ``make -C syn pnr PNR_BLOCKS=<block>
+NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
 
 .. list-table::
    :header-rows: 1
 
    * - Block
      - ``tree_latency``
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Result
+     - Insertion WC
+     - Insertion BC
+     - Hold buffers (CTS, global route)
+     - Run time
+     - Peak memory
    * - order_count
-     - 185
-     - 425.5
-     - 87.0
-     - 1,170.0
-     - -7.1
-     - fails hold at BC, ``quality[9]`` to its output port
+     - 190
+     - 148.3 to 180.6
+     - 84.1 to 106.1
+     - 540, 81
+     - 1 h 42 min
+     - 5.7 GB
    * - ctx_lookup
-     - 238
-     - 264.3
-     - 89.8
-     - 917.0
-     - -10.7
-     - fails hold at BC, ``force_acc_q`` to the output ``lookup_solve``
+     - 245
+     - CTXWC
+     - CTXBC
+     - 1,337, 40
+     - CTXTIME
+     - CTXMEM
    * - cfg
-     - 268
-     - 978.5
-     - 88.8
-     - 1,409.8
-     - -43.1
-     - fails hold at BC, ``u_tab/cfg_all_tab[2517]`` to its output port
+     - 300
+     - CFGWC
+     - CFGBC
+     - 4,052, CFGGRT
+     - CFGTIME
+     - CFGMEM
 
-A later capturing edge at the far side of every port takes the difference
-off the hold slack of every output and off the setup slack of every input.
-All three then fail output hold at BC, where the latency of ``io_clock``
-is the WC figure while their own trees are 109.5 ps, 143.0 ps and 161.7 ps.
-This check is pessimistic by about the difference (see Known issues), but a
-separate latency per corner was not tried, so none of the three passes at
-its own figure.
+``order_count`` passes every check at 190 ps. Its tree came out at 180.6 ps
+(184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
+its output port, now with 13.3 ps.
 
-A second layout of ``order_count`` was run at a utilization of 60% and a
-placement density of 0.70 (``make -f $FLOW_HOME/Makefile
-DESIGN_CONFIG=syn/config.mk SDW_BLOCK=order_count CORE_UTILIZATION=60
-PLACE_DENSITY=0.70 finish`` with ``NUM_CORES=4``, then
-``syn/sta_route.tcl``). The smaller die shortens the wires of the tree but
-keeps its three levels, and the tree came out at 176.3 ps at WC against
-184.8 ps, still over the budget. It routes without a violation, and at the
-150 ps budget it has 399.9 ps of setup slack at WC and 24.2 ps of hold slack
-at BC. Timed again at 177 ps, it fails hold at BC by 2.8 ps (``done`` to its
-output port). ``config.mk`` keeps the first layout, whose figures are in the
-tables above. ``ctx_lookup`` was not laid out a second time, and its first
-layout took 108 minutes. The second layout of
-cfg is the one above, after the first at 20% (see Blocks).
+CTXTEXT
+
+CFGTEXT
 
 Open checks
 ~~~~~~~~~~~

@@ -93,11 +93,12 @@ export PLACE_DENSITY ?= 0.55
 # tree synthesis meets the output hold of the real tree.
 SDW_TREE_LATENCY_order_count = 190
 SDW_TREE_LATENCY_ctx_lookup = 245
-SDW_TREE_LATENCY_cfg = 300
+SDW_TREE_LATENCY_cfg = 430
 export SDW_TREE_LATENCY ?= $(SDW_TREE_LATENCY_$(SDW_BLOCK))
 # Time the hold side of the ports of cfg against one of its own flops (see
-# constraint.sdc). Its figure is 33 ps over the tree of its last layout,
-# because the dual banks add two calibration macros.
+# constraint.sdc), so its figure moves only the setup side of its ports. Its
+# tree grew from 267 to 418 ps at WC with the two calibration macros of the
+# dual banks, as estimated after clock tree synthesis.
 SDW_HOLD_REFERENCE_cfg = 1
 export SDW_HOLD_REFERENCE ?= $(SDW_HOLD_REFERENCE_$(SDW_BLOCK))
 

@@ -40,8 +40,8 @@ set_output_delay -max $output_max -clock io_clock [all_outputs]
 # Time the hold side of the ports against the clock pin of one of the block's
 # own flops when config.mk asks for it. Its arrival follows the block's tree at
 # each corner, where io_clock keeps the slow-corner figure at the fast corner
-# too. cfg needs this, because at its tree latency every one of its 3,600
-# output bits would need about 100 ps of hold buffers at the fast corner.
+# too. cfg needs this, because at its tree latency each of its 3,600 output
+# bits would need well over 100 ps of hold buffers at the fast corner.
 if { [info exists ::env(SDW_HOLD_REFERENCE)] && $::env(SDW_HOLD_REFERENCE) eq "1" } {
   set clock_pins {}
   foreach pin [all_registers -edge_triggered -clock_pins] {
