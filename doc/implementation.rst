@@ -480,14 +480,11 @@ logic 6,101.
 Full design
 -----------
 
-``make synth`` gave the figures below at the slow corner, with jac at N = 16
-and steer and search in their resized form, before the zoom 1 elevation
-factor was added to search. The units were synthesized two at
-a time with ``NUM_CORES=2`` by the unit rule of ``syn/Makefile``
-(``make -C syn unit-<unit>``), search ahead of order and steer to shorten the
-run on a shared machine, and ``make -j2 synth NUM_CORES=2`` then found every
-unit up to date, joined the netlists and timed the whole. Area is the sum of
-the unit runs above.
+The full design was last synthesized with the dual-polarized arrays, with
+jac at N = 16. The units were synthesized one at a time by the unit rule of
+``syn/Makefile`` (``make -C syn unit-<unit> NUM_CORES=2``) into one work
+folder, and ``make -C syn synth-join`` then joined the netlists and timed the
+whole at the slow corner. Area is the sum of the unit runs above.
 
 .. list-table::
    :header-rows: 1
@@ -495,28 +492,29 @@ the unit runs above.
    * - Figure
      - Value
    * - Cells
-     - 1,653,750 in the joined netlist (1,653,745 in the twelve units and
-       five cells of glue), 18 of them memory macros
+     - 1,661,274 in the joined netlist (1,661,269 in the twelve units and
+       five cells of glue), 20 of them memory macros
    * - Area
-     - 240,864 um^2 for the units, macros included
+     - 245,152 um^2 for the units, macros included
    * - Worst setup slack
      - 949 ps, inside rvt (``e1_op_s1[189]`` to ``g_part[14].g_used.value_q[23]``)
    * - Total negative slack
      - 0
    * - Run time
-     - 26 minutes for the join and the timing with every unit up to date,
-       4.7 GB for OpenSTA. On the shared machine the units took from under
-       a minute (sched, wr) to 66 minutes (jac) each, synthesis and timing
-       together.
+     - 25 minutes for the glue, the join and the timing, 4.7 GB for
+       OpenSTA. On the shared machine the units took from under a minute
+       (sched, wr) to 13 minutes (jac) each, synthesis and timing together.
 
-Against the run before the resizing (2,150,018 cells and 297,337 um^2), the
-design lost 496,268 cells and 56,473 um^2. Steer and search lost 497,894
-cells, and the other units gained 1,626.
+Against the run before the dual-polarized arrays (1,653,750 cells and
+240,864 um^2), the design gained 7,524 cells and 4,288 um^2, most of them in
+cov (13,404 cells) and cfg (2,954 um^2 with its two further macros), while
+search came out 8,397 cells smaller than in that run (see Synthesis of the
+units).
 
 The twenty worst paths of the top all lie inside rvt, from the first stage of
 the add network to the part buffer, as in the unit run. In the joined netlist
-the worst endpoint of order has 951 ps and that of drift 1,014 ps, where the
-unit runs give 811 ps and 754 ps, because their worst paths there start at an
+the worst endpoint of order has 951 ps and that of drift 988 ps, where the
+unit runs give 811 ps and 748 ps, because their worst paths there start at an
 input port with the 500 ps input delay.
 
 The worst path into each unit in the joined netlist, printed by
@@ -530,40 +528,39 @@ end:
      - Slack (ps)
      - Worst path through its inputs
    * - drift
-     - 1,042
-     - read data of a calibration macro in cfg to ``u_drift/u_cal/xi_s1[30]``
+     - 1,003
+     - read register of a calibration macro in cfg (``rd_macro_q[0]``) to
+       ``u_drift/u_cal/xq_s1[30]``
    * - search
-     - 1,063
-     - ``u_steer/smooth_q`` to ``square_q[27]`` of the folded square of lane 7
-       in the norm
+     - 1,049
+     - ``u_sched/sched_all_abort`` to ``u_search/u_nms/col_base_q[5]``
    * - jac, order
-     - 1,130
+     - 1,112
      - ``u_sched/sched_all_abort`` to ``u_jac/u_ctrl.step_q[4]``
    * - steer
-     - 1,241
+     - 1,206
      - ``u_sched/sched_all_abort`` to ``u_steer/load_pos_x_s1[0][62]``
    * - ctx
-     - 1,257
-     - ``u_sched/sched_all_abort`` to ``u_ctx/u_merge/step_q[3]``
+     - 1,269
+     - ``u_sched/sched_all_abort`` to ``u_ctx/u_merge/step_q[4]``
    * - wr
-     - 1,296
+     - 1,289
      - ``m_axi_bresp[0]`` to ``u_wr/head_q[20]``
-   * - rvt
-     - 1,342
-     - ``u_sched/sched_all_abort`` to ``u_rvt/g_entry[78].re_q[10]``
    * - cov
-     - 1,359
-     - ``u_sched/sched_all_abort`` to the input queue of cov
+     - 1,301
+     - ``u_sched/sched_all_abort`` to ``u_cov/u_array/snap_i_q[0][50]``
+   * - rvt
+     - 1,324
+     - ``u_sched/sched_all_abort`` to ``u_rvt/g_entry[78].re_q[10]``
    * - cfg, sched
-     - 1,404
-     - ``u_ingest/open_q`` through sched to ``u_cfg/pkt_count_q[14]``
+     - 1,371
+     - ``u_ingest/u_skid.spare_valid_q`` through sched to ``u_cfg/pkt_count_q[14]``
    * - ingest
-     - 1,489
-     - ``u_ingest/open_q`` to ``u_ingest/u_skid.out_data[27]``
+     - 1,435
+     - ``u_cfg/active_bank_q`` to ``u_ingest/marker_pending_q``
 
 The abort pulse of sched reaches every unit and is the longest path between
-units after the calibration read into drift and the mode of steer into
-search. It leaves sched from one flop, so it is one of the first nets the
+units after the calibration read into drift. It leaves sched from one flop, so it is one of the first nets the
 resizer must buffer at placement.
 
 No path fails 2,500 ps, so no unit has a path to pipeline.
