@@ -87,6 +87,21 @@ SDW_UTILIZATION_ingest = 4
 # buffer limit of the resizer
 export CORE_UTILIZATION ?= $(or $(SDW_UTILIZATION_$(SDW_BLOCK)),45)
 export PLACE_DENSITY ?= 0.55
+# Clock insertion delay of the blocks whose own tree is longer than the 150 ps
+# of constraint.sdc, a few ps over the tree of their last layout. The ports of
+# such a block are timed against its own figure, so hold repair after clock
+# tree synthesis meets the output hold of the real tree.
+SDW_TREE_LATENCY_order_count = 190
+SDW_TREE_LATENCY_ctx_lookup = 245
+SDW_TREE_LATENCY_cfg = 430
+export SDW_TREE_LATENCY ?= $(SDW_TREE_LATENCY_$(SDW_BLOCK))
+# Time the hold side of the ports of cfg against one of its own flops (see
+# constraint.sdc), so its figure moves only the setup side of its ports. Its
+# tree grew from 267 to 418 ps at WC with the two calibration macros of the
+# dual banks, as estimated after clock tree synthesis.
+SDW_HOLD_REFERENCE_cfg = 1
+export SDW_HOLD_REFERENCE ?= $(SDW_HOLD_REFERENCE_$(SDW_BLOCK))
+
 # Repair hold to 35 ps, because repair works on estimated parasitics and the
 # extracted clock tree at BC comes out 11 to 15 ps faster than the estimate,
 # which took that much off the output ports of the routed blocks at margin 20
