@@ -112,7 +112,7 @@ use-case-4-rtl:
 	  exit $$score
 
 # Dual-polarized accuracy of the bit-true model against MUSIC (outside CI)
-# SLOT=2, REF_POSITION=N and ORDER=blocks|alternating|random measure runs outside the target
+# SLOT=2 and REF_POSITION=N measure runs outside the target; ORDER=blocks|alternating|random|balanced picks the sweep order (balanced, the order the interface specification advises, by default)
 USE_CASE_DUAL_ARGS = --slot $(or $(SLOT),1) $(if $(REF_POSITION),--ref-position $(REF_POSITION)) \
 	$(if $(ORDER),--order $(ORDER)) $(if $(SEED_NAME),--seed-name $(SEED_NAME))
 

@@ -876,6 +876,18 @@ the release 1.0 advice to switch the reference antenna early. You should
 place the reference port inside a working band. ``REF_OUTSIDE`` in the
 record marks a packet whose p0 lies outside them.
 
+The order of the other ports matters as well. The refined step keeps a small
+error, and it adds to every sample a phase in proportion to the sample's time.
+When the elements of a feed are switched in raster order (element 4r + c at
+9 + 8r + 2c us with 1 us slots), that phase is a linear ramp across the
+array, which moves the direction. The elevation error then grows toward the
+horizon as 1 / cos(el). You should switch the 16 elements of each feed in an
+order whose slot times have zero first moment along both rows and columns of
+the array, so that the ramp cancels to first order. One such order, element
+by element, is 11, 14, 1, 8, 6, 7, 0, 12, 4, 5, 15, 3, 13, 2, 10, 9, with
+the second feed in the same order. The measured accuracy of each order is
+listed in :doc:`known_issues`.
+
 Banks, loads and commits
 ------------------------
 

@@ -898,10 +898,13 @@ turns included) when the rows of each polarization are switched 8 us apart,
 and 11.9 to 13.3 % when they are 16 us apart (a map that alternates the two
 feeds of each element). Release 1.0 single packets of four snapshots, with
 the whole power at every element, give 0.37 % and 5.3 % on the same
-measure. This measure is cruder than the angle
-comparison of the target, so the accuracy run decides, and switching orders
-that keep the rows of each polarization close together are the better
-choice.
+measure. This measure reads the tilt near zenith and leaves out the factor
+1 / cos(el) by which a tilt moves the elevation of a source near the horizon,
+so it understates the loss. The accuracy run decides. With the elements of
+each feed in raster order the residual step error is a linear phase across
+the array and a direction error, and an order whose slot times have zero
+first moment along both array axes cancels it to first order (interface
+specification, section Dual-polarized banks).
 
 Limits
 ~~~~~~

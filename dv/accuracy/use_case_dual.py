@@ -18,8 +18,9 @@ RAW_AZIMUTH_EL = 10.0
 CTE_LEN = 20
 SWEEPS = 8
 
-# Switching of the target run: one feed after the other, the reference port inside the dual 1 us band
-TARGET_ORDER = "blocks"
+# Switching of the target run: one feed after the other, each in the balanced element order of the
+# interface specification, the reference port inside the dual 1 us band
+TARGET_ORDER = "balanced"
 TARGET_REF_POSITION = 5
 
 DUAL_BIT = pack.param("REC_DUAL_BIT")
