@@ -60,10 +60,10 @@ Accuracy
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
 - The dual accuracy target is met only with the balanced switching order
-  and only on 300 packets. Bit-true, 230 of the 233 counted packets of 300
-  (98.71%) are within 0.25 degree of MUSIC, and the 2,000-packet run in that
-  order was not made. In element blocks, each feed in raster order, ``make
-  use-case-dual`` puts 1,291 of 1,493 counted packets (86.47%) and 391 of the
+  and only on 500 packets. Bit-true, 384 of the 389 counted packets of 500
+  (98.71%, ``make use-case-dual COUNT=500``) are within 0.25 degree of MUSIC,
+  and the 2,000-packet run in that order was not made. In element blocks,
+  each feed in raster order, ``make use-case-dual ORDER=blocks`` puts 1,291 of 1,493 counted packets (86.47%) and 391 of the
   other 507 (77.12%) within 0.25 degree, because that order turns the
   residual error of the offset step into a tilt of the direction that grows
   toward the horizon (101 of the 202 misses lie 80 to 90 degrees from the

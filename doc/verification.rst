@@ -2455,10 +2455,12 @@ records.
      - 1,291 of 1,493 (86.47%), missed. 101 of the 202 misses lie 80 to 90
        degrees from the zenith (of 253 packets there), 77 at 60 to 80
        degrees (of 486) and 24 below 60 degrees (of 754)
-   * - Bit-true run of 300 packets in the balanced order, counted packets
+   * - ``make use-case-dual COUNT=500`` in the balanced order, counted
+       packets
      - 98%
-     - 230 of 233 (98.71%). The same packets in element blocks give 86.7%.
-       The 2,000-packet run in the balanced order was not made
+     - 384 of 389 (98.71%), and 95 of the other 111 (85.59%). The first 300
+       packets in element blocks give 86.7%. The 2,000-packet run in the
+       balanced order was not made
    * - ``make use-case-dual`` in element blocks, the other packets
      - None. Counted, and their figure printed beside the target
      - 391 of 507 (77.12%), with 44 ``ERR_COHERE`` and 1 ``ERR_OFFSET``

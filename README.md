@@ -119,20 +119,26 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
 | Latency, last IQ beat to record write response, one packet | 5,581 cycles | 14,000 | `make ci` (top single_packet) |
-| Latency, four packets back to back from idle | 13,602 cycles max | 14,000 | `make ci` (top four_back_to_back) |
-| Latency, steady stream of 12 packets with repeated tags | 13,587 cycles max | 14,000 | `make ci` (top steady_stream) |
-| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 13,530 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Latency, four packets back to back from idle | 11,006 cycles max (13,602 in release 1.0, before the grant rule) | 14,000 | `make ci` (top four_back_to_back) |
+| Latency, steady stream of 12 packets with repeated tags | 11,047 cycles max | 14,000 | `make ci` (top steady_stream) |
+| Latency, bursts of four of the shortest dual packets from idle in a smoothing bank at 8 sweeps and the full field of view | 11,153 cycles max (14,054 before the grant rule). The interface specification bounds any arrival pattern at about 11,560 | 14,000 | `make ci` (top dual_short_burst) |
+| Latency, one dual packet of 160 us | 5,597 cycles | 14,000 | `make ci` (top dual_single_packet) |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
-| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
-| Use case 1 through the RTL, 2,000 packets | every record equal to the model, 98.05% (1,961) within 0.25 degree of MUSIC's lowest local minimum, latency 13,564 cycles max | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
-| Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 59.0%, missed | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
-| Use case 2 through the RTL, 50 commits at random moments under traffic, plain and smoothing banks | every record equal to the model under its epoch, on two seeds and a smoothing variant | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth) |
-| Randomized stress, 200 seeds of about 100 packets mixing malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,116 records and 8,553 context write-backs equal to the model, 345 records dropped, every interrupt count as expected, 264,329 register probe reads, no hang. 10,946 records timed at 13,752 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
-| Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` |
-| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC | 90% | `make use-case-4` |
-| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree, latency 13,574 cycles max | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
-| IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 cycles refused inside each of packets 2 to 4 (501 in all), each packet starting one cycle after the last beat before it | refusals only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
+| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that release 1.1 keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
+| Use case 1 through the RTL, 2,000 packets | every record equal to the model, latency 11,116 cycles max. The score was not taken again (98.05% in release 1.0 on the same packets) | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
+| Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 91.67% (275), missed. Packets of one snapshot now refine the offset with the trailing pairs (59.0% in release 1.0, with the older MUSIC truth) | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
+| Use case 2 through the RTL, 50 commits at random moments under traffic, plain, smoothing and dual banks | every record equal to the model under its epoch, on two seeds, a smoothing variant and two seeds that alternate single and dual banks, where each first packet of a tag after a commit restarts its context | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth, epoch_commits_dual) |
+| Randomized stress, 200 seeds of about 100 packets mixing single and dual banks in three port orders, malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,163 records (9,441 of dual banks) and 7,224 context write-backs equal to the model, 335 records dropped, every interrupt count as expected, 272,937 register probe reads, no hang. 11,177 records timed at 11,151 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
+| Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` (its recipe on the release 1.1 RTL) |
+| Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC (release 1.0 run; single-bank packets of four snapshots take the unchanged path) | 90% | `make use-case-4` |
+| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,157 cycles max on the release 1.1 RTL (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
+| Dual-polarized arrays, bit-true model: one source of random polarization uniform on the Poincare sphere, 10 to 30 dB, 160 us CTEs with 1 us slots, per-port errors that the calibration removes, the balanced sweep order of the interface specification, reference port at position 5 | 500 packets: 98.71% (384 of 389) within 0.25 degree of MUSIC over the packets whose reference port receives a quarter of the power or more, error records counted as misses; 85.59% of the other 111. The 2,000-packet run of the target was not made in this order | 98% of 2,000 | `make use-case-dual COUNT=500` |
+| The same, 2,000 packets with the elements of each feed in raster order (element blocks) | 86.47% (1,291 of 1,493), missed; 77.12% of the other 507. The residual offset step becomes a direction tilt in this order (known issues) | 98% | `make use-case-dual ORDER=blocks` |
+| Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
+| IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
+| Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
 | Coverage of `rtl/` over the 230 cases of `dv/tests.list` | lines 96.3%, branches 95.4%, all 46 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof, two waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
