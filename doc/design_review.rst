@@ -477,7 +477,7 @@ their results, and a run that was not made is named as such.
        packets of pure polarization 1 solve. ``dual_orthogonal_ref`` passes
        with four ``ST_ERR_COHERE`` records, after which each tag restarts or
        merges as the model does. Drift case ``dual_cohere`` passes. ``make
-       use-case-dual`` in element blocks puts 86.47% of the counted packets
+       use-case-dual ORDER=blocks`` puts 86.47% of the counted packets
        within 0.25 degree and misses the target. Bit-true in the balanced
        order of the interface specification, 98.71% of the 389 counted
        packets of 500 are within 0.25 degree (``make use-case-dual

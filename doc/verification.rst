@@ -2448,7 +2448,7 @@ records.
    * - Run
      - Target
      - Result
-   * - ``make use-case-dual`` in element blocks, packets whose reference
+   * - ``make use-case-dual ORDER=blocks``, packets whose reference
        port receives at least a quarter of the source power
      - At least 98% within 0.25 degree of MUSIC, error records counted as
        misses
@@ -2461,7 +2461,7 @@ records.
      - 384 of 389 (98.71%), and 95 of the other 111 (85.59%). The first 300
        packets in element blocks give 86.7%. The 2,000-packet run in the
        balanced order was not made
-   * - ``make use-case-dual`` in element blocks, the other packets
+   * - ``make use-case-dual ORDER=blocks``, the other packets
      - None. Counted, and their figure printed beside the target
      - 391 of 507 (77.12%), with 44 ``ERR_COHERE`` and 1 ``ERR_OFFSET``
        records among the misses. MUSIC itself is within 1 degree of the
