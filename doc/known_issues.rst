@@ -638,23 +638,29 @@ Implementation
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
   PE, 19.5 ps in ``search_zoom``, 20.6 ps in ``drift_pick``, 22.8 ps in
-  ``steer_sine``, 25.4 ps in ``ctx_lookup``, 27.4 ps in ``rvt_root2`` and
-  27.9 ps in ``order_count``, and 16.3 ps in cfg. Every one of these paths
-  runs from a flop to an output port, except in ``ctx_lookup`` and cfg,
-  where it ends at the chip enable of a tag macro and the address of a
-  calibration macro.
-  Hold repair stops at ``HOLD_SLACK_MARGIN`` on estimated parasitics, and the
-  extracted clock tree at BC is faster than the estimate, by 11 ps in the
-  diagonal PE and 15 ps in wr. The margin was raised from 20 to 35 ps for the
-  blocks laid out after this was found, which brought wr from 4 ps to
-  13.1 ps but not to 20 ps. The first five blocks were not laid out again
+  ``steer_sine``, 25.4 ps in ``ctx_lookup``, 27.4 ps in ``rvt_root2``, 13.3
+  ps in ``order_count`` (laid out again at its own 190 ps), and 16.3 ps in
+  cfg. ``ctx_lookup`` (25.4 ps) and cfg (16.3 ps) are from their layouts at
+  150 ps, before their own figures. Every one of these paths runs from a
+  flop to an output port, except in ``ctx_lookup`` and cfg, where it ends at
+  the chip enable of a tag macro and the address of a calibration macro.
+  Hold repair stops at ``HOLD_SLACK_MARGIN`` on estimated parasitics, and
+  the extracted clock tree at BC is faster than the estimate, by 11 ps in
+  the diagonal PE and 15 ps in wr. The margin was raised from 20 to 35 ps
+  for the blocks laid out after this was found, which brought wr from 4 ps
+  to 13.1 ps but not to 20 ps. The first five blocks were not laid out again
   with it.
-- The ports are timed against ``io_clock`` with the same 150 ps latency at
-  both corners, while the routed trees at BC are 41 to 162 ps. Output hold at
-  BC is therefore pessimistic and input hold at BC optimistic by about the
-  difference, by reasoning. Separate latencies per corner were not tried.
-  This pessimism is what fails output hold at BC in ``order_count``,
-  ``ctx_lookup`` and cfg when they are timed with their own longer trees.
+- The ports are timed against ``io_clock`` with one latency at both corners,
+  the slow-corner figure, while the trees at BC are 40 to 45% shorter.
+  Output hold at BC is therefore pessimistic and input hold at BC optimistic
+  by about the difference, by reasoning. cfg is the exception: its minimum
+  port delays refer to the clock pin of its flop ``abort_q``
+  (``SDW_HOLD_REFERENCE``), so its port hold follows its own tree at each
+  corner, because at its tree figure each of its 3,600 output bits would
+  need over 100 ps of hold buffers at BC. Its port hold checks then assume a
+  far flop at the depth of ``abort_q`` (about 371 ps at WC in a tree of 340
+  to 418 ps after clock tree synthesis), plus the 20 ps hold uncertainty,
+  and not at the latest depth of its tree.
 - The area script of ABC maps every unit. Timing after placement may need
   the speed script on the paths with the least slack (drift at 747.8 ps
   and search at 797.9 ps alone, rvt at 949.2 ps in the joined netlist of
@@ -674,12 +680,16 @@ Implementation
   sched, wr, cfg and ``drift_pick`` have no layout result here. ingest and
   ``drift_pick`` were synthesized for layout but not laid out, and sched
   changed again with the grant rule.
-- cfg (19,641 cells after synthesis, 28,585 after layout with 4,799 hold
+- cfg with the dual banks has 20,283 cells after synthesis and four
+  calibration macros, and its layout with them (4,052 hold buffers after
+  clock tree synthesis and 195 after global routing) had not finished
+  routing. The figures below are from the layout before the dual banks. cfg
+  (19,641 cells after synthesis, 28,585 after layout with 4,799 hold
   buffers) is routed at the common utilization of 45%. A layout at 20%,
   tried for its 3,850 port bits, stopped in the hold repair after clock tree
   synthesis at the buffer limit of the resizer, with 3.1 ps of hold still
-  failing. Global routing of cfg took 31 minutes with one thread, most of
-  it in pin access.
+  failing. Global routing of cfg took 31 minutes with one thread, most of it
+  in pin access.
 - The Jacobi array at N = 8 (``sdw_jac8_top``, 184,650 cells with the
   earlier adder map) is too large to lay out whole, so it is laid out as its
   PE types and its controller, which are all routed. Only one of the four
