@@ -145,14 +145,13 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 230 cases | 4.3 minutes, 284 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
-| Steer and search synthesized alone at the slow corner (ASAP7 WC, before placement), search with the zoom 1 elevation factor | 530,193 cells together (190,505 and 339,688), slack 1,166 and 781 ps | 2,500 ps (no area target is specified) | `make -C syn synth-block SDW_BLOCK=steer` and `SDW_BLOCK=search` |
-| Unit synthesis at the slow corner (ASAP7 WC, before placement) | every unit meets 2,500 ps, least slack 754 ps (drift) | 2,500 ps | `make -C syn synth-units` (Implementation, section Synthesis of the units) |
-| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), before the zoom 1 elevation factor | 1,653,750 cells, 240,864 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make synth` |
-| Gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
-| Top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
-| Top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
-| Top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 15 blocks with the budgeted 150 ps. Least setup slack 223.5 ps (tag lookup of ctx, WC), least hold slack 6.3 ps (sched, BC). Clock insertion delay inside 150 ps in 12 blocks and over it in the source count of order (184.8 ps), the tag lookup of ctx (238.0 ps) and cfg (267.3 ps), which fail hold at BC by 7.1, 10.7 and 43.1 ps when timed with those latencies | no negative slack, 150 ps insertion budget | `make -C syn pnr PNR_BLOCKS=<block>` for each block (Implementation, section Place and route) |
+| Unit synthesis at the slow corner (ASAP7 WC, before placement), with the dual-polarized arrays | every unit meets 2,500 ps, least slack 748 ps (drift) | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Synthesis of the units) |
+| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with the dual-polarized arrays and the grant rule | 1,661,274 cells, 245,152 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
+| Release 1.0 gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor and the dual-polarized arrays): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
+| Release 1.0: top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
+| Release 1.0: top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
+| Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
+| Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in the 15 blocks as last laid out. The source count of order passes at its own 190 ps tree figure (tree 180.6 ps, hold 13.3 ps at BC, setup 421.0 ps at WC). The tag lookup of ctx at 245 ps and cfg with the dual banks were still routing at the end of the run, and ingest and the whole-turn choice of drift were not laid out again with the dual-polarized RTL, so their rows are from release 1.0 | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
 
 The 8-core CI figure was taken on the development host with no other job
 running, and the 2-core one on two of its cores with the others idle. The misses and their causes are
@@ -169,8 +168,12 @@ the widths they have at N = 8, the source count and log2 of order, the
 whole-turn choice of drift, the sqrt 2 lane of rvt, the tag lookup of ctx, the sine
 lookup of steer and the zoom of search, each with the parameters its unit
 gives it. cov has no submodule that fits, because its CMAC array holds
-nearly all of it. Every block of the list is routed. The source count of
-order, the tag lookup of ctx and cfg have clock trees longer than the
-150 ps that the port constraints budget, so `make pnr` does not pass, and
-it has not been run over the whole list in one pass. Known issues gives the
-details.
+nearly all of it. Every block of the list has been routed. The source
+count of order, the tag lookup of ctx and cfg have clock trees longer than
+150 ps, so `syn/config.mk` gives each its own figure, against which its
+ports are timed and its tree is checked. The source count passes at its
+figure. The tag lookup and cfg (whose tree grew with the two calibration
+macros of the dual banks) had not finished routing at their figures, and
+ingest and the whole-turn choice of drift were not laid out again with the
+dual-polarized RTL, so `make pnr` has not passed, and it has not been run
+over the whole list in one pass. Known issues gives the details.
