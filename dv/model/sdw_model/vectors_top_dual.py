@@ -7,7 +7,7 @@ import numpy as np
 
 from . import control, pack, rng
 from .vectors_top import IMAGE_BASE, REG, Script
-from .vectors_top_epochs import Plan, tag_pool
+from .vectors_top_epochs import Plan, commit_by_kind, tag_pool
 from .vectors_top_status import coherence_ratio
 
 CASES = {
@@ -864,31 +864,7 @@ def epoch_commits_dual(plan, commits=50):
         kind = kinds[int(plan.generator.integers(len(kinds)))]
         plan.note(" epoch %d by %s: %s" % (epoch, kind, bank.describe()))
         plan.wait_free(index)
-        if kind == "ready_after_tlast":
-            address = plan.start_load(index, bank)
-            plan.wait_ready(index)
-            plan.wait_sent(last)
-            plan.wait(int(plan.generator.integers(0, 6000)))
-            plan.commit(index, address, bank)
-        elif kind == "ready_mid_packet":
-            address = plan.start_load(index, bank)
-            plan.wait_ready(index)
-            plan.wait_sent(last - 1)
-            plan.wait(int(plan.generator.integers(0, 80)))
-            plan.commit(index, address, bank)
-        elif kind == "during_load":
-            plan.wait_sent(last)
-            plan.wait(int(plan.generator.integers(0, 6000)))
-            address = plan.start_load(index, bank)
-            plan.wait(int(plan.generator.integers(0, 300)))
-            plan.commit(index, address, bank)
-            plan.wait_epoch()
-        else:
-            plan.wait_sent(last - 1)
-            address = plan.start_load(index, bank)
-            plan.wait(int(plan.generator.integers(0, 80)))
-            plan.commit(index, address, bank)
-            plan.wait_epoch()
+        commit_by_kind(plan, kind, index, last, bank)
 
     # Send the last epoch's traffic
     for _ in range(3):

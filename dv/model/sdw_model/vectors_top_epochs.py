@@ -218,6 +218,35 @@ class Plan:
 
 # Use case 2
 
+def commit_by_kind(plan, kind, index, last, bank):
+    """Load a bank and commit it at the moment that the commit kind names."""
+    if kind == "ready_after_tlast":
+        address = plan.start_load(index, bank)
+        plan.wait_ready(index)
+        plan.wait_sent(last)
+        plan.wait(int(plan.generator.integers(0, 6000)))
+        plan.commit(index, address, bank)
+    elif kind == "ready_mid_packet":
+        address = plan.start_load(index, bank)
+        plan.wait_ready(index)
+        plan.wait_sent(last - 1)
+        plan.wait(int(plan.generator.integers(0, 80)))
+        plan.commit(index, address, bank)
+    elif kind == "during_load":
+        plan.wait_sent(last)
+        plan.wait(int(plan.generator.integers(0, 6000)))
+        address = plan.start_load(index, bank)
+        plan.wait(int(plan.generator.integers(0, 300)))
+        plan.commit(index, address, bank)
+        plan.wait_epoch()
+    else:
+        plan.wait_sent(last - 1)
+        address = plan.start_load(index, bank)
+        plan.wait(int(plan.generator.integers(0, 80)))
+        plan.commit(index, address, bank)
+        plan.wait_epoch()
+
+
 def epoch_commits(plan, commits=50, smooth_every=0):
     kinds = ["ready_after_tlast", "ready_mid_packet", "during_load", "load_mid_packet"]
     tags = tag_pool(plan.generator, 8)
@@ -243,31 +272,7 @@ def epoch_commits(plan, commits=50, smooth_every=0):
         kind = kinds[int(plan.generator.integers(len(kinds)))]
         plan.note(" epoch %d by %s: %s" % (epoch, kind, bank.describe()))
         plan.wait_free(index)
-        if kind == "ready_after_tlast":
-            address = plan.start_load(index, bank)
-            plan.wait_ready(index)
-            plan.wait_sent(last)
-            plan.wait(int(plan.generator.integers(0, 6000)))
-            plan.commit(index, address, bank)
-        elif kind == "ready_mid_packet":
-            address = plan.start_load(index, bank)
-            plan.wait_ready(index)
-            plan.wait_sent(last - 1)
-            plan.wait(int(plan.generator.integers(0, 80)))
-            plan.commit(index, address, bank)
-        elif kind == "during_load":
-            plan.wait_sent(last)
-            plan.wait(int(plan.generator.integers(0, 6000)))
-            address = plan.start_load(index, bank)
-            plan.wait(int(plan.generator.integers(0, 300)))
-            plan.commit(index, address, bank)
-            plan.wait_epoch()
-        else:
-            plan.wait_sent(last - 1)
-            address = plan.start_load(index, bank)
-            plan.wait(int(plan.generator.integers(0, 80)))
-            plan.commit(index, address, bank)
-            plan.wait_epoch()
+        commit_by_kind(plan, kind, index, last, bank)
 
     # Send the last epoch's traffic
     for _ in range(3):
