@@ -139,9 +139,9 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
-| Coverage of `rtl/` over the 230 cases of `dv/tests.list` | lines 96.3%, branches 95.4%, all 46 cover points hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
-| Mutant table, 30 one-line faults across the units (deliberate test bugs, each planted in a copy) | 26 killed, 4 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset), none waived without a proof, two waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
-| Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job and ring pointers (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
+| Coverage of `rtl/` over the 281 cases of `dv/tests.list` in the coverage run | lines 96.3% (1,616 of 1,678), branches 95.6% (1,706 of 1,784), all 83 cover points of the checkers hit, every line and branch point that the dual-polarized arrays added hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Mutant table, 43 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added | 38 killed, 5 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 by a SymbiYosys miter of the loader), none waived without a proof, three waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
+| Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 230 cases | 4.3 minutes, 284 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
