@@ -142,7 +142,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Coverage of `rtl/` over the 281 cases of `dv/tests.list` in the coverage run | lines 96.3% (1,616 of 1,678), branches 95.6% (1,706 of 1,784), all 83 cover points of the checkers hit, every line and branch point that the dual-polarized arrays added hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 43 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added | 38 killed, 5 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 by a SymbiYosys miter of the loader), none waived without a proof, three waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
-| Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap) | each model within five minutes | `make model` |
+| Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 230 cases | 4.3 minutes, 284 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with the dual-polarized arrays | every unit meets 2,500 ps, least slack 748 ps (drift) | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Synthesis of the units) |
