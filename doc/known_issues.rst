@@ -560,10 +560,14 @@ Implementation
   load.
 - The gate-level runs were made on the netlists of release 1.0, before the
   zoom 1 elevation factor was added to search and before the dual-polarized
-  feature changed ingest, drift, cov, cfg, sched and wr, and no gate-level
-  run of release 1.1 is recorded here. The joined netlist of release 1.1
-  (``make -C syn synth-join``, 1,661,274 cells) meets 2,500 ps before
-  placement with 949.2 ps of slack, in rvt.
+  feature changed ingest, drift, cov, cfg, sched and wr. ``make gls-top``
+  and ``make gls-reset`` were not run on the netlists of release 1.1
+  (``make -C syn synth-join``, 1,661,274 cells, 949.2 ps of slack before
+  placement), because the two layout slots of the shared machine were busy.
+  ``make gls-units`` ran ``single_packet`` with the netlists of ingest,
+  drift, cov, sched, cfg and wr in the RTL of the other units and passed,
+  and so did ``dual_single_packet`` on the same build. No other case ran on
+  a netlist of release 1.1.
 - The reset check of ``make gls`` runs on each unit netlist and on the glue,
   not on the whole joined netlist started from X, because the Icarus compile
   of the whole netlist (1,653,750 cells) was stopped unfinished after 31
