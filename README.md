@@ -139,12 +139,12 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
-| Coverage of `rtl/` over the 281 cases of `dv/tests.list` in the coverage run | lines 96.3% (1,616 of 1,678), branches 95.6% (1,706 of 1,784), all 83 cover points of the checkers hit, every line and branch point that the dual-polarized arrays added hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Coverage of `rtl/` over the 284 cases of `dv/tests.list` | lines 96.3% (1,620 of 1,683), branches 95.5% (1,706 of 1,786), all 83 cover points of the checkers hit. In the coverage run of 281 cases every line and branch point that the dual-polarized arrays added was hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 43 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added | 38 killed, 5 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 by a SymbiYosys miter of the loader), none waived without a proof, three waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, 230 cases | 4.3 minutes, 284 passed, 0 failed | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 284 cases, on the development host while two layouts, a gate-level build and accuracy runs took most of its cores (load average 16 to 19) | 27.8 minutes, 375 passed, 0 failed (coverage 27.3, mutants 20.5, formal 18.6 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases (release 1.0; not run again with the 284 cases of release 1.1) | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with the dual-polarized arrays | every unit meets 2,500 ps, least slack 748 ps (drift) | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Synthesis of the units) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with the dual-polarized arrays and the grant rule | 1,661,274 cells, 245,152 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
 | Release 1.0 gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor and the dual-polarized arrays): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
@@ -155,8 +155,9 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
 | Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in the 15 blocks as last laid out. The source count of order passes at its own 190 ps tree figure (tree 180.6 ps, hold 13.3 ps at BC, setup 421.0 ps at WC). The tag lookup of ctx at 245 ps and cfg with the dual banks were still routing at the end of the run, and ingest and the whole-turn choice of drift were not laid out again with the dual-polarized RTL, so their rows are from release 1.0 | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
 
-The 8-core CI figure was taken on the development host with no other job
-running, and the 2-core one on two of its cores with the others idle. The misses and their causes are
+The 8-core CI figure of release 1.1 was taken on a loaded development host,
+and the 2-core one, from release 1.0, on two of its cores with the others
+idle. The misses and their causes are
 listed in Known issues, the figures of the synthesis runs in
 Implementation and those of the gate-level checks in Verification.
 
