@@ -184,6 +184,13 @@ Accuracy
 Verification
 ------------
 
+- ``.ci/run`` took 27.8 minutes on 8 cores of the development host while two
+  layouts, a gate-level build and accuracy runs held most of its cores (load
+  average 16 to 19), close to the 30-minute limit. It was not timed on an
+  idle host or on two cores with the 284 cases and 43 mutant rows of release
+  1.1. Release 1.0 took 4.3 and 13.7 minutes there with 230 cases and 30
+  rows.
+
 - No search case reaches the 591 zoom points of the worst case in the
   search specification. In ``walk_worst`` and ``walk_worst_smooth`` every
   candidate of eight jobs walks both zooms to their re-centring bounds, but
