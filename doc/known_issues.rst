@@ -630,9 +630,9 @@ Implementation
   245 and 300 ps), so that the hold repair after clock tree synthesis times
   their outputs against their own tree. Laid out again with its budget,
   ``order_count`` passes every check (tree 180.6 ps at WC, 421.0 ps of setup
-  slack at WC, 13.3 ps of hold slack at BC). ``ctx_lookup`` has not been
-  laid out again with its budget, and its new layout had not finished
-  routing. The release 1.1 cfg, with four calibration macros, has a tree of
+  slack at WC, 13.3 ps of hold slack at BC), and so does ``ctx_lookup``
+  (tree 234.0 ps at WC, 231.6 ps of setup slack at WC, 11.2 ps of hold slack
+  at BC, no routing violation). The release 1.1 cfg, with four calibration macros, has a tree of
   340.1 to 417.7 ps at WC after clock tree synthesis on placement
   parasitics, far over the 300 ps it was laid out with. ``syn/config.mk``
   now gives it 430 ps, so the layout made with 300 ps fails the port
@@ -649,12 +649,12 @@ Implementation
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.1 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
   PE, 19.5 ps in ``search_zoom``, 20.6 ps in ``drift_pick``, 22.8 ps in
-  ``steer_sine``, 25.4 ps in ``ctx_lookup``, 27.4 ps in ``rvt_root2``, 13.3
+  ``steer_sine``, 11.2 ps in ``ctx_lookup`` (laid out again at its own 245 ps), 27.4 ps in ``rvt_root2``, 13.3
   ps in ``order_count`` (laid out again at its own 190 ps), and 16.3 ps in
-  cfg. ``ctx_lookup`` (25.4 ps) and cfg (16.3 ps) are from their layouts at
-  150 ps, before their own figures. Every one of these paths runs from a
-  flop to an output port, except in ``ctx_lookup`` and cfg, where it ends at
-  the chip enable of a tag macro and the address of a calibration macro.
+  cfg, whose figure is from its layout at 150 ps before the dual banks.
+  Every one of these paths runs from a flop to an output port, except in
+  ``ctx_lookup`` and cfg, where it ends at the chip enable of a tag macro and
+  the address of a calibration macro.
   Hold repair stops at ``HOLD_SLACK_MARGIN`` on estimated parasitics, and
   the extracted clock tree at BC is faster than the estimate, by 11 ps in
   the diagonal PE and 15 ps in wr. The margin was raised from 20 to 35 ps
@@ -685,8 +685,8 @@ Implementation
   ``search_zoom``, ``rvt_root2``, ``drift_pick``, ``steer_sine`` and the
   four blocks of the Jacobi array at N = 8 (``jac_ctrl``, ``jac_vpe``,
   ``jac_dpe`` and ``jac_ope``) pass every check of ``syn/pnr_report.py``.
-  ``ctx_lookup`` and cfg fail it on the insertion delay budget alone, and
-  ``order_count`` passes it with its own budget (see above). These results
+  ``order_count`` and ``ctx_lookup`` pass it with their own budgets, and the
+  layout of cfg with the dual banks had not finished routing (see above). These results
   are those of the release 1.0 RTL. The release 1.1 versions of ingest,
   sched, wr, cfg and ``drift_pick`` have no layout result here. ingest and
   ``drift_pick`` were synthesized for layout but not laid out, and sched
