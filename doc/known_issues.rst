@@ -717,7 +717,7 @@ Implementation
   ``search_zoom``), and most of the cells of each unit are outside that
   submodule. All five are routed. ``search_zoom``, ``rvt_root2``,
   ``drift_pick`` and ``steer_sine`` pass every check, and ``ctx_lookup``
-  fails only the insertion delay budget (see above). ``sdw_drift_cal`` (17,275 cells) is larger than
+  passes at its own budget of 245 ps (see above), while ``drift_pick`` was not laid out again with the dual-polarized RTL. ``sdw_drift_cal`` (17,275 cells) is larger than
   ``drift_pick`` but takes a type parameter from drift, which the flow's
   parameter override cannot pass.
 - cov (243,235 cells) has no layout block, because ``sdw_cov_array`` holds
