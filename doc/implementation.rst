@@ -822,7 +822,9 @@ each with the command in the last column. Slack and insertion delay are in
 ps, and the insertion delay is given as minimum and maximum over the flops of
 the rising clock edge. Cells are the instances without fillers and well
 taps. The first five blocks were laid out with a hold repair margin of
-20 ps, the others with 35 ps.
+20 ps, the others with 35 ps. Every block but ``order_count``, ``ctx_lookup``
+and cfg was laid out with the constraints as they are now. The cfg row is
+the layout before the dual banks (two calibration macros), at 150 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1005,15 +1007,20 @@ taps. The first five blocks were laid out with a hold repair margin of
      - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=3``
 
 Every block in the table routes without a violation and meets setup and
-hold at both corners against the 150 ps budget. All but ``order_count``,
-``ctx_lookup`` and cfg keep their own clock tree inside that budget, and
+hold at both corners against its budget. All but ``order_count``,
+``ctx_lookup`` and cfg keep their own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.8 ps at WC. The trees of
-``order_count`` (184.8 ps), ``ctx_lookup`` (238.0 ps) and cfg (267.3 ps)
-are longer, so these three were timed again with their own figure (see
-Clock trees over the budget). cfg was placed and globally routed with
-``NUM_CORES=1`` and detail routed with ``NUM_CORES=3``, because its detailed
-routing was stopped twice to keep the runs inside their memory budget and
-then resumed from the global route.
+``order_count`` (180.6 ps), ``ctx_lookup`` (238.0 ps in its layout at
+150 ps) and cfg (267.3 ps before the dual banks) are longer and have figures of their own (see Clock
+trees over the budget). The layout of cfg before the dual banks was placed
+and globally routed with ``NUM_CORES=1`` and detail routed with
+``NUM_CORES=3``, because its detailed routing was stopped twice to keep the
+runs inside their memory budget and then resumed from the global route.
+
+ingest, ``drift_pick`` and cfg changed with the dual-polarized arrays.
+ingest and ``drift_pick`` were not laid out again, because the two layout
+slots were taken by ``ctx_lookup`` and cfg until these figures were written,
+so their rows are from the RTL before the change.
 
 ``search_zoom`` was laid out again with the zoom 1 elevation factor. Before it the block had 5,419 cells, 725.7 ps of setup
 slack at WC, 20.7 ps of hold slack at BC and up to 148.6 ps of insertion
@@ -1114,34 +1121,63 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 5.7 GB
    * - ctx_lookup
      - 245
-     - CTXWC
-     - CTXBC
+     - 217.9 to 291.1 (estimate after CTS)
+     - 143.6 to 192.3 (estimate after CTS)
      - 1,337, 40
-     - CTXTIME
-     - CTXMEM
+     - not finished
+     - not finished
    * - cfg
      - 300
-     - CFGWC
-     - CFGBC
-     - 4,052, CFGGRT
-     - CFGTIME
-     - CFGMEM
+     - 340.1 to 417.7 (estimate after CTS)
+     - 202.2 to 280.1 (estimate after CTS)
+     - 4,052, 195
+     - not finished
+     - not finished
 
 ``order_count`` passes every check at 190 ps. Its tree came out at 180.6 ps
 (184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
 its output port, now with 13.3 ps.
 
-CTXTEXT
+``ctx_lookup`` was laid out at 245 ps with its RTL unchanged. Its hold
+repair after clock tree synthesis met the margin with 1,337 buffers on 1,011
+endpoints, and the worst output hold slack was then 217.4 ps at BC
+(``lookup_index[3]``). Its detailed routing was still converging when these
+figures were written (471 violations left after the third of its passes),
+so it has no routed figures at 245 ps.
 
-CFGTEXT
+cfg was laid out again with the dual banks, which give it four
+calibration macros (``fakeram_256x128``) and 4,576 flops. Its hold repair
+after clock tree synthesis met the 35 ps margin with 4,052 buffers on 4,028
+endpoints, against the hold reference flop ``abort_q``, whose clock arrives
+after about 371 ps at WC and 246 ps at BC, in the middle of the tree. The
+worst output hold slack was then 148.5 ps at WC and 84.6 ps at BC. The tree
+came out far longer than before, 340.1 to 417.7 ps at WC and 202.2 to
+280.1 ps at BC on the parasitics of the placement, so its routed tree is
+likely over the 300 ps set before the layout (see below). The layout was
+left to run on, because with the hold reference the figure moves only the
+setup side of the ports. Placement took 11 minutes, clock tree synthesis 3 and
+global routing 37 (23 of them in pin access). Its detailed routing had not
+finished when these figures were written, so cfg has no routed figures with
+the dual banks, and ``syn/pnr_report.py`` will fail its 6_final.sdc, timed
+at 300 ps, against the 430 ps of ``config.mk`` until it is laid out again.
+
+The trees of ``ctx_lookup`` and cfg above are estimated on the parasitics
+of the placement, which overstate the routed tree. In ``order_count`` the
+same estimate gave 182.2 to 225.9 ps at WC, against 148.3 to 180.6 ps after
+routing, so the estimates alone do not settle whether the routed trees of
+``ctx_lookup`` (291.1 ps) and cfg (417.7 ps) stay inside 245 and 300 ps. At
+the ratio of ``order_count`` they would come to about 235 and 335 ps.
+``config.mk`` gives cfg 430 ps, over its estimate, until it is laid out
+again and its routed tree is known.
 
 Open checks
 ~~~~~~~~~~~
 
-Every block of ``PNR_BLOCKS`` is routed, and cov is the only unit with no
-block, because no submodule of cov fits (see Blocks). ``make pnr`` has not
-been run over the whole list in one pass. The six blocks laid out last were
-run one by one into one work folder, and ``syn/pnr_report.py`` over that
-folder passes ``rvt_root2``, ``drift_pick`` and ``steer_sine`` and fails
-``order_count``, ``ctx_lookup`` and cfg on the insertion delay budget alone.
-The nine blocks before them passed the same report when they were laid out.
+Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the only unit
+with no block, because no submodule of cov fits (see Blocks). ``make pnr``
+has not been run over the whole list in one pass. Of the last layouts,
+``order_count`` passes ``syn/pnr_report.py`` at its own figure, while
+``ctx_lookup`` and cfg with the dual banks had not finished routing when
+these figures were written. ingest and ``drift_pick`` changed with the
+dual-polarized arrays and were not laid out again. The ten other blocks
+passed the same report when they were laid out.
