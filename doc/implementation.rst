@@ -182,7 +182,8 @@ longer is given its own figure in ``config.mk``
 ``SDW_TREE_LATENCY``), because its input setup and output hold checks would
 otherwise be optimistic by the difference. The figure is set a few ps over
 the tree of the block's last layout, since it must be known before the tree
-is built. It is read when the block is synthesized and is written into every
+is built, and over the estimate after clock tree synthesis for cfg, whose
+tree grew with the dual banks. It is read when the block is synthesized and is written into every
 later constraints file of the flow, so a block whose figure changes must be
 laid out again from synthesis.
 
@@ -199,8 +200,9 @@ laid out again from synthesis.
      - 245
      - 238.0
    * - cfg
-     - 300
-     - 267.3, before the dual banks added two calibration macros
+     - 430
+     - 267.3 before the dual banks added two calibration macros, 417.7
+       estimated after clock tree synthesis with them
    * - every other block and ``make synth``
      - 150
      - 147.8 or less
@@ -216,8 +218,8 @@ tree, while the tree at the fast corner is 40 to 45% shorter. Output hold at
 BC is therefore pessimistic by about the difference, which costs a few hold
 buffers on the handful of outputs of ``order_count`` and ``ctx_lookup``. cfg
 has about 3,600 output bits, most of them straight from the bank table
-flops. At 300 ps each of them would need about 100 ps of hold buffers at BC,
-some 8 buffers of 12 ps, far past the buffer limit of the resizer that a
+flops. At 300 ps each of them would have needed about 100 ps of hold buffers at
+BC, some 8 buffers of 12 ps, far past the buffer limit of the resizer that a
 first layout of cfg already met at a 20% utilization. ``config.mk``
 therefore sets ``SDW_HOLD_REFERENCE`` for cfg. Its minimum input and output
 delays are then given against ``core_clock`` with the clock pin of one of
@@ -225,9 +227,10 @@ its own flops as reference pin (the first in name order, ``abort_q``), and
 its maximum delays stay on ``io_clock``. The arrival at that pin follows the
 block's own tree at each corner, so hold at the ports is timed with the far
 flop at the depth of that flop, and setup with the far flop at the budget.
-The reference flop lies somewhere between the earliest and the latest flop
-of the tree, so the port hold checks of cfg cover the skew of its tree only
-through the 20 ps of hold uncertainty.
+The reference flop lies inside the spread of the tree (about 371 ps at WC,
+where the tree spans 340.1 to 417.7 ps after clock tree synthesis), so the
+port hold checks of cfg cover a far flop up to 20 ps later than ``abort_q``,
+the hold uncertainty, and not one at the latest depth of the tree.
 
 The 50 ps minimum delays stand for the clock-to-output delay of the far flop.
 Hold uncertainty is 20 ps, because period jitter does not act on a hold check
@@ -822,8 +825,9 @@ each with the command in the last column. Slack and insertion delay are in
 ps, and the insertion delay is given as minimum and maximum over the flops of
 the rising clock edge. Cells are the instances without fillers and well
 taps. The first five blocks were laid out with a hold repair margin of
-20 ps, the others with 35 ps. Every block but ``order_count``, ``ctx_lookup``
-and cfg was laid out with the constraints as they are now. The cfg row is
+20 ps, the others with 35 ps. ``order_count`` and ``ctx_lookup`` were laid
+out at their own figures of 190 and 245 ps, and every other block at
+150 ps. The cfg row is
 the layout before the dual banks (two calibration macros), at 150 ps.
 
 .. list-table::
@@ -984,15 +988,15 @@ the layout before the dual banks (two calibration macros), at 150 ps.
      - 84.1 to 106.1
      - ``make -C syn pnr PNR_BLOCKS=order_count NUM_CORES=2``
    * - ctx_lookup
-     - 19,664
-     - 20,203
+     - 19,165
+     - 19,707
      - 0
-     - 223.5
-     - 81.7
-     - 917.0
-     - 25.4
-     - 191.8 to 238.0
-     - 117.4 to 143.0
+     - 231.6
+     - 86.6
+     - 911.8
+     - 11.2
+     - 191.9 to 234.0
+     - 117.5 to 139.5
      - ``make -C syn pnr PNR_BLOCKS=ctx_lookup NUM_CORES=2``
    * - cfg
      - 28,585
@@ -1010,8 +1014,8 @@ Every block in the table routes without a violation and meets setup and
 hold at both corners against its budget. All but ``order_count``,
 ``ctx_lookup`` and cfg keep their own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.8 ps at WC. The trees of
-``order_count`` (180.6 ps), ``ctx_lookup`` (238.0 ps in its layout at
-150 ps) and cfg (267.3 ps before the dual banks) are longer and have figures of their own (see Clock
+``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (267.3 ps
+before the dual banks) are longer and have figures of their own (see Clock
 trees over the budget). The layout of cfg before the dual banks was placed
 and globally routed with ``NUM_CORES=1`` and detail routed with
 ``NUM_CORES=3``, because its detailed routing was stopped twice to keep the
@@ -1121,11 +1125,11 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 5.7 GB
    * - ctx_lookup
      - 245
-     - 217.9 to 291.1 (estimate after CTS)
-     - 143.6 to 192.3 (estimate after CTS)
+     - 191.9 to 234.0
+     - 117.5 to 139.5
      - 1,337, 40
-     - not finished
-     - not finished
+     - 3 h 19 min
+     - 6.9 GB
    * - cfg
      - 300
      - 340.1 to 417.7 (estimate after CTS)
@@ -1138,19 +1142,22 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
 (184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
 its output port, now with 13.3 ps.
 
-``ctx_lookup`` was laid out at 245 ps with its RTL unchanged. Its hold
-repair after clock tree synthesis met the margin with 1,337 buffers on 1,011
-endpoints, and the worst output hold slack was then 217.4 ps at BC
-(``lookup_index[3]``). Its detailed routing was still converging when these
-figures were written (471 violations left after the third of its passes),
-so it has no routed figures at 245 ps.
+``ctx_lookup`` passes every check at 245 ps. Its tree came out at
+234.0 ps (238.0 ps before). Its worst hold path at BC runs from
+``merged_count_q[49]`` to the output ``lookup_count[1]`` with 11.2 ps, and
+``force_acc_q`` to ``lookup_solve``, which failed by 10.7 ps before, now
+has 11.9 ps. Its worst setup path runs from the input ``cfg_ctx_epoch_zero``
+to the output ``lookup_solve`` with 231.6 ps at WC. Its detailed routing took
+2 h 51 min in five passes on the shared machine (4,609 violations after
+the first), against 1 h 19 min for ``order_count``.
 
 cfg was laid out again with the dual banks, which give it four
 calibration macros (``fakeram_256x128``) and 4,576 flops. Its hold repair
 after clock tree synthesis met the 35 ps margin with 4,052 buffers on 4,028
 endpoints, against the hold reference flop ``abort_q``, whose clock arrives
 after about 371 ps at WC and 246 ps at BC, in the middle of the tree. The
-worst output hold slack was then 148.5 ps at WC and 84.6 ps at BC. The tree
+worst output hold slack was then estimated at 148.5 ps at WC and 84.6 ps at
+BC. The tree
 came out far longer than before, 340.1 to 417.7 ps at WC and 202.2 to
 280.1 ps at BC on the parasitics of the placement, so its routed tree is
 likely over the 300 ps set before the layout (see below). The layout was
@@ -1161,14 +1168,16 @@ finished when these figures were written, so cfg has no routed figures with
 the dual banks, and ``syn/pnr_report.py`` will fail its 6_final.sdc, timed
 at 300 ps, against the 430 ps of ``config.mk`` until it is laid out again.
 
-The trees of ``ctx_lookup`` and cfg above are estimated on the parasitics
-of the placement, which overstate the routed tree. In ``order_count`` the
-same estimate gave 182.2 to 225.9 ps at WC, against 148.3 to 180.6 ps after
-routing, so the estimates alone do not settle whether the routed trees of
-``ctx_lookup`` (291.1 ps) and cfg (417.7 ps) stay inside 245 and 300 ps. At
-the ratio of ``order_count`` they would come to about 235 and 335 ps.
+The tree of cfg above is estimated on the parasitics of the placement,
+which overstate the routed tree. The same estimate gave 182.2 to 225.9 ps
+at WC in ``order_count`` and 217.9 to 291.1 ps in ``ctx_lookup``, against
+180.6 and 234.0 ps after routing, about 20% over. At that ratio the routed
+tree of cfg would come to about 335 ps, still over the 300 ps of its layout.
 ``config.mk`` gives cfg 430 ps, over its estimate, until it is laid out
-again and its routed tree is known.
+again and its routed tree is known. The same estimate put the worst output
+hold of ``ctx_lookup`` at BC at 217.4 ps (``lookup_index[3]``) after clock
+tree synthesis, against 18.3 ps after routing, so the output hold slack of
+cfg after clock tree synthesis says little about its routed figure.
 
 Open checks
 ~~~~~~~~~~~
@@ -1176,8 +1185,8 @@ Open checks
 Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the only unit
 with no block, because no submodule of cov fits (see Blocks). ``make pnr``
 has not been run over the whole list in one pass. Of the last layouts,
-``order_count`` passes ``syn/pnr_report.py`` at its own figure, while
-``ctx_lookup`` and cfg with the dual banks had not finished routing when
-these figures were written. ingest and ``drift_pick`` changed with the
+``order_count`` and ``ctx_lookup`` pass ``syn/pnr_report.py`` at their own
+figures, while cfg with the dual banks had not finished routing when these
+figures were written. ingest and ``drift_pick`` changed with the
 dual-polarized arrays and were not laid out again. The ten other blocks
 passed the same report when they were laid out.
