@@ -812,8 +812,10 @@ with the estimate and 65.4 ps extracted, and its path to ``wr_cfg_stat[87]``
 was another 6 ps faster, so repair to 35 ps ended at 13.1 ps (the earlier
 layout of wr with a margin of 20 ps ended at 4 ps). ``order_log2`` ended at
 20.4 ps, ``jac_ope`` at 20.6 ps, ``search_zoom`` at 19.5 ps (20.7 ps before the zoom 1 elevation factor), ``drift_pick``
-at 20.6 ps, ``steer_sine`` at 22.8 ps, ``ctx_lookup`` at 25.4 ps,
-``rvt_root2`` at 27.4 ps, ``order_count`` at 27.9 ps and cfg at 16.3 ps. The blocks routed before
+at 20.6 ps, ``steer_sine`` at 22.8 ps, ``rvt_root2`` at 27.4 ps and cfg
+(before the dual banks) at 16.3 ps. ``order_count`` and ``ctx_lookup`` ended
+at 27.9 and 25.4 ps against 150 ps, and at 13.3 and 11.2 ps against their own
+figures, where each output needs more hold delay at BC. The blocks routed before
 the change keep their figures with the margin of 20 ps and were not laid out
 again.
 
