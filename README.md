@@ -6,8 +6,10 @@ covariance, averages it per tag over 256 tags, makes it real with the unitary
 transform, solves it with a Brent-Luk Jacobi array, counts the sources by MDL
 and searches azimuth and elevation. Every packet gives one 64-byte record in a
 ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
-ASAP7 as the reference flow. This is release 1.1, which adds dual-polarized
-arrays to release 1.0.
+ASAP7 as the reference flow. The last release is 1.0. The dual-polarized
+arrays of the next one are built and run bit-exact to the model at the top
+level, and their layout, gate-level and accuracy runs are not all complete
+(see Known issues).
 
 ```
  IQ (AXI4-Stream)
@@ -126,14 +128,14 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
-| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that release 1.1 keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
+| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, latency 11,116 cycles max. The score was not taken again (98.05% in release 1.0 on the same packets) | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 91.67% (275), missed. Packets of one snapshot now refine the offset with the trailing pairs (59.0% in release 1.0, with the older MUSIC truth) | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain, smoothing and dual banks | every record equal to the model under its epoch, on two seeds, a smoothing variant and two seeds that alternate single and dual banks, where each first packet of a tag after a commit restarts its context | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth, epoch_commits_dual) |
 | Randomized stress, 200 seeds of about 100 packets mixing single and dual banks in three port orders, malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | all 200 passed: 18,163 records (9,441 of dual banks) and 7,224 context write-backs equal to the model, 335 records dropped, every interrupt count as expected, 272,937 register probe reads, no hang. 11,177 records timed at 11,151 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
-| Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` (its recipe on the release 1.1 RTL) |
+| Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` (its recipe on the current RTL) |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC (release 1.0 run; single-bank packets of four snapshots take the unchanged path) | 90% | `make use-case-4` |
-| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,157 cycles max on the release 1.1 RTL (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
+| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,157 cycles max on the current RTL (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
 | Dual-polarized arrays, bit-true model: one source of random polarization uniform on the Poincare sphere, 10 to 30 dB, 160 us CTEs with 1 us slots, per-port errors that the calibration removes, the balanced sweep order of the interface specification, reference port at position 5 | 500 packets: 98.71% (384 of 389) within 0.25 degree of MUSIC over the packets whose reference port receives a quarter of the power or more, error records counted as misses; 85.59% of the other 111. The 2,000-packet run of the target was not made in this order | 98% of 2,000 | `make use-case-dual COUNT=500` |
 | The same, 2,000 packets with the elements of each feed in raster order (element blocks) | 86.47% (1,291 of 1,493), missed; 77.12% of the other 507. The residual offset step becomes a direction tilt in this order (known issues) | 98% | `make use-case-dual ORDER=blocks` |
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
@@ -144,7 +146,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 284 cases, on the development host while two layouts, a gate-level build and accuracy runs took most of its cores (load average 16 to 19) | 27.8 minutes, 375 passed, 0 failed (coverage 27.3, mutants 20.5, formal 18.6 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases (release 1.0; not run again with the 284 cases of release 1.1) | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases (release 1.0; not run again with the 284 cases of the current design) | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with the dual-polarized arrays | every unit meets 2,500 ps, least slack 748 ps (drift) | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Synthesis of the units) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with the dual-polarized arrays and the grant rule | 1,661,274 cells, 245,152 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
 | Release 1.0 gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor and the dual-polarized arrays): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
@@ -155,7 +157,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
 | Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in the 15 blocks as last laid out. The source count of order passes at its own 190 ps tree figure (tree 180.6 ps, hold 13.3 ps at BC, setup 421.0 ps at WC), and the tag lookup of ctx at its own 245 ps (tree 234.0 ps, hold 11.2 ps at BC, setup 231.6 ps at WC). cfg with the dual banks was still routing at the end of the run, ingest had only started, and the whole-turn choice of drift was not laid out again with the dual-polarized RTL, so their rows are from release 1.0 | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
 
-The 8-core CI figure of release 1.1 was taken on a loaded development host,
+The 8-core CI figure of the current design was taken on a loaded development host,
 and the 2-core one, from release 1.0, on two of its cores with the others
 idle. The misses and their causes are
 listed in Known issues, the figures of the synthesis runs in
