@@ -190,6 +190,12 @@ package sdw_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PKT_COUNT = 12'h080;
   localparam logic [APB_ADDR_W-1:0] REG_REC_COUNT = 12'h084;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT = 12'h088;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACK_CTRL = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACK_GATE = 12'h094;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACK_MISSES = 12'h098;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACK_TIMEOUT = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACK_DT_MIN = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_TRACK_HORIZON = 12'h0A4;
 
   // Bank image byte offsets
   localparam int unsigned IMG_CTRL_OFS = 'h000;
@@ -517,6 +523,57 @@ package sdw_pkg;
     logic [RING_W-1:0] drops;
     logic              write_err;
   } sdw_ring_stat_t;
+
+  // Per-tag tracks, one per context slot
+  localparam int unsigned N_TRACKS = CTX_SETS * CTX_WAYS;
+  localparam int unsigned TRACK_INDEX_W = CTX_INDEX_W;
+  localparam int unsigned TRACK_VEC_W = 18;
+  localparam int unsigned TRACK_VEC_FRAC = 16;
+  localparam int unsigned TRACK_RATE_W = 18;
+  localparam int unsigned TRACK_RATE_FRAC = 32;
+  localparam int unsigned TRACK_COEF_W = 8;
+  localparam int unsigned TRACK_GATE_W = 16;
+  localparam int unsigned TRACK_MISSES_W = 4;
+  localparam int unsigned TRACK_UPDATES_W = 8;
+  localparam int unsigned TRACK_RESIDUAL_W = 16;
+  localparam int unsigned TRACK_HORIZON_W = 24;
+  localparam int unsigned TRACK_DT_MIN_W = 24;
+
+  typedef enum logic [1:0] {
+    TRACK_NONE    = 2'd0,
+    TRACK_NEW     = 2'd1,
+    TRACK_UPDATED = 2'd2,
+    TRACK_COASTED = 2'd3
+  } sdw_track_state_e;
+
+  // Tracking parameters captured at the grant
+  typedef struct packed {
+    logic                       enable;
+    logic [TRACK_COEF_W-1:0]    alpha;
+    logic [TRACK_COEF_W-1:0]    beta;
+    logic [TRACK_GATE_W-1:0]    gate;
+    logic [TRACK_MISSES_W-1:0]  misses;
+    logic [TS_W-1:0]            timeout;
+    logic [TRACK_DT_MIN_W-1:0]  dt_min;
+    logic [TRACK_HORIZON_W-1:0] horizon;
+  } sdw_track_param_t;
+
+  // Record beat 7
+  typedef struct packed {
+    logic [TRACK_RESIDUAL_W-1:0] residual;
+    logic [TRACK_UPDATES_W-1:0]  updates;
+    logic [SRC_W-1:0]            peak;
+    sdw_track_state_e            state;
+    logic [EL_W-1:0]             el;
+    logic [AZ_W-1:0]             az;
+  } sdw_track_fields_t;
+
+  localparam int unsigned REC7_AZ_LSB = 0;
+  localparam int unsigned REC7_EL_LSB = 16;
+  localparam int unsigned REC7_STATE_LSB = 26;
+  localparam int unsigned REC7_PEAK_LSB = 28;
+  localparam int unsigned REC7_UPDATES_LSB = 32;
+  localparam int unsigned REC7_RESIDUAL_LSB = 48;
 
   // Control from the register file to the job table
   typedef struct packed {

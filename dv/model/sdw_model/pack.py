@@ -192,6 +192,13 @@ STRUCTS = {
     "sdw_ctx_evt_t": [
         _f("slot", P["JOB_W"]), _f("kind", "sdw_ctx_evt_kind_e"), _f("restart", 1), _f("solve_job", 1),
         _f("count", P["COUNT_W"])],
+    "sdw_track_param_t": [
+        _f("enable", 1), _f("alpha", P["TRACK_COEF_W"]), _f("beta", P["TRACK_COEF_W"]), _f("gate", P["TRACK_GATE_W"]),
+        _f("misses", P["TRACK_MISSES_W"]), _f("timeout", P["TS_W"]), _f("dt_min", P["TRACK_DT_MIN_W"]),
+        _f("horizon", P["TRACK_HORIZON_W"])],
+    "sdw_track_fields_t": [
+        _f("residual", P["TRACK_RESIDUAL_W"]), _f("updates", P["TRACK_UPDATES_W"]), _f("peak", P["SRC_W"]),
+        _f("state", "sdw_track_state_e"), _f("el", P["EL_W"]), _f("az", P["AZ_W"])],
     "sdw_ring_cfg_t": [
         _f("base", P["AXI_ADDR_W"]), _f("size_log2", 5), _f("tail", P["RING_W"]), _f("watermark", P["RING_W"]),
         _f("drop_mode", 1)],
