@@ -2434,7 +2434,7 @@ calibration removes. The CTEs are 160 us with 1 us slots, and the reference
 port lies inside a working band. The ports are switched in the balanced
 order that the interface specification advises (section Dual-polarized
 banks). The first run below used element blocks, each feed in raster order,
-with the reference port at position 5 (``--order`` and ``--ref-position``
+with the reference port at position 5 (``ORDER`` and ``REF_POSITION``
 choose them). The reference MUSIC
 de-rotates with the true carrier offset and calibrates exactly, as in use
 case 1, and sums the two polarizations' snapshots into one covariance as the
@@ -2466,11 +2466,11 @@ records.
      - 391 of 507 (77.12%), with 44 ``ERR_COHERE`` and 1 ``ERR_OFFSET``
        records among the misses. MUSIC itself is within 1 degree of the
        true direction in 1,573 of the 2,000 packets
-   * - ``make use-case-dual USE_CASE_DUAL_ARGS="--slot 2"``
+   * - ``make use-case-dual SLOT=2``
      - None
      - not run
    * - Reference positions outside the working bands
-       (``--ref-position``)
+       (``make use-case-dual REF_POSITION=N``)
      - None
      - not run
    * - ``make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``,
