@@ -188,10 +188,11 @@ Verification
   element-block run had missed, from its cause analysis. With one random
   port order per bank the same 2,000 packets give 97.32% (1,453 of 1,493),
   also a miss (``make use-case-dual ORDER=random``).
-- ``vectors_top.Script.load_commit`` places bank images 0x2000 apart, less
-  than the 0x2100 of a dual image, so two dual images loaded through it would
-  overlap. The dual top cases and stress place images 16 KB apart and do not
-  use it for dual images; the helper was not changed.
+- The epoch plan of the top-level generator (``vectors_top_epochs.Plan``)
+  places bank images 0x2000 apart, less than the 8,448 bytes of a dual image.
+  Its own cases load single images of 4,352 bytes only, and the dual and
+  stress plans built on it place images 16 KB apart, as
+  ``vectors_top.Script`` does.
 
 - ``.ci/run`` took 27.8 minutes on 8 cores of the development host while two
   layouts, a gate-level build and accuracy runs held most of its cores (load

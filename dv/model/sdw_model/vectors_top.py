@@ -15,6 +15,8 @@ REG = {name[4:]: value for name, value in pack.PARAMS.items() if name.startswith
 REG.setdefault("BANK_STATUS", 0x054)
 DEFER = True
 IMAGE_BASE = 0x10000000
+# Place images 16 KB apart, so that two dual images of 8,448 bytes never overlap
+IMAGE_STRIDE = 0x4000
 RING_BASE = 0x80000000
 HDR = 1 << pack.param("TUSER_HDR_BIT")
 SW = 1 << pack.param("TUSER_SW_BIT")
@@ -84,7 +86,7 @@ class Script:
         self.cmds.append("consumer %d" % consumer)
 
     def load_commit(self, bank_index, bank):
-        address = IMAGE_BASE + 0x2000 * self.images
+        address = IMAGE_BASE + IMAGE_STRIDE * self.images
         self.images += 1
         for offset in range(0, len(bank.image), 8):
             self.mem[address + offset] = int.from_bytes(bank.image[offset:offset + 8], "little")
