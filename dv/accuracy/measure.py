@@ -4,8 +4,8 @@ The accuracy scripts draw packets with the scenario generator, run them
 through the bit-true model (or read the records a top-level simulation
 wrote), compute the double-precision MUSIC truth and compare the angles.
 This module holds what they share: the engine setup, the record layout of
-the port specification, the parallel runner and the writer of top-level
-vector folders.
+the port specification, the scoring and figures of the runs, the
+parallel runner and the writer and reader of top-level vector folders.
 
 A run uses one bank, as one locator would: a switching map and element
 errors drawn from the run's seed name, with the calibration table that
@@ -149,6 +149,71 @@ def separated_pair_from(generator, first, separation, el_range=(0.0, 90.0), trie
     return False, None
 
 
+# Scoring and figures
+
+def score_first_peak(row, record, truth, tolerance):
+    """Fill a result row with the record's first peak and its errors against MUSIC."""
+    if record["status"] == STATUS["ST_OK"] and record["n_src"] >= 1:
+        found = record["peaks"][0][:2]
+        el_error, az_error = errors(found, truth)
+        row.update(found=found, el_error=el_error, az_error=az_error,
+                   raw_az_error=abs(music.wrap180(found[1] - truth[1])),
+                   passed=el_error <= tolerance and az_error <= tolerance)
+    return row
+
+
+def describe_first_peak(row):
+    """The true and MUSIC directions of a result row and what the engine found."""
+    text = "packet %d: true el %.2f az %.2f, MUSIC el %.2f az %.2f, " % (
+        row["index"], row["true"][0], row["true"][1], row["truth"][0], row["truth"][1])
+    if row["found"] is None:
+        return text + "engine %s with %d sources" % (row["status"], row["n_src"])
+    return text + "engine el %.1f az %.1f (error el %.3f, az along the sphere %.3f), %d sources" % (
+        row["found"][0], row["found"][1], row["el_error"], row["az_error"], row["n_src"])
+
+
+def source_counts(rows, label):
+    counts = {}
+    for row in rows:
+        counts[row["n_src"]] = counts.get(row["n_src"], 0) + 1
+    print("%s: source count of the records: %s" % (
+        label, ", ".join("%d sources in %d" % (key, counts[key]) for key in sorted(counts))))
+
+
+def percentile_95(values):
+    return values[int(0.95 * (len(values) - 1))]
+
+
+def angle_figures(rows, label, tolerance, raw_azimuth_el):
+    """Print the angle errors of the solved rows, then the azimuth errors at high MUSIC elevations."""
+    solved = [row for row in rows if row["found"] is not None]
+    if solved:
+        for name, key in (("elevation", "el_error"), ("azimuth along the sphere", "az_error")):
+            values = sorted(row[key] for row in solved)
+            print("%s: %s error against MUSIC: mean %.3f, 95th percentile %.3f, max %.3f degree" % (
+                label, name, sum(values) / len(values), percentile_95(values), values[-1]))
+
+    # Compare the raw azimuth error with the one along the sphere
+    high = [row for row in rows if row["truth"][0] >= raw_azimuth_el]
+    if not high:
+        print("%s: no case at elevation %.0f degree or more" % (label, raw_azimuth_el))
+        return
+    for name, key in (("along the sphere", "az_error"), ("raw", "raw_az_error")):
+        values = sorted(row[key] if row["found"] is not None else float("inf") for row in high)
+        inside = sum(1 for value in values if value <= tolerance)
+        print("%s: elevation %.0f degree or more: azimuth error %s within %.2f degree in %d of %d (%.2f%%), "
+              "95th percentile %.3f degree" % (label, raw_azimuth_el, name, tolerance, inside, len(values),
+                                               100.0 * inside / len(values), percentile_95(values)))
+
+
+def sequence_problem(record, number, cte):
+    """What is wrong with the sequence number or device address of a written record, or None."""
+    if record["seq"] == number and record["dev_addr"] == cte.dev_addr:
+        return None
+    return "record %d has sequence %d and address %012x, packet %012x" % (
+        number, record["seq"], record["dev_addr"], cte.dev_addr)
+
+
 # Parallel runner
 
 def run_all(function, items, jobs, label):
@@ -211,6 +276,19 @@ def write_top(out_dir, name, bank, draw, count, settings, max_latency=14000):
         for index, attempt in manifest:
             handle.write("%d %d\n" % (index, attempt))
     return script.records
+
+
+def read_run(path, label):
+    """Settings, manifest, written and model records of a top-level run, and whether their counts agree."""
+    folder = os.path.dirname(os.path.abspath(path))
+    settings, manifest = read_manifest(folder)
+    records = read_records(path)
+    expected = read_records(os.path.join(folder, "records.hex"))
+    print("%s: %d written, %d packets in the manifest" % (label, len(records), len(manifest)))
+    ok = len(records) == len(manifest)
+    if not ok:
+        print("FAIL %s: %d records for %d packets" % (label, len(records), len(manifest)))
+    return settings, manifest, records, expected, ok
 
 
 def write_table(path, rows):

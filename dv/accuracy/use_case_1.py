@@ -49,13 +49,7 @@ def judge(cte, record, index):
            "status": record["status_name"], "n_src": record["n_src"], "n_snap": record["n_snap"],
            "found": None, "el_error": None, "az_error": None, "raw_az_error": None, "passed": False,
            "music_true": max(measure.errors(truth, (source.el, source.az))) <= 1.0}
-    if record["status"] == measure.STATUS["ST_OK"] and record["n_src"] >= 1:
-        found = record["peaks"][0][:2]
-        el_error, az_error = measure.errors(found, truth)
-        row.update(found=found, el_error=el_error, az_error=az_error,
-                   raw_az_error=abs(measure.music.wrap180(found[1] - truth[1])),
-                   passed=el_error <= TOLERANCE and az_error <= TOLERANCE)
-    return row
+    return measure.score_first_peak(row, record, truth, TOLERANCE)
 
 
 def evaluate(task):
@@ -68,31 +62,10 @@ def evaluate(task):
 
 
 def describe(row):
-    text = "packet %d: true el %.2f az %.2f, MUSIC el %.2f az %.2f, " % (
-        row["index"], row["true"][0], row["true"][1], row["truth"][0], row["truth"][1])
-    if row["found"] is None:
-        text += "engine %s with %d sources" % (row["status"], row["n_src"])
-    else:
-        text += "engine el %.1f az %.1f (error el %.3f, az along the sphere %.3f), %d sources" % (
-            row["found"][0], row["found"][1], row["el_error"], row["az_error"], row["n_src"])
-    text += "; SNR %.1f dB, channel %d, CTE %d x 8 us, %d us slots, %d snapshots, offset %+.4f turn/us" % (
-        row["snr"], row["channel"], row["cte_len"], row["slot_us"], row["n_snap"],
-        row["step"] - scenario.TONE_TURNS_PER_US)
-    return text
-
-
-def raw_azimuth(rows, label):
-    """Azimuth figures at MUSIC elevations of RAW_AZIMUTH_EL and more, raw beside along the sphere."""
-    high = [row for row in rows if row["truth"][0] >= RAW_AZIMUTH_EL]
-    if not high:
-        print("%s: no case at elevation %.0f degree or more" % (label, RAW_AZIMUTH_EL))
-        return
-    for name, key in (("along the sphere", "az_error"), ("raw", "raw_az_error")):
-        values = sorted(row[key] if row["found"] is not None else float("inf") for row in high)
-        inside = sum(1 for value in values if value <= TOLERANCE)
-        print("%s: elevation %.0f degree or more: azimuth error %s within %.2f degree in %d of %d (%.2f%%), "
-              "95th percentile %.3f degree" % (label, RAW_AZIMUTH_EL, name, TOLERANCE, inside, len(values),
-                                               100.0 * inside / len(values), values[int(0.95 * (len(values) - 1))]))
+    return measure.describe_first_peak(row) + (
+        "; SNR %.1f dB, channel %d, CTE %d x 8 us, %d us slots, %d snapshots, offset %+.4f turn/us" % (
+            row["snr"], row["channel"], row["cte_len"], row["slot_us"], row["n_snap"],
+            row["step"] - scenario.TONE_TURNS_PER_US))
 
 
 def summarize(rows, label):
@@ -100,19 +73,8 @@ def summarize(rows, label):
     misses = [row for row in rows if not row["passed"]]
     for row in misses:
         print("MISS " + describe(row))
-    solved = [row for row in rows if row["found"] is not None]
-    counts = {}
-    for row in rows:
-        counts[row["n_src"]] = counts.get(row["n_src"], 0) + 1
-    print("%s: source count of the records: %s" % (
-        label, ", ".join("%d sources in %d" % (key, counts[key]) for key in sorted(counts))))
-    if solved:
-        el_errors = sorted(row["el_error"] for row in solved)
-        az_errors = sorted(row["az_error"] for row in solved)
-        for name, values in (("elevation", el_errors), ("azimuth along the sphere", az_errors)):
-            print("%s: %s error against MUSIC: mean %.3f, 95th percentile %.3f, max %.3f degree" % (
-                label, name, sum(values) / len(values), values[int(0.95 * (len(values) - 1))], values[-1]))
-    raw_azimuth(rows, label)
+    measure.source_counts(rows, label)
+    measure.angle_figures(rows, label, TOLERANCE, RAW_AZIMUTH_EL)
     bands = ((0.0, 60.0), (60.0, 80.0), (80.0, 85.0), (85.0, 90.01))
     for low, high in bands:
         inside = [row for row in rows if low <= row["truth"][0] < high]
@@ -140,24 +102,13 @@ def judge_written(task):
     bank, _ = engine_for(seed_name)
     record = measure.decode_record(words)
     cte = draw(seed_name, mix, bank, index, attempt)
-    problem = None
-    if record["seq"] != number or record["dev_addr"] != cte.dev_addr:
-        problem = "record %d has sequence %d and address %012x, packet %012x" % (
-            number, record["seq"], record["dev_addr"], cte.dev_addr)
-    return judge(cte, record, index), problem
+    return judge(cte, record, index), measure.sequence_problem(record, number, cte)
 
 
 def check_records(path, jobs=1):
     """Judge the records of a top-level run against MUSIC."""
-    folder = os.path.dirname(os.path.abspath(path))
-    settings, manifest = measure.read_manifest(folder)
+    settings, manifest, records, expected, ok = measure.read_run(path, "use case 1 records")
     seed_name, mix = settings["seed_name"], settings["cte"]
-    records = measure.read_records(path)
-    expected = measure.read_records(os.path.join(folder, "records.hex"))
-    print("use case 1 records: %d written, %d packets in the manifest" % (len(records), len(manifest)))
-    ok = len(records) == len(manifest)
-    if not ok:
-        print("FAIL use case 1 records: %d records for %d packets" % (len(records), len(manifest)))
     differ = sum(1 for got, want in zip(records, expected) if got != want)
     if differ:
         ok = False

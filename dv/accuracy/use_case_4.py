@@ -199,11 +199,7 @@ def summarize(rows, label, target=True, total=None):
     if target:
         for row in misses:
             print("MISS " + describe(row))
-    counts = {}
-    for row in rows:
-        counts[row["n_src"]] = counts.get(row["n_src"], 0) + 1
-    print("%s: source count of the records: %s" % (
-        label, ", ".join("%d sources in %d" % (key, counts[key]) for key in sorted(counts))))
+    measure.source_counts(rows, label)
     raw_azimuth(rows, label)
     breakdown(rows, misses, label)
     true_rate = sum(1 for row in rows if row["true_passed"]) / max(1, len(rows))
@@ -230,16 +226,9 @@ def summarize(rows, label, target=True, total=None):
 
 
 def check_records(path):
-    folder = os.path.dirname(os.path.abspath(path))
-    settings, manifest = measure.read_manifest(folder)
+    settings, manifest, records, expected, ok = measure.read_run(path, "use case 4 records")
     seed_name = settings["seed_name"]
     population = "paths%s" % settings.get("paths", 2)
-    records = measure.read_records(path)
-    expected = measure.read_records(os.path.join(folder, "records.hex"))
-    print("use case 4 records: %d written, %d packets in the manifest" % (len(records), len(manifest)))
-    ok = len(records) == len(manifest)
-    if not ok:
-        print("FAIL use case 4 records: %d records for %d packets" % (len(records), len(manifest)))
     differ = [number for number, (got, want) in enumerate(zip(records, expected)) if got != want]
     for number in differ:
         got, want = measure.decode_record(records[number]), measure.decode_record(expected[number])
@@ -256,9 +245,9 @@ def check_records(path):
     for number, (words, (index, attempt)) in enumerate(zip(records, manifest)):
         record = measure.decode_record(words)
         cte = draw(seed_name, bank, index, attempt, population)
-        if record["seq"] != number or record["dev_addr"] != cte.dev_addr:
-            print("FAIL use case 4 records: record %d has sequence %d and address %012x, packet %012x" % (
-                number, record["seq"], record["dev_addr"], cte.dev_addr))
+        problem = measure.sequence_problem(record, number, cte)
+        if problem:
+            print("FAIL use case 4 records: " + problem)
             ok = False
         rows.append(judge(cte, record, index, True))
     return summarize(rows, "use case 4 hardware", total=len(manifest)) and ok

@@ -75,13 +75,7 @@ def judge(cte, words, index):
            "ref_outside": (words[0] >> REF_OUTSIDE_BIT) & 1, "found": None, "el_error": None, "az_error": None,
            "raw_az_error": None, "passed": False,
            "music_true": max(measure.errors(truth, (source.el, source.az))) <= 1.0}
-    if record["status"] == measure.STATUS["ST_OK"] and record["n_src"] >= 1:
-        found = record["peaks"][0][:2]
-        el_error, az_error = measure.errors(found, truth)
-        row.update(found=found, el_error=el_error, az_error=az_error,
-                   raw_az_error=abs(music.wrap180(found[1] - truth[1])),
-                   passed=el_error <= TOLERANCE and az_error <= TOLERANCE)
-    return row
+    return measure.score_first_peak(row, record, truth, TOLERANCE)
 
 
 def evaluate(task):
@@ -93,31 +87,10 @@ def evaluate(task):
 
 
 def describe(row):
-    text = "packet %d: true el %.2f az %.2f, MUSIC el %.2f az %.2f, " % (
-        row["index"], row["true"][0], row["true"][1], row["truth"][0], row["truth"][1])
-    if row["found"] is None:
-        text += "engine %s with %d sources" % (row["status"], row["n_src"])
-    else:
-        text += "engine el %.1f az %.1f (error el %.3f, az along the sphere %.3f), %d sources" % (
-            row["found"][0], row["found"][1], row["el_error"], row["az_error"], row["n_src"])
-    text += "; reference share %.3f, SNR %.1f dB, channel %d, %d us slots, %d snapshots, offset %+.4f turn/us" % (
-        row["share"], row["snr"], row["channel"], row["slot_us"], row["n_snap"],
-        row["step"] - scenario.TONE_TURNS_PER_US)
-    return text
-
-
-def raw_azimuth(rows, label):
-    """Azimuth figures at MUSIC elevations of RAW_AZIMUTH_EL and more, raw beside along the sphere."""
-    high = [row for row in rows if row["truth"][0] >= RAW_AZIMUTH_EL]
-    if not high:
-        print("%s: no case at elevation %.0f degree or more" % (label, RAW_AZIMUTH_EL))
-        return
-    for name, key in (("along the sphere", "az_error"), ("raw", "raw_az_error")):
-        values = sorted(row[key] if row["found"] is not None else float("inf") for row in high)
-        inside = sum(1 for value in values if value <= TOLERANCE)
-        print("%s: elevation %.0f degree or more: azimuth error %s within %.2f degree in %d of %d (%.2f%%), "
-              "95th percentile %.3f degree" % (label, RAW_AZIMUTH_EL, name, TOLERANCE, inside, len(values),
-                                               100.0 * inside / len(values), values[int(0.95 * (len(values) - 1))]))
+    return measure.describe_first_peak(row) + (
+        "; reference share %.3f, SNR %.1f dB, channel %d, %d us slots, %d snapshots, offset %+.4f turn/us" % (
+            row["share"], row["snr"], row["channel"], row["slot_us"], row["n_snap"],
+            row["step"] - scenario.TONE_TURNS_PER_US))
 
 
 def population(rows, label):
@@ -132,13 +105,7 @@ def population(rows, label):
     for row in rows:
         statuses[row["status"]] = statuses.get(row["status"], 0) + 1
     print("%s: record status: %s" % (label, ", ".join("%s in %d" % item for item in sorted(statuses.items()))))
-    solved = [row for row in rows if row["found"] is not None]
-    if solved:
-        for name, key in (("elevation", "el_error"), ("azimuth along the sphere", "az_error")):
-            values = sorted(row[key] for row in solved)
-            print("%s: %s error against MUSIC: mean %.3f, 95th percentile %.3f, max %.3f degree" % (
-                label, name, sum(values) / len(values), values[int(0.95 * (len(values) - 1))], values[-1]))
-    raw_azimuth(rows, label)
+    measure.angle_figures(rows, label, TOLERANCE, RAW_AZIMUTH_EL)
     for low, high in ((10.0, 15.0), (15.0, 20.0), (20.0, 25.0), (25.0, 30.01)):
         inside = [row for row in rows if low <= row["snr"] < high]
         print("%s: SNR %.0f to %.0f dB: %d cases, %d misses" % (
@@ -183,11 +150,7 @@ def judge_written(task):
     bank, _ = engine_for(key)
     record = measure.decode_record(words)
     cte = draw(key, bank, index, attempt)
-    problem = None
-    if record["seq"] != number or record["dev_addr"] != cte.dev_addr:
-        problem = "record %d has sequence %d and address %012x, packet %012x" % (
-            number, record["seq"], record["dev_addr"], cte.dev_addr)
-    return judge(cte, words, index), problem
+    return judge(cte, words, index), measure.sequence_problem(record, number, cte)
 
 
 def check_records(path, jobs=1):
