@@ -59,10 +59,15 @@ Accuracy
   in cost to about one part in a million. The truth merges grid minima whose
   off-grid refinements meet within 0.05 degree, and without that merging the
   rule before would pass 410.
-- The dual accuracy target is met only with the balanced switching order
-  and only on 500 packets. Bit-true, 384 of the 389 counted packets of 500
-  (98.71%, ``make use-case-dual COUNT=500``) are within 0.25 degree of MUSIC,
-  and the 2,000-packet run in that order was not made. In element blocks,
+- The dual accuracy target is met only with the balanced switching order.
+  Bit-true, 1,476 of the 1,493 counted packets of 2,000 (98.86%, ``make
+  use-case-dual``) are within 0.25 degree of MUSIC, with one
+  ``ST_ERR_COHERE`` record among the misses, and 409 of the other 507
+  (80.67%). Of the 17 misses, eight have one source counted 83 to 89
+  degrees from the zenith and 0.3 to 0.75 degree off in elevation, eight
+  have two sources counted for the one drawn (seven of them with the first
+  peak tens of degrees away), and one is the error record. In element
+  blocks,
   each feed in raster order, ``make use-case-dual ORDER=blocks`` puts 1,291 of 1,493 counted packets (86.47%) and 391 of the
   other 507 (77.12%) within 0.25 degree, because that order turns the
   residual error of the offset step into a tilt of the direction that grows

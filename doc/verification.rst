@@ -2455,12 +2455,12 @@ records.
      - 1,291 of 1,493 (86.47%), missed. 101 of the 202 misses lie 80 to 90
        degrees from the zenith (of 253 packets there), 77 at 60 to 80
        degrees (of 486) and 24 below 60 degrees (of 754)
-   * - ``make use-case-dual COUNT=500`` in the balanced order, counted
-       packets
+   * - ``make use-case-dual`` in the balanced order, counted packets
      - 98%
-     - 384 of 389 (98.71%), and 95 of the other 111 (85.59%). The first 300
-       packets in element blocks give 86.7%. The 2,000-packet run in the
-       balanced order was not made
+     - 1,476 of 1,493 (98.86%), with one ``ERR_COHERE`` record among the 17
+       misses, and 409 of the other 507 (80.67%). MUSIC itself is within 1
+       degree of the true direction in 1,604 of the 2,000 packets. A first
+       run of 500 packets gave 384 of 389 (98.71%)
    * - ``make use-case-dual ORDER=blocks``, the other packets
      - None. Counted, and their figure printed beside the target
      - 391 of 507 (77.12%), with 44 ``ERR_COHERE`` and 1 ``ERR_OFFSET``

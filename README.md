@@ -136,7 +136,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model | the interface specification's wrap order | `make epoch-wrap` (its recipe on the current RTL) |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC (release 1.0 run; single-bank packets of four snapshots take the unchanged path) | 90% | `make use-case-4` |
 | Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,157 cycles max on the current RTL (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
-| Dual-polarized arrays, bit-true model: one source of random polarization uniform on the Poincare sphere, 10 to 30 dB, 160 us CTEs with 1 us slots, per-port errors that the calibration removes, the balanced sweep order of the interface specification, reference port at position 5 | 500 packets: 98.71% (384 of 389) within 0.25 degree of MUSIC over the packets whose reference port receives a quarter of the power or more, error records counted as misses; 85.59% of the other 111. The 2,000-packet run of the target was not made in this order | 98% of 2,000 | `make use-case-dual COUNT=500` |
+| Dual-polarized arrays, bit-true model: 2,000 packets of one source of random polarization uniform on the Poincare sphere, 10 to 30 dB, 160 us CTEs with 1 us slots, per-port errors that the calibration removes, the balanced sweep order of the interface specification, reference port at position 5 | 98.86% (1,476 of 1,493) within 0.25 degree of MUSIC over the packets whose reference port receives a quarter of the power or more, error records counted as misses (one ST_ERR_COHERE); 80.67% of the other 507. The balanced order was chosen after the element-block run below missed (known issues) | 98% of 2,000 | `make use-case-dual` |
 | The same, 2,000 packets with the elements of each feed in raster order (element blocks) | 86.47% (1,291 of 1,493), missed; 77.12% of the other 507. The residual offset step becomes a direction tilt in this order (known issues) | 98% | `make use-case-dual ORDER=blocks` |
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
