@@ -419,7 +419,14 @@ Verification
   refusals of the drift hold, so ``hold_check`` is used only on groups of
   four.
 - ``make use-case-dual`` with 2 us slots or with the reference port
-  outside the bands was not run. ``make use-case-dual-rtl`` wrote all 2,000
+  outside the bands was run on 200 packets only, not on the 2,000 of the
+  target run. With 2 us slots 158 of the 161 counted packets (98.14%) are
+  within 0.25 degree of MUSIC (``make use-case-dual SLOT=2 COUNT=200``),
+  although every record carries ``REF_OUTSIDE``. With the reference port at
+  position 13 (between the two dual bands) 145 of 161 (90.06%, ``make
+  use-case-dual REF_POSITION=13 COUNT=200``) and at position 29 (past the
+  second band) 131 of 146 (89.73%, ``REF_POSITION=29``) are, and every
+  record carries ``REF_OUTSIDE``. ``make use-case-dual-rtl`` wrote all 2,000
   records equal to the model's within 11,131 cycles, but its angle score was
   not measured. The angle scores of ``make use-case-1`` and ``make
   use-case-1-rtl`` were not measured again on release 1.1. The
@@ -583,9 +590,13 @@ Implementation
 - The gate-level runs were made on the netlists of release 1.0, before the
   zoom 1 elevation factor was added to search and before the dual-polarized
   feature changed ingest, drift, cov, cfg, sched and wr. ``make gls-top``
-  and ``make gls-reset`` were not run on the netlists of release 1.1
-  (``make -C syn synth-join``, 1,661,274 cells, 949.2 ps of slack before
-  placement), because the two layout slots of the shared machine were busy.
+  did not complete on the netlists of release 1.1 (``make -C syn
+  synth-join``, 1,661,274 cells, 949.2 ps of slack before placement). Its
+  Verilator step passed (37.9 minutes, 11.4 GB), but the kernel's
+  out-of-memory handler killed one of its two compilers after 1 hour 46
+  minutes of the C++ compile, while the cfg layout held 12 GB of the shared
+  machine, so no testbench binary was built and the target failed.
+  ``make gls-reset`` was not run on them.
   ``make gls-units`` ran ``single_packet`` with the netlists of ingest,
   drift, cov, sched, cfg and wr in the RTL of the other units and passed,
   and so did ``dual_single_packet`` on the same build. No other case ran on

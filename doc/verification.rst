@@ -2466,13 +2466,16 @@ records.
      - 391 of 507 (77.12%), with 44 ``ERR_COHERE`` and 1 ``ERR_OFFSET``
        records among the misses. MUSIC itself is within 1 degree of the
        true direction in 1,573 of the 2,000 packets
-   * - ``make use-case-dual SLOT=2``
+   * - ``make use-case-dual SLOT=2 COUNT=200``
      - None
-     - not run
+     - 158 of 161 counted packets (98.14%), 32 of the other 39 (82.05%),
+       ``REF_OUTSIDE`` in every record
    * - Reference positions outside the working bands
-       (``make use-case-dual REF_POSITION=N``)
+       (``make use-case-dual REF_POSITION=N COUNT=200``)
      - None
-     - not run
+     - position 13: 145 of 161 counted packets (90.06%), 22 of the other 39
+       (56.41%). Position 29: 131 of 146 (89.73%), 24 of the other 54
+       (44.44%). ``REF_OUTSIDE`` in every record
    * - ``make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk``,
        single bank with the trailing pairs
      - 98% (use case 1)

@@ -138,6 +138,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,157 cycles max on the current RTL (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
 | Dual-polarized arrays, bit-true model: 2,000 packets of one source of random polarization uniform on the Poincare sphere, 10 to 30 dB, 160 us CTEs with 1 us slots, per-port errors that the calibration removes, the balanced sweep order of the interface specification, reference port at position 5 | 98.86% (1,476 of 1,493) within 0.25 degree of MUSIC over the packets whose reference port receives a quarter of the power or more, error records counted as misses (one ST_ERR_COHERE); 80.67% of the other 507. The balanced order was chosen after the element-block run below missed (known issues) | 98% of 2,000 | `make use-case-dual` |
 | The same, 2,000 packets with the elements of each feed in raster order (element blocks) | 86.47% (1,291 of 1,493), missed; 77.12% of the other 507. The residual offset step becomes a direction tilt in this order (known issues) | 98% | `make use-case-dual ORDER=blocks` |
+| The same model run outside the working bands, 200 packets each: 2 us slots; the reference port at position 13 and at 29 with 1 us slots | 98.14% (158 of 161), 90.06% (145 of 161) and 89.73% (131 of 146) of the counted packets within 0.25 degree of MUSIC, `REF_OUTSIDE` in every record | none, measured and listed | `make use-case-dual SLOT=2 COUNT=200`, `make use-case-dual REF_POSITION=13 COUNT=200`, `make use-case-dual REF_POSITION=29 COUNT=200` |
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
@@ -150,7 +151,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with the dual-polarized arrays | every unit meets 2,500 ps, least slack 748 ps (drift) | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Synthesis of the units) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with the dual-polarized arrays and the grant rule | 1,661,274 cells, 245,152 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
 | Release 1.0 gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor and the dual-polarized arrays): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
-| Top single_packet with the netlists of ingest, drift, cov, sched, cfg and wr (the units that changed with the dual-polarized arrays, 402,950 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (33 minutes, at most 2.9 GB). `make gls-top` and `make gls-reset` were not run on the 1,661,274-cell netlist | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov sched cfg wr" GLS_JOBS=2` |
+| Top single_packet with the netlists of ingest, drift, cov, sched, cfg and wr (the units that changed with the dual-polarized arrays, 402,950 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (33 minutes, at most 2.9 GB). On the 1,661,274-cell netlist `make gls-top` did not complete: its Verilator step passed (37.9 minutes, 11.4 GB) and its C++ compile was killed by the out-of-memory handler while a layout held 12 GB, and `make gls-reset` was not run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov sched cfg wr" GLS_JOBS=2` |
 | Top dual_single_packet on the same build (dual bank, 160 us packet) | the record equal to the model, latency 5,597 cycles as in the RTL run | every record equal to the model | `python3 dv/gls/run_gls.py --build <gls-units build> --case dual_single_packet --seed-name nominal` |
 | Release 1.0: top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Release 1.0: top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
