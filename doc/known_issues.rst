@@ -199,10 +199,11 @@ Verification
   stress plans built on it place images 16 KB apart, as
   ``vectors_top.Script`` does.
 
-- ``.ci/run`` took 27.8 minutes on 8 cores of the development host while two
-  layouts, a gate-level build and accuracy runs held most of its cores (load
-  average 16 to 19), close to the 30-minute limit. It was not timed on an
-  idle host or on two cores with the 284 cases and 43 mutant rows of release
+- ``.ci/run`` took 32.3 minutes on 8 cores of the development host while
+  three layouts, accuracy runs and other builds held most of its cores (load
+  average 13 to 24), over the 30-minute limit, and 27.8 minutes in an
+  earlier run at a load average of 16 to 19. It was not timed on an idle
+  host or on two cores with the 284 cases and 43 mutant rows of release
   1.1. Release 1.0 took 4.3 and 13.7 minutes there with 230 cases and 30
   rows.
 

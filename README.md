@@ -146,7 +146,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Mutant table, 43 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added | 38 killed, 5 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 by a SymbiYosys miter of the loader), none waived without a proof, three waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, 284 cases, on the development host while two layouts, a gate-level build and accuracy runs took most of its cores (load average 16 to 19) | 27.8 minutes, 375 passed, 0 failed (coverage 27.3, mutants 20.5, formal 18.6 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 284 cases, on the development host while three layouts, accuracy runs and other builds took most of its cores (load average 13 to 24) | 32.3 minutes, 375 passed, 0 failed (coverage 31.7, mutants 24.0, formal 21.8 minutes), over the limit on the loaded host (known issues). An earlier run at a load average of 16 to 19 took 27.8 minutes | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases (release 1.0; not run again with the 284 cases of the current design) | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with the dual-polarized arrays | every unit meets 2,500 ps, least slack 748 ps (drift) | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Synthesis of the units) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with the dual-polarized arrays and the grant rule | 1,661,274 cells, 245,152 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
