@@ -826,11 +826,13 @@ The blocks below were laid out one to three at a time on a shared machine,
 each with the command in the last column. Slack and insertion delay are in
 ps, and the insertion delay is given as minimum and maximum over the flops of
 the rising clock edge. Cells are the instances without fillers and well
-taps. The first five blocks were laid out with a hold repair margin of
-20 ps, the others with 35 ps. ``order_count`` and ``ctx_lookup`` were laid
+taps. The Jacobi controller and the vector and diagonal PEs were laid out
+with a hold repair margin of 20 ps, the others with 35 ps. ``order_count`` and ``ctx_lookup`` were laid
 out at their own figures of 190 and 245 ps, and every other block at
-150 ps. The cfg row is
-the layout before the dual banks (two calibration macros), at 150 ps.
+150 ps. cfg was laid out at its own figure of
+430 ps, with the four calibration macros of the dual banks. ingest,
+``drift_pick``, cfg, sched and wr were laid out again on the RTL of release
+1.1 with the 35 ps margin.
 
 .. list-table::
    :header-rows: 1
@@ -847,16 +849,16 @@ the layout before the dual banks (two calibration macros), at 150 ps.
      - Insertion BC
      - Command
    * - ingest
-     - 3,052
-     - 3,424
+     - 4,077
+     - 4,513
      - 0
-     - 692.0
-     - 71.1
-     - 1,299.7
-     - 8.5
-     - 103.6 to 115.7
-     - 56.5 to 66.3
-     - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=3``
+     - 449.1
+     - 83.2
+     - 1,182.9
+     - 23.3
+     - 107.2 to 127.9
+     - 58.5 to 74.2
+     - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=2``
    * - sched
      - 9,887
      - 10,142
@@ -957,15 +959,15 @@ the layout before the dual banks (two calibration macros), at 150 ps.
      - 50.9 to 66.0
      - ``make -C syn pnr PNR_BLOCKS=rvt_root2 NUM_CORES=1``
    * - drift_pick
-     - 9,580
-     - 9,638
+     - 10,131
+     - 10,194
      - 0
-     - 987.9
-     - 57.0
-     - 1,463.2
-     - 20.6
-     - 113.1 to 132.4
-     - 62.1 to 76.0
+     - 901.9
+     - 55.2
+     - 1,415.6
+     - 22.8
+     - 108.7 to 132.7
+     - 59.0 to 75.8
      - ``make -C syn pnr PNR_BLOCKS=drift_pick NUM_CORES=2``
    * - steer_sine
      - 11,870
@@ -1001,16 +1003,16 @@ the layout before the dual banks (two calibration macros), at 150 ps.
      - 117.5 to 139.5
      - ``make -C syn pnr PNR_BLOCKS=ctx_lookup NUM_CORES=2``
    * - cfg
-     - 28,585
-     - 28,894
+     - 29,022
+     - 29,588
      - 0
-     - 1,015.6
-     - 88.8
-     - 1,527.8
-     - 16.3
-     - 230.4 to 267.3
-     - 133.3 to 161.7
-     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=3``
+     - 829.6
+     - 48.5
+     - 1,209.3
+     - 12.0
+     - 279.3 to 325.8
+     - 164.4 to 190.9
+     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=5``
 
 Every block in the table routes without a violation and meets setup and
 hold at both corners against its budget. All but ``order_count``,
@@ -1023,10 +1025,13 @@ and globally routed with ``NUM_CORES=1`` and detail routed with
 ``NUM_CORES=3``, because its detailed routing was stopped twice to keep the
 runs inside their memory budget and then resumed from the global route.
 
-ingest, ``drift_pick`` and cfg changed with the dual-polarized arrays.
-ingest and ``drift_pick`` were not laid out again, because the two layout
-slots were taken by ``ctx_lookup`` and cfg until these figures were written,
-so their rows are from the RTL before the change.
+ingest, ``drift_pick``, cfg, sched and wr changed with the dual-polarized
+arrays and the grant rule, and their rows are from layouts of the release
+1.1 RTL. The cfg layout was placed and globally routed with
+``NUM_CORES=4`` and detail routed with ``NUM_CORES=5``, because its first
+detailed routing was killed by the kernel's out-of-memory handler at
+7.6 GB on the shared machine and was resumed from the global route. Its
+run took 1 h 9 min up to that point and 1 h 24 min from it, at most 12.5 GB.
 
 ``search_zoom`` was laid out again with the zoom 1 elevation factor. Before it the block had 5,419 cells, 725.7 ps of setup
 slack at WC, 20.7 ps of hold slack at BC and up to 148.6 ps of insertion
@@ -1133,12 +1138,12 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 3 h 19 min
      - 6.9 GB
    * - cfg
-     - 300
-     - 340.1 to 417.7 (estimate after CTS)
-     - 202.2 to 280.1 (estimate after CTS)
-     - 4,052, 195
-     - not finished
-     - not finished
+     - 430
+     - 279.3 to 325.8
+     - 164.4 to 190.9
+     - 4,094, 254
+     - 2 h 33 min
+     - 12.5 GB
 
 ``order_count`` passes every check at 190 ps. Its tree came out at 180.6 ps
 (184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
@@ -1154,41 +1159,28 @@ to the output ``lookup_solve`` with 231.6 ps at WC. Its detailed routing took
 the first), against 1 h 19 min for ``order_count``.
 
 cfg was laid out again with the dual banks, which give it four
-calibration macros (``fakeram_256x128``) and 4,576 flops. Its hold repair
-after clock tree synthesis met the 35 ps margin with 4,052 buffers on 4,028
-endpoints, against the hold reference flop ``abort_q``, whose clock arrives
-after about 371 ps at WC and 246 ps at BC, in the middle of the tree. The
-worst output hold slack was then estimated at 148.5 ps at WC and 84.6 ps at
-BC. The tree
-came out far longer than before, 340.1 to 417.7 ps at WC and 202.2 to
-280.1 ps at BC on the parasitics of the placement, so its routed tree is
-likely over the 300 ps set before the layout (see below). The layout was
-left to run on, because with the hold reference the figure moves only the
-setup side of the ports. Placement took 11 minutes, clock tree synthesis 3 and
-global routing 37 (23 of them in pin access). Its detailed routing had not
-finished when these figures were written, so cfg has no routed figures with
-the dual banks, and ``syn/pnr_report.py`` will fail its 6_final.sdc, timed
-at 300 ps, against the 430 ps of ``config.mk`` until it is laid out again.
-
-The tree of cfg above is estimated on the parasitics of the placement,
-which overstate the routed tree. The same estimate gave 182.2 to 225.9 ps
-at WC in ``order_count`` and 217.9 to 291.1 ps in ``ctx_lookup``, against
-180.6 and 234.0 ps after routing, about 20% over. At that ratio the routed
-tree of cfg would come to about 335 ps, still over the 300 ps of its layout.
-``config.mk`` gives cfg 430 ps, over its estimate, until it is laid out
-again and its routed tree is known. The same estimate put the worst output
-hold of ``ctx_lookup`` at BC at 217.4 ps (``lookup_index[3]``) after clock
-tree synthesis, against 18.3 ps after routing, so the output hold slack of
-cfg after clock tree synthesis says little about its routed figure.
+calibration macros (``fakeram_256x128``) and 4,576 flops. A first layout at
+300 ps estimated the tree at 340.1 to 417.7 ps at WC after clock tree
+synthesis and did not finish routing, so ``config.mk`` gives cfg 430 ps and
+the block was laid out again with that figure. Its hold repair after clock
+tree synthesis met the 35 ps margin with 4,094 buffers on 4,049 endpoints,
+against the hold reference flop ``abort_q``, and global routing added 254
+more on 438 endpoints. The routed tree is 279.3 to 325.8 ps at WC and 164.4
+to 190.9 ps at BC, inside its figure, and the block passes every check of
+``syn/pnr_report.py`` with 829.6 ps of setup slack at WC and 12.0 ps of hold
+slack at BC, with every net routed and no routing violation. The routed
+tree is 22% under the 417.7 ps that the placement estimate gave for the
+first layout, in line with the 20% found in ``order_count`` and
+``ctx_lookup``. The figure of 430 ps now exceeds the tree by 104 ps, which
+the top-level tree must give the flops of cfg.
 
 Open checks
 ~~~~~~~~~~~
 
 Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the only unit
 with no block, because no submodule of cov fits (see Blocks). ``make pnr``
-has not been run over the whole list in one pass. Of the last layouts,
-``order_count`` and ``ctx_lookup`` pass ``syn/pnr_report.py`` at their own
-figures, while cfg with the dual banks had not finished routing when these
-figures were written. ingest and ``drift_pick`` changed with the
-dual-polarized arrays and were not laid out again. The ten other blocks
-passed the same report when they were laid out.
+has not been run over the whole list in one pass. Every block passes
+``syn/pnr_report.py`` in its last layout, ``order_count``, ``ctx_lookup``
+and cfg at their own figures. ingest, sched, wr, cfg and ``drift_pick``
+were laid out on the RTL of release 1.1, and the ten other blocks, whose RTL
+did not change, on that of release 1.0.

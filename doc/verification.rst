@@ -2853,7 +2853,8 @@ copy equivalent by k-induction of depth 3 from reset, fails with the M40
 line planted instead, and carries the waiver. M40 and M44 are release 1.0
 statements whose alignment changed, so the difference shows them as added.
 The grant rule moved the lines of M23, M24, M25 and M41, and the table points
-at their lines again. ``make mutants`` itself was not run on release 1.1.
+at their lines again. ``make mutants`` ran in ``.ci/run`` on release 1.1
+with 38 rows killed and 5 waived with their proofs.
 
 M20 was run again alone (``dv/mutants/run_mutants.py --only M20``) against
 ``search tied_minima`` and then ``search tied_coarse_minima``, and survived
@@ -3167,6 +3168,13 @@ not repeated.
      - Netlist cells
      - Build (Verilator)
      - Result
+   * - ``make gls-top GLS_JOBS=2 GLS_MEMORY=12`` on the release 1.1
+       netlist
+     - 1,661,274
+     - 37.9 minutes and 11.4 GB in Verilator. One of the two compilers was
+       killed by the kernel's out-of-memory handler after 1 hour 46 minutes
+       of the C++ compile, while a layout held 12 GB of the shared machine
+     - The target failed on its build, and ``single_packet`` did not run
    * - ``make gls-top GLS_JOBS=2``, build in two steps
      - 1,653,750
      - 16.1 minutes and 11.4 GB in Verilator, 26.2 minutes and 7.3 GB in the
