@@ -904,15 +904,15 @@ out at their own figures of 190 and 245 ps, and every other block at
      - 52.9 to 66.8
      - ``make -C syn pnr PNR_BLOCKS=jac_dpe NUM_CORES=3``
    * - wr
-     - 7,588
-     - 8,023
+     - 7,602
+     - 8,044
      - 0
-     - 1,008.7
-     - 77.8
-     - 1,455.3
-     - 13.1
-     - 116.3 to 135.0
-     - 64.0 to 75.9
+     - 964.7
+     - 80.6
+     - 1,446.7
+     - 13.5
+     - 112.2 to 132.7
+     - 60.9 to 73.6
      - ``make -C syn pnr PNR_BLOCKS=wr NUM_CORES=2``
    * - order_log2
      - 2,557

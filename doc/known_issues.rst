@@ -683,7 +683,7 @@ Implementation
   block the insertion delay of its own budget.
 - Routed hold slack at the fast corner is 23.3 ps (ingest), SCHED_HOLD ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
-  WR_HOLD ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
+  13.5 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
   PE, 19.5 ps in ``search_zoom``, 22.8 ps in ``drift_pick``, 22.8 ps in
   ``steer_sine``, 11.2 ps in ``ctx_lookup`` (laid out again at its own 245 ps), 27.4 ps in ``rvt_root2``, 13.3
   ps in ``order_count`` (laid out again at its own 190 ps), and 12.0 ps in
