@@ -1054,8 +1054,10 @@ cfg it ends at an output port with the 500 ps output delay
 (``red_carry_q[31]`` to ``value[23]``, ``set_q[1]`` to ``lookup_solve`` and
 the read register of a calibration macro to ``cfg_drift_cal_coef[1]``), and
 in ``drift_pick`` it runs between two flops (``weight_q[3]`` to ``g_term_s5[34]``). ingest has less
-setup slack after routing than after synthesis (692 ps against 1,193 ps),
-because its ports are spread over a die made large for its pins. Hold at
+setup slack after routing than after synthesis (449.1 ps against 1,167.1 ps
+on the release 1.1 RTL), because its ports are spread over a die made large
+for its pins. The worst paths named in this paragraph were read from the
+release 1.0 layouts and were not read again from the layouts of release 1.1. Hold at
 the fast corner is the tightest figure of every block. The worst hold path
 at BC runs from a flop to an output port in every block but ``ctx_lookup``
 and cfg, where it ends at an input of a memory macro (the chip enable of a
