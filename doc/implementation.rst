@@ -860,16 +860,16 @@ out at their own figures of 190 and 245 ps, and every other block at
      - 58.5 to 74.2
      - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=2``
    * - sched
-     - 9,887
-     - 10,142
+     - 12,052
+     - 12,309
      - 0
-     - 1,018.9
-     - 49.6
-     - 1,277.5
-     - 6.3
-     - 117.3 to 135.1
-     - 64.9 to 76.2
-     - ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=3``
+     - 912.6
+     - 66.6
+     - 1,282.6
+     - 12.1
+     - 117.3 to 135.7
+     - 64.7 to 77.0
+     - ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2``
    * - jac_ctrl
      - 761
      - 764
@@ -1032,6 +1032,9 @@ arrays and the grant rule, and their rows are from layouts of the release
 detailed routing was killed by the kernel's out-of-memory handler at
 7.6 GB on the shared machine and was resumed from the global route. Its
 run took 1 h 9 min up to that point and 1 h 24 min from it, at most 12.5 GB.
+The detailed routing of sched was stopped after 15 minutes in its second
+pass with two threads and resumed from the global route with
+``NUM_CORES=6``, which finished it in 17 minutes.
 
 ``search_zoom`` was laid out again with the zoom 1 elevation factor. Before it the block had 5,419 cells, 725.7 ps of setup
 slack at WC, 20.7 ps of hold slack at BC and up to 148.6 ps of insertion

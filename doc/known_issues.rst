@@ -681,7 +681,7 @@ Implementation
   common budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr
   15 ps and the diagonal PE 19 ps. The top-level tree must then give each
   block the insertion delay of its own budget.
-- Routed hold slack at the fast corner is 23.3 ps (ingest), SCHED_HOLD ps (sched),
+- Routed hold slack at the fast corner is 23.3 ps (ingest), 12.1 ps (sched),
   13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.5 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
   PE, 19.5 ps in ``search_zoom``, 22.8 ps in ``drift_pick``, 22.8 ps in
