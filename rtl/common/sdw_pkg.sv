@@ -215,7 +215,7 @@ package sdw_pkg;
 
   // Register values
   localparam logic [APB_DATA_W-1:0] SDW_ID = 32'h5344_5741;
-  localparam logic [APB_DATA_W-1:0] SDW_VERSION = 32'h0001_0001;
+  localparam logic [APB_DATA_W-1:0] SDW_VERSION = 32'h0001_0002;
 
   // Record beat 0 flags
   localparam int unsigned REC_CTX_RESTART_BIT = 29;
@@ -500,11 +500,12 @@ package sdw_pkg;
   } sdw_ctx_evt_kind_e;
 
   typedef struct packed {
-    logic [JOB_W-1:0]   slot;
-    sdw_ctx_evt_kind_e  kind;
-    logic               restart;
-    logic               solve_job;
-    logic [COUNT_W-1:0] count;
+    logic [JOB_W-1:0]       slot;
+    sdw_ctx_evt_kind_e      kind;
+    logic                   restart;
+    logic                   solve_job;
+    logic [COUNT_W-1:0]     count;
+    logic [CTX_INDEX_W-1:0] index;
   } sdw_ctx_evt_t;
 
   // Ring writer settings and state
@@ -527,6 +528,7 @@ package sdw_pkg;
   // Per-tag tracks, one per context slot
   localparam int unsigned N_TRACKS = CTX_SETS * CTX_WAYS;
   localparam int unsigned TRACK_INDEX_W = CTX_INDEX_W;
+  localparam int unsigned TRACK_AXES = 3;
   localparam int unsigned TRACK_VEC_W = 18;
   localparam int unsigned TRACK_VEC_FRAC = 16;
   localparam int unsigned TRACK_RATE_W = 18;
@@ -538,6 +540,23 @@ package sdw_pkg;
   localparam int unsigned TRACK_RESIDUAL_W = 16;
   localparam int unsigned TRACK_HORIZON_W = 24;
   localparam int unsigned TRACK_DT_MIN_W = 24;
+  localparam int unsigned TRACK_DIST_W = 21;
+
+  // Track CORDIC: 16 iterations, vectors with 20 fraction bits, angles in 0.1 degree with 10
+  localparam int unsigned TRACK_CORDIC_ITERS = 16;
+  localparam int unsigned TRACK_CORDIC_W = 26;
+  localparam int unsigned TRACK_CORDIC_FRAC = 20;
+  localparam int unsigned TRACK_ANGLE_W = 24;
+  localparam int unsigned TRACK_ANGLE_FRAC = 10;
+
+  // Track reciprocal of dt: 64-entry seed table and one Newton step
+  localparam int unsigned TRACK_RECIP_INDEX_W = 6;
+  localparam int unsigned TRACK_RECIP_W = 17;
+
+  // Track register fields
+  localparam int unsigned TRACK_CTRL_ENABLE_BIT = 0;
+  localparam int unsigned TRACK_CTRL_ALPHA_LSB = 8;
+  localparam int unsigned TRACK_CTRL_BETA_LSB = 16;
 
   typedef enum logic [1:0] {
     TRACK_NONE    = 2'd0,
@@ -575,6 +594,35 @@ package sdw_pkg;
   localparam int unsigned REC7_UPDATES_LSB = 32;
   localparam int unsigned REC7_RESIDUAL_LSB = 48;
 
+  // Job table view for track: parameters from the grant, context slot from the lookup
+  typedef struct packed {
+    sdw_track_param_t         param;
+    logic [TRACK_INDEX_W-1:0] index;
+  } sdw_track_job_t;
+
+  // Track valid bits to clear after an abort, one request per table entry
+  typedef struct packed {
+    logic [N_JOBS-1:0]                    valid;
+    logic [N_JOBS-1:0][TRACK_INDEX_W-1:0] index;
+  } sdw_track_clear_t;
+
+  // Track to wr: search result with the track fields of record beat 7
+  typedef struct packed {
+    sdw_track_fields_t fields;
+    sdw_result_t       result;
+  } sdw_track_result_t;
+
+  // Track store word, one per context slot
+  typedef struct packed {
+    logic [TRACK_MISSES_W-1:0]                  misses;
+    logic [TRACK_UPDATES_W-1:0]                 updates;
+    logic [TRACK_AXES-1:0][TRACK_RATE_W-1:0]    rate;
+    logic [TRACK_AXES-1:0][TRACK_VEC_W-1:0]     dir;
+    logic [TS_W-1:0]                            stamp;
+    logic [EPOCH_W-1:0]                         epoch;
+    logic [DEV_ADDR_W-1:0]                      dev_addr;
+  } sdw_track_word_t;
+
   // Control from the register file to the job table
   typedef struct packed {
     logic               enable;
@@ -586,6 +634,7 @@ package sdw_pkg;
     logic               dual;
     logic [EPOCH_W-1:0] epoch;
     sdw_job_param_t     param;
+    sdw_track_param_t   track;
   } sdw_ctrl_t;
 
   // Job table state reported to the register file

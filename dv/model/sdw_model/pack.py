@@ -191,7 +191,7 @@ STRUCTS = {
     "sdw_end_evt_t": [_f("slot", P["JOB_W"]), _f("status", "sdw_status_e"), _f("n_snap", P["SNAP_W"])],
     "sdw_ctx_evt_t": [
         _f("slot", P["JOB_W"]), _f("kind", "sdw_ctx_evt_kind_e"), _f("restart", 1), _f("solve_job", 1),
-        _f("count", P["COUNT_W"])],
+        _f("count", P["COUNT_W"]), _f("index", P["CTX_INDEX_W"])],
     "sdw_track_param_t": [
         _f("enable", 1), _f("alpha", P["TRACK_COEF_W"]), _f("beta", P["TRACK_COEF_W"]), _f("gate", P["TRACK_GATE_W"]),
         _f("misses", P["TRACK_MISSES_W"]), _f("timeout", P["TS_W"]), _f("dt_min", P["TRACK_DT_MIN_W"]),
@@ -199,6 +199,14 @@ STRUCTS = {
     "sdw_track_fields_t": [
         _f("residual", P["TRACK_RESIDUAL_W"]), _f("updates", P["TRACK_UPDATES_W"]), _f("peak", P["SRC_W"]),
         _f("state", "sdw_track_state_e"), _f("el", P["EL_W"]), _f("az", P["AZ_W"])],
+    "sdw_track_job_t": [_f("param", "sdw_track_param_t"), _f("index", P["TRACK_INDEX_W"])],
+    "sdw_track_clear_t": [
+        _f("valid", 1, [P["N_JOBS"]]), _f("index", P["TRACK_INDEX_W"], [P["N_JOBS"]])],
+    "sdw_track_result_t": [_f("fields", "sdw_track_fields_t"), _f("result", "sdw_result_t")],
+    "sdw_track_word_t": [
+        _f("misses", P["TRACK_MISSES_W"]), _f("updates", P["TRACK_UPDATES_W"]),
+        _f("rate", P["TRACK_RATE_W"], [P["TRACK_AXES"]], True), _f("dir", P["TRACK_VEC_W"], [P["TRACK_AXES"]], True),
+        _f("stamp", P["TS_W"]), _f("epoch", P["EPOCH_W"]), _f("dev_addr", P["DEV_ADDR_W"])],
     "sdw_ring_cfg_t": [
         _f("base", P["AXI_ADDR_W"]), _f("size_log2", 5), _f("tail", P["RING_W"]), _f("watermark", P["RING_W"]),
         _f("drop_mode", 1)],
@@ -207,7 +215,8 @@ STRUCTS = {
         _f("drops", P["RING_W"]), _f("write_err", 1)],
     "sdw_ctrl_t": [
         _f("enable", 1), _f("drain", 1), _f("abort_pulse", 1), _f("hold", 1), _f("bank_valid", 1), _f("bank", 1),
-        _f("dual", 1), _f("epoch", P["EPOCH_W"]), _f("param", "sdw_job_param_t")],
+        _f("dual", 1), _f("epoch", P["EPOCH_W"]), _f("param", "sdw_job_param_t"),
+        _f("track", "sdw_track_param_t")],
     "sdw_sched_stat_t": [
         _f("accepting", 1), _f("drained", 1), _f("stopped", 1), _f("pkt_open", 1), _f("jobs", P["JOB_W"] + 1),
         _f("bank_busy", P["N_BANKS"]), _f("granted", 1), _f("retired", 1), _f("retired_err", 1)],
