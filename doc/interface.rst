@@ -735,8 +735,8 @@ write, whether it is performed or refused.
 Parameters
 ~~~~~~~~~~
 
-``FORGET_SHIFT`` to ``COHERENCE_MIN``, ``FORCE_ACC`` and ``THRESH_MODE`` are
-captured into the job table at the edge that ends a packet's grant, so every
+``FORGET_SHIFT`` to ``COHERENCE_MIN``, ``FORCE_ACC``, ``THRESH_MODE`` and the
+six tracking registers ``TRACK_CTRL`` to ``TRACK_HORIZON`` are captured into the job table at the edge that ends a packet's grant, so every
 job uses one value of each for its whole life. A write performed at that
 same edge gives the granted job the old value and every later job the new
 one. In terms of the APB transfer, a packet sees a write whose first access
@@ -1057,6 +1057,106 @@ at its place in the lookup stream (see Banks, loads and commits). A context
 that is not looked up for two periods of 2^30 microseconds is invalidated by
 the wrap sweep, so its age can never alias.
 
+Angle tracking
+--------------
+
+The engine keeps an angle track for each of the 256 context slots and
+reports it in beat 7 of every solve record. The track follows the tag that
+owns the slot. It smooths the peaks of successive packets with an
+alpha-beta filter on unit direction vectors and keeps following the tag
+through packets whose peaks do not match. Enable it with
+``TRACK_CTRL.ENABLE``. With tracking disabled, every beat 7 is zero and the
+tracks are left as they are.
+
+A record takes part when its job is a solve job with at least one peak
+(``ST_OK``) and had ``ENABLE`` set at its grant. The track of the job's
+context slot (the slot its lookup chose) is then read and written back, and
+beat 7 gives the result. Every other record has beat 7 zero and leaves the
+tracks unchanged: error, no-source, accumulate-only and ABORTED records,
+and solve records of jobs granted with tracking disabled.
+
+.. list-table:: Tracking registers (job parameters, captured at the grant)
+   :header-rows: 1
+
+   * - Register
+     - Field
+     - Meaning
+   * - ``TRACK_CTRL``
+     - bit 0 ``ENABLE``, 15:8 ``ALPHA``, 23:16 ``BETA``
+     - ALPHA / 256 is the position gain and BETA / 256 the rate gain
+   * - ``TRACK_GATE``
+     - 15:0
+     - association gate, the largest distance from the prediction to a
+       peak, in units of 2^-16 of the sum of the absolute differences of the
+       unit vectors, so the reset value 0x1000 admits a peak 2.1 to 3.6
+       degrees from the prediction, depending on the direction of the error
+   * - ``TRACK_MISSES``
+     - 3:0
+     - misses in a row that a track coasts through before it restarts
+   * - ``TRACK_TIMEOUT``
+     - 31:0
+     - a track whose last record is older than this, in microseconds, is
+       restarted
+   * - ``TRACK_DT_MIN``
+     - 23:0
+     - the rate is updated only across a gap of at least this many
+       microseconds
+   * - ``TRACK_HORIZON``
+     - 23:0
+     - the prediction extends over at most this many microseconds
+
+Ownership
+~~~~~~~~~
+
+A track belongs to the device address and epoch it holds. A record starts a
+new track (``TRK_STATE`` 1) from its peak 0 when the slot's track is not
+valid, or holds another device address or epoch, or when the difference of
+the record's timestamp and the track's last timestamp, modulo 2^32, is
+greater than ``TRACK_TIMEOUT``. A commit therefore starts every tag's track
+again, as it restarts the contexts, and a tag that takes over a slot from an
+evicted one starts its own.
+
+Otherwise the track predicts the direction at the record's timestamp and
+takes the peak nearest the prediction. When that peak lies within
+``TRACK_GATE``, the track is updated from it (``TRK_STATE`` 2, ``TRK_PEAK``
+its index). When no peak lies within the gate, the track coasts on its
+prediction (``TRK_STATE`` 3) and counts a miss. A record that misses once
+more after ``TRACK_MISSES`` misses in a row restarts the track from peak 0.
+The arithmetic, every width and every rounding are given in the track unit
+specification, and the bit-true model follows it.
+
+``TRK_AZ`` and ``TRK_EL`` give the track's direction after the record. The
+elevation stops at the horizon (900) when a coasting track would pass it.
+
+Order and aborts
+~~~~~~~~~~~~~~~~
+
+Tracks are updated in packet order, and a slot's track sees the slot's
+owners in the order in which the context store assigned the slot, so every
+record's beat 7 is a function of the records before it and of the aborts,
+resets and epoch wraps between them, and not of timing.
+
+An abort invalidates the track of every job that gets an ABORTED record and
+whose ``CTX_LOOKUP`` bit is set, whether or not the job's track update had
+been made. That tag's next solve record starts a new track. A record that
+completes normally across an abort keeps its update. A reset invalidates
+every track. When the epoch counter wraps from 0xFFFF to 0, every track of
+epoch 0 is invalidated, and a track that no record has written for 2^31
+microseconds is invalidated by a periodic sweep, as contexts are. Tracks
+therefore never revive across the wrap of the timestamp or of the epoch.
+
+Moving tags
+~~~~~~~~~~~
+
+The context store averages a tag's covariance over about 2^``FORGET_SHIFT``
+packets, which lags behind a moving tag. To track a moving tag, set
+``AGE_LIMIT`` below the tag's packet interval, so each packet restarts its
+context and the track filter does the averaging. Keep ``TRACK_DT_MIN``
+above the spacing of packets inside a burst (BLE sends CTEs in bursts a few
+hundred microseconds apart): the rate is then learnt from the gaps between
+bursts, and angle noise over a short gap does not turn into a false rate.
+``TRACK_HORIZON`` limits how far a track coasts on its rate.
+
 Job control
 -----------
 
@@ -1112,8 +1212,8 @@ An ABORTED record carries ``SEQ``, ``STATUS``, ``BANK``, ``EPOCH``,
 received in the packet's header beats, also when those beats arrived after
 the abort. A header field whose beat never arrived is zero, as in an error
 record. Every computed field is zero: ``N_SRC``, ``N_SNAP``,
-``CTX_RESTART``, ``OFFSET_STEP``, ``REF_OUTSIDE``, ``COUNT``, the three peaks and the four
-quality fields of beat 6.
+``CTX_RESTART``, ``OFFSET_STEP``, ``REF_OUTSIDE``, ``COUNT``, the three peaks, the four
+quality fields of beat 6 and the track fields of beat 7.
 
 Records and the ring
 --------------------
@@ -1209,10 +1309,27 @@ byte 8b of the record, and fields are little-endian. Reserved fields are zero.
      - 63:48
      - ``MDL_MARGIN``
    * - 7
-     - 63:0
-     - Reserved
+     - 11:0
+     - ``TRK_AZ``, azimuth of the tag's track in 0.1 degree, 0 to 3599
+   * - 7
+     - 25:16
+     - ``TRK_EL``, elevation of the track in 0.1 degree from zenith, 0 to 900
+   * - 7
+     - 27:26
+     - ``TRK_STATE``, 0 none, 1 new, 2 updated, 3 coasted
+   * - 7
+     - 29:28
+     - ``TRK_PEAK``, the peak that updated the track
+   * - 7
+     - 39:32
+     - ``TRK_UPDATES``, updates since the track started, saturating at 255
+   * - 7
+     - 63:48
+     - ``TRK_RESIDUAL``, distance from the prediction to the nearest peak,
+       saturating at 65535 (see Angle tracking)
 
-Bits 61 and 62 of beat 0 were reserved in release 1.0. A single bank's
+Beat 7 was reserved before release 1.2, and its other bits are zero. Bits 61
+and 62 of beat 0 were reserved in release 1.0. A single bank's
 records have ``DUAL`` clear, and ``REF_OUTSIDE`` set when p0 lies outside the
 band for single banks.
 
