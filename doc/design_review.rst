@@ -557,3 +557,74 @@ The top case ``dual_short_burst`` found the latency claim of the plan, that
 the limit holds for any arrival pattern with a full table, false for bursts
 of the shortest packets (14,054 cycles), and the grant rule of the interface
 specification (section Flow control and the grant) fixes it (11,153 cycles).
+
+Review of the per-tag tracking amendment
+----------------------------------------
+
+One reviewer read the requirements and the amended plan, and simulated the
+filter and a 4x4 MUSIC model in floating point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - The ring is full in stall mode, and job 7 has updated slot 13's track
+       and waits in wr's FIFO. An abort turns it into an ABORTED record. A
+       model that leaves the store untouched for aborted jobs disagrees with
+       the RTL about the tag's next record, and 50 cycles earlier the two
+       would agree.
+     - wrong result, timing-dependent
+     - An abort clears the track valid bit of the slot of every aborted job
+       whose context lookup was made, whether or not it had reached track.
+       The model replays the clears from the ``CTX_LOOKUP`` bits of the
+       ABORTED records.
+     - track unit cases ``abort_before``, ``abort_inside`` and
+       ``abort_after``, each followed by the tag's next record; top case
+       ``track_abort``
+   * - CTE bursts 600 us apart every 100 ms at 20 dB. A 0.3 degree residual
+       over 600 us predicts 2.65 degrees of motion 100 ms later, the peak
+       falls outside the gate and the track coasts away, 7.5 degrees RMS
+       against 0.2 degree peaks. dt = 0 has no reciprocal.
+     - wrong result
+     - The rate is updated only across a gap of at least ``TRACK_DT_MIN``
+       and never at dt = 0, the rate saturates, and the prediction horizon
+       is capped at ``TRACK_HORIZON``.
+     - ``make track-walk-pairs``; track unit cases ``dt_zero``,
+       ``dt_min_edge``, ``dt_huge``, ``horizon_cap`` and
+       ``rate_saturation``
+   * - Tag A leaves slot 49 and returns 2^32 + 40,000 us later with no
+       commit. The context store restarts it in slot 49, and track sees the
+       same address and epoch with dt = 40,000 us and predicts from a
+       71-minute-old state.
+     - wrong result
+     - A track not written for 2^31 us is invalidated by a sweep like the
+       context store's, and the epoch wrap invalidates every track of epoch
+       0.
+     - track unit cases ``stamp_wrap_return``, ``idle_sweep`` and
+       ``epoch_wrap``
+   * - AGE_LIMIT 1 s and FORGET_SHIFT 3 average about seven 100 ms packets
+       while the tag moves 3.4 degrees a packet under the zenith. Peak 0
+       errs by 8 degrees median, so no filter meets 2 degrees.
+     - missed target
+     - The walking target runs with ``AGE_LIMIT`` below the packet interval,
+       and the interface specification (section Angle tracking, Moving tags)
+       tells the user to track a moving tag that way.
+     - ``make track-walk``, which prints its settings
+   * - A coasting track at el 80 degrees moving outward predicts el 96.7
+       degrees, outside the 0 to 900 field. Vectoring returns K * rho, which
+       puts el up to 14 degrees off unless compensated.
+     - wrong result
+     - w is clamped at zero before the vectoring, and w is multiplied by K
+       so that both inputs of the elevation vectoring carry the gain.
+     - track unit cases ``horizon_coast`` and ``mid_elevations``, against
+       the model
+
+The reviewer checked these and found them to hold: the order of slot
+assignment and track updates across evictions and a returning tag, drop mode
+and write retries updating a track once, the parameters captured at the
+grant, the latency of 13,602 plus 100 cycles, and the store word and its one
+port.
