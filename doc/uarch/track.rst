@@ -164,6 +164,10 @@ vectorings:
    in rho, so no square root or division is needed.
 4. (_, ze) = vec(x1, rho). The elevation is rnd(ze, 10) clamped to 0 to 900.
 
+A direction with u = v = 0 exactly has no azimuth. The vectoring then adds
+every ``ATAN[i]``, and the record reports the azimuth 999 that the steps above
+give.
+
 Ownership and the update
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -189,8 +193,9 @@ device address or epoch differs from the job's, or dt is greater than
    count rises by one. When it is not below, the track restarts (NEW).
 
 A NEW track has x = m_0, rate zero, update count 0 and miss count 0. Every
-track written takes the job's device address, epoch and timestamp, and sets
-its valid bit, its used bit and its zero-epoch bit (the job's epoch is 0).
+track written takes the job's device address, epoch and timestamp, sets its
+valid bit and its used bit, and sets its zero-epoch bit when the job's epoch
+is 0 and clears it otherwise.
 
 The rate is updated only from gaps of at least ``TRACK_DT_MIN``, because BLE
 sends CTEs in bursts a few hundred microseconds apart, and beta / dt over
@@ -205,8 +210,9 @@ n = dt x 2^(31 - e) (32 bits, top bit set), d = floor(n / 2^16) and the
 table index i = floor(n / 2^25) mod 64. The seed is
 ``RECIP[i]`` = round(2^23 / (129 + 2i)), half up, so ``RECIP[0]`` = 65,028
 and ``RECIP[63]`` = 32,897, and one Newton step gives
-y1 = rnd(``RECIP[i]`` x (2^32 - d x ``RECIP[i]``), 31), which is 2^16 / d
-with 16 fraction bits to about 14 bits. Then 1/dt is y1 x 2^-(16 + e), which
+y1 = rnd(``RECIP[i]`` x (2^32 - d x ``RECIP[i]``), 31), which is 2^31 / d
+(the reciprocal of the mantissa d / 2^15 with 16 fraction bits) to about 14
+bits. Then 1/dt is y1 x 2^-(16 + e), which
 the shift 8 + e of the rate update folds in.
 
 Record fields
@@ -310,7 +316,7 @@ directory holds:
      - drain, pulse ``sched_all_abort``, and in the next cycle clear the
        listed context slots (up to four) through ``sched_track_clear``
    * - ``abort_inside <cycles> <slot> ...``
-     - offer record n, pulse ``sched_all_abort`` the given number of cycles
+     - drain, offer record n, pulse ``sched_all_abort`` the given number of cycles
        after it is taken, and clear the listed slots in the next cycle;
        record n does not leave
    * - ``wrap``
