@@ -10,7 +10,7 @@ import pytest
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
 
-from sdw_model import control, pack, rng, track, track_float  # noqa: E402
+from sdw_model import control, pack, rng, track, track_float, vectors_track  # noqa: E402
 
 ONE = 1 << 16
 RATE_MAX = (1 << 17) - 1
@@ -489,3 +489,61 @@ def test_fixed_against_float(alpha, beta, period, speed):
     print("walk alpha %d beta %d period %d: direction %.1f LSB, angles %.2f x 0.1 degree"
           % (alpha, beta, period, worst_dir, worst_angle))
     assert worst_dir <= DIR_BOUND and worst_angle <= ANGLE_BOUND
+
+
+# Unit testbench vectors
+
+def replay(folder):
+    """Records that leave, from the written files and events alone."""
+    inputs = pack.read_hex(os.path.join(folder, "track_in.hex"), "sdw_result_t")
+    descs = pack.read_hex(os.path.join(folder, "track_desc.hex"), "sdw_job_desc_t")
+    jobs = pack.read_hex(os.path.join(folder, "track_job.hex"), "sdw_track_job_t")
+    assert len(inputs) == len(descs) == len(jobs) <= 600
+    events = {}
+    with open(os.path.join(folder, "track_events.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            events.setdefault(int(words[0]), []).append((words[1], [int(word) for word in words[2:]]))
+    assert all(0 <= n <= len(inputs) for n in events)
+
+    store = track.TrackStore()
+    out = []
+    for n in range(len(inputs) + 1):
+        dropped = False
+        drained = False
+        for kind, arguments in events.get(n, []):
+            if kind == "drain":
+                drained = True
+            elif kind == "abort":
+                assert 1 <= len(arguments) <= 4
+                store.abort_clear(arguments)
+            elif kind == "abort_inside":
+                assert drained and n < len(inputs) and 1 <= len(arguments) - 1 <= 4
+                assert 1 <= arguments[0] <= 48 and store.on_update_path(inputs[n], jobs[n])
+                store.abort_clear(arguments[1:])
+                dropped = True
+            elif kind == "wrap":
+                store.epoch_wrap()
+            elif kind == "idle_sweeps":
+                assert len(arguments) == 1 and arguments[0] != 1
+                store.idle_sweeps(arguments[0])
+            elif kind == "reset":
+                store.reset()
+            else:
+                raise AssertionError("unknown event %s" % kind)
+        if n == len(inputs) or dropped:
+            continue
+        assert inputs[n]["tag"] == control.job_tag(n)
+        out.append({"fields": store.process(inputs[n], descs[n], jobs[n]), "result": inputs[n]})
+    return out
+
+
+@pytest.mark.parametrize("seed", ["nominal", "second_draw"])
+def test_vector_cases_replay(tmp_path, seed):
+    for case in vectors_track.CASES:
+        folder = tmp_path / case
+        folder.mkdir()
+        vectors_track.write(case, str(folder), seed)
+        expected = pack.read_hex(str(folder / "track_out.hex"), "sdw_track_result_t")
+        assert replay(str(folder)) == expected
+        print("PASS %s %s: %d records leave" % (case, seed, len(expected)))

@@ -1,0 +1,681 @@
+"""Track vectors"""
+
+import copy
+import os
+
+from . import control, pack, rng, track
+
+P = pack.param
+N_JOBS = P("N_JOBS")
+MAX_SRC = P("MAX_SRC")
+STAMP_MOD = 1 << P("TS_W")
+LAST_EPOCH = (1 << P("EPOCH_W")) - 1
+
+# The testbench's sweep period is 262,144 cycles and a record takes at most about 500 with input gaps and
+# backpressure, so no more than this many records may run between two idle_sweeps or reset events
+SEGMENT_RECORDS = 400
+
+# An update takes at least two rotations and two vectorings of 16 iterations on the one CORDIC, so an abort
+# 48 cycles after the take still finds the record in work
+ABORT_INSIDE_CYCLES = (1, 2, 3, 8, 17, 31, 48)
+
+DEFAULT_PARAM = {"enable": 1, "alpha": 128, "beta": 64, "gate": 0x1000, "misses": 3, "timeout": 1000000,
+                 "dt_min": 1000, "horizon": 1000000}
+
+CASES = {
+    "first_packet": "first records of tags on fresh slots, including slots 0 and 255, then updates",
+    "pass_through": "tracking disabled and N_SRC 0 records mixed with updates of the same slots",
+    "ownership": "address change and epoch change on one slot, back and forth",
+    "dt_zero": "records with the timestamp of the track: position moves, rate stays",
+    "dt_min_edge": "dt = TRACK_DT_MIN - 1, TRACK_DT_MIN and TRACK_DT_MIN + 1, also with TRACK_DT_MIN 0 and 1",
+    "dt_huge": "dt near 2^32 with TRACK_TIMEOUT 0xFFFFFFFF, not a timeout",
+    "timeout_edge": "dt = TRACK_TIMEOUT and TRACK_TIMEOUT + 1, also with TRACK_TIMEOUT 0",
+    "miss_limit": "coasting to the restart with TRACK_MISSES 0, 1, 3 and 15",
+    "gate_edges": "the nearest peak at d = TRACK_GATE and at TRACK_GATE + 1",
+    "azimuth_wrap": "tracks moving across azimuth 0 in both directions",
+    "zenith_pass": "tracks moving straight under the zenith",
+    "horizon_coast": "a track at elevation 80 degrees moving outward coasts past the horizon",
+    "mid_elevations": "random directions at elevations 20 to 70 degrees with small motion and noise",
+    "reflection_first": "three peaks with the reflection first and the direct path second, and tied peaks",
+    "horizon_cap": "gaps above TRACK_HORIZON cap the prediction",
+    "rate_saturation": "rate driven to the 18-bit limits by steps of 20 degrees a microsecond",
+    "idle_sweep": "tracks idle for two and three sweep periods restart, none for zero",
+    "stamp_wrap_return": "a tag back 2^32 + 40,000 microseconds later restarts after idle sweeps",
+    "epoch_wrap": "tracks of epoch 0 are invalid after a wrap, tracks of 0xFFFF are kept",
+    "abort_before": "abort clears slots before their tags' next records",
+    "abort_inside": "abort while an update is in work, then the same tag's next record",
+    "abort_after": "abort after a record has left, then the same tag's next record",
+    "reset_mid": "reset between records: every track restarts",
+    "random_traffic": "about 200 records over the 256 slots with repeats, random parameters, one to three peaks",
+}
+
+
+class Tag:
+    """A device on one context slot."""
+
+    def __init__(self, address, index, epoch=1):
+        self.address = address
+        self.index = index
+        self.epoch = epoch
+
+
+class Case:
+    def __init__(self, name, generator):
+        self.name = name
+        self.generator = generator
+        self.store = track.TrackStore()
+        self.inputs = []
+        self.descs = []
+        self.jobs = []
+        self.outputs = []
+        self.events = []
+        self.segment = 0
+        self.used_addresses = set()
+        self.used_indices = set()
+
+    # Tags
+
+    def tag(self, index=None, epoch=1):
+        while True:
+            address = int(self.generator.integers(1, 1 << 48))
+            if address not in self.used_addresses:
+                break
+        self.used_addresses.add(address)
+        while index is None or index in self.used_indices and len(self.used_indices) < track.N_TRACKS:
+            index = int(self.generator.integers(track.N_TRACKS))
+        self.used_indices.add(index)
+        return Tag(address, index, epoch)
+
+    # Records
+
+    def result(self, number, peaks, n_src):
+        result = pack.zero("sdw_result_t")
+        result["tag"] = control.job_tag(number)
+        result["n_src"] = n_src
+        result["quality"] = {name: int(self.generator.integers(-(1 << 15), 1 << 15))
+                             for name in ("log2_lmax", "log2_lnext", "log2_noise", "mdl_margin")}
+        for k, (az, el) in enumerate(peaks[:n_src]):
+            result["peak"][k] = {"cost": int(self.generator.integers(1 << 32)), "el": el, "az": az}
+        return result
+
+    def build(self, tag, stamp, peaks, n_src=None, address=None, epoch=None, **param):
+        number = len(self.inputs)
+        n_src = len(peaks) if n_src is None else n_src
+        if n_src > MAX_SRC or any(not (0 <= az < 3600 and 0 <= el <= 900) for az, el in peaks):
+            raise ValueError("record %d: peaks %s outside the search ranges" % (number, peaks))
+        hdr = control.make_hdr(dev_addr=tag.address if address is None else address,
+                               channel=int(self.generator.integers(40)), timestamp=stamp)
+        desc = control.make_desc(hdr, seq=number, bank=int(self.generator.integers(2)),
+                                 epoch=tag.epoch if epoch is None else epoch)
+        job = {"param": dict(DEFAULT_PARAM), "index": tag.index}
+        job["param"].update(param)
+        return self.result(number, peaks, n_src), desc, job
+
+    def record(self, tag, stamp, peaks, **kwargs):
+        """Offer one record; returns its track fields."""
+        result, desc, job = self.build(tag, stamp % STAMP_MOD, peaks, **kwargs)
+        self.segment += 1
+        if self.segment > SEGMENT_RECORDS:
+            raise ValueError("%s: more than %d records without an idle or a reset" % (self.name, SEGMENT_RECORDS))
+        self.inputs.append(result)
+        self.descs.append(desc)
+        self.jobs.append(job)
+        fields = self.store.process(result, desc, job)
+        self.outputs.append({"fields": fields, "result": result})
+        return fields
+
+    def peek(self, tag, stamp, peaks, **kwargs):
+        """Fields a record would get, without offering it."""
+        result, desc, job = self.build(tag, stamp % STAMP_MOD, peaks, **kwargs)
+        return copy.deepcopy(self.store).process(result, desc, job)
+
+    def predicted(self, tag, stamp, horizon=DEFAULT_PARAM["horizon"]):
+        """Angles of a track's prediction at a stamp, as a peak."""
+        word = self.store.word(tag.index)
+        h = min((stamp - word["stamp"]) % STAMP_MOD, horizon)
+        return track.angles(*[track.sat(x + track.rnd(v * h, 16)) for x, v in zip(word["dir"], word["rate"])])
+
+    def expect(self, fields, state, peak=None):
+        states = state if isinstance(state, tuple) else (state,)
+        if fields["state"] not in states or (peak is not None and fields["peak"] != peak):
+            raise RuntimeError("%s record %d: state %d peak %d, the case needs state %s peak %s"
+                               % (self.name, len(self.inputs) - 1, fields["state"], fields["peak"], state, peak))
+        return fields
+
+    # Events
+
+    def event(self, kind, *arguments):
+        self.events.append((len(self.inputs), kind) + tuple(arguments))
+
+    def drain(self):
+        self.event("drain")
+
+    def abort(self, indices):
+        if not 1 <= len(indices) <= N_JOBS:
+            raise ValueError("an abort clears one to %d slots" % N_JOBS)
+        self.event("abort", *indices)
+        self.store.abort_clear(indices)
+
+    def abort_inside(self, tag, stamp, peaks, indices, **kwargs):
+        """Offer a record of the update path and abort it in work."""
+        if not 1 <= len(indices) <= N_JOBS:
+            raise ValueError("an abort clears one to %d slots" % N_JOBS)
+        result, desc, job = self.build(tag, stamp % STAMP_MOD, peaks, **kwargs)
+        if not self.store.on_update_path(result, job):
+            raise ValueError("abort_inside on a pass-through record")
+        cycles = int(self.generator.choice(ABORT_INSIDE_CYCLES))
+
+        # Drain first, so that no earlier record is still in the unit at the abort
+        self.drain()
+        self.event("abort_inside", cycles, *indices)
+        self.segment += 1
+        self.inputs.append(result)
+        self.descs.append(desc)
+        self.jobs.append(job)
+        self.store.abort_clear(indices)
+
+    def wrap(self):
+        self.event("wrap")
+        self.store.epoch_wrap()
+
+    def idle_sweeps(self, k):
+        self.event("idle_sweeps", k)
+        self.store.idle_sweeps(k)
+        if k:
+            self.segment = 0
+
+    def reset(self):
+        self.event("reset")
+        self.store.reset()
+        self.segment = 0
+
+    # Helpers of the cases
+
+    def noise(self, scale=2):
+        return int(self.generator.integers(-scale, scale + 1))
+
+    def random_peak(self):
+        return int(self.generator.integers(3600)), int(self.generator.integers(901))
+
+    def far_peaks(self, az, el, count=1):
+        """Peaks at least 60 degrees of azimuth or elevation from (az, el)."""
+        out = []
+        while len(out) < count:
+            peak = self.random_peak()
+            if min((peak[0] - az) % 3600, (az - peak[0]) % 3600) >= 600 or abs(peak[1] - el) >= 600:
+                out.append(peak)
+        return out
+
+    def walk(self, tag, stamp, start, step, records, period, **param):
+        """Records of a tag moving at a constant step in azimuth and elevation; returns the next stamp."""
+        az, el = start
+        for _ in range(records):
+            self.record(tag, stamp, [(int(az) % 3600, int(max(0, min(900, el))))], **param)
+            az += step[0]
+            el += step[1]
+            stamp += period
+        return stamp
+
+
+def extra_peaks(c, peaks):
+    """Add zero to two random peaks after the given ones."""
+    count = int(c.generator.integers(0, MAX_SRC - len(peaks) + 1))
+    return peaks + [c.random_peak() for _ in range(count)]
+
+
+# Cases
+
+def first_packet(c):
+    tags = [c.tag(0), c.tag(255), c.tag(), c.tag()]
+    stamp = int(c.generator.integers(STAMP_MOD))
+    for tag in tags:
+        peak = (int(c.generator.integers(3600)), int(c.generator.integers(901)))
+        c.expect(c.record(tag, stamp, extra_peaks(c, [peak])), track.NEW)
+        stamp += 3000
+    for n in range(3):
+        for tag in tags:
+            word = c.store.word(tag.index)
+            az, el = track.angles(*word["dir"])
+            c.expect(c.record(tag, stamp, [(az, el)]), track.UPDATED)
+            stamp += 7000
+
+
+def pass_through(c):
+    tags = [c.tag() for _ in range(3)]
+    stamp = 50000
+    position = {tag.index: (int(c.generator.integers(3600)), int(c.generator.integers(200, 800))) for tag in tags}
+    for n in range(60):
+        tag = tags[int(c.generator.integers(len(tags)))]
+        az, el = position[tag.index]
+        az, el = (az + c.noise()) % 3600, el + c.noise()
+        position[tag.index] = (az, el)
+        kind = int(c.generator.integers(5))
+        peaks = extra_peaks(c, [(az, el)])
+        if kind == 0:
+            # Disabled, with another address and a gap that would restart the track
+            c.expect(c.record(tag, stamp + 5000000, peaks, enable=0, address=tag.address ^ 1), track.NONE)
+        elif kind == 1:
+            c.expect(c.record(tag, stamp, peaks, n_src=0), track.NONE)
+        elif kind == 2:
+            c.expect(c.record(tag, stamp, [], n_src=0, enable=0), track.NONE)
+        else:
+            c.record(tag, stamp, peaks)
+        stamp += int(c.generator.integers(1000, 30000))
+
+
+def ownership(c):
+    a = c.tag(77)
+    b = Tag(c.tag().address, 77)
+    stamp = 1000
+    c.expect(c.record(a, stamp, [(1200, 300)]), track.NEW)
+    c.expect(c.record(a, stamp + 10000, [(1202, 301)]), track.UPDATED)
+    c.expect(c.record(b, stamp + 20000, [(1202, 301)]), track.NEW)
+    c.expect(c.record(b, stamp + 30000, [(1204, 302)]), track.UPDATED)
+    c.expect(c.record(a, stamp + 40000, [(1204, 302)]), track.NEW)
+    c.expect(c.record(a, stamp + 50000, [(1206, 303)], epoch=2), track.NEW)
+    c.expect(c.record(a, stamp + 60000, [(1208, 304)], epoch=2), track.UPDATED)
+    c.expect(c.record(a, stamp + 70000, [(1210, 305)], epoch=1), track.NEW)
+    c.expect(c.record(a, stamp + 80000, [(1212, 306)], epoch=1), track.UPDATED)
+    c.expect(c.record(a, stamp + 90000, [(1214, 307)], epoch=0), track.NEW)
+    c.expect(c.record(a, stamp + 100000, [(1216, 308)], epoch=LAST_EPOCH), track.NEW)
+
+    # Addresses one bit apart, alternating on one slot
+    d = Tag(c.tag().address, 78)
+    e = Tag(d.address ^ (1 << 47), 78)
+    for n in range(6):
+        c.expect(c.record((d, e)[n % 2], stamp + 200000 + 1000 * n, [(500, 500)]), track.NEW)
+    c.expect(c.record(e, stamp + 300000, [(500, 500)]), track.UPDATED)
+
+
+def dt_zero(c):
+    tag = c.tag()
+    stamp = 123456
+    c.expect(c.record(tag, stamp, [(3000, 450)]), track.NEW)
+    c.expect(c.record(tag, stamp, [(3004, 452)], dt_min=0), track.UPDATED)
+    stamp = c.walk(tag, stamp + 20000, (3008, 454), (4, 2), 5, 20000)
+    for n in range(4):
+        c.expect(c.record(tag, stamp - 20000, [(3030 + n, 464 + n)], dt_min=n % 2), track.UPDATED)
+    c.expect(c.record(tag, stamp, [(3032, 466)]), track.UPDATED)
+
+
+def dt_min_edge(c):
+    for dt_min in (5000, 1, 0, 0xFFFFFF):
+        for offset in (-1, 0, 1):
+            if dt_min + offset < 0:
+                continue
+            tag = c.tag()
+            stamp = c.walk(tag, 1000, (100 + 300 * offset, 300), (3, 2), 4, 30000, dt_min=1000)
+            last = stamp - 30000
+            before = c.store.word(tag.index)["rate"]
+            peak = c.predicted(tag, last + dt_min + offset)
+            peak = ((peak[0] + 3) % 3600, min(900, peak[1] + 2))
+            c.expect(c.record(tag, last + dt_min + offset, [peak], dt_min=dt_min, timeout=0xFFFFFFFF), track.UPDATED)
+            moved = c.store.word(tag.index)["rate"] != before
+            if moved != (dt_min + offset >= max(1, dt_min)):
+                raise RuntimeError("dt_min_edge: rate change does not follow TRACK_DT_MIN %d" % dt_min)
+
+
+def dt_huge(c):
+    for dt in ((1 << 32) - 1, (1 << 32) - 2, 0xF0000000, 0x80000000, 0x7FFFFFFF):
+        tag = c.tag()
+        stamp = c.walk(tag, int(c.generator.integers(STAMP_MOD)), (2000, 600), (2, 1), 4, 15000,
+                       timeout=0xFFFFFFFF)
+        last = stamp - 15000
+        horizon = int(c.generator.choice([0, 100000, 0xFFFFFF]))
+        peak = c.predicted(tag, last + dt, horizon)
+        peak = ((peak[0] + c.noise(5)) % 3600, min(900, max(0, peak[1] + c.noise(5))))
+        # A long horizon takes the prediction far off the sphere, so the track may coast
+        c.expect(c.record(tag, last + dt, [peak], timeout=0xFFFFFFFF, horizon=horizon, gate=0xFFFF),
+                 (track.UPDATED, track.COASTED) if horizon > 100000 else track.UPDATED)
+        peak = c.predicted(tag, last + dt + 20000, 0)
+        c.expect(c.record(tag, last + dt + 20000, [peak], timeout=0xFFFFFFFF, horizon=0),
+                 (track.UPDATED, track.COASTED))
+
+
+def timeout_edge(c):
+    for timeout in (30000, 0, 1, 0xFFFFFFFE):
+        for offset, state in ((0, track.UPDATED), (1, track.NEW)):
+            tag = c.tag()
+            stamp = c.walk(tag, 0xFFFF0000, (900, 100), (5, 3), 3, 20000)
+            last = stamp - 20000
+            peak = c.predicted(tag, last + timeout + offset)
+            c.expect(c.record(tag, last + timeout + offset, [peak], timeout=timeout), state)
+
+
+def miss_limit(c):
+    for limit in (0, 1, 3, 15):
+        tag = c.tag()
+        stamp = c.walk(tag, 1000, (1800, 500), (3, -2), 4, 20000, misses=limit)
+        for miss in range(limit):
+            c.expect(c.record(tag, stamp, extra_peaks(c, c.far_peaks(1812, 492)), misses=limit), track.COASTED)
+            stamp += 20000
+        c.expect(c.record(tag, stamp, c.far_peaks(1812, 492, 2), misses=limit), track.NEW)
+        az, el = track.angles(*c.store.word(tag.index)["dir"])
+        c.expect(c.record(tag, stamp + 20000, [(az, el)], misses=limit), track.UPDATED)
+
+        # A hit between misses starts the count again
+        if limit >= 1:
+            c.expect(c.record(tag, stamp + 40000, c.far_peaks(az, el), misses=limit), track.COASTED)
+            c.expect(c.record(tag, stamp + 60000, [(az, el)], misses=limit), track.UPDATED)
+            c.expect(c.record(tag, stamp + 80000, c.far_peaks(az, el), misses=limit), track.COASTED)
+
+
+def gate_edges(c):
+    trials = 0
+    while trials < 12:
+        tag = c.tag()
+        start = (int(c.generator.integers(3600)), int(c.generator.integers(100, 800)))
+        stamp = c.walk(tag, 5000, start, (3, 2), 4, 20000)
+        offset = (int(c.generator.integers(-40, 41)), int(c.generator.integers(-40, 41)))
+        peaks = [((start[0] + 12 + offset[0]) % 3600, start[1] + 8 + offset[1])]
+        if trials % 3 == 2:
+            peaks = c.far_peaks(*peaks[0]) + peaks + c.far_peaks(*peaks[0])
+        probe = c.peek(tag, stamp, peaks, gate=0xFFFF)
+        distance = probe["residual"]
+        if probe["state"] != track.UPDATED or not 1 <= distance < 0xFFFF:
+            continue
+        gate = distance if trials % 2 == 0 else distance - 1
+        state = track.UPDATED if gate == distance else track.COASTED
+        fields = c.expect(c.record(tag, stamp, peaks, gate=gate), state)
+        if fields["residual"] != distance:
+            raise RuntimeError("gate_edges: residual %d, probe %d" % (fields["residual"], distance))
+        trials += 1
+
+
+def azimuth_wrap(c):
+    for start, step, el in ((3500, 6, 600), (80, -5, 300), (3590, 2, 880), (20, -1, 30)):
+        tag = c.tag()
+        c.walk(tag, 1000, (start, el), (step, 0), 30, 20000)
+
+
+def zenith_pass(c):
+    for az, step in ((900, 10), (0, 15), (2250, 7), (1300, 30)):
+        tag = c.tag()
+        stamp = 1000
+        for n in range(-12, 13):
+            el = abs(step * n)
+            side = az if n < 0 else (az + 1800) % 3600
+            c.record(tag, stamp, [(side if el else 0, min(el, 900))], gate=0x2000)
+            stamp += 20000
+
+
+def horizon_coast(c):
+    tag = c.tag()
+    stamp = c.walk(tag, 1000, (450, 740), (0, 10), 7, 50000, misses=15, gate=0x2000, horizon=0xFFFFFF)
+    seen = False
+    for n in range(15):
+        stamp += 400000
+        fields = c.expect(c.record(tag, stamp, c.far_peaks(450, 800), misses=15, horizon=0xFFFFFF), track.COASTED)
+        seen |= fields["el"] == 900 and c.store.word(tag.index)["dir"][2] < 0
+    if not seen:
+        raise RuntimeError("horizon_coast: the prediction never passed the horizon")
+    c.expect(c.record(tag, stamp + 1000, c.far_peaks(450, 800), misses=15), track.NEW)
+
+
+def mid_elevations(c):
+    tags = [c.tag() for _ in range(8)]
+    state = {}
+    for tag in tags:
+        state[tag.index] = [int(c.generator.integers(3600)), int(c.generator.integers(200, 701)),
+                            int(c.generator.integers(-6, 7)), int(c.generator.integers(-4, 5))]
+    stamp = 1000
+    for n in range(120):
+        tag = tags[n % len(tags)]
+        az, el, step_az, step_el = state[tag.index]
+        az, el = (az + step_az) % 3600, min(700, max(200, el + step_el))
+        state[tag.index][:2] = [az, el]
+        peaks = [((az + c.noise()) % 3600, el + c.noise())]
+        if c.generator.integers(4) == 0:
+            peaks = peaks + c.far_peaks(az, el, int(c.generator.integers(1, 3)))
+        c.record(tag, stamp, peaks, alpha=int(c.generator.integers(32, 256)), beta=int(c.generator.integers(0, 128)))
+        stamp += int(c.generator.integers(2000, 12000))
+
+
+def reflection_first(c):
+    for n in range(4):
+        tag = c.tag()
+        start = (int(c.generator.integers(3600)), int(c.generator.integers(200, 800)))
+        stamp = c.walk(tag, 1000, start, (2, 1), 4, 20000)
+        az, el = (start[0] + 8) % 3600, start[1] + 4
+        for _ in range(6):
+            reflection = c.far_peaks(az, el)[0]
+            other = c.far_peaks(az, el)[0]
+            c.expect(c.record(tag, stamp, [reflection, (az, el), other]), track.UPDATED, peak=1)
+            az, el, stamp = (az + 2) % 3600, el + 1, stamp + 20000
+
+        # Tied peaks go to the lower index
+        c.expect(c.record(tag, stamp, [c.far_peaks(az, el)[0], (az, el), (az, el)]), track.UPDATED, peak=1)
+        c.expect(c.record(tag, stamp + 20000, [(az, el), (az, el), c.far_peaks(az, el)[0]]), track.UPDATED, peak=0)
+
+
+def horizon_cap(c):
+    for horizon in (0, 1, 10000, 60000):
+        tag = c.tag()
+        stamp = c.walk(tag, 1000, (1500, 400), (6, 4), 5, 20000, horizon=horizon)
+        for gap in (horizon + 1, horizon + 50000, 900000):
+            word = c.store.word(tag.index)
+            capped = [track.sat(x + track.rnd(v * min(gap, horizon), 16)) for x, v in zip(word["dir"], word["rate"])]
+            last = stamp - 20000
+            c.record(tag, last + gap, [track.angles(*capped)], horizon=horizon)
+            stamp = last + gap + 20000
+        c.record(tag, stamp, c.far_peaks(1500, 400), horizon=horizon)
+
+
+def rate_saturation(c):
+    tag = c.tag()
+    for n in range(40):
+        c.record(tag, 1000 + n, [(200 * n % 3600, 900)], alpha=255, beta=255, gate=0xFFFF, dt_min=1, horizon=1)
+    rate = c.store.word(tag.index)["rate"]
+    if (1 << 17) - 1 not in rate and -(1 << 17) not in rate:
+        raise RuntimeError("rate_saturation: no component at the limit")
+
+    # Coast on the saturated rate, then restart
+    other = c.tag()
+    stamp = 1000
+    for n in range(12):
+        c.record(other, stamp, [((300 * n) % 3600, 600)], alpha=255, beta=255, gate=0xFFFF, dt_min=1, horizon=1)
+        stamp += 2
+    c.record(other, stamp + 100000, c.far_peaks(0, 600), horizon=100000, misses=2)
+
+
+def idle_sweep(c):
+    tags = [c.tag() for _ in range(3)]
+    stamp = 1000
+    for tag in tags:
+        stamp = c.walk(tag, stamp, (int(c.generator.integers(3600)), 450), (2, 2), 3, 10000)
+    c.idle_sweeps(0)
+    for tag in tags:
+        az, el = track.angles(*c.store.word(tag.index)["dir"])
+        c.expect(c.record(tag, stamp, [(az, el)]), track.UPDATED)
+        stamp += 10000
+    for k in (2, 3):
+        c.idle_sweeps(k)
+        for tag in tags:
+            az, el = track.angles(*c.store.word(tag.index)["dir"])
+            c.expect(c.record(tag, stamp, [(az, el)]), track.NEW)
+            stamp += 10000
+        for tag in tags:
+            az, el = track.angles(*c.store.word(tag.index)["dir"])
+            c.expect(c.record(tag, stamp, [(az, el)]), track.UPDATED)
+            stamp += 10000
+
+
+def stamp_wrap_return(c):
+    tag = c.tag()
+    stamp = int(c.generator.integers(STAMP_MOD))
+    stamp = c.walk(tag, stamp, (3300, 620), (2, 1), 4, 20000)
+    last = stamp - 20000
+
+    # 40,000 microseconds later the track continues
+    c.expect(c.record(tag, last + 40000, [(3310, 625)]), track.UPDATED)
+    last += 40000
+
+    # 2^32 + 40,000 later it would look the same, so the idle sweeps must have removed it
+    probe = c.peek(tag, last + STAMP_MOD + 40000, [(3312, 626)])
+    if probe["state"] != track.UPDATED:
+        raise RuntimeError("stamp_wrap_return: the return would not match without the sweeps")
+    c.idle_sweeps(2)
+    c.expect(c.record(tag, last + STAMP_MOD + 40000, [(3312, 626)]), track.NEW)
+    c.expect(c.record(tag, last + STAMP_MOD + 60000, [(3313, 626)]), track.UPDATED)
+
+
+def epoch_wrap(c):
+    old = c.tag(epoch=0)
+    late = c.tag(epoch=LAST_EPOCH)
+    moved = c.tag(epoch=0)
+    stamp = 1000
+    for tag in (old, late, moved):
+        stamp = c.walk(tag, stamp, (int(c.generator.integers(3600)), 500), (1, 1), 3, 10000)
+
+    # The slot of an epoch-0 track taken over in epoch 0xFFFF is kept
+    taker = Tag(c.tag().address, moved.index, LAST_EPOCH)
+    c.expect(c.record(taker, stamp, [(100, 100)]), track.NEW)
+    stamp += 10000
+    c.wrap()
+    for tag, state in ((old, track.NEW), (late, track.UPDATED), (taker, track.UPDATED)):
+        az, el = track.angles(*c.store.word(tag.index)["dir"])
+        c.expect(c.record(tag, stamp, [(az, el)]), state)
+        stamp += 10000
+
+    # A track of epoch 0 written after the wrap goes at the next one
+    az, el = track.angles(*c.store.word(old.index)["dir"])
+    c.expect(c.record(old, stamp, [(az, el)]), track.UPDATED)
+    c.wrap()
+    c.expect(c.record(old, stamp + 10000, [(az, el)]), track.NEW)
+    c.expect(c.record(late, stamp + 20000, [track.angles(*c.store.word(late.index)["dir"])]), track.UPDATED)
+
+
+def established(c, count, stamp=1000):
+    tags = []
+    for _ in range(count):
+        while True:
+            tag = c.tag()
+            if tag.index not in [other.index for other in tags]:
+                break
+        stamp = c.walk(tag, stamp, (int(c.generator.integers(3600)), int(c.generator.integers(100, 800))),
+                       (2, 1), 3, 10000)
+        tags.append(tag)
+    return tags, stamp
+
+
+def next_record(c, tag, stamp, state):
+    az, el = track.angles(*c.store.word(tag.index)["dir"])
+    return c.expect(c.record(tag, stamp, [(az, el)]), state)
+
+
+def abort_before(c):
+    tags, stamp = established(c, 5)
+    c.abort([tags[0].index, tags[1].index])
+    for tag, state in zip(tags, (track.NEW, track.NEW, track.UPDATED, track.UPDATED, track.UPDATED)):
+        next_record(c, tag, stamp, state)
+        stamp += 10000
+    c.abort([tags[2].index, tags[3].index, tags[4].index, c.tag().index])
+    for tag, state in zip(tags, (track.UPDATED, track.UPDATED, track.NEW, track.NEW, track.NEW)):
+        next_record(c, tag, stamp, state)
+        stamp += 10000
+
+
+def abort_inside(c):
+    tags, stamp = established(c, 4)
+    for n, tag in enumerate(tags):
+        indices = [tag.index] + [other.index for other in tags[n + 1:n + 2]]
+        az, el = track.angles(*c.store.word(tag.index)["dir"])
+        c.abort_inside(tag, stamp, extra_peaks(c, [(az, el)]), indices)
+        stamp += 10000
+        next_record(c, tag, stamp, track.NEW)
+        stamp += 10000
+        next_record(c, tag, stamp, track.UPDATED)
+        stamp += 10000
+
+
+def abort_after(c):
+    tags, stamp = established(c, 4)
+    for n, tag in enumerate(tags):
+        next_record(c, tag, stamp, track.UPDATED)
+        other = tags[(n + 1) % len(tags)]
+        next_record(c, other, stamp + 1000, track.UPDATED)
+        c.abort([tag.index])
+        next_record(c, tag, stamp + 10000, track.NEW)
+        next_record(c, other, stamp + 11000, track.UPDATED)
+        stamp += 20000
+
+
+def reset_mid(c):
+    tags, stamp = established(c, 6)
+    c.reset()
+    for tag in tags:
+        next_record(c, tag, stamp, track.NEW)
+        stamp += 10000
+    for tag in tags:
+        next_record(c, tag, stamp, track.UPDATED)
+        stamp += 10000
+    c.reset()
+    c.reset()
+    next_record(c, tags[0], stamp, track.NEW)
+
+
+def random_traffic(c):
+    indices = [int(x) for x in c.generator.choice(track.N_TRACKS, 20, replace=False)]
+
+    # A few slots shared by two tags
+    indices += [indices[int(c.generator.integers(20))] for _ in range(4)]
+    tags = [c.tag(index, epoch=int(c.generator.choice([1, 1, 1, 2]))) for index in indices]
+    motion = [[int(c.generator.integers(3600)), int(c.generator.integers(0, 901)), int(c.generator.integers(-8, 9)),
+               int(c.generator.integers(-5, 6))] for _ in tags]
+    stamp = int(c.generator.integers(STAMP_MOD))
+    for n in range(200):
+        which = int(c.generator.integers(len(tags)))
+        tag = tags[which]
+        az, el, step_az, step_el = motion[which]
+        az = (az + step_az) % 3600
+        el = el + step_el
+        if not 0 <= el <= 900:
+            motion[which][3] = -step_el
+            el = min(900, max(0, el))
+        motion[which][:2] = [az, el]
+        direct = ((az + c.noise(3)) % 3600, min(900, max(0, el + c.noise(3))))
+        peaks = [direct] + [c.random_peak() for _ in range(int(c.generator.integers(0, 3)))]
+        if len(peaks) > 1 and c.generator.integers(3) == 0:
+            peaks[0], peaks[1] = peaks[1], peaks[0]
+        param = {"alpha": int(c.generator.integers(256)), "beta": int(c.generator.integers(256)),
+                 "gate": int(c.generator.choice([0, 0x400, 0x1000, 0x1000, 0x4000, 0xFFFF])),
+                 "misses": int(c.generator.integers(16)),
+                 "timeout": int(c.generator.choice([0, 50000, 1000000, 10000000, 10000000, 0xFFFFFFFF])),
+                 "dt_min": int(c.generator.choice([0, 1, 1000, 20000, 0xFFFFFF])),
+                 "horizon": int(c.generator.choice([0, 5000, 100000, 1000000, 0xFFFFFF]))}
+        draw = int(c.generator.integers(20))
+        if draw == 0:
+            param["enable"] = 0
+        n_src = 0 if draw == 1 else None
+        epoch = tag.epoch + 1 if draw == 2 else None
+        c.record(tag, stamp, peaks, n_src=n_src, epoch=epoch, **param)
+        stamp += int(c.generator.choice([0, int(c.generator.integers(1, 2000)), int(c.generator.integers(1, 40000))]))
+
+        # Events between records
+        if n in (60, 140):
+            slots = sorted(set(indices))
+            c.abort([int(x) for x in c.generator.choice(slots, int(c.generator.integers(1, 5)), replace=False)])
+        elif n == 100:
+            c.wrap()
+        elif n == 170:
+            c.idle_sweeps(0)
+
+
+BUILDERS = {name: globals()[name] for name in CASES}
+
+
+def build(case, seed):
+    c = Case(case, rng("track", case, seed))
+    BUILDERS[case](c)
+    return c
+
+
+def write(case, out_dir, seed="nominal"):
+    c = build(case, seed)
+    pack.write_hex(os.path.join(out_dir, "track_in.hex"), "sdw_result_t", c.inputs)
+    pack.write_hex(os.path.join(out_dir, "track_desc.hex"), "sdw_job_desc_t", c.descs)
+    pack.write_hex(os.path.join(out_dir, "track_job.hex"), "sdw_track_job_t", c.jobs)
+    pack.write_hex(os.path.join(out_dir, "track_out.hex"), "sdw_track_result_t", c.outputs)
+    with open(os.path.join(out_dir, "track_events.txt"), "w") as handle:
+        for event in c.events:
+            handle.write(" ".join(str(word) for word in event) + "\n")
