@@ -11,9 +11,9 @@ MAX_SRC = P("MAX_SRC")
 STAMP_MOD = 1 << P("TS_W")
 LAST_EPOCH = (1 << P("EPOCH_W")) - 1
 
-# The testbench's sweep period is 262,144 cycles and a record takes at most about 500 with input gaps and
-# backpressure, so no more than this many records may run between two idle_sweeps or reset events
-SEGMENT_RECORDS = 400
+# A sweep during the traffic removes nothing as long as the traffic between two idle_sweeps or reset events is
+# shorter than the testbench's sweep period of 262,144 cycles, which leaves 1,000 cycles a record
+SEGMENT_RECORDS = 250
 
 # An update takes at least two rotations and two vectorings of 16 iterations on the one CORDIC, so an abort
 # 48 cycles after the take still finds the record in work
@@ -160,6 +160,10 @@ class Case:
         """Offer a record of the update path and abort it in work."""
         if not 1 <= len(indices) <= N_JOBS:
             raise ValueError("an abort clears one to %d slots" % N_JOBS)
+
+        # Clear the record's own slot, so that the store does not depend on whether its write was made
+        if tag.index not in indices:
+            raise ValueError("abort_inside must clear the slot of the record it cuts")
         result, desc, job = self.build(tag, stamp % STAMP_MOD, peaks, **kwargs)
         if not self.store.on_update_path(result, job):
             raise ValueError("abort_inside on a pass-through record")
