@@ -23,7 +23,7 @@ STATE = dict(pack.ENUM_MEMBERS["sdw_track_state_e"])
 NONE, NEW, UPDATED, COASTED = (STATE[name] for name in
                                ("TRACK_NONE", "TRACK_NEW", "TRACK_UPDATED", "TRACK_COASTED"))
 
-# Angles in 0.1 degree
+# Angles in 0.1 degree, z with 10 fraction bits
 FULL_TURN = 3600
 HALF_TURN_Z = 1800 << ANGLE_FRAC
 EL_MAX = 900
@@ -110,7 +110,7 @@ def angles(u, v, w):
     elif az >= FULL_TURN:
         az -= FULL_TURN
 
-    # Stop at the horizon; w times K matches the CORDIC gain in rho
+    # Clamp w at the horizon and scale it by K to match the CORDIC gain in rho
     x1 = rnd(max(w, 0) * C_K, 12)
     _, ze = vector(x1, rho)
     el = max(0, min(EL_MAX, rnd(ze, ANGLE_FRAC)))
@@ -226,6 +226,8 @@ class TrackStore:
         self.words[index] = new
         self.valid_bits[index] = True
         self.used_bits[index] = True
+
+        # Write the zero-epoch bit from the job's epoch, so a slot taken over in another epoch survives a wrap
         self.zero_epoch_bits[index] = desc["epoch"] == 0
         return fields_of(state, best, new["updates"], residual, new["dir"])
 
@@ -257,7 +259,7 @@ class TrackStore:
             self.sweep()
 
     def reset(self):
-        # The macro keeps its words; only the flops clear
+        # Clear the flops only, because reset does not reach the macro
         self.valid_bits = [False] * N_TRACKS
         self.used_bits = [False] * N_TRACKS
         self.zero_epoch_bits = [False] * N_TRACKS

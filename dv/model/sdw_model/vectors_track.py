@@ -473,7 +473,7 @@ def rate_saturation(c):
     if (1 << 17) - 1 not in rate and -(1 << 17) not in rate:
         raise RuntimeError("rate_saturation: no component at the limit")
 
-    # Coast on the saturated rate, then restart
+    # Coast on a saturated rate
     other = c.tag()
     stamp = 1000
     for n in range(12):
