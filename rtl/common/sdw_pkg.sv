@@ -614,13 +614,13 @@ package sdw_pkg;
 
   // Track store word, one per context slot
   typedef struct packed {
-    logic [TRACK_MISSES_W-1:0]                  misses;
-    logic [TRACK_UPDATES_W-1:0]                 updates;
-    logic [TRACK_AXES-1:0][TRACK_RATE_W-1:0]    rate;
-    logic [TRACK_AXES-1:0][TRACK_VEC_W-1:0]     dir;
-    logic [TS_W-1:0]                            stamp;
-    logic [EPOCH_W-1:0]                         epoch;
-    logic [DEV_ADDR_W-1:0]                      dev_addr;
+    logic [TRACK_MISSES_W-1:0]               misses;
+    logic [TRACK_UPDATES_W-1:0]              updates;
+    logic [TRACK_AXES-1:0][TRACK_RATE_W-1:0] rate;
+    logic [TRACK_AXES-1:0][TRACK_VEC_W-1:0]  dir;
+    logic [TS_W-1:0]                         stamp;
+    logic [EPOCH_W-1:0]                      epoch;
+    logic [DEV_ADDR_W-1:0]                   dev_addr;
   } sdw_track_word_t;
 
   // Control from the register file to the job table
