@@ -634,6 +634,36 @@ write.
      - RO
      - 0
      - Records retired with a status of 0x10 or above, free running
+   * - 0x090
+     - ``TRACK_CTRL``
+     - RW
+     - 0x0010_4000
+     - ``ENABLE`` 0, ``ALPHA`` 15:8, ``BETA`` 23:16
+   * - 0x094
+     - ``TRACK_GATE``
+     - RW
+     - 0x1000
+     - Association gate in 15:0
+   * - 0x098
+     - ``TRACK_MISSES``
+     - RW
+     - 3
+     - Misses a track coasts through, in 3:0
+   * - 0x09C
+     - ``TRACK_TIMEOUT``
+     - RW
+     - 0x001E_8480
+     - Track age limit in microseconds
+   * - 0x0A0
+     - ``TRACK_DT_MIN``
+     - RW
+     - 0x2710
+     - Shortest gap for a rate update in microseconds, in 23:0
+   * - 0x0A4
+     - ``TRACK_HORIZON``
+     - RW
+     - 0x0F_4240
+     - Longest prediction in microseconds, in 23:0
 
 ``POWER_MIN``, ``OFFSET_MAX`` and ``COHERENCE_MIN`` are compared as the drift
 unit specification describes, and ``THRESHOLD`` as the order unit

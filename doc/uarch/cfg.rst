@@ -41,6 +41,14 @@ tables do not change. ``cfg_ctx_epoch_wrap`` is high in the cycle after a flip w
 epoch is 0, and ``cfg_ctx_epoch_zero`` is high while a bank is active with
 epoch 0, which can only be reached by a wrap.
 
+``track`` holds the six tracking registers in the layout of
+``sdw_track_param_t``. Like ``param``, it changes at the edge that performs
+the write, and the job table captures it at the grant as the port and
+register specification describes (section Parameters). A write keeps only
+the register's fields and drops the other bits. ``cfg_track_epoch_wrap`` is
+driven by the same flop as ``cfg_ctx_epoch_wrap``, so track and the context
+store see the wrap in the same cycle.
+
 A DRAINING bank becomes FREE at the edge of a cycle in which its bit of
 ``sched_cfg_stat.bank_busy`` is 0.
 

@@ -49,6 +49,7 @@ module sdw_cfg
 
     output logic cfg_ctx_epoch_wrap,
     output logic cfg_ctx_epoch_zero,
+    output logic cfg_track_epoch_wrap,
 
     output sdw_ring_cfg_t  cfg_wr_ring,
     input  sdw_ring_stat_t wr_cfg_stat,
@@ -73,6 +74,15 @@ module sdw_cfg
   localparam logic [POWER_W-1:0] POWER_MIN_RESET = 32'h0000_0100;
   localparam logic [PHASE_W-1:0] OFFSET_MAX_RESET = 16'h2666;
   localparam logic [RATIO_W-1:0] COHERENCE_RESET = 16'h8000;
+
+  // Reset values of the tracking registers
+  localparam logic [TRACK_COEF_W-1:0] TRACK_ALPHA_RESET = 8'h40;
+  localparam logic [TRACK_COEF_W-1:0] TRACK_BETA_RESET = 8'h10;
+  localparam logic [TRACK_GATE_W-1:0] TRACK_GATE_RESET = 16'h1000;
+  localparam logic [TRACK_MISSES_W-1:0] TRACK_MISSES_RESET = 4'd3;
+  localparam logic [TS_W-1:0] TRACK_TIMEOUT_RESET = 32'h001E_8480;
+  localparam logic [TRACK_DT_MIN_W-1:0] TRACK_DT_MIN_RESET = 24'h00_2710;
+  localparam logic [TRACK_HORIZON_W-1:0] TRACK_HORIZON_RESET = 24'h0F_4240;
 
   // CTRL fields
   localparam int unsigned CTRL_ENABLE = 0;
@@ -181,6 +191,9 @@ module sdw_cfg
   assign act = fe_state_q == FE_ACT;
   assign act_write = act && req_write_q;
   assign full_word = req_strb_q == '1;
+
+  // Tracking parameters
+  sdw_track_param_t track_q;
 
   // Step the APB front end
   always_ff @(posedge clk or negedge rst_n) begin
@@ -298,6 +311,16 @@ module sdw_cfg
       REG_POWER_MIN:      read_data = APB_DATA_W'(param_q.power_min);
       REG_OFFSET_MAX:     read_data = APB_DATA_W'(param_q.offset_max);
       REG_COHERENCE_MIN:  read_data = APB_DATA_W'(param_q.coherence_min);
+      REG_TRACK_CTRL: begin
+        read_data[TRACK_CTRL_ENABLE_BIT] = track_q.enable;
+        read_data[TRACK_CTRL_ALPHA_LSB+:TRACK_COEF_W] = track_q.alpha;
+        read_data[TRACK_CTRL_BETA_LSB+:TRACK_COEF_W] = track_q.beta;
+      end
+      REG_TRACK_GATE:     read_data = APB_DATA_W'(track_q.gate);
+      REG_TRACK_MISSES:   read_data = APB_DATA_W'(track_q.misses);
+      REG_TRACK_TIMEOUT:  read_data = track_q.timeout;
+      REG_TRACK_DT_MIN:   read_data = APB_DATA_W'(track_q.dt_min);
+      REG_TRACK_HORIZON:  read_data = APB_DATA_W'(track_q.horizon);
       REG_PKT_COUNT: begin
         read_only = 1'b1;
         read_data = pkt_count_q;
@@ -384,6 +407,14 @@ module sdw_cfg
       param_q.power_min     <= POWER_MIN_RESET;
       param_q.offset_max    <= OFFSET_MAX_RESET;
       param_q.coherence_min <= COHERENCE_RESET;
+      track_q               <= '0;
+      track_q.alpha         <= TRACK_ALPHA_RESET;
+      track_q.beta          <= TRACK_BETA_RESET;
+      track_q.gate          <= TRACK_GATE_RESET;
+      track_q.misses        <= TRACK_MISSES_RESET;
+      track_q.timeout       <= TRACK_TIMEOUT_RESET;
+      track_q.dt_min        <= TRACK_DT_MIN_RESET;
+      track_q.horizon       <= TRACK_HORIZON_RESET;
       abort_q               <= 1'b0;
     end else begin
       abort_q <= wr_abort;
@@ -412,6 +443,16 @@ module sdw_cfg
           REG_POWER_MIN: param_q.power_min <= req_data_q[POWER_W-1:0];
           REG_OFFSET_MAX: param_q.offset_max <= req_data_q[PHASE_W-1:0];
           REG_COHERENCE_MIN: param_q.coherence_min <= req_data_q[RATIO_W-1:0];
+          REG_TRACK_CTRL: begin
+            track_q.enable <= req_data_q[TRACK_CTRL_ENABLE_BIT];
+            track_q.alpha  <= req_data_q[TRACK_CTRL_ALPHA_LSB+:TRACK_COEF_W];
+            track_q.beta   <= req_data_q[TRACK_CTRL_BETA_LSB+:TRACK_COEF_W];
+          end
+          REG_TRACK_GATE: track_q.gate <= req_data_q[TRACK_GATE_W-1:0];
+          REG_TRACK_MISSES: track_q.misses <= req_data_q[TRACK_MISSES_W-1:0];
+          REG_TRACK_TIMEOUT: track_q.timeout <= req_data_q[TS_W-1:0];
+          REG_TRACK_DT_MIN: track_q.dt_min <= req_data_q[TRACK_DT_MIN_W-1:0];
+          REG_TRACK_HORIZON: track_q.horizon <= req_data_q[TRACK_HORIZON_W-1:0];
           default: ;
         endcase
       end
@@ -534,6 +575,7 @@ module sdw_cfg
   assign irq = irq_q;
   assign cfg_ctx_epoch_wrap = epoch_wrap_q;
   assign cfg_ctx_epoch_zero = active_valid_q && epoch_q == '0;
+  assign cfg_track_epoch_wrap = epoch_wrap_q;
   assign cfg_wr_clear_err = clear_err_q;
 
   // Drive the job table and the writer
@@ -550,6 +592,7 @@ module sdw_cfg
     cfg_sched_ctrl.param               = param_q;
     cfg_sched_ctrl.param.force_acc     = ctrl_q[CTRL_FORCE_ACC];
     cfg_sched_ctrl.param.src_threshold = ctrl_q[CTRL_THRESH];
+    cfg_sched_ctrl.track               = track_q;
 
     cfg_wr_ring                        = '0;
     cfg_wr_ring.base                   = {ring_base_q, RING_ALIGN'(0)};
