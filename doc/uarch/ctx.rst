@@ -224,7 +224,8 @@ At the commit edge:
   had moves up by one;
 - the context is pinned;
 - the lookup event is emitted: ``kind = CTX_EVT_LOOKUP``, ``restart = !h``,
-  ``solve_job = solve``, ``count = count'``.
+  ``solve_job = solve``, ``count = count'`` and ``index`` the context index
+  of the chosen way (4 * set + way).
 
 Merge arithmetic
 ----------------
@@ -296,7 +297,9 @@ beat until jac takes it.
 
 The written event follows the last write-back beat. It carries
 ``kind = CTX_EVT_WRITTEN`` and the same ``restart``, ``solve_job`` and
-``count`` as the job's lookup event. Every job that completes write-back gets
+``count`` as the job's lookup event, with ``index`` 0. The job table keeps
+the index of the lookup event for track, which updates the track of that
+context slot. Every job that completes write-back gets
 both events, lookup first. Between jobs the events are ordered per kind
 only: the lookup event of job n+1 can come before the written event of
 job n.

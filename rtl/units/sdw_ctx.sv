@@ -294,7 +294,8 @@ module sdw_ctx
             kind: CTX_EVT_LOOKUP,
             restart: lookup_restart,
             solve_job: lookup_solve,
-            count: lookup_count
+            count: lookup_count,
+            index: lookup_index
         };
       end else if (written) begin
         ctx_sched_evt <= '{
@@ -302,7 +303,8 @@ module sdw_ctx
             kind: CTX_EVT_WRITTEN,
             restart: back_restart_q,
             solve_job: back_solve_q,
-            count: back_count_q
+            count: back_count_q,
+            index: '0
         };
       end
     end
