@@ -47,7 +47,9 @@ counter, ``bank`` and ``epoch`` from ``cfg_sched_ctrl``, ``param`` from
 ``cfg_sched_ctrl.param``, a zero header and a zero status with state
 ``JOB_OPEN`` and ``dual`` from ``cfg_sched_ctrl.dual``. ``dual`` is the DUAL
 bit of the bank the job was granted with and does not change until the entry
-retires, also across a commit to a bank of the other mode. The sequence counter (16 bits, reset 0) and the allocation
+retires, also across a commit to a bank of the other mode. The entry's track
+view takes ``param`` from ``cfg_sched_ctrl.track`` and ``index`` 0 at the same
+edge. The sequence counter (16 bits, reset 0) and the allocation
 pointer advance by one, and ``pkt_open`` is set. The grant outputs
 ``sched_ingest_alloc_slot``, ``sched_ingest_alloc_seq`` and
 ``sched_ingest_alloc_bank`` are the allocation pointer, the sequence counter
@@ -76,14 +78,40 @@ is a design fault and is asserted against.
      - ``stat.n_snap``; a status other than ``ST_OK`` sets ``stat.status`` and
        state ``JOB_FINAL``
    * - ctx lookup
-     - ``stat.ctx_restart``, ``stat.count``; with ``solve_job`` the state
-       becomes ``JOB_SOLVE``
+     - ``stat.ctx_restart``, ``stat.count``, ``stat.ctx_lookup`` and the
+       track view's ``index``; with ``solve_job`` the state becomes
+       ``JOB_SOLVE``
    * - ctx written
      - ``stat.ctx_written``; an entry that is not a solve job becomes
        ``JOB_FINAL`` with ``ST_ACCUMULATED``
 
 An aborted entry takes only the header, close and ctx written events; the
 others are ignored.
+
+Track view
+----------
+
+Track reads two outputs of the table. Both are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Contents
+   * - ``sched_track_job``
+     - ``sdw_track_job_t [N_JOBS]``
+     - per entry, the tracking parameters captured at the grant and the
+       context index of its lookup event (0 until the lookup)
+   * - ``sched_track_clear``
+     - ``sdw_track_clear_t``
+     - per entry, a clear request and the entry's context index, valid in
+       the cycle after ``sched_all_abort`` (see Abort)
+
+Track looks up ``sched_track_job`` at the ``tag.slot`` of the result it
+works on, as the other units read ``sched_all_desc``. The view is kept until
+the entry is granted again, so it is still valid while the record of an
+aborted entry waits.
 
 Head and retirement
 -------------------
@@ -116,6 +144,18 @@ because ``aborted`` is set at the end of that cycle. It sets ``ctx_lookup``
 for a lookup that ctx made in the cycle before ``sched_all_abort``.
 The 64 cycles cover a context write-back that had started at the abort, so
 ``ctx_written`` is final before the record is built.
+
+The same edge registers the track clears. ``sched_track_clear.valid[j]`` is 1
+in the cycle after the pulse cycle, and in no other cycle, for every entry j
+that the edge marks ``aborted`` and whose ``ctx_lookup`` is set, counting a
+lookup event taken in the pulse cycle. ``index[j]`` is the entry's lookup
+index. The head that keeps its record gets no clear: an ``issued`` head, a
+head with ``wr_sched_issue`` high in the pulse cycle, and a head that retires
+in the pulse cycle after a drop. An entry that is still waiting for its
+ABORTED record from an earlier abort is marked again and gets a second clear
+of the same slot. That clear is harmless, because every job granted after the
+first abort sits behind that entry and is aborted by the second abort as
+well.
 
 Status to cfg
 -------------

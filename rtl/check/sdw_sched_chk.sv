@@ -29,17 +29,47 @@ module sdw_sched_chk
     input sdw_job_desc_t  [N_JOBS-1:0] desc_q,
     input sdw_job_stat_t  [N_JOBS-1:0] stat_q,
     input logic           [N_JOBS-1:0] aborted_q,
-    input sdw_job_stat_t               head_stat
+    input sdw_job_stat_t               head_stat,
+
+    input sdw_track_job_t   [N_JOBS-1:0] sched_track_job,
+    input sdw_track_clear_t              sched_track_clear
 );
 
   localparam int unsigned TALLY_W = 8;
 
-  logic [TALLY_W-1:0] granted_q;
-  logic [TALLY_W-1:0] retired_q;
-  logic [    JOB_W:0] valid_count;
-  logic [    JOB_W:0] span;
-  logic               table_ok;
-  logic               epoch_ok;
+  logic [TALLY_W-1:0]                    granted_q;
+  logic [TALLY_W-1:0]                    retired_q;
+  logic [    JOB_W:0]                    valid_count;
+  logic [    JOB_W:0]                    span;
+  logic                                  table_ok;
+  logic                                  epoch_ok;
+
+  // Track clears against the abort and the lookups
+  logic [ N_JOBS-1:0]                    aborted_prev_q;
+  logic                                  abort_prev_q;
+  logic [ N_JOBS-1:0][TRACK_INDEX_W-1:0] lookup_index_q;
+  logic [ N_JOBS-1:0]                    newly_aborted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_prev_q <= '0;
+      abort_prev_q   <= 1'b0;
+      lookup_index_q <= '0;
+    end else begin
+      aborted_prev_q <= aborted_q;
+      abort_prev_q   <= sched_all_abort;
+      for (int j = 0; j < N_JOBS; j++) begin
+        if (sched_ingest_alloc_gnt && alloc_ptr_q == JOB_W'(j)) begin
+          lookup_index_q[j] <= '0;
+        end else if (ctx_sched_evt_valid && ctx_sched_evt.slot == JOB_W'(j) &&
+                     ctx_sched_evt.kind == CTX_EVT_LOOKUP && !aborted_q[j]) begin
+          lookup_index_q[j] <= ctx_sched_evt.index;
+        end
+      end
+    end
+  end
+
+  assign newly_aborted = aborted_q & ~aborted_prev_q;
 
   // Tally grants and retirements
   always_ff @(posedge clk or negedge rst_n) begin
@@ -86,6 +116,19 @@ module sdw_sched_chk
 
   // No job reads two epochs
   always @(posedge clk) if (rst_n) assert (epoch_ok);
+
+  // Clear tracks only after an abort, exactly for the aborted jobs that were looked up
+  always @(posedge clk) if (rst_n) assert (sched_track_clear.valid == '0 || abort_prev_q);
+  always @(posedge clk)
+    if (rst_n)
+      assert ((sched_track_clear.valid & ~(valid_q & aborted_q)) == '0);
+  always @(posedge clk)
+    if (rst_n)
+      for (int j = 0; j < N_JOBS; j++) assert (!sched_track_clear.valid[j] || stat_q[j].ctx_lookup);
+  always @(posedge clk)
+    if (rst_n)
+      for (int j = 0; j < N_JOBS; j++)
+        assert (!(newly_aborted[j] && stat_q[j].ctx_lookup) || sched_track_clear.valid[j]);
 `else
   // One record per accepted packet
   a_tally :
@@ -231,6 +274,52 @@ module sdw_sched_chk
       aborted_q[head_ptr_q] |-> !head_stat.ref_outside &&
       head_stat.dual == stat_q[head_ptr_q].dual)
   else $error("ABORTED head keeps REF_OUTSIDE or loses DUAL");
+
+  // Clear tracks only in the cycle after an abort
+  a_track_clear_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_track_clear.valid != '0 |-> $past(
+      sched_all_abort
+  ))
+  else $error("track clear outside the cycle after an abort");
+
+  for (genvar j = 0; j < N_JOBS; j++) begin : g_track
+    // Clear only aborted jobs whose lookup was made
+    a_track_clear_aborted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_track_clear.valid[j] |-> valid_q[j] && aborted_q[j] && stat_q[j].ctx_lookup)
+    else $error("track clear of job %0d, which is not aborted or was not looked up", j);
+
+    a_track_clear_every :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        newly_aborted[j] && stat_q[j].ctx_lookup |-> sched_track_clear.valid[j])
+    else $error("job %0d aborted after its lookup without a track clear", j);
+
+    a_track_clear_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_track_clear.valid[j] |-> sched_track_clear.index[j] == lookup_index_q[j])
+    else $error("track clear of job %0d names another context slot than its lookup", j);
+
+    // Keep the track parameters of the grant and the slot of the lookup
+    a_track_param_grant :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sched_ingest_alloc_gnt && alloc_ptr_q == JOB_W'(j) |=>
+        sched_track_job[j].param == $past(
+        cfg_sched_ctrl.track
+    ))
+    else $error("job %0d did not take the track parameters at its grant", j);
+
+    a_track_param_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[j] && !(sched_ingest_alloc_gnt && alloc_ptr_q == JOB_W'(j)) |=> $stable(
+        sched_track_job[j].param
+    ))
+    else $error("track parameters of job %0d changed after its grant", j);
+
+    a_track_index :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_q[j] && stat_q[j].ctx_lookup |-> sched_track_job[j].index == lookup_index_q[j])
+    else $error("job %0d shows another context slot than its lookup", j);
+  end
 `endif
 
 endmodule
@@ -262,5 +351,7 @@ bind sdw_sched sdw_sched_chk u_sdw_sched_chk (
     .desc_q                  (desc_q),
     .stat_q                  (stat_q),
     .aborted_q               (aborted_q),
-    .head_stat               (head_stat)
+    .head_stat               (head_stat),
+    .sched_track_job         (sched_track_job),
+    .sched_track_clear       (sched_track_clear)
 );

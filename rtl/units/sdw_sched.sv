@@ -23,7 +23,9 @@ module sdw_sched
     input logic                       ctx_sched_evt_valid,
     input sdw_ctx_evt_t               ctx_sched_evt,
 
-    output sdw_job_desc_t [N_JOBS-1:0] sched_all_desc,
+    output sdw_job_desc_t    [N_JOBS-1:0] sched_all_desc,
+    output sdw_track_job_t   [N_JOBS-1:0] sched_track_job,
+    output sdw_track_clear_t              sched_track_clear,
 
     output logic                      sched_wr_head_valid,
     output logic          [JOB_W-1:0] sched_wr_head_slot,
@@ -139,6 +141,24 @@ module sdw_sched
 
   assign sched_all_abort = abort_q;
 
+  // Track view of the entries
+  sdw_track_job_t [N_JOBS-1:0] track_job_q;
+  logic           [N_JOBS-1:0] track_clear_q;
+  logic           [N_JOBS-1:0] abort_mark;
+  logic           [N_JOBS-1:0] lookup_taken;
+
+  // Pick the entries that the abort drops and the lookups taken this cycle
+  // An issued head, and a head that retires in the abort cycle after a drop, keep their records.
+  always_comb begin
+    for (int j = 0; j < N_JOBS; j++) begin
+      abort_mark[j] = abort_q && valid_q[j] &&
+          !(head_ptr_q == JOB_W'(j) && (issued_q[j] || wr_sched_issue || retire)) &&
+          !(grant && alloc_ptr_q == JOB_W'(j));
+      lookup_taken[j] = ctx_sched_evt_valid && ctx_sched_evt.slot == JOB_W'(j) &&
+          ctx_sched_evt.kind == CTX_EVT_LOOKUP && !aborted_q[j];
+    end
+  end
+
   // Update entry flags
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,8 +190,7 @@ module sdw_sched
           if (wr_sched_issue && head_ptr_q == JOB_W'(j)) begin
             issued_q[j] <= 1'b1;
           end
-          if (abort_q && valid_q[j] &&
-              !(head_ptr_q == JOB_W'(j) && (issued_q[j] || wr_sched_issue))) begin
+          if (abort_mark[j]) begin
             aborted_q[j] <= 1'b1;
           end
         end
@@ -252,6 +271,43 @@ module sdw_sched
           end
         end
       end
+    end
+  end
+
+  // Keep the track parameters from the grant and the context slot from the lookup
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_job_q <= '0;
+    end else begin
+      for (int j = 0; j < N_JOBS; j++) begin
+        if (grant && alloc_ptr_q == JOB_W'(j)) begin
+          track_job_q[j].param <= cfg_sched_ctrl.track;
+          track_job_q[j].index <= '0;
+        end else if (lookup_taken[j]) begin
+          track_job_q[j].index <= ctx_sched_evt.index;
+        end
+      end
+    end
+  end
+
+  // Ask track to clear the slots of aborted jobs that were looked up
+  // A lookup event of the abort cycle counts, because its job is marked aborted at the same edge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_clear_q <= '0;
+    end else begin
+      for (int j = 0; j < N_JOBS; j++) begin
+        track_clear_q[j] <= abort_mark[j] && (stat_q[j].ctx_lookup || lookup_taken[j]);
+      end
+    end
+  end
+
+  assign sched_track_job = track_job_q;
+
+  always_comb begin
+    sched_track_clear.valid = track_clear_q;
+    for (int j = 0; j < N_JOBS; j++) begin
+      sched_track_clear.index[j] = track_job_q[j].index;
     end
   end
 
