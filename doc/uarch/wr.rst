@@ -9,8 +9,11 @@ This document adds the cycle behaviour at the unit ports.
 Result FIFO
 -----------
 
-``search_wr_result`` enters a two-entry ``sdw_fifo``, cleared by
-``sched_all_abort``. ``wr_search_ready`` is the FIFO's input ready.
+Results come from track on ``track_wr_valid``, ``wr_track_ready`` and
+``track_wr_result`` (``sdw_track_result_t``, the search result with the track
+fields of beat 7). ``track_wr_result`` enters a two-entry ``sdw_fifo``,
+cleared by ``sched_all_abort``. ``wr_track_ready`` is the FIFO's input
+ready.
 
 Record sequence
 ---------------
@@ -56,7 +59,14 @@ sequence number (asserted), and it is popped in the cycle ``awvalid`` rises.
 Its status is ``ST_OK``, or ``ST_NO_SOURCE`` when ``n_src`` is 0. A dropped
 solve job pops its result in the cycle after the drop. Peaks at index
 ``n_src`` or above are written as zero. For any other job the record is built
-from the table alone, with ``N_SRC``, the peaks and the quality metrics zero.
+from the table alone, with ``N_SRC``, the peaks, the quality metrics and
+beat 7 zero.
+
+Beat 7 of a solve record takes the track fields of the FIFO head at the bit
+positions ``REC7_*`` of the package: ``az`` in 11:0, ``el`` in 25:16,
+``state`` in 27:26, ``peak`` in 29:28, ``updates`` in 39:32 and
+``residual`` in 63:48, with every other bit zero. The fields are copied as
+they come, also those of a no-source record, which track sends as zero.
 
 Beat 0 bit 61 (DUAL) and bit 62 (REF_OUTSIDE) are copied from ``dual`` and
 ``ref_outside`` of the head status in every record, the aborted and error

@@ -29,7 +29,8 @@ module sdw_wr_chk
     input logic                           head_solve,
     input logic          [           2:0] state_q,
     input sdw_result_t                    fifo_result,
-    input logic          [AXI_DATA_W-1:0] record_word0
+    input logic          [AXI_DATA_W-1:0] record_word0,
+    input logic          [AXI_DATA_W-1:0] record_word7
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -143,6 +144,19 @@ module sdw_wr_chk
       wr_sched_issue |-> record_word0[REC_DUAL_BIT] == sched_wr_head_stat.dual &&
       record_word0[REC_REF_OUTSIDE_BIT] == sched_wr_head_stat.ref_outside)
   else $error("record flags differ from the head job");
+
+  // Keep beat 7 zero outside solve records
+  a_beat7_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_sched_issue && record_word0[23:16] != ST_OK && record_word0[23:16] != ST_NO_SOURCE |->
+      record_word7 == '0)
+  else $error("beat 7 of a record of status %h is not zero", record_word0[23:16]);
+
+  // Expect no track fields without a peak
+  a_beat7_no_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_sched_issue && record_word0[23:16] == ST_NO_SOURCE |-> record_word7 == '0)
+  else $error("beat 7 of a no-source record is not zero");
 `endif
 
 endmodule
@@ -174,5 +188,6 @@ bind sdw_wr sdw_wr_chk u_sdw_wr_chk (
     .head_solve         (head_solve),
     .state_q            (state_q),
     .fifo_result        (fifo_result),
-    .record_word0       (record_q[0])
+    .record_word0       (record_q[0]),
+    .record_word7       (record_q[7])
 );

@@ -7,9 +7,9 @@ module sdw_wr
     input logic rst_n,
     input logic sched_all_abort,
 
-    input  logic        search_wr_valid,
-    output logic        wr_search_ready,
-    input  sdw_result_t search_wr_result,
+    input  logic              track_wr_valid,
+    output logic              wr_track_ready,
+    input  sdw_track_result_t track_wr_result,
 
     input  logic                      sched_wr_head_valid,
     input  logic          [JOB_W-1:0] sched_wr_head_slot,
@@ -61,56 +61,60 @@ module sdw_wr
     WR_RETIRE = 3'd6
   } wr_state_e;
 
-  wr_state_e                                      state_q;
-  logic        [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_q;
-  logic        [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_next;
-  logic                                           solve_q;
-  logic        [  AXI_ADDR_W-1:0]                 awaddr_q;
-  logic                                           awvalid_q;
-  logic                                           issue_q;
-  logic                                           issued_once_q;
-  logic        [  BEAT_IDX_W-1:0]                 beat_q;
-  logic                                           wvalid_q;
-  logic                                           full_seen_q;
-  logic        [      RING_W-1:0]                 occupancy_q;
+  wr_state_e                                            state_q;
+  logic              [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_q;
+  logic              [RECORD_BEATS-1:0][AXI_DATA_W-1:0] record_next;
+  logic                                                 solve_q;
+  logic              [  AXI_ADDR_W-1:0]                 awaddr_q;
+  logic                                                 awvalid_q;
+  logic                                                 issue_q;
+  logic                                                 issued_once_q;
+  logic              [  BEAT_IDX_W-1:0]                 beat_q;
+  logic                                                 wvalid_q;
+  logic                                                 full_seen_q;
+  logic              [      RING_W-1:0]                 occupancy_q;
 
-  logic        [      RING_W-1:0]                 head_q;
-  logic        [      RING_W-1:0]                 full_events_q;
-  logic        [      RING_W-1:0]                 stall_cycles_q;
-  logic        [      RING_W-1:0]                 drops_q;
-  logic                                           write_err_q;
-  logic                                           drop_q;
+  logic              [      RING_W-1:0]                 head_q;
+  logic              [      RING_W-1:0]                 full_events_q;
+  logic              [      RING_W-1:0]                 stall_cycles_q;
+  logic              [      RING_W-1:0]                 drops_q;
+  logic                                                 write_err_q;
+  logic                                                 drop_q;
 
-  logic                                           fifo_valid;
-  logic        [             1:0]                 fifo_count;
-  logic                                           fifo_pop;
-  sdw_result_t                                    fifo_result;
-  logic                                           head_solve;
-  logic                                           head_ready;
-  logic                                           ring_full;
-  logic        [      RING_W-1:0]                 ring_size;
-  logic        [      RING_W-1:0]                 slot_mask;
-  logic                                           aw_done;
-  logic                                           w_done;
+  logic                                                 fifo_valid;
+  logic              [             1:0]                 fifo_count;
+  logic                                                 fifo_pop;
+  sdw_track_result_t                                    fifo_entry;
+  sdw_result_t                                          fifo_result;
+  sdw_track_fields_t                                    fifo_fields;
+  logic                                                 head_solve;
+  logic                                                 head_ready;
+  logic                                                 ring_full;
+  logic              [      RING_W-1:0]                 ring_size;
+  logic              [      RING_W-1:0]                 slot_mask;
+  logic                                                 aw_done;
+  logic                                                 w_done;
 
   // Hold results until their job reaches the head
   sdw_fifo #(
-      .T    (sdw_result_t),
+      .T    (sdw_track_result_t),
       .DEPTH(2)
   ) u_result_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .clr      (sched_all_abort),
-      .in_valid (search_wr_valid),
-      .in_ready (wr_search_ready),
-      .in_data  (search_wr_result),
+      .in_valid (track_wr_valid),
+      .in_ready (wr_track_ready),
+      .in_data  (track_wr_result),
       .out_valid(fifo_valid),
       .out_ready(fifo_pop),
-      .out_data (fifo_result),
+      .out_data (fifo_entry),
       .count    (fifo_count)
   );
 
   assign fifo_pop = (issue_q || drop_q) && solve_q;
+  assign fifo_result = fifo_entry.result;
+  assign fifo_fields = fifo_entry.fields;
 
   // Decide whether the head job has its record content
   assign head_solve = sched_wr_head_stat.state == JOB_SOLVE;
@@ -161,6 +165,16 @@ module sdw_wr
       record_next[6][31:16] = fifo_result.quality.log2_lnext;
       record_next[6][47:32] = fifo_result.quality.log2_noise;
       record_next[6][63:48] = fifo_result.quality.mdl_margin;
+    end
+
+    // Add the track fields of a solve record
+    if (head_solve) begin
+      record_next[7][REC7_AZ_LSB+:AZ_W] = fifo_fields.az;
+      record_next[7][REC7_EL_LSB+:EL_W] = fifo_fields.el;
+      record_next[7][REC7_STATE_LSB+:$bits(sdw_track_state_e)] = fifo_fields.state;
+      record_next[7][REC7_PEAK_LSB+:SRC_W] = fifo_fields.peak;
+      record_next[7][REC7_UPDATES_LSB+:TRACK_UPDATES_W] = fifo_fields.updates;
+      record_next[7][REC7_RESIDUAL_LSB+:TRACK_RESIDUAL_W] = fifo_fields.residual;
     end
   end
 
