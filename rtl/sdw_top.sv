@@ -125,9 +125,6 @@ module sdw_top
   logic                              order_search_valid;
   logic                              search_order_ready;
   sdw_subspace_t                     order_search_sub;
-  logic                              search_wr_valid;
-  logic                              wr_search_ready;
-  sdw_result_t                       search_wr_result;
 
   // Steering link
   logic                              search_steer_load;
@@ -284,6 +281,17 @@ module sdw_top
       .steer_search_vec  (steer_search_vec)
   );
 
+  // Track links
+  logic                           search_track_valid;
+  logic                           track_search_ready;
+  sdw_result_t                    search_track_result;
+  logic                           track_wr_valid;
+  logic                           wr_track_ready;
+  sdw_track_result_t              track_wr_result;
+  sdw_track_job_t    [N_JOBS-1:0] sched_track_job;
+  sdw_track_clear_t               sched_track_clear;
+  logic                           cfg_track_epoch_wrap;
+
   // Search the spectrum
   sdw_search u_search (
       .clk               (clk),
@@ -301,9 +309,26 @@ module sdw_top
       .search_steer_req  (search_steer_req),
       .steer_search_valid(steer_search_valid),
       .steer_search_vec  (steer_search_vec),
-      .search_wr_valid   (search_wr_valid),
-      .wr_search_ready   (wr_search_ready),
-      .search_wr_result  (search_wr_result)
+      .search_wr_valid   (search_track_valid),
+      .wr_search_ready   (track_search_ready),
+      .search_wr_result  (search_track_result)
+  );
+
+  // Update the per-tag tracks
+  sdw_track u_track (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .sched_all_abort     (sched_all_abort),
+      .search_track_valid  (search_track_valid),
+      .track_search_ready  (track_search_ready),
+      .search_track_result (search_track_result),
+      .sched_all_desc      (sched_all_desc),
+      .sched_track_job     (sched_track_job),
+      .sched_track_clear   (sched_track_clear),
+      .cfg_track_epoch_wrap(cfg_track_epoch_wrap),
+      .track_wr_valid      (track_wr_valid),
+      .wr_track_ready      (wr_track_ready),
+      .track_wr_result     (track_wr_result)
   );
 
   // Track jobs
@@ -326,6 +351,8 @@ module sdw_top
       .ctx_sched_evt_valid     (ctx_sched_evt_valid),
       .ctx_sched_evt           (ctx_sched_evt),
       .sched_all_desc          (sched_all_desc),
+      .sched_track_job         (sched_track_job),
+      .sched_track_clear       (sched_track_clear),
       .sched_wr_head_valid     (sched_wr_head_valid),
       .sched_wr_head_slot      (sched_wr_head_slot),
       .sched_wr_head_desc      (sched_wr_head_desc),
@@ -339,48 +366,49 @@ module sdw_top
 
   // Hold registers and banks
   sdw_cfg u_cfg (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .sched_all_abort    (sched_all_abort),
-      .psel               (psel),
-      .penable            (penable),
-      .pwrite             (pwrite),
-      .paddr              (paddr),
-      .pwdata             (pwdata),
-      .pstrb              (pstrb),
-      .pprot              (pprot),
-      .pready             (pready),
-      .prdata             (prdata),
-      .pslverr            (pslverr),
-      .m_axi_arvalid      (m_axi_arvalid),
-      .m_axi_arready      (m_axi_arready),
-      .m_axi_arid         (m_axi_arid),
-      .m_axi_araddr       (m_axi_araddr),
-      .m_axi_arlen        (m_axi_arlen),
-      .m_axi_arsize       (m_axi_arsize),
-      .m_axi_arburst      (m_axi_arburst),
-      .m_axi_arcache      (m_axi_arcache),
-      .m_axi_arprot       (m_axi_arprot),
-      .m_axi_rvalid       (m_axi_rvalid),
-      .m_axi_rready       (m_axi_rready),
-      .m_axi_rid          (m_axi_rid),
-      .m_axi_rdata        (m_axi_rdata),
-      .m_axi_rresp        (m_axi_rresp),
-      .m_axi_rlast        (m_axi_rlast),
-      .cfg_sched_ctrl     (cfg_sched_ctrl),
-      .sched_cfg_stat     (sched_cfg_stat),
-      .cfg_all_tab        (cfg_all_tab),
-      .cfg_all_dual       (cfg_all_dual),
-      .drift_cfg_cal_valid(drift_cfg_cal_valid),
-      .drift_cfg_cal_req  (drift_cfg_cal_req),
-      .cfg_drift_cal_coef (cfg_drift_cal_coef),
-      .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
-      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
-      .cfg_wr_ring        (cfg_wr_ring),
-      .wr_cfg_stat        (wr_cfg_stat),
-      .cfg_wr_clear_err   (cfg_wr_clear_err),
-      .wr_cfg_drop        (wr_cfg_drop),
-      .irq                (irq)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .sched_all_abort     (sched_all_abort),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .pready              (pready),
+      .prdata              (prdata),
+      .pslverr             (pslverr),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arcache       (m_axi_arcache),
+      .m_axi_arprot        (m_axi_arprot),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .cfg_sched_ctrl      (cfg_sched_ctrl),
+      .sched_cfg_stat      (sched_cfg_stat),
+      .cfg_all_tab         (cfg_all_tab),
+      .cfg_all_dual        (cfg_all_dual),
+      .drift_cfg_cal_valid (drift_cfg_cal_valid),
+      .drift_cfg_cal_req   (drift_cfg_cal_req),
+      .cfg_drift_cal_coef  (cfg_drift_cal_coef),
+      .cfg_ctx_epoch_wrap  (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero  (cfg_ctx_epoch_zero),
+      .cfg_track_epoch_wrap(cfg_track_epoch_wrap),
+      .cfg_wr_ring         (cfg_wr_ring),
+      .wr_cfg_stat         (wr_cfg_stat),
+      .cfg_wr_clear_err    (cfg_wr_clear_err),
+      .wr_cfg_drop         (wr_cfg_drop),
+      .irq                 (irq)
   );
 
   // Write records to the ring
@@ -388,9 +416,9 @@ module sdw_top
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .sched_all_abort    (sched_all_abort),
-      .search_wr_valid    (search_wr_valid),
-      .wr_search_ready    (wr_search_ready),
-      .search_wr_result   (search_wr_result),
+      .track_wr_valid     (track_wr_valid),
+      .wr_track_ready     (wr_track_ready),
+      .track_wr_result    (track_wr_result),
       .sched_wr_head_valid(sched_wr_head_valid),
       .sched_wr_head_slot (sched_wr_head_slot),
       .sched_wr_head_desc (sched_wr_head_desc),

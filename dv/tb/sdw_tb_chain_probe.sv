@@ -3,43 +3,46 @@
 module sdw_tb_chain_probe
   import sdw_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_sync_n,
-    input logic                       s_axis_tvalid,
-    input logic                       s_axis_tready,
-    input logic                       s_axis_tlast,
-    input logic                       ingest_sched_alloc_req,
-    input logic                       sched_ingest_alloc_gnt,
-    input logic           [JOB_W-1:0] sched_ingest_alloc_slot,
-    input logic                       ingest_drift_valid,
-    input logic                       drift_ingest_ready,
-    input sdw_ing_smp_t               ingest_drift_smp,
-    input logic                       drift_sched_evt_valid,
-    input sdw_drift_evt_t             drift_sched_evt,
-    input logic                       drift_cov_valid,
-    input logic                       cov_drift_ready,
-    input sdw_cal_smp_t               drift_cov_smp,
-    input logic                       cov_rvt_valid,
-    input logic                       rvt_cov_ready,
-    input sdw_cov_beat_t              cov_rvt_beat,
-    input logic                       rvt_ctx_valid,
-    input logic                       ctx_rvt_ready,
-    input sdw_mat_beat_t              rvt_ctx_beat,
-    input logic                       ctx_jac_valid,
-    input logic                       jac_ctx_ready,
-    input sdw_jac_in_t                ctx_jac_beat,
-    input logic                       jac_order_valid,
-    input logic                       order_jac_ready,
-    input sdw_eig_beat_t              jac_order_beat,
-    input logic                       order_search_valid,
-    input logic                       search_order_ready,
-    input sdw_subspace_t              order_search_sub,
-    input logic                       search_wr_valid,
-    input logic                       wr_search_ready,
-    input sdw_result_t                search_wr_result,
-    input logic                       wr_sched_issue,
-    input logic                       wr_sched_retire,
-    input logic           [JOB_W-1:0] sched_wr_head_slot
+    input logic                          clk,
+    input logic                          rst_sync_n,
+    input logic                          s_axis_tvalid,
+    input logic                          s_axis_tready,
+    input logic                          s_axis_tlast,
+    input logic                          ingest_sched_alloc_req,
+    input logic                          sched_ingest_alloc_gnt,
+    input logic              [JOB_W-1:0] sched_ingest_alloc_slot,
+    input logic                          ingest_drift_valid,
+    input logic                          drift_ingest_ready,
+    input sdw_ing_smp_t                  ingest_drift_smp,
+    input logic                          drift_sched_evt_valid,
+    input sdw_drift_evt_t                drift_sched_evt,
+    input logic                          drift_cov_valid,
+    input logic                          cov_drift_ready,
+    input sdw_cal_smp_t                  drift_cov_smp,
+    input logic                          cov_rvt_valid,
+    input logic                          rvt_cov_ready,
+    input sdw_cov_beat_t                 cov_rvt_beat,
+    input logic                          rvt_ctx_valid,
+    input logic                          ctx_rvt_ready,
+    input sdw_mat_beat_t                 rvt_ctx_beat,
+    input logic                          ctx_jac_valid,
+    input logic                          jac_ctx_ready,
+    input sdw_jac_in_t                   ctx_jac_beat,
+    input logic                          jac_order_valid,
+    input logic                          order_jac_ready,
+    input sdw_eig_beat_t                 jac_order_beat,
+    input logic                          order_search_valid,
+    input logic                          search_order_ready,
+    input sdw_subspace_t                 order_search_sub,
+    input logic                          search_track_valid,
+    input logic                          track_search_ready,
+    input sdw_result_t                   search_track_result,
+    input logic                          track_wr_valid,
+    input logic                          wr_track_ready,
+    input sdw_track_result_t             track_wr_result,
+    input logic                          wr_sched_issue,
+    input logic                          wr_sched_retire,
+    input logic              [JOB_W-1:0] sched_wr_head_slot
 );
 
   bit              enable;
@@ -81,8 +84,10 @@ module sdw_tb_chain_probe
         $display("chain %0d jac_order_last slot %0d", cycle, jac_order_beat.tag.slot);
       if (order_search_valid && search_order_ready)
         $display("chain %0d order_search slot %0d", cycle, order_search_sub.tag.slot);
-      if (search_wr_valid && wr_search_ready)
-        $display("chain %0d search_wr slot %0d", cycle, search_wr_result.tag.slot);
+      if (search_track_valid && track_search_ready)
+        $display("chain %0d search_track slot %0d", cycle, search_track_result.tag.slot);
+      if (track_wr_valid && wr_track_ready)
+        $display("chain %0d track_wr slot %0d", cycle, track_wr_result.result.tag.slot);
       if (wr_sched_issue) $display("chain %0d wr_issue slot %0d", cycle, sched_wr_head_slot);
       if (wr_sched_retire) $display("chain %0d wr_retire slot %0d", cycle, sched_wr_head_slot);
     end

@@ -35,9 +35,9 @@ module sdw_top_cover
     input logic                             order_search_valid,
     input logic                             search_order_ready,
     input sdw_subspace_t                    order_search_sub,
-    input logic                             search_wr_valid,
-    input logic                             wr_search_ready,
-    input sdw_result_t                      search_wr_result,
+    input logic                             search_track_valid,
+    input logic                             track_search_ready,
+    input sdw_result_t                      search_track_result,
     input logic                             m_axi_awvalid,
     input logic                             m_axi_awready,
     input logic                             m_axi_bvalid,
@@ -84,6 +84,9 @@ module sdw_top_cover
   logic                                         ctx_merge;
   logic                                         ctx_write_back;
 
+  // Jobs granted on a dual bank, by slot
+  logic [               N_JOBS-1:0]             dual_q;
+
   // Events of the control plane
   assign abort_edge = sched_all_abort && !abort_q;
   assign flip = cfg_sched_ctrl.epoch != epoch_q;
@@ -127,8 +130,8 @@ module sdw_top_cover
 
     enter[STAGE_SEARCH] = order_search_valid && search_order_ready;
     enter_slot[STAGE_SEARCH] = order_search_sub.tag.slot;
-    leave[STAGE_SEARCH] = search_wr_valid && wr_search_ready;
-    leave_slot[STAGE_SEARCH] = search_wr_result.tag.slot;
+    leave[STAGE_SEARCH] = search_track_valid && track_search_ready;
+    leave_slot[STAGE_SEARCH] = search_track_result.tag.slot;
 
     enter[STAGE_EVD_DONE] = jac_order_valid && order_jac_ready && jac_order_beat.last;
     enter_slot[STAGE_EVD_DONE] = jac_order_beat.tag.slot;
@@ -153,8 +156,10 @@ module sdw_top_cover
       pending_on_load_q <= 1'b0;
       burst_q <= 1'b0;
       held_q <= '0;
+      dual_q <= '0;
     end else begin
       abort_q <= sched_all_abort;
+      if (sched_ingest_alloc_gnt) dual_q[sched_ingest_alloc_slot] <= cfg_sched_ctrl.dual;
       epoch_q <= cfg_sched_ctrl.epoch;
 
       if (flip || !commit_pending_q) begin
@@ -232,6 +237,10 @@ module sdw_top_cover
   c_abort_record_burst :
   cover property (@(posedge clk) disable iff (!rst_n) abort_edge && burst_q);
 
+  c_abort_dual_drift_cov :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      abort_edge && ((held_q[STAGE_DRIFT] | held_q[STAGE_COV]) & dual_q) != '0);
+
 endmodule
 
 bind sdw_top sdw_top_cover u_sdw_top_cover (
@@ -267,9 +276,9 @@ bind sdw_top sdw_top_cover u_sdw_top_cover (
     .order_search_valid     (order_search_valid),
     .search_order_ready     (search_order_ready),
     .order_search_sub       (order_search_sub),
-    .search_wr_valid        (search_wr_valid),
-    .wr_search_ready        (wr_search_ready),
-    .search_wr_result       (search_wr_result),
+    .search_track_valid     (search_track_valid),
+    .track_search_ready     (track_search_ready),
+    .search_track_result    (search_track_result),
     .m_axi_awvalid          (m_axi_awvalid),
     .m_axi_awready          (m_axi_awready),
     .m_axi_bvalid           (m_axi_bvalid),
