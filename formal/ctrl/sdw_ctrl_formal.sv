@@ -9,21 +9,21 @@ module sdw_ctrl_formal
     input logic clk,
     input logic rst_n,
 
-    input logic                       ingest_sched_alloc_req,
-    input logic                       ingest_sched_hdr_valid,
-    input sdw_hdr_evt_t               ingest_sched_hdr,
-    input logic                       ingest_sched_close_valid,
-    input logic           [JOB_W-1:0] ingest_sched_close_slot,
-    input logic                       drift_sched_evt_valid,
-    input sdw_drift_evt_t             drift_sched_evt,
-    input logic                       cov_sched_end_valid,
-    input sdw_end_evt_t               cov_sched_end,
-    input logic                       ctx_sched_evt_valid,
-    input sdw_ctx_evt_t               ctx_sched_evt,
-    input logic                       search_wr_valid,
-    input sdw_result_t                search_wr_result,
-    input logic                       drift_cfg_cal_valid,
-    input sdw_cal_req_t               drift_cfg_cal_req,
+    input logic                          ingest_sched_alloc_req,
+    input logic                          ingest_sched_hdr_valid,
+    input sdw_hdr_evt_t                  ingest_sched_hdr,
+    input logic                          ingest_sched_close_valid,
+    input logic              [JOB_W-1:0] ingest_sched_close_slot,
+    input logic                          drift_sched_evt_valid,
+    input sdw_drift_evt_t                drift_sched_evt,
+    input logic                          cov_sched_end_valid,
+    input sdw_end_evt_t                  cov_sched_end,
+    input logic                          ctx_sched_evt_valid,
+    input sdw_ctx_evt_t                  ctx_sched_evt,
+    input logic                          track_wr_valid,
+    input sdw_track_result_t             track_wr_result,
+    input logic                          drift_cfg_cal_valid,
+    input sdw_cal_req_t                  drift_cfg_cal_req,
 
     input logic                    psel,
     input logic                    penable,
@@ -48,65 +48,69 @@ module sdw_ctrl_formal
 
   localparam logic [2:0] WR_WAIT = 3'd2;
 
-  logic                             sched_ingest_alloc_gnt;
-  logic            [     JOB_W-1:0] sched_ingest_alloc_slot;
-  logic            [     SEQ_W-1:0] sched_ingest_alloc_seq;
-  logic                             sched_ingest_alloc_bank;
-  sdw_job_desc_t   [    N_JOBS-1:0] sched_all_desc;
-  logic                             sched_wr_head_valid;
-  logic            [     JOB_W-1:0] sched_wr_head_slot;
-  sdw_job_desc_t                    sched_wr_head_desc;
-  sdw_job_stat_t                    sched_wr_head_stat;
-  logic                             wr_sched_issue;
-  logic                             wr_sched_retire;
-  logic                             sched_all_abort;
-  sdw_ctrl_t                        cfg_sched_ctrl;
-  sdw_sched_stat_t                  sched_cfg_stat;
-  sdw_bank_tab_t   [   N_BANKS-1:0] cfg_all_tab;
-  sdw_bank_dual_t  [   N_BANKS-1:0] cfg_all_dual;
-  sdw_cal_coef_t                    cfg_drift_cal_coef;
-  logic                             cfg_ctx_epoch_wrap;
-  logic                             cfg_ctx_epoch_zero;
-  sdw_ring_cfg_t                    cfg_wr_ring;
-  sdw_ring_stat_t                   wr_cfg_stat;
-  logic                             cfg_wr_clear_err;
-  logic                             wr_cfg_drop;
-  logic                             wr_search_ready;
-  logic                             irq;
-  logic                             pready;
-  logic            [APB_DATA_W-1:0] prdata;
-  logic                             pslverr;
-  logic                             m_axi_awvalid;
-  logic            [  AXI_ID_W-1:0] m_axi_awid;
-  logic            [AXI_ADDR_W-1:0] m_axi_awaddr;
-  logic            [ AXI_LEN_W-1:0] m_axi_awlen;
-  logic            [           2:0] m_axi_awsize;
-  logic            [           1:0] m_axi_awburst;
-  logic            [           3:0] m_axi_awcache;
-  logic            [           2:0] m_axi_awprot;
-  logic                             m_axi_wvalid;
-  logic            [AXI_DATA_W-1:0] m_axi_wdata;
-  logic            [           7:0] m_axi_wstrb;
-  logic                             m_axi_wlast;
-  logic                             m_axi_bready;
-  logic                             m_axi_arvalid;
-  logic            [  AXI_ID_W-1:0] m_axi_arid;
-  logic            [AXI_ADDR_W-1:0] m_axi_araddr;
-  logic            [ AXI_LEN_W-1:0] m_axi_arlen;
-  logic            [           2:0] m_axi_arsize;
-  logic            [           1:0] m_axi_arburst;
-  logic            [           3:0] m_axi_arcache;
-  logic            [           2:0] m_axi_arprot;
-  logic                             m_axi_rready;
+  logic                              sched_ingest_alloc_gnt;
+  logic             [     JOB_W-1:0] sched_ingest_alloc_slot;
+  logic             [     SEQ_W-1:0] sched_ingest_alloc_seq;
+  logic                              sched_ingest_alloc_bank;
+  sdw_job_desc_t    [    N_JOBS-1:0] sched_all_desc;
+  sdw_track_job_t   [    N_JOBS-1:0] sched_track_job;
+  logic                              sched_wr_head_valid;
+  logic             [     JOB_W-1:0] sched_wr_head_slot;
+  sdw_job_desc_t                     sched_wr_head_desc;
+  sdw_job_stat_t                     sched_wr_head_stat;
+  logic                              wr_sched_issue;
+  logic                              wr_sched_retire;
+  logic                              sched_all_abort;
+  sdw_ctrl_t                         cfg_sched_ctrl;
+  sdw_sched_stat_t                   sched_cfg_stat;
+  sdw_track_clear_t                  sched_track_clear;
+  sdw_bank_tab_t    [   N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_dual_t   [   N_BANKS-1:0] cfg_all_dual;
+  sdw_cal_coef_t                     cfg_drift_cal_coef;
+  logic                              cfg_ctx_epoch_wrap;
+  logic                              cfg_ctx_epoch_zero;
+  logic                              cfg_track_epoch_wrap;
+  sdw_ring_cfg_t                     cfg_wr_ring;
+  sdw_ring_stat_t                    wr_cfg_stat;
+  logic                              cfg_wr_clear_err;
+  logic                              wr_cfg_drop;
+  logic                              wr_track_ready;
+  logic                              irq;
+  logic                              pready;
+  logic             [APB_DATA_W-1:0] prdata;
+  logic                              pslverr;
+  logic                              m_axi_awvalid;
+  logic             [  AXI_ID_W-1:0] m_axi_awid;
+  logic             [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic             [ AXI_LEN_W-1:0] m_axi_awlen;
+  logic             [           2:0] m_axi_awsize;
+  logic             [           1:0] m_axi_awburst;
+  logic             [           3:0] m_axi_awcache;
+  logic             [           2:0] m_axi_awprot;
+  logic                              m_axi_wvalid;
+  logic             [AXI_DATA_W-1:0] m_axi_wdata;
+  logic             [           7:0] m_axi_wstrb;
+  logic                              m_axi_wlast;
+  logic                              m_axi_bready;
+  logic                              m_axi_arvalid;
+  logic             [  AXI_ID_W-1:0] m_axi_arid;
+  logic             [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic             [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic             [           2:0] m_axi_arsize;
+  logic             [           1:0] m_axi_arburst;
+  logic             [           3:0] m_axi_arcache;
+  logic             [           2:0] m_axi_arprot;
+  logic                              m_axi_rready;
 
   // Start from reset
-  logic                             started_q = 1'b0;
+  logic                              started_q = 1'b0;
 
   always @(posedge clk) started_q <= 1'b1;
   always @* if (!started_q) assume (!rst_n);
 
   // Reach a retired record, a commit flip with a job of the old bank in flight, the same flip
-  // between a single and a dual bank, and a record held by a full ring
+  // between a single and a dual bank, a record held by a full ring and a track clear after an
+  // abort
   always @(posedge clk) if (rst_n) c_retire : cover (wr_sched_retire);
   always @(posedge clk)
     if (rst_n)
@@ -118,6 +122,7 @@ module sdw_ctrl_formal
       cover (u_cfg.flip && u_cfg.active_valid_q && sched_cfg_stat.bank_busy[u_cfg.active_bank_q] &&
           cfg_all_dual[u_cfg.commit_bank_q].dual != cfg_sched_ctrl.dual);
   always @(posedge clk) if (rst_n) c_ring_full : cover (u_wr.state_q == WR_WAIT && u_wr.ring_full);
+  always @(posedge clk) if (rst_n) c_track_clear : cover (sched_track_clear.valid != '0);
 
   sdw_sched u_sched (
       .clk                     (clk),
@@ -138,6 +143,8 @@ module sdw_ctrl_formal
       .ctx_sched_evt_valid     (ctx_sched_evt_valid),
       .ctx_sched_evt           (ctx_sched_evt),
       .sched_all_desc          (sched_all_desc),
+      .sched_track_job         (sched_track_job),
+      .sched_track_clear       (sched_track_clear),
       .sched_wr_head_valid     (sched_wr_head_valid),
       .sched_wr_head_slot      (sched_wr_head_slot),
       .sched_wr_head_desc      (sched_wr_head_desc),
@@ -153,57 +160,58 @@ module sdw_ctrl_formal
       .IMAGE_BEATS     (IMAGE_BEATS),
       .IMAGE_DUAL_BEATS(IMAGE_DUAL_BEATS)
   ) u_cfg (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .sched_all_abort    (sched_all_abort),
-      .psel               (psel),
-      .penable            (penable),
-      .pwrite             (pwrite),
-      .paddr              (paddr),
-      .pwdata             (pwdata),
-      .pstrb              (pstrb),
-      .pprot              (pprot),
-      .pready             (pready),
-      .prdata             (prdata),
-      .pslverr            (pslverr),
-      .m_axi_arvalid      (m_axi_arvalid),
-      .m_axi_arready      (m_axi_arready),
-      .m_axi_arid         (m_axi_arid),
-      .m_axi_araddr       (m_axi_araddr),
-      .m_axi_arlen        (m_axi_arlen),
-      .m_axi_arsize       (m_axi_arsize),
-      .m_axi_arburst      (m_axi_arburst),
-      .m_axi_arcache      (m_axi_arcache),
-      .m_axi_arprot       (m_axi_arprot),
-      .m_axi_rvalid       (m_axi_rvalid),
-      .m_axi_rready       (m_axi_rready),
-      .m_axi_rid          (m_axi_rid),
-      .m_axi_rdata        (m_axi_rdata),
-      .m_axi_rresp        (m_axi_rresp),
-      .m_axi_rlast        (m_axi_rlast),
-      .cfg_sched_ctrl     (cfg_sched_ctrl),
-      .sched_cfg_stat     (sched_cfg_stat),
-      .cfg_all_tab        (cfg_all_tab),
-      .cfg_all_dual       (cfg_all_dual),
-      .drift_cfg_cal_valid(drift_cfg_cal_valid),
-      .drift_cfg_cal_req  (drift_cfg_cal_req),
-      .cfg_drift_cal_coef (cfg_drift_cal_coef),
-      .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
-      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
-      .cfg_wr_ring        (cfg_wr_ring),
-      .wr_cfg_stat        (wr_cfg_stat),
-      .cfg_wr_clear_err   (cfg_wr_clear_err),
-      .wr_cfg_drop        (wr_cfg_drop),
-      .irq                (irq)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sched_all_abort     (sched_all_abort),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .pready              (pready),
+      .prdata              (prdata),
+      .pslverr             (pslverr),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arcache       (m_axi_arcache),
+      .m_axi_arprot        (m_axi_arprot),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .cfg_sched_ctrl      (cfg_sched_ctrl),
+      .sched_cfg_stat      (sched_cfg_stat),
+      .cfg_all_tab         (cfg_all_tab),
+      .cfg_all_dual        (cfg_all_dual),
+      .drift_cfg_cal_valid (drift_cfg_cal_valid),
+      .drift_cfg_cal_req   (drift_cfg_cal_req),
+      .cfg_drift_cal_coef  (cfg_drift_cal_coef),
+      .cfg_ctx_epoch_wrap  (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero  (cfg_ctx_epoch_zero),
+      .cfg_track_epoch_wrap(cfg_track_epoch_wrap),
+      .cfg_wr_ring         (cfg_wr_ring),
+      .wr_cfg_stat         (wr_cfg_stat),
+      .cfg_wr_clear_err    (cfg_wr_clear_err),
+      .wr_cfg_drop         (wr_cfg_drop),
+      .irq                 (irq)
   );
 
   sdw_wr u_wr (
       .clk                (clk),
       .rst_n              (rst_n),
       .sched_all_abort    (sched_all_abort),
-      .search_wr_valid    (search_wr_valid),
-      .wr_search_ready    (wr_search_ready),
-      .search_wr_result   (search_wr_result),
+      .track_wr_valid     (track_wr_valid),
+      .wr_track_ready     (wr_track_ready),
+      .track_wr_result    (track_wr_result),
       .sched_wr_head_valid(sched_wr_head_valid),
       .sched_wr_head_slot (sched_wr_head_slot),
       .sched_wr_head_desc (sched_wr_head_desc),

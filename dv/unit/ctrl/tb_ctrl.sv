@@ -48,101 +48,104 @@ module tb_ctrl;
   end
 
   // Job table ports
-  logic                             ingest_sched_alloc_req;
-  logic                             sched_ingest_alloc_gnt;
-  logic            [     JOB_W-1:0] sched_ingest_alloc_slot;
-  logic            [     SEQ_W-1:0] sched_ingest_alloc_seq;
-  logic                             sched_ingest_alloc_bank;
-  logic                             ingest_sched_hdr_valid;
-  sdw_hdr_evt_t                     ingest_sched_hdr;
-  logic                             ingest_sched_close_valid;
-  logic            [     JOB_W-1:0] ingest_sched_close_slot;
-  logic                             drift_sched_evt_valid;
-  sdw_drift_evt_t                   drift_sched_evt;
-  logic                             cov_sched_end_valid;
-  sdw_end_evt_t                     cov_sched_end;
-  logic                             ctx_sched_evt_valid;
-  sdw_ctx_evt_t                     ctx_sched_evt;
-  sdw_job_desc_t   [    N_JOBS-1:0] sched_all_desc;
-  logic                             sched_wr_head_valid;
-  logic            [     JOB_W-1:0] sched_wr_head_slot;
-  sdw_job_desc_t                    sched_wr_head_desc;
-  sdw_job_stat_t                    sched_wr_head_stat;
-  logic                             wr_sched_issue;
-  logic                             wr_sched_retire;
-  logic                             sched_all_abort;
-  sdw_ctrl_t                        cfg_sched_ctrl;
-  sdw_sched_stat_t                  sched_cfg_stat;
+  logic                               ingest_sched_alloc_req;
+  logic                               sched_ingest_alloc_gnt;
+  logic              [     JOB_W-1:0] sched_ingest_alloc_slot;
+  logic              [     SEQ_W-1:0] sched_ingest_alloc_seq;
+  logic                               sched_ingest_alloc_bank;
+  logic                               ingest_sched_hdr_valid;
+  sdw_hdr_evt_t                       ingest_sched_hdr;
+  logic                               ingest_sched_close_valid;
+  logic              [     JOB_W-1:0] ingest_sched_close_slot;
+  logic                               drift_sched_evt_valid;
+  sdw_drift_evt_t                     drift_sched_evt;
+  logic                               cov_sched_end_valid;
+  sdw_end_evt_t                       cov_sched_end;
+  logic                               ctx_sched_evt_valid;
+  sdw_ctx_evt_t                       ctx_sched_evt;
+  sdw_job_desc_t     [    N_JOBS-1:0] sched_all_desc;
+  logic                               sched_wr_head_valid;
+  logic              [     JOB_W-1:0] sched_wr_head_slot;
+  sdw_job_desc_t                      sched_wr_head_desc;
+  sdw_job_stat_t                      sched_wr_head_stat;
+  logic                               wr_sched_issue;
+  logic                               wr_sched_retire;
+  logic                               sched_all_abort;
+  sdw_ctrl_t                          cfg_sched_ctrl;
+  sdw_sched_stat_t                    sched_cfg_stat;
+  sdw_track_job_t    [    N_JOBS-1:0] sched_track_job;
+  sdw_track_clear_t                   sched_track_clear;
 
   // Configuration ports
-  sdw_bank_tab_t   [   N_BANKS-1:0] cfg_all_tab;
-  sdw_bank_dual_t  [   N_BANKS-1:0] cfg_all_dual;
-  logic                             drift_cfg_cal_valid;
-  sdw_cal_req_t                     drift_cfg_cal_req;
-  sdw_cal_coef_t                    cfg_drift_cal_coef;
-  logic                             cfg_ctx_epoch_wrap;
-  logic                             cfg_ctx_epoch_zero;
-  sdw_ring_cfg_t                    cfg_wr_ring;
-  sdw_ring_stat_t                   wr_cfg_stat;
-  logic                             cfg_wr_clear_err;
-  logic                             wr_cfg_drop;
-  logic                             search_wr_valid;
-  logic                             wr_search_ready;
-  sdw_result_t                      search_wr_result;
-  logic                             irq;
+  sdw_bank_tab_t     [   N_BANKS-1:0] cfg_all_tab;
+  sdw_bank_dual_t    [   N_BANKS-1:0] cfg_all_dual;
+  logic                               drift_cfg_cal_valid;
+  sdw_cal_req_t                       drift_cfg_cal_req;
+  sdw_cal_coef_t                      cfg_drift_cal_coef;
+  logic                               cfg_ctx_epoch_wrap;
+  logic                               cfg_ctx_epoch_zero;
+  logic                               cfg_track_epoch_wrap;
+  sdw_ring_cfg_t                      cfg_wr_ring;
+  sdw_ring_stat_t                     wr_cfg_stat;
+  logic                               cfg_wr_clear_err;
+  logic                               wr_cfg_drop;
+  logic                               track_wr_valid;
+  logic                               wr_track_ready;
+  sdw_track_result_t                  track_wr_result;
+  logic                               irq;
 
   // APB
-  logic                             psel;
-  logic                             penable;
-  logic                             pwrite;
-  logic            [APB_ADDR_W-1:0] paddr;
-  logic            [APB_DATA_W-1:0] pwdata;
-  logic            [           3:0] pstrb;
-  logic            [           2:0] pprot;
-  logic                             pready;
-  logic            [APB_DATA_W-1:0] prdata;
-  logic                             pslverr;
+  logic                               psel;
+  logic                               penable;
+  logic                               pwrite;
+  logic              [APB_ADDR_W-1:0] paddr;
+  logic              [APB_DATA_W-1:0] pwdata;
+  logic              [           3:0] pstrb;
+  logic              [           2:0] pprot;
+  logic                               pready;
+  logic              [APB_DATA_W-1:0] prdata;
+  logic                               pslverr;
 
   // AXI4
-  logic                             m_axi_awvalid;
-  logic                             m_axi_awready;
-  logic            [  AXI_ID_W-1:0] m_axi_awid;
-  logic            [AXI_ADDR_W-1:0] m_axi_awaddr;
-  logic            [ AXI_LEN_W-1:0] m_axi_awlen;
-  logic            [           2:0] m_axi_awsize;
-  logic            [           1:0] m_axi_awburst;
-  logic            [           3:0] m_axi_awcache;
-  logic            [           2:0] m_axi_awprot;
-  logic                             m_axi_wvalid;
-  logic                             m_axi_wready;
-  logic            [AXI_DATA_W-1:0] m_axi_wdata;
-  logic            [           7:0] m_axi_wstrb;
-  logic                             m_axi_wlast;
-  logic                             m_axi_bvalid;
-  logic                             m_axi_bready;
-  logic            [  AXI_ID_W-1:0] m_axi_bid;
-  logic            [           1:0] m_axi_bresp;
-  logic                             m_axi_arvalid;
-  logic                             m_axi_arready;
-  logic            [  AXI_ID_W-1:0] m_axi_arid;
-  logic            [AXI_ADDR_W-1:0] m_axi_araddr;
-  logic            [ AXI_LEN_W-1:0] m_axi_arlen;
-  logic            [           2:0] m_axi_arsize;
-  logic            [           1:0] m_axi_arburst;
-  logic            [           3:0] m_axi_arcache;
-  logic            [           2:0] m_axi_arprot;
-  logic                             m_axi_rvalid;
-  logic                             m_axi_rready;
-  logic            [  AXI_ID_W-1:0] m_axi_rid;
-  logic            [AXI_DATA_W-1:0] m_axi_rdata;
-  logic            [           1:0] m_axi_rresp;
-  logic                             m_axi_rlast;
+  logic                               m_axi_awvalid;
+  logic                               m_axi_awready;
+  logic              [  AXI_ID_W-1:0] m_axi_awid;
+  logic              [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic              [ AXI_LEN_W-1:0] m_axi_awlen;
+  logic              [           2:0] m_axi_awsize;
+  logic              [           1:0] m_axi_awburst;
+  logic              [           3:0] m_axi_awcache;
+  logic              [           2:0] m_axi_awprot;
+  logic                               m_axi_wvalid;
+  logic                               m_axi_wready;
+  logic              [AXI_DATA_W-1:0] m_axi_wdata;
+  logic              [           7:0] m_axi_wstrb;
+  logic                               m_axi_wlast;
+  logic                               m_axi_bvalid;
+  logic                               m_axi_bready;
+  logic              [  AXI_ID_W-1:0] m_axi_bid;
+  logic              [           1:0] m_axi_bresp;
+  logic                               m_axi_arvalid;
+  logic                               m_axi_arready;
+  logic              [  AXI_ID_W-1:0] m_axi_arid;
+  logic              [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic              [ AXI_LEN_W-1:0] m_axi_arlen;
+  logic              [           2:0] m_axi_arsize;
+  logic              [           1:0] m_axi_arburst;
+  logic              [           3:0] m_axi_arcache;
+  logic              [           2:0] m_axi_arprot;
+  logic                               m_axi_rvalid;
+  logic                               m_axi_rready;
+  logic              [  AXI_ID_W-1:0] m_axi_rid;
+  logic              [AXI_DATA_W-1:0] m_axi_rdata;
+  logic              [           1:0] m_axi_rresp;
+  logic                               m_axi_rlast;
 
-  logic            [          31:0] mem_seed;
-  logic            [           7:0] mem_ready_percent;
-  logic                             mem_rvalid;
-  logic                             mem_rready;
-  logic                             read_hold;
+  logic              [          31:0] mem_seed;
+  logic              [           7:0] mem_ready_percent;
+  logic                               mem_rvalid;
+  logic                               mem_rready;
+  logic                               read_hold;
 
   // Design under test
   sdw_rst_sync u_rst_sync (
@@ -170,6 +173,8 @@ module tb_ctrl;
       .ctx_sched_evt_valid     (ctx_sched_evt_valid),
       .ctx_sched_evt           (ctx_sched_evt),
       .sched_all_desc          (sched_all_desc),
+      .sched_track_job         (sched_track_job),
+      .sched_track_clear       (sched_track_clear),
       .sched_wr_head_valid     (sched_wr_head_valid),
       .sched_wr_head_slot      (sched_wr_head_slot),
       .sched_wr_head_desc      (sched_wr_head_desc),
@@ -182,57 +187,58 @@ module tb_ctrl;
   );
 
   sdw_cfg u_cfg (
-      .clk                (clk),
-      .rst_n              (rst_sync_n),
-      .sched_all_abort    (sched_all_abort),
-      .psel               (psel),
-      .penable            (penable),
-      .pwrite             (pwrite),
-      .paddr              (paddr),
-      .pwdata             (pwdata),
-      .pstrb              (pstrb),
-      .pprot              (pprot),
-      .pready             (pready),
-      .prdata             (prdata),
-      .pslverr            (pslverr),
-      .m_axi_arvalid      (m_axi_arvalid),
-      .m_axi_arready      (m_axi_arready),
-      .m_axi_arid         (m_axi_arid),
-      .m_axi_araddr       (m_axi_araddr),
-      .m_axi_arlen        (m_axi_arlen),
-      .m_axi_arsize       (m_axi_arsize),
-      .m_axi_arburst      (m_axi_arburst),
-      .m_axi_arcache      (m_axi_arcache),
-      .m_axi_arprot       (m_axi_arprot),
-      .m_axi_rvalid       (m_axi_rvalid),
-      .m_axi_rready       (m_axi_rready),
-      .m_axi_rid          (m_axi_rid),
-      .m_axi_rdata        (m_axi_rdata),
-      .m_axi_rresp        (m_axi_rresp),
-      .m_axi_rlast        (m_axi_rlast),
-      .cfg_sched_ctrl     (cfg_sched_ctrl),
-      .sched_cfg_stat     (sched_cfg_stat),
-      .cfg_all_tab        (cfg_all_tab),
-      .cfg_all_dual       (cfg_all_dual),
-      .drift_cfg_cal_valid(drift_cfg_cal_valid),
-      .drift_cfg_cal_req  (drift_cfg_cal_req),
-      .cfg_drift_cal_coef (cfg_drift_cal_coef),
-      .cfg_ctx_epoch_wrap (cfg_ctx_epoch_wrap),
-      .cfg_ctx_epoch_zero (cfg_ctx_epoch_zero),
-      .cfg_wr_ring        (cfg_wr_ring),
-      .wr_cfg_stat        (wr_cfg_stat),
-      .cfg_wr_clear_err   (cfg_wr_clear_err),
-      .wr_cfg_drop        (wr_cfg_drop),
-      .irq                (irq)
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .sched_all_abort     (sched_all_abort),
+      .psel                (psel),
+      .penable             (penable),
+      .pwrite              (pwrite),
+      .paddr               (paddr),
+      .pwdata              (pwdata),
+      .pstrb               (pstrb),
+      .pprot               (pprot),
+      .pready              (pready),
+      .prdata              (prdata),
+      .pslverr             (pslverr),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arcache       (m_axi_arcache),
+      .m_axi_arprot        (m_axi_arprot),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .cfg_sched_ctrl      (cfg_sched_ctrl),
+      .sched_cfg_stat      (sched_cfg_stat),
+      .cfg_all_tab         (cfg_all_tab),
+      .cfg_all_dual        (cfg_all_dual),
+      .drift_cfg_cal_valid (drift_cfg_cal_valid),
+      .drift_cfg_cal_req   (drift_cfg_cal_req),
+      .cfg_drift_cal_coef  (cfg_drift_cal_coef),
+      .cfg_ctx_epoch_wrap  (cfg_ctx_epoch_wrap),
+      .cfg_ctx_epoch_zero  (cfg_ctx_epoch_zero),
+      .cfg_track_epoch_wrap(cfg_track_epoch_wrap),
+      .cfg_wr_ring         (cfg_wr_ring),
+      .wr_cfg_stat         (wr_cfg_stat),
+      .cfg_wr_clear_err    (cfg_wr_clear_err),
+      .wr_cfg_drop         (wr_cfg_drop),
+      .irq                 (irq)
   );
 
   sdw_wr u_wr (
       .clk                (clk),
       .rst_n              (rst_sync_n),
       .sched_all_abort    (sched_all_abort),
-      .search_wr_valid    (search_wr_valid),
-      .wr_search_ready    (wr_search_ready),
-      .search_wr_result   (search_wr_result),
+      .track_wr_valid     (track_wr_valid),
+      .wr_track_ready     (wr_track_ready),
+      .track_wr_result    (track_wr_result),
       .sched_wr_head_valid(sched_wr_head_valid),
       .sched_wr_head_slot (sched_wr_head_slot),
       .sched_wr_head_desc (sched_wr_head_desc),
@@ -327,6 +333,15 @@ module tb_ctrl;
   function automatic int unsigned urand(input int unsigned range);
     rng = rng * 32'd1664525 + 32'd1013904223;
     return (range == 0) ? 0 : ((rng >> 7) % range);
+  endfunction
+
+  // Draw track fields, context slots and track registers from a stream of their own, so the
+  // traffic of every case stays as it was before tracking
+  int unsigned track_rng;
+
+  function automatic int unsigned track_rand(input int unsigned range);
+    track_rng = track_rng * 32'd22695477 + 32'd1;
+    return (range == 0) ? 0 : ((track_rng >> 8) % range);
   endfunction
 
   function automatic logic [63:0] rand64();
@@ -588,40 +603,44 @@ module tb_ctrl;
 
   // Packets
   typedef struct {
-    int          kind;
-    int          duration;
-    sdw_hdr_t    hdr;
-    sdw_status_e err;
-    logic [2:0]  n_snap;
-    logic [15:0] offset;
-    logic        ref_outside;
-    logic        restart;
-    logic [15:0] count;
-    sdw_result_t result;
+    int                kind;
+    int                duration;
+    sdw_hdr_t          hdr;
+    sdw_status_e       err;
+    logic [2:0]        n_snap;
+    logic [15:0]       offset;
+    logic              ref_outside;
+    logic              restart;
+    logic [15:0]       count;
+    sdw_result_t       result;
+    sdw_track_fields_t fields;
   } packet_t;
 
   typedef struct {
-    packet_t        pkt;
-    int             slot;
-    logic           bank;
-    int             commits_at_grant;
-    int             done_at_grant;
-    sdw_bank_tab_t  tab_at_grant;
-    sdw_bank_dual_t dual_at_grant;
-    sdw_hdr_t       hdr;
-    logic [15:0]    offset;
-    logic           ref_outside;
-    logic           dual;
-    logic [2:0]     n_snap;
-    sdw_status_e    status;
-    logic           restart;
-    logic [15:0]    count;
-    logic           written;
-    logic           is_solve;
-    logic           aborted;
-    logic           issued;
-    logic           closed;
-    logic           lookup;
+    packet_t                  pkt;
+    int                       slot;
+    logic                     bank;
+    int                       commits_at_grant;
+    int                       done_at_grant;
+    sdw_bank_tab_t            tab_at_grant;
+    sdw_bank_dual_t           dual_at_grant;
+    sdw_hdr_t                 hdr;
+    logic [15:0]              offset;
+    logic                     ref_outside;
+    logic                     dual;
+    logic [2:0]               n_snap;
+    sdw_status_e              status;
+    logic                     restart;
+    logic [15:0]              count;
+    logic                     written;
+    logic                     is_solve;
+    logic                     aborted;
+    logic                     issued;
+    logic                     closed;
+    logic                     lookup;
+    sdw_track_param_t         track_param;
+    logic [TRACK_INDEX_W-1:0] index;
+    longint unsigned          grant_cycle;
   } job_t;
 
   packet_t        packet_q             [      $];
@@ -676,6 +695,17 @@ module tb_ctrl;
       p.result.peak[s].cost = {urand(32'hFFFF), urand(32'hFFFF)};
     end
     p.result.quality = {urand(32'hFFFF), urand(32'hFFFF), urand(32'hFFFF), urand(32'hFFFF)};
+
+    // Track fields as track gives them, zero without a peak
+    p.fields = '0;
+    if (p.result.n_src != 0) begin
+      p.fields.az = 12'(track_rand(3600));
+      p.fields.el = 10'(track_rand(901));
+      p.fields.state = sdw_track_state_e'(1 + track_rand(3));
+      p.fields.peak = 2'(track_rand(int'(p.result.n_src)));
+      p.fields.updates = 8'(track_rand(256));
+      p.fields.residual = 16'(track_rand(32'h1_0000));
+    end
     return p;
   endfunction
 
@@ -738,6 +768,12 @@ module tb_ctrl;
         j.pkt.result.quality.log2_lnext,
         j.pkt.result.quality.log2_lmax
       };
+      r[7][11:0] = j.pkt.fields.az;
+      r[7][25:16] = j.pkt.fields.el;
+      r[7][27:26] = j.pkt.fields.state;
+      r[7][29:28] = j.pkt.fields.peak;
+      r[7][39:32] = j.pkt.fields.updates;
+      r[7][63:48] = j.pkt.fields.residual;
     end
     return r;
   endfunction
@@ -793,6 +829,9 @@ module tb_ctrl;
             j.issued = 1'b0;
             j.closed = 1'b0;
             j.lookup = 1'b0;
+            j.track_param = cfg_sched_ctrl.track;
+            j.index = '0;
+            j.grant_cycle = cycle;
             j.slot = int'(sched_ingest_alloc_slot);
             j.bank = sched_ingest_alloc_bank;
             j.commits_at_grant = commits_accepted;
@@ -847,12 +886,12 @@ module tb_ctrl;
       drift_sched_evt_valid <= 1'b0;
       cov_sched_end_valid <= 1'b0;
       ctx_sched_evt_valid <= 1'b0;
-      search_wr_valid <= 1'b0;
+      track_wr_valid <= 1'b0;
       drift_cfg_cal_valid <= 1'b0;
       drift_sched_evt <= '0;
       cov_sched_end <= '0;
       ctx_sched_evt <= '0;
-      search_wr_result <= '0;
+      track_wr_result <= '0;
       drift_cfg_cal_req <= '0;
       cal_pipe_valid[0] = 0;
       cal_pipe_valid[1] = 0;
@@ -886,7 +925,7 @@ module tb_ctrl;
         sweep_left--;
       end
 
-      if (search_wr_valid && wr_search_ready) search_wr_valid <= 1'b0;
+      if (track_wr_valid && wr_track_ready) track_wr_valid <= 1'b0;
 
       if (sched_all_abort) begin
         if (dp_step == 4 && urand(2) == 1) begin
@@ -896,7 +935,7 @@ module tb_ctrl;
         end
         dp_q.delete();
         dp_step = 0;
-        search_wr_valid <= 1'b0;
+        track_wr_valid <= 1'b0;
       end else begin
         if (pending_written) begin
           pending_written_wait--;
@@ -908,7 +947,8 @@ module tb_ctrl;
                 kind: CTX_EVT_WRITTEN,
                 restart: jobs[pending_written_seq].pkt.restart,
                 solve_job: jobs[pending_written_seq].pkt.kind == K_SOLVE,
-                count: jobs[pending_written_seq].pkt.count
+                count: jobs[pending_written_seq].pkt.count,
+                index: '0
             };
           end
         end
@@ -957,7 +997,8 @@ module tb_ctrl;
                   kind: CTX_EVT_LOOKUP,
                   restart: j.pkt.restart,
                   solve_job: j.pkt.kind == K_SOLVE,
-                  count: j.pkt.count
+                  count: j.pkt.count,
+                  index: CTX_INDEX_W'(track_rand(N_TRACKS))
               };
               dp_step = 4;
             end
@@ -968,21 +1009,23 @@ module tb_ctrl;
                   kind: CTX_EVT_WRITTEN,
                   restart: j.pkt.restart,
                   solve_job: j.pkt.kind == K_SOLVE,
-                  count: j.pkt.count
+                  count: j.pkt.count,
+                  index: '0
               };
               dp_step = (j.pkt.kind == K_SOLVE) ? 5 : 0;
               dp_wait = 20 + urand(200);
             end
             5: begin
-              if (!search_wr_valid) begin
-                search_wr_valid <= 1'b1;
-                search_wr_result <= j.pkt.result;
-                search_wr_result.tag <= '{slot: JOB_W'(j.slot), seq: SEQ_TAG_W'(dp_seq)};
+              if (!track_wr_valid) begin
+                track_wr_valid <= 1'b1;
+                track_wr_result.result <= j.pkt.result;
+                track_wr_result.result.tag <= '{slot: JOB_W'(j.slot), seq: SEQ_TAG_W'(dp_seq)};
+                track_wr_result.fields <= j.pkt.fields;
                 dp_step = 6;
               end
             end
             default: begin
-              if (!search_wr_valid || wr_search_ready) dp_step = 0;
+              if (!track_wr_valid || wr_track_ready) dp_step = 0;
             end
           endcase
         end
@@ -990,9 +1033,62 @@ module tb_ctrl;
     end
   end
 
+  // Track view of the job table: parameters from the grant, slots from the lookups, and the clears
+  // of an abort in the cycle after it
+  logic [N_JOBS-1:0]                    clear_expect;
+  logic [N_JOBS-1:0][TRACK_INDEX_W-1:0] clear_expect_index;
+  int                                   track_clears_checked;
+  int                                   track_jobs_checked;
+
+  function automatic void check_track_clear();
+    for (int s = 0; s < N_JOBS; s++) begin
+      if (sched_track_clear.valid[s] != clear_expect[s]) begin
+        fail($sformatf(
+             "track clear of entry %0d is %0d, expected %0d",
+             s,
+             sched_track_clear.valid[s],
+             clear_expect[s]
+             ));
+      end else if (clear_expect[s]) begin
+        if (sched_track_clear.index[s] != clear_expect_index[s])
+          fail($sformatf(
+               "track clear of entry %0d names slot %0d, expected %0d",
+               s,
+               sched_track_clear.index[s],
+               clear_expect_index[s]
+               ));
+        track_clears_checked++;
+      end
+    end
+    clear_expect = '0;
+  endfunction
+
+  function automatic void check_track_job();
+    foreach (order_q[i]) begin
+      job_t j;
+      j = jobs[order_q[i]];
+      if (j.grant_cycle != cycle) begin
+        if (sched_track_job[j.slot].param != j.track_param)
+          fail($sformatf("track parameters of job %0d differ from those at its grant", order_q[i]));
+        if (j.lookup && sched_track_job[j.slot].index != j.index)
+          fail($sformatf(
+               "job %0d shows context slot %0d, its lookup chose %0d",
+               order_q[i],
+               sched_track_job[j.slot].index,
+               j.index
+               ));
+        track_jobs_checked++;
+      end
+    end
+  endfunction
+
   // Follow the job table as the specification describes it
   always @(posedge clk) begin
-    if (rst_sync_n) begin
+    if (!rst_sync_n) begin
+      clear_expect = '0;
+    end else begin
+      check_track_job();
+      check_track_clear();
       if (ingest_sched_hdr_valid) jobs[slot_seq[ingest_sched_hdr.slot]].hdr = ingest_sched_hdr.hdr;
       if (ingest_sched_close_valid) jobs[slot_seq[ingest_sched_close_slot]].closed = 1;
       if (drift_sched_evt_valid && !jobs[slot_seq[drift_sched_evt.slot]].aborted) begin
@@ -1012,6 +1108,7 @@ module tb_ctrl;
           jobs[s].count = ctx_sched_evt.count;
           jobs[s].is_solve = ctx_sched_evt.solve_job;
           jobs[s].lookup = 1;
+          jobs[s].index = ctx_sched_evt.index;
         end
         if (ctx_sched_evt.kind == CTX_EVT_WRITTEN) begin
           jobs[s].written = 1;
@@ -1019,9 +1116,18 @@ module tb_ctrl;
         end
       end
       if (wr_sched_issue && order_q.size() != 0) jobs[order_q[0]].issued = 1;
+
+      // Expect a track clear after this abort for every job it aborts that was looked up
+      // A head that retires in the abort cycle after a drop is not aborted.
       if (sched_all_abort) begin
         foreach (order_q[i]) begin
-          if (!(i == 0 && jobs[order_q[i]].issued)) jobs[order_q[i]].aborted = 1;
+          if (!(i == 0 && jobs[order_q[i]].issued)) begin
+            jobs[order_q[i]].aborted = 1;
+            if (jobs[order_q[i]].lookup && !(i == 0 && wr_sched_retire)) begin
+              clear_expect[jobs[order_q[i]].slot] = 1'b1;
+              clear_expect_index[jobs[order_q[i]].slot] = jobs[order_q[i]].index;
+            end
+          end
         end
       end
       if (wr_sched_retire) begin
@@ -1276,6 +1382,78 @@ module tb_ctrl;
 
   task automatic send(input int n);
     repeat (n) packet_q.push_back(any_packet());
+  endtask
+
+  // Tracking registers, written and read back, and their copy in the control word
+  sdw_track_param_t track_regs;
+
+  task automatic expect_track_registers();
+    expect_reg(REG_TRACK_CTRL, {8'h00, track_regs.beta, track_regs.alpha, 7'h00, track_regs.enable
+               });
+    expect_reg(REG_TRACK_GATE, 32'(track_regs.gate));
+    expect_reg(REG_TRACK_MISSES, 32'(track_regs.misses));
+    expect_reg(REG_TRACK_TIMEOUT, track_regs.timeout);
+    expect_reg(REG_TRACK_DT_MIN, 32'(track_regs.dt_min));
+    expect_reg(REG_TRACK_HORIZON, 32'(track_regs.horizon));
+    if (cfg_sched_ctrl.track != track_regs)
+      fail($sformatf(
+           "track parameters to the job table %h, expected %h", cfg_sched_ctrl.track, track_regs));
+  endtask
+
+  task automatic write_track_registers(input logic [5:0][31:0] value);
+    reg_write(REG_TRACK_CTRL, value[0]);
+    reg_write(REG_TRACK_GATE, value[1]);
+    reg_write(REG_TRACK_MISSES, value[2]);
+    reg_write(REG_TRACK_TIMEOUT, value[3]);
+    reg_write(REG_TRACK_DT_MIN, value[4]);
+    reg_write(REG_TRACK_HORIZON, value[5]);
+    track_regs.enable = value[0][0];
+    track_regs.alpha = value[0][15:8];
+    track_regs.beta = value[0][23:16];
+    track_regs.gate = value[1][15:0];
+    track_regs.misses = value[2][3:0];
+    track_regs.timeout = value[3];
+    track_regs.dt_min = value[4][23:0];
+    track_regs.horizon = value[5][23:0];
+    expect_track_registers();
+  endtask
+
+  task automatic random_track_registers();
+    logic [5:0][31:0] value;
+    for (int r = 0; r < 6; r++)
+      value[r] = {16'(track_rand(32'h1_0000)), 16'(track_rand(32'h1_0000))};
+    write_track_registers(value);
+  endtask
+
+  task automatic check_track_registers();
+    logic [31:0] rd;
+    bit err;
+
+    // Reset values
+    track_regs = '{
+        enable: 1'b0,
+        alpha: 8'h40,
+        beta: 8'h10,
+        gate: 16'h1000,
+        misses: 4'd3,
+        timeout: 32'h001E_8480,
+        dt_min: 24'h00_2710,
+        horizon: 24'h0F_4240
+    };
+    expect_track_registers();
+
+    // Every bit set, of which only the fields stay
+    write_track_registers({6{32'hFFFF_FFFF}});
+    expect_reg(REG_TRACK_CTRL, 32'h00FF_FF01);
+    expect_reg(REG_TRACK_MISSES, 32'h0000_000F);
+    expect_reg(REG_TRACK_HORIZON, 32'h00FF_FFFF);
+
+    // A partial write is refused and changes nothing
+    apb(1'b1, REG_TRACK_GATE, 32'h0, rd, err, 4'h3);
+    if (!err) fail("partial write of TRACK_GATE accepted");
+    expect_track_registers();
+    random_track_registers();
+    $display("tb_ctrl: [%0d] tracking registers checked", cycle);
   endtask
 
   // Cases
@@ -1582,6 +1760,7 @@ module tb_ctrl;
     expect_reg(REG_IRQ_STATUS, 0);
     expect_reg(REG_STATUS, 0);
     if (irq) fail("irq high after reset");
+    check_track_registers();
     bring_up(3);
     send(8);
     run_until_quiet(3000);
@@ -1594,6 +1773,7 @@ module tb_ctrl;
     image = 2;
     for (int round = 0; round < 8; round++) begin
       send(2 + urand(6));
+      random_track_registers();
       wait_cycles(urand(600));
       consume();
       if (urand(2) == 1) begin
@@ -1869,6 +2049,9 @@ module tb_ctrl;
       end
     end
     rng = seed | 1;
+    track_rng = seed ^ 32'h5a5a_0001;
+    track_clears_checked = 0;
+    track_jobs_checked = 0;
     mem_seed = seed;
     mem_ready_percent = 70;
     psel = 1'b0;
@@ -1933,6 +2116,8 @@ module tb_ctrl;
     if (order_q.size() != 0) fail($sformatf("%0d jobs never retired", order_q.size()));
     $display("tb_ctrl: %0d records checked, %0d dropped, %0d cycles", records_seen, drops_seen,
              cycle);
+    $display("tb_ctrl: %0d track clears checked, %0d job cycles of track parameters checked",
+             track_clears_checked, track_jobs_checked);
     if (errors != 0) begin
       $display("TEST FAILED ctrl %s: %0d mismatches", case_name, errors);
       $fatal(1, "mismatches");
