@@ -38,9 +38,15 @@
 #define SDW_REG_PKT_COUNT         0x080u
 #define SDW_REG_REC_COUNT         0x084u
 #define SDW_REG_ERR_COUNT         0x088u
+#define SDW_REG_TRACK_CTRL        0x090u
+#define SDW_REG_TRACK_GATE        0x094u
+#define SDW_REG_TRACK_MISSES      0x098u
+#define SDW_REG_TRACK_TIMEOUT     0x09Cu
+#define SDW_REG_TRACK_DT_MIN      0x0A0u
+#define SDW_REG_TRACK_HORIZON     0x0A4u
 
 #define SDW_ID_VALUE      0x53445741u
-#define SDW_VERSION_VALUE 0x00010001u
+#define SDW_VERSION_VALUE 0x00010002u
 
 /* CTRL */
 #define SDW_CTRL_ENABLE      (1u << 0)
@@ -93,6 +99,19 @@
 #define SDW_BANK_STATUS_LOAD_CAUSE_SHIFT 14
 #define SDW_BANK_STATUS_LOAD_CAUSE_MASK  (3u << SDW_BANK_STATUS_LOAD_CAUSE_SHIFT)
 
+/* TRACK_CTRL */
+#define SDW_TRACK_CTRL_ENABLE      (1u << 0)
+#define SDW_TRACK_CTRL_ALPHA_SHIFT 8
+#define SDW_TRACK_CTRL_ALPHA_MASK  (0xFFu << SDW_TRACK_CTRL_ALPHA_SHIFT)
+#define SDW_TRACK_CTRL_BETA_SHIFT  16
+#define SDW_TRACK_CTRL_BETA_MASK   (0xFFu << SDW_TRACK_CTRL_BETA_SHIFT)
+
+/* Other tracking registers */
+#define SDW_TRACK_GATE_MASK    0xFFFFu
+#define SDW_TRACK_MISSES_MASK  0xFu
+#define SDW_TRACK_DT_MIN_MASK  0xFFFFFFu
+#define SDW_TRACK_HORIZON_MASK 0xFFFFFFu
+
 enum sdw_bank_state {
   SDW_BANK_FREE = 0,
   SDW_BANK_LOADING = 1,
@@ -117,6 +136,12 @@ enum sdw_load_cause {
 #define SDW_POWER_MIN_RESET      0x00000100u
 #define SDW_OFFSET_MAX_RESET     0x2666u
 #define SDW_COHERENCE_MIN_RESET  0x8000u
+#define SDW_TRACK_CTRL_RESET     0x00104000u
+#define SDW_TRACK_GATE_RESET     0x1000u
+#define SDW_TRACK_MISSES_RESET   3u
+#define SDW_TRACK_TIMEOUT_RESET  0x001E8480u
+#define SDW_TRACK_DT_MIN_RESET   0x002710u
+#define SDW_TRACK_HORIZON_RESET  0x0F4240u
 
 /* Bank image byte offsets */
 #define SDW_IMG_CTRL_OFS  0x000u
@@ -227,6 +252,21 @@ enum sdw_status {
 #define SDW_REC_LOG2_LNEXT(w6)  ((int16_t)(((w6) >> 16) & 0xFFFFu))
 #define SDW_REC_LOG2_NOISE(w6)  ((int16_t)(((w6) >> 32) & 0xFFFFu))
 #define SDW_REC_MDL_MARGIN(w6)  ((int16_t)(((w6) >> 48) & 0xFFFFu))
+
+/* Beat 7: the track of the tag, zero in a record that takes no part in tracking */
+#define SDW_REC_TRK_AZ(w7)       ((unsigned)((w7) & 0xFFFu))
+#define SDW_REC_TRK_EL(w7)       ((unsigned)(((w7) >> 16) & 0x3FFu))
+#define SDW_REC_TRK_STATE(w7)    ((unsigned)(((w7) >> 26) & 0x3u))
+#define SDW_REC_TRK_PEAK(w7)     ((unsigned)(((w7) >> 28) & 0x3u))
+#define SDW_REC_TRK_UPDATES(w7)  ((unsigned)(((w7) >> 32) & 0xFFu))
+#define SDW_REC_TRK_RESIDUAL(w7) ((uint16_t)(((w7) >> 48) & 0xFFFFu))
+
+enum sdw_track_state {
+  SDW_TRK_NONE = 0,
+  SDW_TRK_NEW = 1,
+  SDW_TRK_UPDATED = 2,
+  SDW_TRK_COASTED = 3
+};
 
 struct sdw_record {
   uint64_t word[8];
