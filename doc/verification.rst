@@ -50,6 +50,21 @@ sequential merge (``ctx_writes.hex``, in the format of the top level), so an
 accumulate-only job is checked as closely as a solve job. The test fails on
 a missing, extra or different write-back.
 
+The control-plane testbench also checks what the job table gives track and
+what wr writes in beat 7. Its stand-in for ctx gives every lookup event a
+random context index, and its stand-in for track gives every solve result
+random track fields, zero when the result has no peak. Both are drawn from a
+random stream of their own, so the traffic of every case is the same as
+before tracking. In every cycle the testbench compares ``sched_track_job`` of
+each job in the table with the tracking parameters at its grant and the
+index of its lookup, and it expects a track clear in the cycle after each
+abort for exactly the jobs the abort turns into ABORTED records after their
+lookup. ``ctrl record_flags`` is the only case with such clears (3 with its
+CI seed). The expected record carries the track fields in beat 7 of a solve
+record and zero elsewhere. ``ctrl reset_traffic`` checks the reset values of
+the six tracking registers, the bits a write keeps and a refused partial
+write, and ``ctrl random_mix`` writes random tracking values in every round.
+
 These unit cases set up orderings that random traffic reaches rarely:
 
 .. list-table::
@@ -1357,7 +1372,7 @@ Cover points
 
 The cover points are SVA cover properties in ``rtl/check``, bound like the
 assertion checkers and listed in ``rtl/sdw_check.f``. The report counts the
-cover properties of every checker file there, 83 in nine files: the five
+cover properties of every checker file there, 84 in nine files: the five
 cover checkers and the checkers of cfg, ingest, drift and cov, whose points
 are those of the dual mode (Cover points of the dual mode, below). A point is
 named by its checker and its label (``sdw_wr_cover.c_ring_drop``), because
@@ -1402,6 +1417,8 @@ stage takes on a job.
        ``c_abort_ctx_write_back``
      - An abort starts while the context store's front end waits for its
        lookup, or while its merge engine merges or writes back
+   * - ``c_abort_dual_drift_cov``
+     - An abort starts while drift or cov holds a job granted on a dual bank
    * - ``c_ring_full_stall``, ``c_ring_drop``
      - ``RING_STALL_CYCLES`` counts with drop mode off, or a record is dropped
        (``sdw_wr_cover``)
@@ -2418,11 +2435,13 @@ all hit in the coverage run.
      - A record is issued with ``DUAL``, a dual ABORTED or error record, or
        a record with ``REF_OUTSIDE``
 
-No point counts an abort while a dual job is in drift or cov, or the dual
-jobs that leave cov by ``n_snap`` at the top level. Aborts
-inside dual jobs are placed by ``drift dual_abort`` and ``ctrl
-record_flags`` and drawn by the stress cases, and no cover point shows one
-at the top level.
+``sdw_top_cover.c_abort_dual_drift_cov`` counts an abort while drift or cov
+holds a job of a dual bank. It was hit 10 times, by the three stress cases
+of the list (``mixed_walk``, ``stress_walk_010`` and ``stress_walk_047``), in
+a coverage run of the 61 top-level cases made while a pass-through stood in
+for the track unit. Aborts inside dual jobs are also placed by ``drift
+dual_abort`` and ``ctrl record_flags``. No point counts the dual jobs that
+leave cov by ``n_snap`` at the top level.
 
 Accuracy and latency
 ~~~~~~~~~~~~~~~~~~~~
