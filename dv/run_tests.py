@@ -30,7 +30,7 @@ VERILATOR_FLAGS = [
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 # Testbenches from the slowest to build and run to the fastest
-BUILD_ORDER = ["top", "jac", "search", "ctx", "ctrl", "drift", "steer", "rvt", "cov",
+BUILD_ORDER = ["top", "jac", "search", "ctx", "ctrl", "drift", "steer", "track", "rvt", "cov",
                "order", "ingest"]
 
 

@@ -67,6 +67,8 @@ module tb_track;
   bit doomed[];
   bit after_abort;
   int unsigned stalled;
+  int unsigned segment_start;
+  int unsigned longest_segment;
   sdw_track_result_t held_result;
   bit held;
 
@@ -434,6 +436,14 @@ module tb_track;
         end
         in_unit.push_back(offer_record);
         taken = 1'b1;
+
+        // Keep every track write within one sweep period of the last reset or idle sweeps,
+        // because a second sweep in traffic would make the expected tracks depend on timing
+        if (cycle - segment_start > longest_segment) longest_segment = cycle - segment_start;
+        if (cycle - segment_start + UPDATE_LIMIT >= SWEEP_CYCLES)
+          fail($sformatf("record %0d taken %0d cycles after the last reset or idle sweeps, %s",
+                         offer_record, cycle - segment_start,
+                         "too close to a second sweep for the expected tracks to hold"));
       end
 
       // Watchdog on a stalled input or output
@@ -543,12 +553,14 @@ module tb_track;
       "idle_sweeps": begin
         drain();
         repeat (item.args[0] * SWEEP_CYCLES + 16) @(negedge clk);
+        if (item.args[0] >= 2) segment_start = cycle;
       end
       "reset": begin
         drain();
         rst_n = 1'b0;
         repeat (RESET_CYCLES) @(negedge clk);
         rst_n = 1'b1;
+        segment_start = cycle;
       end
       default: fail({"unknown event: ", item.line});
     endcase
@@ -573,6 +585,7 @@ module tb_track;
     end
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    segment_start = cycle;
     repeat (2) @(negedge clk);
 
     next_event = 0;
@@ -598,6 +611,8 @@ module tb_track;
              measured_update, UPDATE_LIMIT);
     $display("tb_track: worst pass-through %0d cycles (%0d measured, limit %0d)", worst_pass,
              measured_pass, PASS_LIMIT);
+    $display("tb_track: longest traffic between resets and idle sweeps %0d cycles (sweep period %0d)",
+             longest_segment, SWEEP_CYCLES);
     $display("TEST PASSED track %s", case_name);
     $finish;
   end
