@@ -149,9 +149,9 @@ The same edge registers the track clears. ``sched_track_clear.valid[j]`` is 1
 in the cycle after the pulse cycle, and in no other cycle, for every entry j
 that the edge marks ``aborted`` and whose ``ctx_lookup`` is set, counting a
 lookup event taken in the pulse cycle. ``index[j]`` is the entry's lookup
-index. The head that keeps its record gets no clear: an ``issued`` head, a
-head with ``wr_sched_issue`` high in the pulse cycle, and a head that retires
-in the pulse cycle after a drop. An entry that is still waiting for its
+index. A head that the abort leaves unmarked gets no clear: an ``issued``
+head, a head with ``wr_sched_issue`` high in the pulse cycle, and a head that
+retires in the pulse cycle after a drop. An entry that is still waiting for its
 ABORTED record from an earlier abort is marked again and gets a second clear
 of the same slot. That clear is harmless, because every job granted after the
 first abort sits behind that entry and is aborted by the second abort as
