@@ -2599,10 +2599,19 @@ proofs in its ``FORMAL`` branch.
      - ``formal/ctrl/ctrl.sby prove``
      - smtbmc with yices, k-induction
      - unbounded (induction depth 2)
+   * - Track unit: one output per result taken, in order and unchanged,
+       nothing given for a result taken in or before an abort cycle, one
+       store read-modify-write in flight at the context slot of the record
+       in work, an update record given to wr within 400 cycles of its entry
+       to work while wr is ready and any other within 4
+     - ``formal/track/track.sby prove``
+     - smtbmc with yices, k-induction
+     - unbounded (induction depth 4)
 
 The reductions of each proof are described beside it: the context store in
-:doc:`ctx_ordering`, the Jacobi controller in the jac unit document, and the
-control plane in Control-plane proofs (``formal/ctrl``). The control-plane
+:doc:`ctx_ordering`, the Jacobi controller in the jac unit document, the
+control plane in Control-plane proofs (``formal/ctrl``) and the track unit in
+Track unit proofs (``formal/track``). The control-plane
 proof takes sched, cfg and wr together with every other input free. Its properties are
 not inductive on their own, so the proof adds ten helper invariants
 (``formal/ctrl/sdw_ctrl_prop.sv``) that tie the job table to the writer, the
@@ -2612,6 +2621,21 @@ at its depth without any one of them. The helpers are not written as
 concurrent SVA, because they reach into three units. The context store's
 ordering is proved the same way, with 29 helper invariants
 (:doc:`ctx_ordering`).
+
+The track proof takes the track unit alone with every input free. None of
+its properties reads a value the filter computes, so the proof frees the
+filter's owner compares, decisions and record fields in every cycle
+(``cutpoint``), which leaves every path of the sequencer open and the
+datapath out of the cone. Its 26 helper invariants tie a queue of the
+results taken to the unit's three registers, and bound the age of an update
+record by the filter state it has reached, 231 cycles at most. The
+control-plane proof leaves wr's result port free, so its record count holds
+for the stream that track gives. The track proof shows that this stream is
+search's, in order, unchanged and without the results an abort drops. With
+no assumption on the inputs either unit drives for the other, the two proofs
+together give one record per accepted packet, in order, with track between
+search and wr. The pairing of a record with its own result depends on
+search's order and is checked in simulation by the wr checker.
 
 Every proof in CI also runs cover properties for the events its properties
 are about, and an unreached cover fails the run. Some cover tasks add
@@ -2649,13 +2673,23 @@ without them, and the assertions are proved with every input free.
    * - ``formal/jac/jac_ctrl.sby cover_abort``
      - abort of a running job (7)
      - none
+   * - ``formal/track/track.sby cover``
+     - pass-through result given to wr (6), output held by wr (6), abort
+       between a record's store read and its write (6)
+     - filter decisions and fields free, as in the ``prove`` task
+   * - ``formal/track/track.sby cover_update``
+     - update record given to wr (82)
+     - as ``cover``, steps 81 and 82 only
 
 The first job of the Jacobi controller finishes at step 300 and its first
 output beat can stall at step 297. An earlier search that checked every step
 from 296 with the abort left free reached the stall at 297 and the finished
 job at 300, and that search took over six minutes, so CI searches only those
 steps. The step of the third merge and of the merge from the RAM was taken from a
-simulation of the proof top with the same inputs.
+simulation of the proof top with the same inputs. An update record of the
+track unit first reaches wr at step 82, on the path of one peak and a
+restart. A search of every step from reset found it there in about four
+minutes, so CI searches only steps 81 and 82.
 
 .. list-table:: Tasks outside CI
    :header-rows: 1
@@ -2671,6 +2705,17 @@ simulation of the proof top with the same inputs.
    * - ``formal/ctrl/ctrl.sby bmc``
      - Control-plane properties and helpers to 40 cycles (abc bmc3)
      - passed in 38 s on the shared host, with the helpers
+   * - ``formal/track/track.sby bmc``
+     - track properties and helpers to 40 cycles (smtbmc with yices), for
+       the traces of planted faults (``formal/track/plant_faults.sh``)
+     - RESULT_BMC
+   * - ``formal/track/track.sby cover_update_full``
+     - the update record given to wr, without the cut points
+     - RESULT_FULL
+   * - ``formal/track/track.sby cover_longest``
+     - an update record leaving work after 231 counted cycles, the bound of
+       the helper invariants
+     - RESULT_LONGEST
 
 Run such a task from its folder, for example
 ``sby -f ctx.sby --prefix /tmp/ctx bmc``.

@@ -62,10 +62,19 @@ module sdw_track_formal
       .work_valid         (u_track.work_valid_q),
       .work_update        (u_track.work_update_q),
       .work_result        (u_track.work_result_q),
+      .out_valid          (u_track.out_valid_q),
+      .out_result         (u_track.out_result_q),
       .store_read         (u_track.store_read),
       .store_write        (u_track.store_write),
       .store_index        (u_track.work_index_q),
-      .filter_state       (u_track.u_filter.state_q)
+      .filter_state       (u_track.u_filter.state_q),
+      .filter_peak        (u_track.u_filter.peak_q),
+      .filter_axis        (u_track.u_filter.axis_q),
+      .cordic_running     (u_track.u_filter.u_cordic.running_q),
+      .cordic_iter        (u_track.u_filter.u_cordic.iter_q),
+      .cordic_done        (u_track.u_filter.u_cordic.done_q),
+      .mul_state          (u_track.u_filter.u_mul.state_q),
+      .mul_done           (u_track.u_filter.u_mul.done_q)
   );
 
 endmodule
