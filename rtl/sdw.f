@@ -48,4 +48,11 @@ rtl/units/sdw_cfg_load.sv
 rtl/units/sdw_cfg_tab.sv
 rtl/units/sdw_cfg.sv
 rtl/units/sdw_wr.sv
+rtl/units/sdw_track_atan.sv
+rtl/units/sdw_track_recip.sv
+rtl/units/sdw_track_cordic.sv
+rtl/units/sdw_track_mul.sv
+rtl/units/sdw_track_filter.sv
+rtl/units/sdw_track_store.sv
+rtl/units/sdw_track.sv
 rtl/sdw_top.sv

@@ -13,8 +13,10 @@ rtl/check/sdw_search_chk.sv
 rtl/check/sdw_search_zoom_chk.sv
 rtl/check/sdw_wr_chk.sv
 rtl/check/sdw_steer_chk.sv
+rtl/check/sdw_track_chk.sv
 rtl/check/sdw_top_cover.sv
 rtl/check/sdw_ctx_cover.sv
 rtl/check/sdw_search_cover.sv
 rtl/check/sdw_wr_cover.sv
 rtl/check/sdw_order_cover.sv
+rtl/check/sdw_track_cover.sv

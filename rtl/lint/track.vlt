@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/sdw_track_filter.sv" -match "*job_
 
 // The track word fills only the low bits of the macro word
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/sdw_track_store.sv" -match "*ram_rdata*"
+
+// The bound checker samples rst_n at the clock to check that no input is accepted in reset
+lint_off -rule SYNCASYNCNET -file "*rtl/units/sdw_track.sv" -match "*rst_n*"

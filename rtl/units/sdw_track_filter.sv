@@ -170,6 +170,9 @@ module sdw_track_filter
   logic signed [W-1:0] vec_x;
   logic signed [W-1:0] vec_y;
   logic signed [VEC_W-1:0] w_clamped;
+  logic w_negative;
+  logic angle_start;
+  logic rate_write;
   logic [EXP_BITS-1:0] lead;
   logic [1:0] quadrant;
   logic signed [ANGLE_W-1:0] turn;
@@ -396,7 +399,8 @@ module sdw_track_filter
   end
 
   // Start the rotations and vectorings
-  assign w_clamped = dir_q[2][VEC_W-1] ? '0 : dir_q[2];
+  assign w_negative = dir_q[2][VEC_W-1];
+  assign w_clamped = w_negative ? '0 : dir_q[2];
   assign vec_x = W'(dir_q[0]) <<< FRAC_SHIFT;
   assign vec_y = W'(dir_q[1]) <<< FRAC_SHIFT;
 
@@ -542,9 +546,11 @@ module sdw_track_filter
     end
   end
 
-  assign distance = DIST_W'(abs_q[0]) + DIST_W'(abs_q[1]) + DIST_W'(abs_q[2]);
+  assign distance   = DIST_W'(abs_q[0]) + DIST_W'(abs_q[1]) + DIST_W'(abs_q[2]);
 
   // Predict, associate and update
+  assign rate_write = (state_q == T_RATE_WAIT) && mul_done;
+
   always_ff @(posedge clk) begin
     if (state_q == T_OWNER) begin
       for (int c = 0; c < TRACK_AXES; c++) begin
@@ -583,7 +589,7 @@ module sdw_track_filter
     if (state_q == T_GAIN_WAIT && mul_done) begin
       g_q <= MUL_B_W'(mul_result);
     end
-    if (state_q == T_RATE_WAIT && mul_done) begin
+    if (rate_write) begin
       rate_q[axis_q] <= sum_sat;
     end
 
@@ -613,10 +619,11 @@ module sdw_track_filter
   end
 
   // Turn the direction back into angles
+  assign angle_start = (state_q == T_VEC_AZ);
   assign el_round = round_angle(cordic_z);
 
   always_ff @(posedge clk) begin
-    if (state_q == T_VEC_AZ) begin
+    if (angle_start) begin
       base_q <= vec_x[W-1];
     end
     if (state_q == T_VEC_AZ_WAIT && cordic_done) begin
