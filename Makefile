@@ -14,7 +14,7 @@ SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multip
 
 .PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr gls gls-reset gls-top gls-units clean ci \
 	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl use-case-dual use-case-dual-rtl \
-	epoch-wrap stress
+	epoch-wrap stress track-stationary track-walk track-walk-pairs
 
 all: lint test elab
 
@@ -134,6 +134,19 @@ endif
 	$(PYTHON) dv/accuracy/use_case_dual.py --records $(BUILD)/use_case_dual/vec/records_out.hex --jobs $(JOBS); \
 	  score=$$?; grep -q "TEST PASSED" $(BUILD)/use_case_dual/sim.log || { echo "FAIL use case dual testbench"; exit 1; }; \
 	  exit $$score
+
+# Angle tracking targets on the bit-true model (outside CI)
+# COUNT sets the packets of the stationary tag or keeps the first COUNT of the walk, SEED_NAME changes the draw
+TRACK_ARGS = $(if $(COUNT),--count $(COUNT)) $(if $(SEED_NAME),--seed-name $(SEED_NAME))
+
+track-stationary:
+	$(PYTHON) dv/accuracy/track_targets.py stationary $(TRACK_ARGS)
+
+track-walk:
+	$(PYTHON) dv/accuracy/track_targets.py walk $(TRACK_ARGS)
+
+track-walk-pairs:
+	$(PYTHON) dv/accuracy/track_targets.py walk-pairs $(TRACK_ARGS)
 
 # Use case 1 through the RTL at the fixed CI size
 use-case-1-ci:

@@ -559,6 +559,79 @@ def random_cte(name, index=0, n_sources=1, **overrides):
     return make_cte(generator, sources, snr_db=snr, **overrides)
 
 
+# Walking tag
+
+WALK_HEIGHT_M = 2.5
+WALK_SPEED_M_S = 1.5
+WALK_START_M = (0.05, -4.5)
+WALK_END_M = (0.05, 4.5)
+WALK_INTERVAL_US = 100000
+BURST_GAP_US = 600
+
+
+def position_direction(x, y, height):
+    """(el, az) in degrees of a tag at (x, y) metres in the array axes, ``height`` metres below the array."""
+    el = math.degrees(math.atan2(math.hypot(x, y), height))
+    az = math.degrees(math.atan2(y, x)) % 360.0
+    return el, 0.0 if az >= 360.0 else az
+
+
+def walk_times(start=WALK_START_M, end=WALK_END_M, speed=WALK_SPEED_M_S, interval_us=WALK_INTERVAL_US,
+               burst=1, burst_gap_us=BURST_GAP_US):
+    """Packet times in microseconds from the start of a straight walk, ``burst`` packets every interval."""
+    duration_us = math.hypot(end[0] - start[0], end[1] - start[1]) / speed * 1e6
+    bursts = int(math.floor(duration_us / interval_us + 1e-9)) + 1
+    return [interval_us * n + burst_gap_us * k for n in range(bursts) for k in range(burst)]
+
+
+def walk_ctes(name, start=WALK_START_M, end=WALK_END_M, speed=WALK_SPEED_M_S, height=WALK_HEIGHT_M,
+              interval_us=WALK_INTERVAL_US, burst=1, burst_gap_us=BURST_GAP_US, snr_db=20.0, error=None,
+              switching=None, start_us=None, count=None):
+    """Packets of one tag walking a straight line below the array, in time order.
+
+    The tag sends ``burst`` packets ``burst_gap_us`` apart every
+    ``interval_us``, and each packet's source is the tag's direction at the
+    packet's own time, as a plane wave. The device address and the first
+    timestamp come from ``name``, and everything else of packet n (channel,
+    offset, switch pattern, noise) from ``name`` and n. The last burst's
+    later packets lie a little past ``end``. ``count`` keeps the first
+    packets only.
+    """
+    generator = named_rng("scenario_walk", name)
+    dev_addr = int(generator.integers(1 << 48))
+    if start_us is None:
+        start_us = int(generator.integers(1 << 31))
+    times = walk_times(start, end, speed, interval_us, burst, burst_gap_us)
+    if count is not None:
+        times = times[:count]
+    length = math.hypot(end[0] - start[0], end[1] - start[1])
+    ctes = []
+    for index, time_us in enumerate(times):
+        travelled = speed * time_us * 1e-6 / length
+        x = start[0] + travelled * (end[0] - start[0])
+        y = start[1] + travelled * (end[1] - start[1])
+        el, az = position_direction(x, y, height)
+        packet_generator = named_rng("scenario_walk", name, index)
+        ctes.append(make_cte(packet_generator, [Source(el, az, 1.0)], snr_db=snr_db, error=error,
+                             switching=switching, dev_addr=dev_addr, timestamp=(start_us + time_us) % (1 << 32)))
+    return ctes
+
+
+def short_walk_ctes(name, count=20, burst=1, error=None, switching=None, snr_db=20.0):
+    """About ``count`` packets of the walk centred under the zenith, for a top-level case.
+
+    The segment is cut so that one burst falls where the line passes closest
+    to the zenith and crosses azimuth 0, near the middle of the packets.
+    """
+    bursts = max(1, count // burst)
+    step_m = WALK_SPEED_M_S * WALK_INTERVAL_US * 1e-6
+    before = bursts // 2
+    start = (WALK_START_M[0], -before * step_m)
+    end = (WALK_START_M[0], (bursts - 1 - before) * step_m)
+    return walk_ctes(name, start=start, end=end, burst=burst, snr_db=snr_db, error=error, switching=switching,
+                     count=bursts * burst)
+
+
 def sub_geometry_words():
     """Q4.12 positions of subarray elements 0 to 3 from the centre of a 3x3 half-wavelength subarray."""
     words_x = [int(round(((m % 3) - 1) * 4096)) for m in range(4)]
