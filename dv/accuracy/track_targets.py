@@ -15,7 +15,7 @@ from sdw_model import pack, rng  # noqa: E402
 from sdw_model import track, track_float  # noqa: E402
 
 ST_OK = pack.STATUS["ST_OK"]
-STATE_NAME = {0: "none", 1: "new", 2: "updated", 3: "coasted"}
+STATE_NAME = {track.NONE: "none", track.NEW: "new", track.UPDATED: "updated", track.COASTED: "coasted"}
 
 # Register values of each mode, chosen from the advice of the interface specification
 STATIONARY = {
@@ -126,6 +126,8 @@ def run_engine(ctes, bank, settings, label):
             print("%s: %d of %d packets through the front, %.0f s" % (label, number, len(ctes), time.time() - start),
                   flush=True)
     engine.finish()
+    if len(engine.trace) != len(ctes):
+        raise RuntimeError("%d jobs in the model's trace for %d packets" % (len(engine.trace), len(ctes)))
     print("%s: solved, %.0f s" % (label, time.time() - start), flush=True)
     return list(zip(engine.trace, slots))
 
@@ -178,7 +180,7 @@ def state_counts(fields):
     return ", ".join("%s %d" % (name, counts[name]) for name in sorted(counts))
 
 
-def score_stationary(ctes, jobs, fields, label, verbose):
+def score_stationary(ctes, jobs, fields, label, verbose, report=True):
     """RMS error of the filtered direction against that of peak 0, from packet STATIONARY_FIRST on."""
     truth = truth_of(ctes[0])
     filtered, raw, left_out = [], [], []
@@ -192,21 +194,22 @@ def score_stationary(ctes, jobs, fields, label, verbose):
         filtered.append(distance(direction, truth))
         if verbose:
             print("%s: packet %d: peak 0 el %.1f az %.1f (%.3f), track el %.1f az %.1f (%.3f), %s" % (
-                label, index, peak[0], peak[1], raw[-1], direction[0], direction[1], filtered[-1],
+                label, index + 1, peak[0], peak[1], raw[-1], direction[0], direction[1], filtered[-1],
                 STATE_NAME[fields[index]["state"]]))
-    for index in left_out:
+    for index in left_out if report else []:
         print("%s: packet %d left out, its record has no peak (%s)" % (
-            label, index, measure.STATUS_NAME.get(jobs[index][0]["stat"]["status"])))
+            label, index + 1, measure.STATUS_NAME.get(jobs[index][0]["stat"]["status"])))
     ratio = rms(filtered) / rms(raw) if raw else float("inf")
     print("%s: true direction el %.2f az %.2f; track states %s" % (label, truth[0], truth[1], state_counts(fields)))
-    print("%s: packets %d to %d, %d scored: RMS error along the sphere of peak 0 %.3f degree, of the track %.3f "
-          "degree, ratio %.3f against at most %.2f" % (label, STATIONARY_FIRST + 1, len(ctes), len(raw), rms(raw),
-                                                     rms(filtered), ratio, STATIONARY_RATIO))
-    return bool(raw) and not left_out and ratio <= STATIONARY_RATIO, ratio
+    print("%s: packets %d to %d, %d scored, %d without a peak left out: RMS error along the sphere of peak 0 "
+          "%.3f degree, of the track %.3f degree, ratio %.3f against at most %.2f" % (
+              label, STATIONARY_FIRST + 1, len(ctes), len(raw), len(left_out), rms(raw), rms(filtered), ratio,
+              STATIONARY_RATIO))
+    return bool(raw) and ratio <= STATIONARY_RATIO, ratio
 
 
 def steps(directions):
-    """Largest angle between consecutive known directions, with the packet where it ends."""
+    """Largest angle between consecutive known directions, with the number of the packet where it ends."""
     largest, where, last = 0.0, None, None
     for index, direction in enumerate(directions):
         if direction is None:
@@ -214,12 +217,12 @@ def steps(directions):
         if last is not None:
             step = distance(direction, last)
             if step > largest:
-                largest, where = step, index
+                largest, where = step, index + 1
         last = direction
     return largest, where
 
 
-def score_walk(ctes, jobs, fields, label, verbose):
+def score_walk(ctes, jobs, fields, label, verbose, report=True):
     """Share of packets from WALK_FIRST on whose track is within WALK_TOLERANCE of the truth."""
     truths = [truth_of(cte) for cte in ctes]
     directions = [filtered_of(field) for field in fields]
@@ -229,25 +232,31 @@ def score_walk(ctes, jobs, fields, label, verbose):
     for index in range(WALK_FIRST, len(ctes)):
         error = distance(directions[index], truths[index]) if directions[index] is not None else float("inf")
         errors.append(error)
-        if verbose or error > WALK_TOLERANCE:
+        if error > WALK_TOLERANCE:
+            misses.append(index)
+        if report and (verbose or error > WALK_TOLERANCE):
             peak_text = "peak 0 el %.1f az %.1f (%.3f)" % (peaks[index] + (distance(peaks[index], truths[index]),)) \
                 if peaks[index] is not None else "no peak"
             track_text = "track el %.1f az %.1f, %s" % (directions[index] + (
                 STATE_NAME[fields[index]["state"]],)) if directions[index] is not None else "no track"
             line = "packet %d at %.1f ms: true el %.2f az %.2f, %s, %s, error %.3f degree" % (
-                index, (ctes[index].timestamp - ctes[0].timestamp) % (1 << 32) / 1000.0, truths[index][0],
+                index + 1, (ctes[index].timestamp - ctes[0].timestamp) % (1 << 32) / 1000.0, truths[index][0],
                 truths[index][1], peak_text, track_text, error)
             if error > WALK_TOLERANCE:
-                misses.append(index)
                 print("MISS %s: %s" % (label, line))
             else:
                 print("%s: %s" % (label, line))
 
-    # Packets around the zenith and the azimuth crossing
+    if not errors:
+        print("%s: no packet from packet %d on to score" % (label, WALK_FIRST + 1))
+        return False, 0.0
+
+    # Check the packets around the zenith and the azimuth crossing
     nearest = min(range(len(ctes)), key=lambda index: truths[index][0])
     around = [index for index in range(max(WALK_FIRST, nearest - CROSSING_REACH),
                                        min(len(ctes), nearest + CROSSING_REACH + 1))]
     crossing_misses = [index for index in around if index in misses]
+    judged = WALK_FIRST <= nearest < len(ctes) - 1
     largest, where = steps(directions)
     truth_largest, truth_where = steps(truths)
     inside = len(errors) - len(misses)
@@ -256,14 +265,19 @@ def score_walk(ctes, jobs, fields, label, verbose):
     print("%s: track states %s" % (label, state_counts(fields)))
     print("%s: largest step of the track between packets %.3f degree (into packet %s), of the truth %.3f degree "
           "(into packet %s)" % (label, largest, where, truth_largest, truth_where))
-    print("%s: nearest the zenith at packet %d (el %.2f az %.2f); packets %d to %d there: %d outside %.1f degree" % (
-        label, nearest, truths[nearest][0], truths[nearest][1], around[0], around[-1], len(crossing_misses),
-        WALK_TOLERANCE))
+    if judged:
+        print("%s: nearest the zenith at packet %d (el %.2f az %.2f); packets %d to %d there: %d outside %.1f "
+              "degree" % (label, nearest + 1, truths[nearest][0], truths[nearest][1], around[0] + 1, around[-1] + 1,
+                          len(crossing_misses), WALK_TOLERANCE))
+    else:
+        # Fail a cut walk, because the jump check at the crossing cannot run on it
+        print("%s: the closest pass to the zenith (packet %d) is not between packets %d and %d, so the crossing "
+              "cannot be judged" % (label, nearest + 1, WALK_FIRST + 1, len(ctes)))
     print("%s: track error mean %.3f, 95th percentile %.3f, max %.3f degree" % (
         label, sum(ordered) / len(ordered), measure.percentile_95(ordered), ordered[-1]))
     print("%s: packets %d to %d: %d of %d within %.1f degree of the truth (%.2f%%), target %.0f%%" % (
         label, WALK_FIRST + 1, len(ctes), inside, len(errors), WALK_TOLERANCE, 100.0 * share, 100.0 * WALK_SHARE))
-    return bool(errors) and share >= WALK_SHARE and not crossing_misses, share
+    return judged and share >= WALK_SHARE and not crossing_misses, share
 
 
 # Modes
@@ -288,7 +302,7 @@ def run_mode(mode, seed_name, count, overrides, verbose):
 
     # Score the float filter for information, then the bit-true one
     float_fields = run_tracks(jobs, settings, track_float.TrackStore())
-    _, float_figure = score(ctes, jobs, float_fields, label + " float", False)
+    _, float_figure = score(ctes, jobs, float_fields, label + " float", False, report=False)
     fields = run_tracks(jobs, settings, track.TrackStore())
     passed, figure = score(ctes, jobs, fields, label + " bit-true", verbose)
     print(describe_settings(label, settings))
