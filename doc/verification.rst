@@ -1653,6 +1653,10 @@ packet gives one fix. Packets are 160 us CTEs with 1 us slots unless stated.
      - The source count of one, two and three coherent paths in smoothing
        mode for three MDL sample sizes, in floating point and bit-true (the
        study of the order unit specification)
+   * - ``python3 dv/accuracy/track_targets.py MODE``
+     - The angle tracking targets on beat 7 of the bit-true model, in the
+       modes ``stationary``, ``walk`` and ``walk-pairs`` (Angle tracking,
+       below)
 
 Every script prints each miss and ends with a PASS or FAIL line, and exits
 non-zero on a miss of its target. ``--count``, ``--seed-name`` and ``--jobs``
@@ -1678,6 +1682,108 @@ The packets go back to back from idle, so the same run measures latency and
 throughput. ``--records`` also compares every record with the model's and
 reports those that differ. ``use_case_4.py`` has the same two modes, with
 ``--paths 3`` for three sources.
+
+Angle tracking
+~~~~~~~~~~~~~~
+
+``dv/accuracy/track_targets.py`` measures the tracking targets on the track
+fields of record beat 7. It runs the packets of one tag in order through the
+unit models up to search, and the track model then takes each solve record
+with the context slot that its lookup chose, as the track unit does. The
+same records also pass the double-precision filter of the model, whose figure
+is printed beside the bit-true one for information only. The tag keeps one
+device address, and its timestamps follow the packet times. Each packet has
+its own channel, carrier offset, switch pattern and noise, under one bank as
+in the use cases. The track is judged against the true direction of the
+source, not against MUSIC, because the filter should follow the tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Packets
+     - Figure and target
+   * - ``stationary`` (``make track-stationary``)
+     - One source at a fixed direction drawn from the seed name, 10 dB, 200
+       packets 100 ms apart
+     - The RMS angle along the sphere between the track and the true
+       direction, over packets 20 to 200, is at most half that of peak 0
+       over the same records
+   * - ``walk`` (``make track-walk``)
+     - A tag 2.5 m below the array walks at 1.5 m/s along x = 0.05 m from
+       y = -4.5 m to 4.5 m and sends a packet every 100 ms at 20 dB (61
+       packets). Packet 31 passes 1.15 degrees from the zenith at azimuth 0.
+       There the azimuth swings from 288 to 72 degrees within two packets and
+       the direction moves 3.4 degrees a packet
+     - From packet 10 on, the track is within 2 degrees of the true direction
+       in at least 95% of the packets, and in every packet within two of the
+       one nearest the zenith
+   * - ``walk-pairs`` (``make track-walk-pairs``)
+     - The same walk with two packets 600 us apart every 100 ms (122
+       packets)
+     - As ``walk``
+
+Each packet's source is a plane wave from the tag's direction at the
+packet's own time. The array is 26 cm across its diagonal, so its far field
+begins at about 1.1 m, well short of the 2.5 m of the walk. The check near
+the zenith makes a jump at the azimuth crossing a miss even when the share
+is met, and the script also prints the largest step of the track between
+consecutive packets beside that of the true direction. A record without a
+peak has no track fields. In a walk it counts as a miss, and in the
+stationary run it is left out of both RMS figures and printed.
+
+The settings follow the advice of the interface specification (section
+Angle tracking, Moving tags):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - ``stationary``
+     - ``walk``, ``walk-pairs``
+     - Reason
+   * - ``AGE_LIMIT``
+     - 0
+     - 500 us
+     - Below the packet spacing, so every packet restarts its context and
+       the filter does the averaging
+   * - ``ALPHA``, ``BETA``
+     - 32, 0 (0.125, 0)
+     - 128, 48 (0.5, 0.1875)
+     - A fixed tag has no rate to learn, and a position gain of 1/8 leaves
+       sqrt(alpha / (2 - alpha)) = 0.26 of white peak noise. The walk gains
+       keep the lag under the zenith, where the direction turns at 34
+       degrees a second, inside the gate
+   * - ``TRACK_GATE``
+     - 0x1000
+     - 0x1000
+     - The reset value, 2.1 to 3.6 degrees
+   * - ``TRACK_MISSES``
+     - 3
+     - 3
+     - Rides out a few outlying peaks (300 ms)
+   * - ``TRACK_TIMEOUT``
+     - 1 s
+     - 1 s
+     - Ten packet intervals
+   * - ``TRACK_DT_MIN``
+     - 10 ms
+     - 10 ms
+     - Above the 600 us spacing inside a pair and below the 100 ms interval
+   * - ``TRACK_HORIZON``
+     - 200 ms
+     - 200 ms
+     - Two packet intervals
+
+``COUNT`` sets the packets of the stationary run or keeps the first packets
+of a walk, and ``SEED_NAME`` changes the draw. A walk cut before its closest
+pass to the zenith fails, because the crossing cannot be judged. The script's
+``--set NAME=VALUE`` changes one setting (for example ``--set alpha=64``).
+Every setting is printed with the result, and the script ends with a PASS
+or MISS line and exits non-zero on a miss. Its function ``short_walk`` gives
+20 packets of the walk centred under the zenith (``short_walk_ctes`` of the
+scenario generator) and the register values of the walk, so that a
+top-level case can replay them.
 
 Results
 ~~~~~~~
@@ -1738,6 +1844,34 @@ Results
        also scores 455. Latency
        13,574 cycles at most.
      - bit-exact, 90%
+   * - Tracking, stationary tag, model (``make track-stationary``, seed
+       ``still_tag``)
+     - True direction 23.25 degrees from the zenith at azimuth 43.00. Over
+       packets 20 to 200 the RMS error along the sphere is 0.698 degree for
+       peak 0 and 0.172 degree for the track, a ratio of 0.247 (also 0.247
+       with the double-precision filter). Every record restarted its context,
+       and the track took all 199 records after the first as updates. The
+       seeds ``still_tag_b`` (77.49 degrees from the zenith) and
+       ``still_tag_c`` (50.01 degrees) give 0.096 and 0.031
+     - at most 0.5
+   * - Tracking, walk, model (``make track-walk``, seed ``hallway_walk``)
+     - 52 of the 52 packets from packet 10 on within 2 degrees (100%), with
+       a mean error of 0.298, a 95th percentile of 0.471 and a largest of
+       0.582 degree, and 100% with the double-precision filter. The largest
+       step of the track is 3.528 degrees, into packet 31 nearest the zenith,
+       against 3.433 degrees of the true direction. The track never coasted
+       or restarted. The seeds ``hallway_walk_b`` and ``hallway_walk_c`` also
+       give 100%
+     - 95% within 2 degrees, none outside near the zenith
+   * - Tracking, walk in pairs, model (``make track-walk-pairs``, seed
+       ``hallway_walk_pairs``)
+     - 113 of 113 within 2 degrees (100%), with a mean error of 0.218, a 95th
+       percentile of 0.401 and a largest of 0.649 degree, and 100% with the
+       double-precision filter. The largest step of the track is 3.262
+       degrees (into packet 65) against 3.412 degrees of the true direction
+       (into packet 61). The track never coasted or restarted. The seeds
+       ``hallway_walk_pairs_b`` and ``hallway_walk_pairs_c`` also give 100%
+     - 95% within 2 degrees, none outside near the zenith
 
 The elevation misses of use case 1 come from the carrier-offset estimate. A
 step error of 10^-4 turn per us moves the direction cosines by about 10^-3,
@@ -1771,6 +1905,25 @@ the elevation factor 455 (91.0%). The two truths differ by more than 0.1
 degree in 25 of the 500 packets. Without the merging of grid minima that
 refine to one minimum of the spectrum, 58 packets would have two grid minima
 of one valley as their two peaks, and the rule before would pass only 410.
+
+At 10 dB some packets give a peak 0 far from the source. In ``still_tag_b``,
+77.49 degrees from the zenith, 26 of the 181 scored peaks are more than 3
+degrees off and one is 90 degrees off, so the RMS error of peak 0 is 7.0
+degrees against a median of 1.5. The gate keeps those peaks out, the track
+coasts through them (46 records), and the ratio drops to 0.096. In
+``still_tag`` every scored peak is within 1.72 degrees, so its ratio is the
+one that measures the smoothing itself.
+
+Lower walk gains lose the tag. With ALPHA 64 and BETA 12 (``python3
+dv/accuracy/track_targets.py walk --set alpha=64 --set beta=12``) only 19 of
+52 packets are within 2 degrees (36.5%), and 71 of 113 (62.8%) in pairs.
+With ALPHA 128 and BETA 0 the walk gives 22 of 52 (42.3%). A new track
+starts with zero rate while the tag moves 0.8 to 3.4 degrees a packet, so
+the lag of a slow track grows past the gate within a few packets. The track
+then coasts three times, restarts from peak 0 and repeats the cycle (12
+restarts in the 61 packets at ALPHA 64 and BETA 12). The gains must keep the
+lag inside the gate where the tag moves fastest, which in this walk is under
+the zenith.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
