@@ -1756,8 +1756,10 @@ Angle tracking, Moving tags):
        degrees a second, inside the gate
    * - ``TRACK_GATE``
      - 0x1000
-     - 0x1000
-     - The reset value, 2.1 to 3.6 degrees
+     - 0x2000
+     - The reset value (2.1 to 3.6 degrees) for the fixed tag. A new track
+       has zero rate, so the walk's gate (4.1 to 7.2 degrees) admits the 3.4
+       degrees a packet of a track that starts under the zenith (below)
    * - ``TRACK_MISSES``
      - 3
      - 3
@@ -1783,7 +1785,8 @@ Every setting is printed with the result, and the script ends with a PASS
 or MISS line and exits non-zero on a miss. Its function ``short_walk`` gives
 20 packets of the walk centred under the zenith (``short_walk_ctes`` of the
 scenario generator) and the register values of the walk, so that a
-top-level case can replay them.
+top-level case can replay them, and ``--short`` scores that short walk on
+the model.
 
 Results
 ~~~~~~~
@@ -1914,16 +1917,28 @@ coasts through them (46 records), and the ratio drops to 0.096. In
 ``still_tag`` every scored peak is within 1.72 degrees, so its ratio is the
 one that measures the smoothing itself.
 
-Lower walk gains lose the tag. With ALPHA 64 and BETA 12 (``python3
-dv/accuracy/track_targets.py walk --set alpha=64 --set beta=12``) only 19 of
-52 packets are within 2 degrees (36.5%), and 71 of 113 (62.8%) in pairs.
-With ALPHA 128 and BETA 0 the walk gives 22 of 52 (42.3%). A new track
-starts with zero rate while the tag moves 0.8 to 3.4 degrees a packet, so
-the lag of a slow track grows past the gate within a few packets. The track
-then coasts three times, restarts from peak 0 and repeats the cycle (12
-restarts in the 61 packets at ALPHA 64 and BETA 12). The gains must keep the
-lag inside the gate where the tag moves fastest, which in this walk is under
-the zenith.
+A track that starts where the tag already moves fast needs a gate wider
+than the motion of one packet interval, because a new track has zero rate.
+The short walk (``--short``, 20 packets) starts 31 degrees from the zenith,
+where the direction moves 2.6 degrees a packet. With the gate at its reset
+value (``python3 dv/accuracy/track_targets.py walk --short --set
+gate=0x1000``) the track never locks: every record after the first coasts or
+restarts (15 coasts and 4 restarts), and 2 of the 11 packets from packet 10
+on are within 2 degrees. In pairs 3 of 11 are. With 0x2000 the track locks
+at the first update, and all 11 are within 2 degrees in both modes. The full
+walk starts at 0.8 degree a packet and gives the same figures with either
+gate, so its targets alone do not show the difference.
+
+Lower walk gains lag under the zenith. With ALPHA 64 and BETA 12
+(``python3 dv/accuracy/track_targets.py walk --set alpha=64 --set beta=12``)
+the track takes every record as an update, but packets 23 to 33 are more than
+2 degrees behind (largest 2.41 degrees), so 41 of 52 are within 2 degrees
+(78.85%). In pairs the same gains give 112 of 113 (99.12%), because the
+filter gets twice the updates. With ALPHA 128 and BETA 0 the walk gives 25
+of 52 (48.08%): without a rate the track falls outside the gate near the
+zenith, coasts and restarts twice, and its largest step is 15.97 degrees.
+The gains must keep the lag within 2 degrees where the tag moves fastest,
+which in this walk is under the zenith.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -25,7 +25,7 @@ STATIONARY = {
 }
 WALK = {
     "snr_db": 20.0, "burst": 1, "interval_us": scenario.WALK_INTERVAL_US, "age_limit": 500,
-    "alpha": 128, "beta": 48, "gate": 0x1000, "misses": 3, "timeout": 1000000, "dt_min": 10000,
+    "alpha": 128, "beta": 48, "gate": 0x2000, "misses": 3, "timeout": 1000000, "dt_min": 10000,
     "horizon": 200000,
 }
 WALK_PAIRS = dict(WALK, burst=2)
@@ -95,15 +95,16 @@ def walk_ctes(seed_name, bank, settings, count=None, start=scenario.WALK_START_M
                               switching=bank.switching, count=count)
 
 
-def short_walk(bank, seed_name="short_walk", pairs=False, count=20):
+def short_walk(bank, seed_name="short_walk", pairs=False, count=20, settings=None):
     """Packets and register values of a short walk under the zenith, for a top-level case.
 
     Returns (ctes, registers): about ``count`` packets of the walk mode (in
     pairs 600 us apart with ``pairs``), cut so that a packet near the middle
     passes a degree from the zenith at azimuth 0, and the register values of
-    that mode.
+    that mode (or of ``settings``).
     """
-    settings = WALK_PAIRS if pairs else WALK
+    if settings is None:
+        settings = WALK_PAIRS if pairs else WALK
     ctes = scenario.short_walk_ctes("track_walk/" + seed_name, count=count, burst=settings["burst"],
                                     error=bank.error, switching=bank.switching, snr_db=settings["snr_db"])
     return ctes, register_values(settings)
@@ -282,7 +283,7 @@ def score_walk(ctes, jobs, fields, label, verbose, report=True):
 
 # Modes
 
-def run_mode(mode, seed_name, count, overrides, verbose):
+def run_mode(mode, seed_name, count, overrides, verbose, short=False):
     settings = dict(SETTINGS[mode])
     settings.update(overrides)
     label = "track %s" % mode
@@ -291,6 +292,8 @@ def run_mode(mode, seed_name, count, overrides, verbose):
         if count:
             settings["count"] = count
         ctes = stationary_ctes(seed_name, bank, settings)
+    elif short:
+        ctes = short_walk(bank, seed_name, pairs=settings["burst"] > 1, count=count or 20, settings=settings)[0]
     else:
         ctes = walk_ctes(seed_name, bank, settings, count=count)
     print("%s: %d packets, seed %s, %.0f dB" % (label, len(ctes), seed_name, settings["snr_db"]), flush=True)
@@ -326,10 +329,17 @@ def main():
     parser.add_argument("--set", type=parse_setting, action="append", default=[], metavar="NAME=VALUE",
                         help="change one setting of the mode, for example alpha=96")
     parser.add_argument("--verbose", action="store_true", help="print every scored packet")
+    parser.add_argument("--short", action="store_true",
+                        help="walk modes: score the short walk of the top-level case (COUNT packets, 20 by default)")
     args = parser.parse_args()
+    if args.short and args.mode == "stationary":
+        parser.error("--short applies to the walk modes")
     seed_name = args.seed_name or {"stationary": "still_tag", "walk": "hallway_walk",
                                    "walk-pairs": "hallway_walk_pairs"}[args.mode]
-    return 0 if run_mode(args.mode, seed_name, args.count, dict(args.set), args.verbose) else 1
+    if args.short:
+        seed_name = args.seed_name or "short_walk"
+    passed = run_mode(args.mode, seed_name, args.count, dict(args.set), args.verbose, args.short)
+    return 0 if passed else 1
 
 
 if __name__ == "__main__":

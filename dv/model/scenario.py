@@ -573,7 +573,7 @@ def position_direction(x, y, height):
     """(el, az) in degrees of a tag at (x, y) metres in the array axes, ``height`` metres below the array."""
     el = math.degrees(math.atan2(math.hypot(x, y), height))
     az = math.degrees(math.atan2(y, x)) % 360.0
-    return el, 0.0 if az >= 360.0 else az
+    return el, 0.0 if az > 360.0 - 1e-9 else az
 
 
 def walk_times(start=WALK_START_M, end=WALK_END_M, speed=WALK_SPEED_M_S, interval_us=WALK_INTERVAL_US,
