@@ -1155,7 +1155,11 @@ context and the track filter does the averaging. Keep ``TRACK_DT_MIN``
 above the spacing of packets inside a burst (BLE sends CTEs in bursts a few
 hundred microseconds apart): the rate is then learnt from the gaps between
 bursts, and angle noise over a short gap does not turn into a false rate.
-``TRACK_HORIZON`` limits how far a track coasts on its rate.
+``TRACK_HORIZON`` limits how far a track coasts on its rate. A new track
+starts with zero rate, so its first prediction lags a moving tag by a whole
+packet interval of motion: make ``TRACK_GATE`` admit that motion (the reset
+value admits about 2 degrees, and a tag that moves 3.4 degrees a packet needs
+0x2000), or the track coasts and restarts without locking on.
 
 Job control
 -----------
