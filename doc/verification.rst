@@ -2438,9 +2438,9 @@ all hit in the coverage run.
 ``sdw_top_cover.c_abort_dual_drift_cov`` counts an abort while drift or cov
 holds a job of a dual bank. It was hit 10 times, by the three stress cases
 of the list (``mixed_walk``, ``stress_walk_010`` and ``stress_walk_047``), in
-a coverage run of the 61 top-level cases made while a pass-through stood in
-for the track unit. Aborts inside dual jobs are also placed by ``drift
-dual_abort`` and ``ctrl record_flags``. No point counts the dual jobs that
+a coverage run of the 61 top-level cases with the track unit in the design
+and tracking disabled in every case. Aborts inside dual jobs are also placed
+by ``drift dual_abort`` and ``ctrl record_flags``. No point counts the dual jobs that
 leave cov by ``n_snap`` at the top level.
 
 Accuracy and latency
