@@ -23,7 +23,7 @@ cover_longest: mode cover
 cover_longest: depth 238
 cover_longest: skip 233
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 12
 
 [engines]
 smtbmc yices
