@@ -2874,16 +2874,18 @@ minutes, so CI searches only steps 81 and 82.
      - Control-plane properties and helpers to 40 cycles (abc bmc3)
      - passed in 38 s on the shared host, with the helpers
    * - ``formal/track/track.sby bmc``
-     - track properties and helpers to 40 cycles (smtbmc with yices), for
+     - track properties and helpers to 12 cycles (smtbmc with yices), for
        the traces of planted faults (``formal/track/plant_faults.sh``)
-     - RESULT_BMC
+     - found the three planted faults that fail within 12 cycles, at steps
+       4, 5 and 8; on the design it was not run to its full depth
    * - ``formal/track/track.sby cover_update_full``
      - the update record given to wr, without the cut points
-     - RESULT_FULL
+     - undecided: step 81 proved unreachable, step 82 not decided in 30
+       minutes
    * - ``formal/track/track.sby cover_longest``
      - an update record leaving work after 231 counted cycles, the bound of
        the helper invariants
-     - RESULT_LONGEST
+     - reached at step 235 in 438 s
 
 Run such a task from its folder, for example
 ``sby -f ctx.sby --prefix /tmp/ctx bmc``.
@@ -2899,6 +2901,11 @@ shared host, with the tasks taking 15 s (control-plane proof), 103 s (its
 covers), 36, 16, 101, 15, 82 and 48 s (the context store's ``prove``,
 ``induct``, ``prove_full``, ``induct_full``, ``cover`` and
 ``cover_deep``), and 2, 14, 35 and 2 s (the Jacobi proof and its covers).
+With the track proof added, ``make formal JOBS=2`` passed all fifteen lines
+in 3 minutes 51 s at a load of about 12, with 451 s of task time: the
+control-plane proof in 8 s and its covers in 89 s, the context store's tasks
+in 35, 12, 68, 13, 74 and 49 s, the Jacobi proof in 1 s with its covers in
+15, 44 and 1 s, and the track proof in 13 s with its covers in 3 and 26 s.
 The stage has not been timed on an idle host.
 
 Mutants

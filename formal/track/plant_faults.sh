@@ -15,9 +15,13 @@ faults=(
   "elevation_twice|sdw_track_filter.sv|T_VEC_EL_WAIT: if (cordic_done) state_q <= T_DONE;|T_VEC_EL_WAIT: if (cordic_done) state_q <= (peak_q == '0) ? T_VEC_AZ : T_DONE;"
 )
 
+# Run every fault, or only those named on the command line
 missed=0
 for fault in "${faults[@]}"; do
   IFS='|' read -r name file old new <<< "$fault"
+  if [ "$#" -gt 0 ] && [[ " $* " != *" $name "* ]]; then
+    continue
+  fi
   dir="$build/$name"
   rm -rf "$dir"
   mkdir -p "$dir/rtl/common" "$dir/rtl/units" "$dir/formal"

@@ -149,8 +149,7 @@ module sdw_track_prop
     end
   end
 
-  // Pair each read with its write
-  logic rmw_busy_q;
+  // Note the abort of the last cycle
   logic abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,6 +159,9 @@ module sdw_track_prop
       abort_q <= sched_all_abort;
     end
   end
+
+  // Pair each read with its write
+  logic rmw_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,7 +179,7 @@ module sdw_track_prop
 
   always_ff @(posedge clk) begin
     if (enter) begin
-      slot_index_q <= sched_track_job[in_result.tag.slot].index;
+      slot_index_q <= sched_track_job[queue_q[work_ptr_q].result.tag.slot].index;
     end
     if (store_read) begin
       read_index_q <= store_index;
