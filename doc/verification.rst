@@ -2767,11 +2767,11 @@ proofs in its ``FORMAL`` branch.
      - ``formal/ctrl/ctrl.sby prove``
      - smtbmc with yices, k-induction
      - unbounded (induction depth 2)
-   * - Track unit: one output per result taken, in order and unchanged,
-       nothing given for a result taken in or before an abort cycle, one
-       store read-modify-write in flight at the context slot of the record
-       in work, an update record given to wr within 400 cycles of its entry
-       to work while wr is ready and any other within 4
+   * - One output of the track unit per result taken, in order and
+       unchanged, nothing given for a result taken in or before an abort
+       cycle, one store read-modify-write in flight at the context slot of
+       the record in work, an update record given to wr within 400 cycles of
+       its entry to work while wr is ready and any other within 4
      - ``formal/track/track.sby prove``
      - smtbmc with yices, k-induction
      - unbounded (induction depth 4)
@@ -2794,7 +2794,7 @@ The track proof takes the track unit alone with every input free. None of
 its properties reads a value the filter computes, so the proof frees the
 filter's owner compares, decisions and record fields in every cycle
 (``cutpoint``), which leaves every path of the sequencer open and the
-datapath out of the cone. Its 26 helper invariants tie a queue of the
+datapath out of the cone. Its 24 helper invariants tie a queue of the
 results taken to the unit's three registers, and bound the age of an update
 record by the filter state it has reached, 231 cycles at most. The
 control-plane proof leaves wr's result port free, so its record count holds
