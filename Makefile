@@ -181,15 +181,18 @@ pnr:
 GLS_BUILD := $(BUILD)/gls
 GLS_NETLIST := $(BUILD)/synth/top/joined/results/asap7/sdw_top/base/1_2_yosys.v
 GLS_JOBS ?= 2
-GLS_SOURCES := dv/gls/sdw_gls_macros.sv $(GLS_BUILD)/sdw_top_cells.v
 # The bound checkers and cover checkers of rtl/sdw_check.f reach into RTL
 # names that the netlist no longer has, so the netlist is built without them
 GLS_TB := rtl/common/sdw_pkg.sv rtl/common/sdw_cordic_pkg.sv dv/tb/sdw_tb_axi_mem.sv \
 	dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv
 # Skip the DFG optimizer of Verilator, which on the jac netlist alone took a
 # fifth of the Verilator time and 8% more memory
-GLS_VFLAGS := --cc --exe --main --timing -fno-dfg -Wno-fatal -Wno-lint -Wno-style --quiet \
+GLS_VCOMMON := -fno-dfg -Wno-fatal -Wno-lint -Wno-style --quiet \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps --output-split 20000 --output-split-cfuncs 2000
+GLS_VFLAGS := --cc --exe --main --timing $(GLS_VCOMMON)
+# Units of the joined netlist that gls-top builds as libraries of their own.
+# A unit whose insides the testbench reads (ctx) stays in the testbench step.
+GLS_LIB_UNITS ?= ingest drift cov rvt ctx jac order steer search track sched cfg wr
 GLS_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TIME := /usr/bin/time -v
 # Stop a simulator build that grows past GLS_MEMORY GB or runs longer than
@@ -197,7 +200,6 @@ TIME := /usr/bin/time -v
 # shared machine
 GLS_MEMORY ?= 14
 GLS_TIMEOUT ?= 7200
-GLS_LIMIT = timeout $(GLS_TIMEOUT) prlimit --as=$$(( $(GLS_MEMORY) * 1024 * 1024 * 1024 ))
 
 # Both halves run, and the target fails if either fails
 gls:
@@ -223,14 +225,12 @@ gls-top:
 	  echo "gls: $(GLS_BUILD)/sdw_top_cells.v is up to date"; \
 	else $(MAKE) -C syn gls-cells GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(GLS_BUILD)/sdw_top_cells.v; fi
 	@status=0; \
-	echo "gls: building the top-level testbench on the joined netlist, log in $(GLS_BUILD)/build.log"; \
-	rm -f $(GLS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_BUILD)/obj/top; \
-	{ $(TIME) $(GLS_LIMIT) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) -DSDW_CTX_NETLIST \
-	  $(GLS_TB) $(GLS_SOURCES) --top-module tb_top --Mdir $(GLS_BUILD)/obj/top \
-	  && $(TIME) $(GLS_LIMIT) make -s -C $(GLS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
-	  > $(GLS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
-	awk '/Elapsed|Maximum resident/ { step = (++n <= 2) ? "verilator" : "C++ compile"; sub(/^[ \t]*/, ""); \
-	  print "gls: " step " " $$0 }' $(GLS_BUILD)/build.log; \
+	echo "gls: building the top-level testbench on the joined netlist unit by unit, logs in $(GLS_BUILD)/obj"; \
+	rm -f $(GLS_BUILD)/obj/top/Vtb_top; \
+	$(PYTHON) dv/gls/build_top.py --netlist $(GLS_BUILD)/sdw_top_cells.v --macros dv/gls/sdw_gls_macros.sv \
+	  --testbench $(GLS_TB) --units $(GLS_LIB_UNITS) --build $(GLS_BUILD) --jobs $(GLS_JOBS) \
+	  --memory $(GLS_MEMORY) --timeout $(GLS_TIMEOUT) --vflags "$(GLS_VCOMMON)" \
+	  --top-vflags "-DSDW_CTX_NETLIST" --make-flags "$(GLS_CFLAGS)" || { echo "gls: build FAILED"; status=1; }; \
 	if [ -x $(GLS_BUILD)/obj/top/Vtb_top ]; then \
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
 	    --timeout $(GLS_TIMEOUT) || status=1; \

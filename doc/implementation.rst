@@ -354,6 +354,85 @@ matrix size parameter, and neither unit was synthesized in between.
 ``sdw_jac8_top`` was not synthesized again with the settings above. Its last
 figures (184,650 cells and 973 ps) were taken with the Kogge-Stone adder map.
 
+Unit runs of release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.2 adds ``sdw_track`` between search and wr. ingest, drift, cov,
+rvt, jac, order, steer and search keep their RTL and ports, and the package
+gained types that none of their ports use. These eight were synthesized
+again on the release 1.2 sources, three at a time into the work folder of
+``make synth`` (``build/synth``), with ``make -C syn unit-<unit>
+NUM_CORES=2``. Each gave exactly the cells, area, slack and worst path of
+the table above, and their netlists are the ones joined for release 1.2.
+Run time and peak memory are those of the whole rule, synthesis and timing,
+from ``/usr/bin/time -v`` on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+     - Run time (min)
+     - Peak memory (GB)
+   * - ingest
+     - 3,202
+     - 400.1
+     - 1,167.1
+     - 0.9
+     - 0.31
+   * - drift
+     - 110,111
+     - 13,339.2
+     - 747.8
+     - 3.5
+     - 0.83
+   * - cov
+     - 256,639
+     - 32,091.5
+     - 1,173.3
+     - 7.3
+     - 2.55
+   * - rvt
+     - 88,001
+     - 10,906.4
+     - 949.2
+     - 3.5
+     - 0.89
+   * - jac (N = 16)
+     - 461,426
+     - 49,059.5
+     - 1,354.5
+     - 14.5
+     - 4.71
+   * - order
+     - 58,564
+     - 7,546.0
+     - 811.3
+     - 2.8
+     - 0.57
+   * - steer
+     - 190,505
+     - 21,699.2
+     - 1,166.1
+     - 6.5
+     - 2.25
+   * - search
+     - 331,954
+     - 40,631.9
+     - 797.9
+     - 11.1
+     - 2.03
+
+Every synthesis run also writes the cells and area of its block by
+submodule (``syn/unit_cells.py`` on the Yosys statistics of the flow) to
+``<block>.cells.txt`` in the work folder and prints it. Each level lists the
+block's own logic first and then its submodules, largest first, with their
+share of the block. ``make -C syn cells-<block>`` prints the report of the
+last run again. jac and steer are flattened before mapping, so their reports
+hold one line.
+
 Area of cov and order
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -630,14 +709,57 @@ GB of address space (14 by default) or ``GLS_TIMEOUT`` seconds (7,200), so a
 build that outgrows the machine fails rather than starving other jobs.
 ``/usr/bin/time -v`` reports the time and peak memory of every step in the
 logs under ``build/gls``. ``GLS_JOBS`` (2) sets both the reset checks run at
-once and the jobs of the Verilator build.
+once and the units built at once by ``make gls-top``.
 
-The testbench on a netlist is built in two steps, Verilator and then the C++
-compile, so that the Verilator process has ended before the compilers
-start. On the whole netlist Verilator held 11.4 GB until its end, and the
-two compilers of the largest files took 5.1 to 6.6 GB each. Verilator's own
-``--binary`` build keeps the Verilator process while it compiles, and so
-needs both at once.
+Build of the joined netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-top`` builds the testbench on the joined netlist unit by unit, so
+that no step holds the whole netlist. ``dv/gls/build_top.py`` splits
+``build/gls/sdw_top_cells.v`` into one file per unit under
+``build/gls/parts`` and builds every unit of ``GLS_LIB_UNITS`` alone, first
+with Verilator (``--lib-create``) and then with its C++ compile, into a
+library and a wrapper module under ``build/gls/obj/lib/<unit>``. The wrapper
+has the name and ports of the unit. The last step verilates the testbench,
+the glue of ``sdw_top``, the units that stay with it and the wrappers, and
+links the libraries into ``build/gls/obj/top/Vtb_top``. ``GLS_JOBS`` units
+are built at once, largest first, each compiled with one job, and the last
+step compiles with ``GLS_JOBS`` jobs. A unit whose part and options are
+unchanged is not built again. Every step runs under the limits above and
+prints its time and peak memory, and its logs are in its own folder.
+
+A unit stays in the last step when the testbench reads inside it, because a
+library hides its insides. The script finds such a unit by its instance in a
+hierarchical path of the testbench (``u_dut.u_ctx`` for the context
+write-back monitor), so ctx is built with the testbench.
+
+What is simulated does not change. Every module of the joined netlist is in
+exactly one step, and every step takes the same Verilator options
+(``GLS_VCOMMON``) and C++ options (``GLS_CFLAGS``, every level ``-O0``) as
+the one-step build did. A wrapper calls its library on every change of its
+inputs and on every edge of its clock and reset, and the library's flop
+outputs reach the wrapper's outputs in the same scheduling region as a flop
+of the testbench step. The initial value of every flop and macro word is
+still drawn at random from the seed (``--x-initial unique``), but a library
+draws its own values, so they differ from those of a flat build of the same
+netlist.
+
+The build was split because the one-step build no longer fits the shared
+machine. On the release 1.1 netlist (1,661,274 cells) Verilator held 11.4 GB
+for 38 minutes, and then each of the two compilers of the largest files held
+5.1 to 6.6 GB. That compile was killed by the out-of-memory handler while a
+layout ran beside it. Fewer compile jobs and smaller output files do not
+help Verilator, whose memory grows with the whole netlist, and each C++ file
+includes the header of the whole model. With one step per unit, Verilator
+and the compilers only ever hold one unit. The drift netlist (110,111 cells)
+took 1.3 minutes and 0.79 GB in Verilator and 2.2 minutes in its C++
+compile, at most 0.30 GB for each compiler.
+
+The wrapper was checked on its own before the joined netlist was built.
+``single_packet`` with the drift netlist built as a library inside the RTL
+of release 1.1 passed with the record equal to the model and a latency of
+5,581 cycles, as in the RTL run. That build was run by hand with the
+commands of the script.
 
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is

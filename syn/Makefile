@@ -3,11 +3,11 @@
 ROOT := $(abspath ..)
 BUILD ?= $(ROOT)/build/syn
 NUM_CORES ?= $(shell nproc)
-UNITS ?= ingest drift cov rvt ctx order steer search sched cfg wr
-TOP_UNITS ?= ingest drift cov rvt ctx jac order steer search sched cfg wr
+UNITS ?= ingest drift cov rvt ctx order steer search track sched cfg wr
+TOP_UNITS ?= ingest drift cov rvt ctx jac order steer search track sched cfg wr
 # Blocks laid out by make pnr: the small units whole, the Jacobi array at N = 8
 # and the larger units as their largest submodules
-PNR_BLOCKS ?= ingest sched wr cfg jac_dpe jac_ope jac_vpe jac_ctrl order_count order_log2 \
+PNR_BLOCKS ?= ingest sched wr cfg track jac_dpe jac_ope jac_vpe jac_ctrl order_count order_log2 \
   drift_pick rvt_root2 ctx_lookup steer_sine search_zoom
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk NUM_CORES=$(NUM_CORES)
 BASE = results/asap7/sdw_$(1)/base
@@ -96,6 +96,12 @@ synth-block:
 	    > $$log 2>&1 || { tail -30 $$log; exit 1; }; \
 	fi
 	@grep "^summary:" $(BUILD)/$(SDW_BLOCK).sta.log || { echo "synth: $(SDW_BLOCK) no timing summary"; exit 1; }
+	@python3 $(ROOT)/syn/unit_cells.py $(BUILD)/$(SDW_BLOCK)/reports/asap7/sdw_$(SDW_BLOCK)/base/synth_stat.txt \
+	  > $(BUILD)/$(SDW_BLOCK).cells.txt; status=$$?; cat $(BUILD)/$(SDW_BLOCK).cells.txt; exit $$status
+
+# Print the cells of a synthesized block by submodule
+cells-%:
+	@cat $(BUILD)/$*.cells.txt
 
 # Synthesize every unit alone, going on past a failing one
 synth-units:

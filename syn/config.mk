@@ -25,7 +25,7 @@ ifeq ($(SDW_BLOCK),top)
   # alone and their netlists are joined under this one before timing.
   export DESIGN_NAME = sdw_top
   SDW_FILES = $(addprefix $(SDW_ROOT)/,$(shell grep -v -e '^\s*$$' -e '^-' $(SDW_ROOT)/rtl/sdw.f))
-  SDW_UNITS ?= ingest drift cov rvt ctx jac order steer search sched cfg wr
+  SDW_UNITS ?= ingest drift cov rvt ctx jac order steer search track sched cfg wr
   export SYNTH_BLACKBOXES = $(addprefix sdw_,$(SDW_UNITS))
   # Flatten the glue, because the hierarchy pass has no size for a black box
   export SYNTH_HIERARCHICAL = 0
@@ -66,7 +66,7 @@ export VERILOG_TOP_PARAMS = $(SDW_PARAMS_$(SDW_BLOCK))
 export DESIGN_NICKNAME = sdw_$(SDW_BLOCK)
 export VERILOG_FILES = $(SDW_FILES)
 
-# Memory macros of the context store and the calibration banks
+# Memory macros of the context store, the track store and the calibration banks
 SDW_MACROS = fakeram7_64x256 fakeram7_256x256 fakeram_256x128
 export ADDITIONAL_LEFS = $(foreach m,$(SDW_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(SDW_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
