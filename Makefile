@@ -229,8 +229,8 @@ gls-top:
 	rm -f $(GLS_BUILD)/obj/top/Vtb_top; \
 	$(PYTHON) dv/gls/build_top.py --netlist $(GLS_BUILD)/sdw_top_cells.v --macros dv/gls/sdw_gls_macros.sv \
 	  --testbench $(GLS_TB) --units $(GLS_LIB_UNITS) --build $(GLS_BUILD) --jobs $(GLS_JOBS) \
-	  --memory $(GLS_MEMORY) --timeout $(GLS_TIMEOUT) --vflags "$(GLS_VCOMMON)" \
-	  --top-vflags "-DSDW_CTX_NETLIST" --make-flags "$(GLS_CFLAGS)" || { echo "gls: build FAILED"; status=1; }; \
+	  --memory $(GLS_MEMORY) --timeout $(GLS_TIMEOUT) --vflags="$(GLS_VCOMMON)" \
+	  --top-vflags=-DSDW_CTX_NETLIST --make-flags="$(GLS_CFLAGS)" || { echo "gls: build FAILED"; status=1; }; \
 	if [ -x $(GLS_BUILD)/obj/top/Vtb_top ]; then \
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
 	    --timeout $(GLS_TIMEOUT) || status=1; \
