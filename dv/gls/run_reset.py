@@ -14,8 +14,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "syn"))
 import join_netlist  # noqa: E402
 
-UNITS = ["ingest", "drift", "cov", "rvt", "ctx", "jac", "order", "steer", "search", "sched",
-         "cfg", "wr"]
+UNITS = ["ingest", "drift", "cov", "rvt", "ctx", "jac", "order", "steer", "search", "track",
+         "sched", "cfg", "wr"]
 RULES = ROOT / "dv" / "gls" / "reset_outputs.list"
 MACROS = ROOT / "dv" / "gls" / "sdw_gls_macros.sv"
 RULE_KINDS = {"low_in_reset", "low_first_cycle", "low_idle", "high_after_first", "payload",
