@@ -433,6 +433,77 @@ share of the block. ``make -C syn cells-<block>`` prints the report of the
 last run again. jac and steer are flattened before mapping, so their reports
 hold one line.
 
+Track unit
+~~~~~~~~~~
+
+``sdw_track`` was synthesized alone as it reached the release 1.2 sources,
+with ``make -C syn unit-track NUM_CORES=2`` into ``build/synth``. It took
+1.5 minutes and 0.44 GB and meets the clock. Its worst path runs inside the
+shared multiplier, from the state register ``u_filter/u_mul/state_q[3]`` to
+``u_filter/u_mul/prod_q[28]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+   * - track
+     - 26,280
+     - 6,266.3
+     - 1,204.5
+
+Its cells by submodule, from the report of the same run, are below. The area
+there is that of the Yosys statistics, 41.1 um^2 less in all than the area of
+the timing run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Cells
+     - Share
+     - Area (um^2)
+   * - own logic of ``sdw_track`` (input buffer, job fields, output register)
+     - 4,885
+     - 18.6%
+     - 790.4
+   * - ``u_filter`` (``sdw_track_filter``), own logic with the sequencer and
+       the reciprocal
+     - 7,701
+     - 29.3%
+     - 987.9
+   * - ``u_filter.u_mul`` (``sdw_track_mul``), the one multiplier
+     - 5,175
+     - 19.7%
+     - 578.4
+   * - ``u_filter.u_cordic`` (``sdw_track_cordic``), the one iterative
+       CORDIC with its arctangent table
+     - 1,987
+     - 7.6%
+     - 226.1
+   * - ``u_store`` (``sdw_track_store``), valid, used and zero-epoch bits
+       and the sweep counters
+     - 5,446
+     - 20.7%
+     - 720.6
+   * - ``u_store.u_ram`` (``sdw_ram_sp``), the ``fakeram7_256x256`` macro and
+       its read hold register
+     - 1,086
+     - 4.1%
+     - 2,921.8
+   * - total
+     - 26,280
+     - 100%
+     - 6,225.2
+
+The unit is sized to one record per Jacobi solve (2,917 cycles), with one
+iterative CORDIC and one multiplier shared by every step of the filter, as
+the track specification asks. At 26,280 cells it is under the 40,000 cells
+of a unit laid out whole, so ``PNR_BLOCKS`` holds ``track`` as the whole
+unit with its store macro.
+
 Area of cov and order
 ~~~~~~~~~~~~~~~~~~~~~
 
