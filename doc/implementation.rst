@@ -854,8 +854,10 @@ buffers, three threads).
 Blocks
 ~~~~~~
 
-A unit of up to 40,000 cells is laid out whole, and ingest, sched, wr and
-cfg are all under 20,000. A larger unit is laid out as its largest submodule
+A unit of up to 40,000 cells is laid out whole. ingest, sched, wr and cfg
+are all under 20,000, and track, new in release 1.2, has 26,280 with its
+track store macro (``fakeram7_256x256``), which is in the macro lists of
+every block. A larger unit is laid out as its largest submodule
 under about 25,000 cells, built with the parameters it has inside the unit
 and selected by a block name (``jac_dpe`` builds ``sdw_jac_dpe``). A
 submodule block reads the files of its unit, and ``config.mk`` gives its
@@ -871,6 +873,10 @@ Jacobi array at N = 8 is laid out as its three PE types and its controller.
    * - ``ingest``, ``sched``, ``wr``, ``cfg``
      - the units whole
      - 2,390, 7,129, 5,849, 19,641
+   * - ``track``
+     - ``sdw_track`` whole with its defaults (``TICK_CYCLES`` 400,
+       ``SWEEP_LOG2`` 30), with the track store macro
+     - 26,280
    * - ``jac_dpe``
      - ``sdw_jac_dpe``, ``W`` 31 (diagonal PE of the array at N = 8)
      - 6,036
