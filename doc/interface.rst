@@ -479,7 +479,7 @@ write.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0001
+     - 0x0001_0002
      - Major version 31:16, minor version 15:0
    * - 0x008
      - ``CTRL``

@@ -182,8 +182,10 @@ class Store:
 
 
 def lookup_event(slot, decision, kind):
+    """Event to the job table; a lookup event carries the context slot, a written event 0."""
+    index = decision["ctx"] if kind == pack.ENUM_MEMBERS["sdw_ctx_evt_kind_e"]["CTX_EVT_LOOKUP"] else 0
     return {"slot": slot, "kind": kind, "restart": int(not decision["h"]), "solve_job": int(decision["solve"]),
-            "count": decision["count"]}
+            "count": decision["count"], "index": index}
 
 
 def jac_beats(tag, entries, exponent, count, scale):
