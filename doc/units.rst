@@ -1,7 +1,7 @@
 Unit connections
 ================
 
-The twelve units are joined in ``sdw_top`` by the signals below. Every payload
+The thirteen units are joined in ``sdw_top`` by the signals below. Every payload
 is a packed struct of ``sdw_pkg``. A stream moves one payload when its valid
 and ready are both high on a rising clock edge. A valid, once high, stays high
 with a stable payload until it is accepted, except in the cycle after
@@ -71,9 +71,16 @@ Streams
      - ``sdw_subspace_t``
      - 1
    * - search
-     - wr
-     - ``search_wr_valid``, ``wr_search_ready``, ``search_wr_result``
+     - track
+     - search's ports ``search_wr_valid``, ``wr_search_ready``,
+       ``search_wr_result`` on the nets ``search_track_valid``,
+       ``track_search_ready``, ``search_track_result``
      - ``sdw_result_t``
+     - 1, into track's input buffer
+   * - track
+     - wr
+     - ``track_wr_valid``, ``wr_track_ready``, ``track_wr_result``
+     - ``sdw_track_result_t``
      - 1, into the result FIFO
 
 Matrix beats carry the upper triangle of a 16x16 matrix in row-major order:
@@ -193,6 +200,14 @@ Job table and events
      - sched to all
      - bit
      - Abort pulse.
+   * - ``sched_track_job``
+     - sched to track
+     - ``sdw_track_job_t [N_JOBS]``
+     - Tracking parameters captured at the grant and the context slot of the lookup, indexed by ``tag.slot``.
+   * - ``sched_track_clear``
+     - sched to track
+     - ``sdw_track_clear_t``
+     - In the cycle after the abort pulse, the context slots of the aborted jobs whose lookup was made.
 
 Configuration
 -------------
@@ -228,6 +243,10 @@ Configuration
      - cfg to ctx
      - bit
      - The epoch counter wrapped at this commit.
+   * - ``cfg_track_epoch_wrap``
+     - cfg to track
+     - bit
+     - The same pulse as ``cfg_ctx_epoch_wrap``.
    * - ``cfg_ctx_epoch_zero``
      - cfg to ctx
      - bit
