@@ -9,6 +9,8 @@ ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
 ASAP7 as the reference flow. This is release 1.1, which adds
 dual-polarized arrays and the offset refinement over the trailing sweep to
 release 1.0. Its misses and unfinished runs are listed in Known issues.
+Per-tag angle tracking (the unit sdw_track between search and wr) is on main
+and is not yet part of a release.
 
 ```
  IQ (AXI4-Stream)
