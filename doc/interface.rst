@@ -479,7 +479,7 @@ write.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x0001_0001
+     - 0x0001_0002
      - Major version 31:16, minor version 15:0
    * - 0x008
      - ``CTRL``
@@ -634,6 +634,36 @@ write.
      - RO
      - 0
      - Records retired with a status of 0x10 or above, free running
+   * - 0x090
+     - ``TRACK_CTRL``
+     - RW
+     - 0x0010_4000
+     - ``ENABLE`` 0, ``ALPHA`` 15:8, ``BETA`` 23:16
+   * - 0x094
+     - ``TRACK_GATE``
+     - RW
+     - 0x1000
+     - Association gate in 15:0
+   * - 0x098
+     - ``TRACK_MISSES``
+     - RW
+     - 3
+     - Misses a track coasts through, in 3:0
+   * - 0x09C
+     - ``TRACK_TIMEOUT``
+     - RW
+     - 0x001E_8480
+     - Track age limit in microseconds
+   * - 0x0A0
+     - ``TRACK_DT_MIN``
+     - RW
+     - 0x2710
+     - Shortest gap for a rate update in microseconds, in 23:0
+   * - 0x0A4
+     - ``TRACK_HORIZON``
+     - RW
+     - 0x0F_4240
+     - Longest prediction in microseconds, in 23:0
 
 ``POWER_MIN``, ``OFFSET_MAX`` and ``COHERENCE_MIN`` are compared as the drift
 unit specification describes, and ``THRESHOLD`` as the order unit
@@ -1155,7 +1185,11 @@ context and the track filter does the averaging. Keep ``TRACK_DT_MIN``
 above the spacing of packets inside a burst (BLE sends CTEs in bursts a few
 hundred microseconds apart): the rate is then learnt from the gaps between
 bursts, and angle noise over a short gap does not turn into a false rate.
-``TRACK_HORIZON`` limits how far a track coasts on its rate.
+``TRACK_HORIZON`` limits how far a track coasts on its rate. A new track
+starts with zero rate, so its first prediction lags a moving tag by a whole
+packet interval of motion: make ``TRACK_GATE`` admit that motion (the reset
+value admits about 2 degrees, and a tag that moves 3.4 degrees a packet needs
+0x2000), or the track coasts and restarts without locking on.
 
 Job control
 -----------
