@@ -425,6 +425,67 @@ from ``/usr/bin/time -v`` on the shared machine.
      - 11.1
      - 2.03
 
+ctx, sched, cfg and wr changed with tracking, and were synthesized on the
+release 1.2 sources in the same way once ``sdw_top`` instantiated the track
+unit, one after another beside a run of ctx. The last column gives the
+figures of release 1.1 from the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+     - Worst path
+     - Run time (min)
+     - Peak memory (GB)
+     - Release 1.1
+   * - ctx
+     - 126,969
+     - 58,740.4
+     - 1,035.3
+     - ``cfg_ctx_epoch_zero`` to ``ctx_sched_evt[14]``
+     - 4.8
+     - 0.97
+     - 127,869 cells, 1,035 ps
+   * - sched
+     - 9,012
+     - 1,321.7
+     - 1,544.7
+     - ``cfg_sched_ctrl[269]`` to ``sched_all_desc[10]``
+     - 0.9
+     - 0.34
+     - 7,139 cells, 1,572 ps
+   * - cfg
+     - 20,874
+     - 8,993.5
+     - 1,421.7
+     - ``sched_cfg_stat[1]`` to ``rec_count_q[14]``
+     - 1.1
+     - 0.40
+     - 20,283 cells, 1,418 ps
+   * - wr
+     - 6,402
+     - 920.5
+     - 1,275.2
+     - ``cfg_wr_ring[65]`` to ``drops_q[20]``
+     - 0.5
+     - 0.32
+     - 5,835 cells, 1,281 ps
+   * - track
+     - 26,281
+     - 6,266.4
+     - 1,204.5
+     - ``u_filter/u_mul/state_q[3]`` to ``u_filter/u_mul/prod_q[28]``
+     - 1.5
+     - 0.42
+     - new
+
+Every unit of release 1.2 meets the 2.5 ns clock at the slow corner before
+placement. The lookup of ctx (``sdw_ctx_lookup``) did not change, and in
+this run it takes 17,557 of the 126,969 cells of ctx.
+
 Every synthesis run also writes the cells and area of its block by
 submodule (``syn/unit_cells.py`` on the Yosys statistics of the flow) to
 ``<block>.cells.txt`` in the work folder and prints it. Each level lists the
@@ -497,6 +558,12 @@ the timing run.
      - 26,280
      - 100%
      - 6,225.2
+
+Run again on the sources that connect track in ``sdw_top``, where only
+signal names of ``sdw_track_filter`` changed for its checker, the unit gave
+26,281 cells (one more, in the own logic of ``u_filter``), 6,266.4 um^2 and
+the same slack and worst path. The layout below was made from the first run's
+sources.
 
 The unit is sized to one record per Jacobi solve (2,917 cycles), with one
 iterative CORDIC and one multiplier shared by every step of the filter, as
