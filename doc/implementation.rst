@@ -785,6 +785,80 @@ resizer must buffer at placement.
 
 No path fails 2,500 ps, so no unit has a path to pipeline.
 
+Release 1.2
+~~~~~~~~~~~
+
+The joined netlist of release 1.2 holds the thirteen unit netlists of Unit
+runs of release 1.2 under the glue of the ``sdw_top`` that connects track.
+It was made with ``make -C syn synth-join BUILD=build/synth NUM_CORES=2``
+after the unit runs, beside a layout of track.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,689,945 in the joined netlist (1,689,940 in the thirteen units and
+       five cells of glue), 21 of them memory macros
+   * - Area
+     - 251,916.3 um^2, the sum of the unit runs, macros included
+   * - Worst setup slack
+     - 949.2 ps, inside rvt (``e1_op_s1[189]`` to
+       ``g_part[14].g_used.value_q[23]``), as in release 1.1
+   * - Failing endpoints
+     - none among the 20,194 worst endpoints of the report
+   * - Run time
+     - 13.9 minutes for the glue, the join and the timing, 4.8 GB at most
+
+The design grew by 28,671 cells and 6,764 um^2 against release 1.1, of
+which track brings 26,281 cells and 6,266 um^2. The worst path into track
+runs from the abort flop of sched to ``u_track/u_filter/axis_q[0]`` with
+1,115.7 ps, and the worst endpoint of every unit but ingest, sched and cfg is
+among those listed, none under 949.2 ps. The abort pulse of sched into
+search (972.4 ps) is now the longest path between units, ahead of the
+calibration read into drift (991.2 ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Worst path through its inputs
+   * - search
+     - 972.4
+     - ``u_sched/sched_all_abort`` to ``u_search/u_nms/col_base_q[5]``
+   * - drift
+     - 991.2
+     - ``u_cfg/u_tab/rd_macro_q[0]`` to ``u_drift/u_cal/xi_s1[30]``
+   * - jac, order
+     - 1,042.3
+     - ``u_sched/sched_all_abort`` to ``u_jac/u_ctrl.step_q[4]``
+   * - track
+     - 1,115.7
+     - ``u_sched/sched_all_abort`` to ``u_track/u_filter/axis_q[0]``
+   * - ctx
+     - 1,122.2
+     - ``u_sched/sched_all_abort`` to ``u_ctx/u_merge/step_q[4]``
+   * - steer
+     - 1,136.8
+     - ``u_sched/sched_all_abort`` to ``u_steer/load_pos_x_s1[0][62]``
+   * - cov
+     - 1,229.7
+     - ``u_sched/sched_all_abort`` to ``u_cov/u_array/snap_i_q[0][50]``
+   * - rvt
+     - 1,246.7
+     - ``u_sched/sched_all_abort`` to ``u_rvt/g_entry[78].re_q[10]``
+   * - wr
+     - 1,301.2
+     - ``m_axi_bresp[0]`` to ``u_wr/head_q[20]``
+   * - cfg, sched
+     - 1,425.5
+     - ``u_ingest/u_skid.spare_valid_q`` through sched to ``u_cfg/pkt_count_q[14]``
+   * - ingest
+     - 1,446.3
+     - ``u_cfg/active_bank_q`` to ``u_ingest/marker_pending_q``
+
 Gate-level simulation
 ---------------------
 

@@ -3088,7 +3088,7 @@ joined netlist that holds an empty unit, and is outside CI.
    * - Check
      - Simulator
      - Passes when
-   * - Reset of each of the twelve unit netlists (``dv/gls/run_reset.py``)
+   * - Reset of each of the thirteen unit netlists (``dv/gls/run_reset.py``)
      - Icarus, every flop and macro word starting at X
      - In both runs of the harness, every output of the unit is 0 or 1 in
        each of the 40 cycles after reset, apart from the exclusions below,
@@ -3133,7 +3133,10 @@ payload that another unit's check excludes (below), and the inputs from
 outside that the protocol leaves undefined while their valid or select is
 low (``s_axis_tdata``, ``s_axis_tuser`` and ``s_axis_tlast``, the APB
 address, write, data, strobe and protection inputs, the AXI4 R channel
-payload and the B channel ID and response). That run comes closer to the
+payload and the B channel ID and response). The result of search reaches
+track as ``search_track_result``, not under the name of the output of
+search, so a rule of its own makes it unknown while
+``search_track_valid`` is low. That run comes closer to the
 whole netlist started from X, in which the neighbours leave these inputs
 unknown after reset. :doc:`known_issues` says what it still leaves out.
 
@@ -3227,6 +3230,10 @@ valids are given in the same order.
    * - search
      - ``search_steer_req``, ``search_wr_result``
      - while ``search_steer_valid`` and ``search_wr_valid`` are high
+     - As for ingest
+   * - track
+     - ``track_wr_result``
+     - while ``track_wr_valid`` is high
      - As for ingest
    * - wr
      - ``m_axi_awaddr``, ``m_axi_wdata``
