@@ -149,10 +149,12 @@ use-case-3:
 	  +verilator+rand+reset+2 +verilator+seed+3 | tee $(BUILD)/use_case_3/sim.log
 	grep -q "TEST PASSED" $(BUILD)/use_case_3/sim.log
 
-# Epoch wrap from 0xFFFF to 0 through the RTL: 65,536 commits, then the replay (outside CI)
+# Epoch wrap from 0xFFFF to 0 through the RTL: 65,536 commits, then the replay (outside CI).
+# TRACK=1 runs it with tracking on.
+EPOCH_WRAP_CASE = $(if $(filter 1,$(TRACK)),epoch_wrap_track,epoch_wrap)
 epoch-wrap:
 	@mkdir -p $(BUILD)/epoch_wrap/vec
-	$(PYTHON) dv/model/gen_vectors.py --unit top --case epoch_wrap --seed nominal --out $(BUILD)/epoch_wrap/vec
+	$(PYTHON) dv/model/gen_vectors.py --unit top --case $(EPOCH_WRAP_CASE) --seed nominal --out $(BUILD)/epoch_wrap/vec
 	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
 	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/epoch_wrap/obj
 	$(BUILD)/epoch_wrap/obj/Vtb_top +vec_dir=$(BUILD)/epoch_wrap/vec +seed=1 \

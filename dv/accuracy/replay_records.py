@@ -12,7 +12,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
 from sdw_model import control, pack, top  # noqa: E402
-from sdw_model.vectors_top import PARAM_FIELD, matrix_words  # noqa: E402
+from sdw_model.vectors_top import REGISTER_FIELD, matrix_words  # noqa: E402
 
 ST = pack.STATUS
 P = pack.param
@@ -418,7 +418,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
 
     engine = top.Engine(defer=True)
     for register, value in plan["param"].items():
-        engine.set_param(**{PARAM_FIELD[register]: value})
+        engine.set_param(**{REGISTER_FIELD[register]: value})
     committed = 0
     expected = []
     last_epoch_of_tag = {}
@@ -691,6 +691,11 @@ def main():
             name = names.get(fields(words)["status"], "unknown")
             by_status[name] = by_status.get(name, 0) + 1
         log("records by status: %s" % ", ".join("%s %d" % item for item in sorted(by_status.items())))
+        by_track = {}
+        for words in records:
+            state = ("NONE", "NEW", "UPDATED", "COASTED")[(words[7] >> P("REC7_STATE_LSB")) & 3]
+            by_track[state] = by_track.get(state, 0) + 1
+        log("records by track state: %s" % ", ".join("%s %d" % item for item in sorted(by_track.items())))
         log("aborted records by context flags: %s" % (totals["aborted"] or "none"))
         log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset, %d records dropped"
             % (totals["restart_after_flip"], cut, totals["dropped"]))
@@ -727,6 +732,13 @@ def main():
             raise Failure("no abort landed between a lookup and its write-back")
         if plan["case"].startswith("abort_drain") and not totals["done_after_abort"]:
             raise Failure("no record burst was in flight at an abort")
+        # Require the tracked aborts to fall both before and after the lookup
+        if plan.get("track_abort"):
+            aborted = totals["aborted"]
+            with_lookup = sum(count for key, count in aborted.items() if key.startswith("lookup 1"))
+            if not with_lookup or not aborted.get("lookup 0 written 0"):
+                raise Failure("the aborts of the tracked job did not land both before and after its lookup (%s)"
+                              % (aborted or "none"))
         if len(records) != totals["records"]:
             raise Failure("%d records written, %d replayed" % (len(records), totals["records"]))
     except Failure as error:

@@ -26,9 +26,57 @@ RESET_PARAM = {
 # Limits the front vectors use
 FRONT_PARAM = dict(RESET_PARAM)
 
+# Tracking register reset values
+TRACK_RESET = {
+    "TRACK_CTRL": (0x40 << P("TRACK_CTRL_ALPHA_LSB")) | (0x10 << P("TRACK_CTRL_BETA_LSB")),
+    "TRACK_GATE": 0x1000,
+    "TRACK_MISSES": 3,
+    "TRACK_TIMEOUT": 2_000_000,
+    "TRACK_DT_MIN": 10_000,
+    "TRACK_HORIZON": 1_000_000,
+}
+TRACK_FIELD = {"TRACK_CTRL": "track_ctrl", "TRACK_GATE": "track_gate", "TRACK_MISSES": "track_misses",
+               "TRACK_TIMEOUT": "track_timeout", "TRACK_DT_MIN": "track_dt_min",
+               "TRACK_HORIZON": "track_horizon"}
+
 # Identification registers
 ID_VALUE = P("SDW_ID")
 VERSION_VALUE = P("SDW_VERSION")
+
+
+def track_param(**registers):
+    """sdw_track_param_t from tracking register values, keyed by their ``TRACK_FIELD`` names.
+
+    A register left out keeps its reset value, and bits outside the fields
+    are dropped as the register file drops them.
+    """
+    values = {TRACK_FIELD[name]: value for name, value in TRACK_RESET.items()}
+    unknown = set(registers) - set(values)
+    if unknown:
+        raise KeyError("not a tracking register: %s" % ", ".join(sorted(unknown)))
+    values.update(registers)
+    ctrl = values["track_ctrl"]
+    coef = (1 << P("TRACK_COEF_W")) - 1
+    return {"enable": (ctrl >> P("TRACK_CTRL_ENABLE_BIT")) & 1,
+            "alpha": (ctrl >> P("TRACK_CTRL_ALPHA_LSB")) & coef,
+            "beta": (ctrl >> P("TRACK_CTRL_BETA_LSB")) & coef,
+            "gate": values["track_gate"] & ((1 << P("TRACK_GATE_W")) - 1),
+            "misses": values["track_misses"] & ((1 << P("TRACK_MISSES_W")) - 1),
+            "timeout": values["track_timeout"] & ((1 << P("TS_W")) - 1),
+            "dt_min": values["track_dt_min"] & ((1 << P("TRACK_DT_MIN_W")) - 1),
+            "horizon": values["track_horizon"] & ((1 << P("TRACK_HORIZON_W")) - 1)}
+
+
+def track_registers(param):
+    """Register values that give a sdw_track_param_t, keyed by register name."""
+    ctrl = ((param["enable"] << P("TRACK_CTRL_ENABLE_BIT")) | (param["alpha"] << P("TRACK_CTRL_ALPHA_LSB"))
+            | (param["beta"] << P("TRACK_CTRL_BETA_LSB")))
+    return {"TRACK_CTRL": ctrl,
+            "TRACK_GATE": param["gate"], "TRACK_MISSES": param["misses"], "TRACK_TIMEOUT": param["timeout"],
+            "TRACK_DT_MIN": param["dt_min"], "TRACK_HORIZON": param["horizon"]}
+
+
+RESET_TRACK = track_param()
 
 
 def job_tag(job):
@@ -256,8 +304,17 @@ def image_dual_table(image):
 
 # Records
 
-def record_words(desc, stat, result=None):
-    """Eight 64-bit record words of a retired job."""
+def track_word(fields):
+    """Record beat 7 from sdw_track_fields_t; zero without a track update."""
+    if fields is None:
+        return 0
+    return ((fields["az"] << P("REC7_AZ_LSB")) | (fields["el"] << P("REC7_EL_LSB"))
+            | (fields["state"] << P("REC7_STATE_LSB")) | (fields["peak"] << P("REC7_PEAK_LSB"))
+            | (fields["updates"] << P("REC7_UPDATES_LSB")) | (fields["residual"] << P("REC7_RESIDUAL_LSB")))
+
+
+def record_words(desc, stat, result=None, track=None):
+    """Eight 64-bit record words of a retired job; ``track`` holds the fields of beat 7."""
     hdr = desc["hdr"]
     n_src = result["n_src"] if result is not None else 0
     w0 = (desc["seq"] | (stat["status"] << 16) | (n_src << 24) | (stat["n_snap"] << 26)
@@ -276,7 +333,7 @@ def record_words(desc, stat, result=None):
         quality = result["quality"]
         w6 = ((quality["log2_lmax"] & 0xFFFF) | ((quality["log2_lnext"] & 0xFFFF) << 16)
               | ((quality["log2_noise"] & 0xFFFF) << 32) | ((quality["mdl_margin"] & 0xFFFF) << 48))
-    return [w0, w1, w2] + peaks + [w6, 0]
+    return [w0, w1, w2] + peaks + [w6, track_word(track)]
 
 class Banks:
     """Banks A and B, their load and commit, and the epoch."""

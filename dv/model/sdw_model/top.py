@@ -13,9 +13,14 @@ alone, so back-to-back packets need no such boundary.  A commit that wraps
 the epoch to 0 clears the store at its place in the packet order, after the
 lookups of the jobs before it, which is where the port specification places
 the invalidation whatever the timing.
+
+Angle tracks are kept per context slot and updated in packet order from the
+solve records of jobs granted with ``TRACK_CTRL.ENABLE`` set.  In the deferred
+mode the updates, abort clears, epoch wraps and resets wait in one queue until
+``finish``, so every record's beat 7 sees the same order as without deferral.
 """
 
-from . import control, cov, ctx, drift, ingest, jac, order, pack, rvt, search
+from . import control, cov, ctx, drift, ingest, jac, order, pack, rvt, search, track
 
 ST = pack.STATUS
 P = pack.param
@@ -35,7 +40,10 @@ class Engine:
         self.banks = control.Banks()
         self.seq = 0
         self.param = dict(control.RESET_PARAM)
+        self.track_param = dict(control.RESET_TRACK)
         self.store = ctx.Store()
+        self.tracks = track.TrackStore()
+        self.track_events = []
         self.trace = []
         self.writebacks = []
 
@@ -48,10 +56,36 @@ class Engine:
         done = self.banks.commit(bank)
         if done and self.banks.epoch == 0:
             self.store.epoch_wrap()
+            self._track_event("wrap")
         return done
 
     def set_param(self, **values):
+        """Job parameters by field name; tracking registers go by their ``control.TRACK_FIELD`` names."""
+        registers = {name: values.pop(name) for name in list(values) if name in control.TRACK_FIELD.values()}
+        if registers:
+            current = control.track_registers(self.track_param)
+            current = {control.TRACK_FIELD[name]: value for name, value in current.items()}
+            current.update(registers)
+            self.track_param = control.track_param(**current)
         self.param.update(values)
+
+    def set_track(self, **fields):
+        """Tracking parameters by sdw_track_param_t field name."""
+        unknown = set(fields) - set(self.track_param)
+        if unknown:
+            raise KeyError("not a tracking parameter: %s" % ", ".join(sorted(unknown)))
+        self.track_param.update(fields)
+
+    def reset(self):
+        """rst_n between packets: registers, banks, sequence number and the flops of both stores."""
+        if self.pending:
+            raise RuntimeError("reset with deferred jobs; call finish first")
+        self.banks = control.Banks()
+        self.seq = 0
+        self.param = dict(control.RESET_PARAM)
+        self.track_param = dict(control.RESET_TRACK)
+        self.store.reset()
+        self._track_event("reset")
 
     # One packet
 
@@ -63,6 +97,7 @@ class Engine:
         slot = self.seq % P("N_JOBS")
         desc = {"seq": self.seq, "bank": bank, "epoch": self.banks.epoch, "param": dict(self.param),
                 "hdr": control.make_hdr()}
+        track_param = dict(self.track_param)
         self.seq = (self.seq + 1) & 0xFFFF
         stat = {"status": ST["ST_OK"], "n_snap": 0, "ctx_restart": 0, "ctx_written": 0, "ctx_lookup": 0,
                 "count": 0, "offset_step": 0, "dual": dual["dual"], "ref_outside": 0}
@@ -106,12 +141,16 @@ class Engine:
 
         # Eigen solve, source count and search
         job = {"desc": desc, "stat": stat, "merged": merged, "exponent": merged_exponent, "tab": tab,
-               "count": decision["count"], "scale": sent}
+               "count": decision["count"], "scale": sent,
+               "track_job": {"param": track_param, "index": decision["ctx"]}}
         self.trace.append(job)
         if self.defer:
             self.pending.append(job)
+            self.track_events.append(("job", job))
             return None
-        return self._finish(job, jac.solve(merged, tab["sweeps"]))
+        self._finish(job, jac.solve(merged, tab["sweeps"]))
+        self._track_event("job", job)
+        return self._record(job)
 
     def aborted(self, beats, lookup, written):
         """The ABORTED record of the next packet, with its effect on the store.
@@ -157,6 +196,9 @@ class Engine:
             self.writebacks.append((decision["ctx"],) + self.store.matrix[decision["ctx"]])
         else:
             self.store.abort_pinned([decision["ctx"]])
+
+        # Clear the slot's track, whether or not the job's update was made
+        self._track_event("clear", [decision["ctx"]])
         return record, desc["hdr"]
 
     def _finish(self, job, solved):
@@ -168,16 +210,40 @@ class Engine:
                                sub_y=tab["sub_y"])
         stat["status"] = ST["ST_OK"] if result["n_src"] else ST["ST_NO_SOURCE"]
         job["result"] = result
-        return control.record_words(desc, stat, result)
+
+    def _record(self, job):
+        return control.record_words(job["desc"], job["stat"], job["result"], job.get("track"))
+
+    # Tracks in packet order
+
+    def _track_event(self, kind, value=None):
+        self.track_events.append((kind, value))
+        if not self.defer:
+            self._run_tracks()
+
+    def _run_tracks(self):
+        for kind, value in self.track_events:
+            if kind == "job":
+                value["track"] = self.tracks.process(value["result"], value["desc"], value["track_job"])
+            elif kind == "clear":
+                self.tracks.abort_clear(value)
+            elif kind == "wrap":
+                self.tracks.epoch_wrap()
+            elif kind == "reset":
+                self.tracks.reset()
+            else:
+                raise ValueError(kind)
+        self.track_events = []
 
     def finish(self):
         """Solve the deferred jobs, batched by sweep count; returns {sequence number: record}."""
-        records = {}
         by_sweeps = {}
         for job in self.pending:
             by_sweeps.setdefault(job["tab"]["sweeps"], []).append(job)
         for sweeps, jobs in by_sweeps.items():
             for job, solved in zip(jobs, jac.solve_batch([job["merged"] for job in jobs], sweeps)):
-                records[job["desc"]["seq"]] = self._finish(job, solved)
+                self._finish(job, solved)
+        self._run_tracks()
+        records = {job["desc"]["seq"]: self._record(job) for job in self.pending}
         self.pending = []
         return records

@@ -41,6 +41,7 @@ SETUP_PARAM = {"OFFSET_MAX": 0x2666, "MIN_COUNT": 0x0100, "POWER_MIN": 0x100, "C
 PARAM_FIELD = {"OFFSET_MAX": "offset_max", "MIN_COUNT": "min_count", "POWER_MIN": "power_min",
                "COHERENCE_MIN": "coherence_min", "FORGET_SHIFT": "forget_shift", "AGE_LIMIT": "age_limit",
                "THRESHOLD": "threshold"}
+REGISTER_FIELD = dict(PARAM_FIELD, **control.TRACK_FIELD)
 
 
 class Bank:
@@ -455,11 +456,13 @@ from . import vectors_top_epochs  # noqa: E402
 from . import vectors_top_ports  # noqa: E402
 from . import vectors_top_status  # noqa: E402
 from . import vectors_top_stress  # noqa: E402
+from . import vectors_top_track  # noqa: E402
 
 CASES.update(vectors_top_epochs.CASES)
 CASES.update(vectors_top_ports.CASES)
 CASES.update(vectors_top_status.CASES)
 CASES.update(vectors_top_stress.CASES)
+CASES.update(vectors_top_track.CASES)
 write_script_case = write
 
 
@@ -472,5 +475,7 @@ def write(case, out_dir, seed):
         vectors_top_status.write(case, out_dir, seed)
     elif case in vectors_top_stress.CASES:
         vectors_top_stress.write(case, out_dir, seed)
+    elif case in vectors_top_track.CASES:
+        vectors_top_track.write(case, out_dir, seed)
     else:
         write_script_case(case, out_dir, seed)

@@ -422,7 +422,7 @@ def reset_ports(plan):
     plan.send()
 
 
-def epoch_wrap(plan):
+def epoch_wrap(plan, param=None):
     """Commits up to epoch 0xFFFF, then a wrap to 0 with jobs of 0xFFFF in flight.
 
     Tags T and U have contexts of epoch 0xFFFF. One packet of each is granted
@@ -431,7 +431,7 @@ def epoch_wrap(plan):
     """
     generator = plan.generator
     tag_t, tag_u, tag_v = tag_pool(generator, 3)
-    plan.setup()
+    plan.setup(param)
     bank = BankConfig(plan.name, 1)
     address = plan.start_load(0, bank)
     plan.wait_ready(0)
