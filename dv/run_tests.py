@@ -142,6 +142,7 @@ def main():
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
     parser.add_argument("--unit", action="append", help="run only these units")
+    parser.add_argument("--case", action="append", help="run only these cases")
     parser.add_argument("--jobs", type=int, default=max(1, os.cpu_count() or 1))
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--coverage", help="build with coverage and write the data files here")
@@ -155,6 +156,8 @@ def main():
     tests = read_list(pathlib.Path(args.list))
     if args.unit:
         tests = [row for row in tests if row[0] in args.unit]
+    if args.case:
+        tests = [row for row in tests if row[1] in args.case]
     known = {(row[0], row[1]): " ".join(row[2:]) for row in
              read_list(ROOT / "dv" / "known_failures.list")}
     if not tests:
