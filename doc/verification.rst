@@ -887,6 +887,98 @@ top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
 40 packets. Every record must equal the model's, and the angles must meet the
 98% target, with every miss printed.
 
+Angle tracking cases
+~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``vectors_top_track.py`` run with ``TRACK_CTRL.ENABLE`` set, so
+every ``OK`` record carries the track fields of beat 7. The whole-block model
+keeps the track store of the track unit specification and updates the track
+of the job's context slot in packet order, also when it solves its jobs in
+batches. It clears the slot of every ABORTED record with ``CTX_LOOKUP`` set,
+the tracks of epoch 0 at a flip to epoch 0 and every track at a reset, which
+is where the interface specification (section Angle tracking) places these
+events whatever the timing. The vector writer prints the track fields of
+every record, and it fails when a record does not get the track state or
+update count that its packet is placed for. Every other case of the list runs
+with tracking off, and its records have beat 7 zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks beyond records and write-backs
+   * - ``track_basic``
+     - Five tags in their own sets, one packet each in ten rounds 100 ms
+       apart, ``AGE_LIMIT`` 50,000 us and ``TRACK_TIMEOUT`` 350,000 us. A
+       walks slowly, sends a malformed packet in round 2 and a second packet
+       300 us after its first in round 6. B moves 30 degrees or more after
+       round 2. C comes from a far direction once. D pauses for 500 ms. E
+       sends one packet with a second, stronger source far away. Round 4 runs
+       with ``TRACK_CTRL.ENABLE`` clear. Then ``TRACK_CTRL`` is cleared by a
+       write placed in the grant cycle of a packet of A and set by one placed
+       in the cycle that takes the first beat of another
+     - A is updated in every round. B coasts three times, restarts on the
+       fourth miss and is updated from the new direction. C coasts once and
+       is updated again. D restarts after the pause. E is updated from peak
+       1. The malformed packet, the packets of round 4 and the packet after
+       the placed clear have beat 7 zero, and the packets of the placed writes
+       see tracking on
+   * - ``track_use_case_3``
+     - The packets, ring and consumer of ``use_case_3`` on the same seed,
+       with tracking on
+     - As ``use_case_3``
+   * - ``track_eviction``
+     - Seven tags of one set. A is tracked in its way, B, C and D fill the
+       set, and E evicts A as an accumulate-only job (``MIN_COUNT`` 0xFFFF).
+       B, C and D come again, so A returns to its old way. Then F, B and C
+       evict in turn, and A comes once more
+     - A restarts its context in its old slot and finds its own track there
+       (updated). Every tag that takes a slot another tag has tracked starts
+       a new track
+   * - ``track_epoch``
+     - Four tags in their own sets, two packets each, then three commits made
+       with packets of every tag in flight (inside a packet, after a TLAST,
+       and a commit of a bank whose load starts inside a packet), each
+       followed by a packet of every tag. Replayed
+     - Every record equals the model under its epoch
+   * - ``track_abort``
+     - One tag, aborted 20 to 11,000 cycles after the TLAST of its solve
+       job (40 delays, 150 cycles apart from 3,500 to 8,000), each abort
+       followed by the tag's next packet. Replayed
+     - Every record equals the model under the ``CTX_LOOKUP`` of its ABORTED
+       predecessor. The replay fails unless aborts land both before and
+       after the lookup
+   * - ``track_drop_mode``
+     - A four-record ring with no consumer in drop mode. A tag and three
+       others fill it, three packets of the tag and one of another are
+       dropped, the ring is freed and the tag's next packet is written
+     - Exactly four records dropped, ``RING_DROPS`` and ``RING_HEAD``. The
+       written record of the tag shows four updates, one for each dropped
+       record
+   * - ``track_write_error``
+     - One tag, three packets, then a record answered with SLVERR, cleared by
+       software and written again, then one more packet
+     - ``STATUS.WRITE_ERR`` and HEAD while the writer halts. The retried record
+       shows three updates and the next one four
+   * - ``track_latency``
+     - One packet of each of four tags, then four packets of the same tags
+       back to back from idle at 8 sweeps, each updating its track
+     - Latency at most 14,000 cycles
+   * - ``track_walk_rtl``
+     - A tag walking 1.5 degrees in azimuth and 1 degree in elevation every
+       100 ms for 20 packets, ``AGE_LIMIT`` 50,000 us so every packet
+       restarts its context, ``ALPHA`` 0x80 and ``BETA`` 0x2B
+     - Every record after the first updates the track
+
+With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
+walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
+every five packets, because the rate learnt from one update leaves the next
+peak outside the gate. The case therefore sets higher gains.
+
+``make epoch-wrap TRACK=1`` runs ``epoch_wrap`` with tracking on (case
+``epoch_wrap_track``), outside CI like the plain run.
+
 Randomized stress
 ~~~~~~~~~~~~~~~~~
 

@@ -15,7 +15,7 @@ CASES = {
     "track_eviction": "a tracked tag evicted by an accumulate-only job of its set returns to its own slot, "
                       "then evictions by solve jobs",
     "track_epoch": "tracked tags across three commits made with jobs in flight",
-    "track_abort": "aborts at 43 delays after a solve job's TLAST, each followed by the tag's next packet",
+    "track_abort": "aborts at 40 delays after a solve job's TLAST, each followed by the tag's next packet",
     "track_drop_mode": "a tag's records dropped on a full ring in drop mode still update its track once each",
     "track_write_error": "a record answered with SLVERR and written again updates its track once",
     "track_latency": "four tracked packets back to back from idle at 8 sweeps, latency limit 14000",
