@@ -959,8 +959,9 @@ with tracking off, and its records have beat 7 zero.
      - Every record equals the model under its epoch
    * - ``track_abort``
      - One tag, aborted 20 to 11,000 cycles after the TLAST of its solve
-       job (40 delays, 150 cycles apart from 3,500 to 8,000), each abort
-       followed by the tag's next packet. Replayed
+       job (39 delays, 25 cycles apart from 5,100 to 5,650, where a lone job
+       at 8 sweeps leaves search, passes track and writes its record), each
+       abort followed by the tag's next packet. Replayed
      - Every record equals the model under the ``CTX_LOOKUP`` of its ABORTED
        predecessor. The replay fails unless aborts land both before and
        after the lookup

@@ -15,7 +15,7 @@ CASES = {
     "track_eviction": "a tracked tag evicted by an accumulate-only job of its set returns to its own slot, "
                       "then evictions by solve jobs",
     "track_epoch": "tracked tags across three commits made with jobs in flight",
-    "track_abort": "aborts at 40 delays after a solve job's TLAST, each followed by the tag's next packet",
+    "track_abort": "aborts at 39 delays after a solve job's TLAST, each followed by the tag's next packet",
     "track_drop_mode": "a tag's records dropped on a full ring in drop mode still update its track once each",
     "track_write_error": "a record answered with SLVERR and written again updates its track once",
     "track_latency": "four tracked packets back to back from idle at 8 sweeps, latency limit 14000",
@@ -40,8 +40,10 @@ BASIC_TIMEOUT = 350_000
 # Gains of the walking tag, about 1.25 degrees a round, which the reset gains lose after one update
 WALK_CTRL = 1 | (0x80 << pack.param("TRACK_CTRL_ALPHA_LSB")) | (0x2B << pack.param("TRACK_CTRL_BETA_LSB"))
 
-# Abort delays after a TLAST: before the lookup, during the solve, then swept across search, track and wr
-ABORT_DELAYS = [20, 100, 200, 400, 1000, 2000, 3000] + list(range(3500, 8001, 150)) + [9000, 11000]
+# Abort delays after a TLAST: before the lookup, during the solve, then in steps of 25 cycles across the
+# end of search, track and the record, which a lone job at 8 sweeps reaches about 5,300 cycles after its TLAST
+ABORT_DELAYS = ([20, 100, 200, 400, 1000, 2000, 3000, 4000, 4500, 5000] + list(range(5100, 5651, 25))
+                + [5800, 6200, 7000, 8000, 9000, 11000])
 
 
 def beat7(record):
