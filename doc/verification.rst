@@ -987,6 +987,47 @@ with tracking off, and its records have beat 7 zero.
        restarts its context, ``ALPHA`` 0x80 and ``BETA`` 0x2B
      - Every record after the first updates the track
 
+.. list-table:: Results of the tracking cases
+   :header-rows: 1
+
+   * - Case and seed
+     - Records
+     - Outcome
+   * - ``track_basic`` nominal
+     - 43
+     - 7 new, 28 updated, 4 coasted and 4 with beat 7 zero, each as placed
+   * - ``track_use_case_3`` sustained_walk
+     - 96
+     - 53 new and 43 updated. Solve interval 2,991 cycles mean against 2,992
+       for ``use_case_3`` on the same design and seed
+   * - ``track_eviction`` nominal
+     - 15
+     - A returned to its slot after the accumulate-only eviction and was
+       updated there. 7 new, 7 updated, 1 accumulate-only
+   * - ``track_epoch`` nominal
+     - 36
+     - 12 restarts of a tag under a newer epoch, each a new track. 16 new and
+       20 updated records
+   * - ``track_abort`` nominal
+     - 81
+     - 23 ABORTED (3 without a lookup, 20 with a lookup and a write-back)
+       and 16 aborts after the record. The tag's next packet starts a new
+       track after each of the 20 and is updated after the others. Run again with the chain probe (``+chain``), 18 aborts came
+       before the job's result reached track, 5 while it was in track and
+       16 after it had left
+   * - ``track_drop_mode`` nominal
+     - 10
+     - 4 dropped. The written record of the tag shows 4 updates
+   * - ``track_write_error`` nominal
+     - 5
+     - The retried record shows 3 updates and the next one 4
+   * - ``track_latency`` nominal
+     - 8
+     - 4 new, then 4 updated back to back, 11,105 cycles at most
+   * - ``track_walk_rtl`` nominal
+     - 20
+     - 1 new, then 19 updated
+
 With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
 walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
 every five packets, because the rate learnt from one update leaves the next
@@ -1922,6 +1963,29 @@ channels got random states of their own.
      - 11,157 at most, 10,654 mean
      - 14,000
 
+With the track unit between search and wr and tracking off, the same seeds
+gave 5,573 cycles in ``single_packet``, 5,592 in ``dual_single_packet``,
+11,019 at most in ``four_back_to_back``, 11,050 in ``steady_stream`` and
+11,152 in ``dual_short_burst``. With tracking on, the cases of the table
+below gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Latency (cycles)
+     - Limit
+   * - One packet of each of four tracked tags, then four back to back from
+       idle, each updating its track (``top track_latency``)
+     - 11,105 at most, 9,048 mean
+     - 14,000
+   * - Five tracked tags (``top track_basic``)
+     - 11,203 at most, 9,930 mean
+     - 14,000
+   * - A walking tag, 20 packets (``top track_walk_rtl``)
+     - 11,186 at most, 10,710 mean
+     - 14,000
+
 The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` come from
 the steps of these targets up to their scores, run one by one on the final
 design, with every record equal to the model's. Before the grant rule of the
@@ -1953,6 +2017,14 @@ every 3,000 cycles, the interval follows the consumer.
    * - ``top use_case_3``, 96 packets
      - 2,992 mean
      - 11,969 at most, 11,641 mean
+     - 8,000 and 14,000
+   * - ``top use_case_3``, 96 packets, with the track unit and tracking off
+     - 2,992 mean
+     - 11,969 at most, 11,642 mean
+     - 8,000 and 14,000
+   * - ``top track_use_case_3``, the same 96 packets with tracking on
+     - 2,991 mean
+     - 11,973 at most, 11,665 mean
      - 8,000 and 14,000
    * - ``make use-case-3 COUNT=2000``, release 1.0
      - 3,007 mean
