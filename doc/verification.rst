@@ -902,6 +902,140 @@ top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
 40 packets. Every record must equal the model's, and the angles must meet the
 98% target, with every miss printed.
 
+Angle tracking cases
+~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``vectors_top_track.py`` run with ``TRACK_CTRL.ENABLE`` set, so
+every ``OK`` record carries the track fields of beat 7. The whole-block model
+keeps the track store of the track unit specification and updates the track
+of the job's context slot in packet order, also when it solves its jobs in
+batches. It clears the slot of every ABORTED record with ``CTX_LOOKUP`` set,
+the tracks of epoch 0 at a flip to epoch 0 and every track at a reset, which
+is where the interface specification (section Angle tracking) places these
+events whatever the timing. The vector writer prints the track fields of
+every record, and it fails when a record does not get the track state or
+update count that its packet is placed for. Every other case of the list runs
+with tracking off, and its records have beat 7 zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks beyond records and write-backs
+   * - ``track_basic``
+     - Five tags in their own sets, one packet each in ten rounds 100 ms
+       apart, ``AGE_LIMIT`` 50,000 us and ``TRACK_TIMEOUT`` 350,000 us. A
+       walks slowly, sends a malformed packet in round 2 and a second packet
+       300 us after its first in round 6. B moves 30 degrees or more after
+       round 2. C comes from a far direction once. D pauses for 500 ms. E
+       sends one packet with a second, stronger source far away. Round 4 runs
+       with ``TRACK_CTRL.ENABLE`` clear. Then ``TRACK_CTRL`` is cleared by a
+       write placed in the grant cycle of a packet of A and set by one placed
+       in the cycle that takes the first beat of another
+     - A is updated in every round. B coasts three times, restarts on the
+       fourth miss and is updated from the new direction. C coasts once and
+       is updated again. D restarts after the pause. E is updated from peak
+       1. The malformed packet, the packets of round 4 and the packet after
+       the placed clear have beat 7 zero, and the packets of the placed writes
+       see tracking on
+   * - ``track_use_case_3``
+     - The packets, ring and consumer of ``use_case_3`` on the same seed,
+       with tracking on
+     - As ``use_case_3``
+   * - ``track_eviction``
+     - Seven tags of one set. A is tracked in its way, B, C and D fill the
+       set, and E evicts A as an accumulate-only job (``MIN_COUNT`` 0xFFFF).
+       B, C and D come again, so A returns to its old way. Then F, B and C
+       evict in turn, and A comes once more
+     - A restarts its context in its old slot and finds its own track there
+       (updated). Every tag that takes a slot another tag has tracked starts
+       a new track
+   * - ``track_epoch``
+     - Four tags in their own sets, two packets each, then three commits made
+       with packets of every tag in flight (inside a packet, after a TLAST,
+       and a commit of a bank whose load starts inside a packet), each
+       followed by a packet of every tag. Replayed
+     - Every record equals the model under its epoch
+   * - ``track_abort``
+     - One tag, aborted 20 to 11,000 cycles after the TLAST of its solve
+       job (39 delays, 25 cycles apart from 5,100 to 5,650, where a lone job
+       at 8 sweeps leaves search, passes track and writes its record), each
+       abort followed by the tag's next packet. Replayed
+     - Every record equals the model under the ``CTX_LOOKUP`` of its ABORTED
+       predecessor. The replay fails unless aborts land both before and
+       after the lookup
+   * - ``track_drop_mode``
+     - A four-record ring with no consumer in drop mode. A tag and three
+       others fill it, three packets of the tag and one of another are
+       dropped, the ring is freed and the tag's next packet is written
+     - Exactly four records dropped, ``RING_DROPS`` and ``RING_HEAD``. The
+       written record of the tag shows four updates, one for each dropped
+       record
+   * - ``track_write_error``
+     - One tag, three packets, then a record answered with SLVERR, cleared by
+       software and written again, then one more packet
+     - ``STATUS.WRITE_ERR`` and HEAD while the writer halts. The retried record
+       shows three updates and the next one four
+   * - ``track_latency``
+     - One packet of each of four tags, then four packets of the same tags
+       back to back from idle at 8 sweeps, each updating its track
+     - Latency at most 14,000 cycles
+   * - ``track_walk_rtl``
+     - A tag walking 1.5 degrees in azimuth and 1 degree in elevation every
+       100 ms for 20 packets, ``AGE_LIMIT`` 50,000 us so every packet
+       restarts its context, ``ALPHA`` 0x80 and ``BETA`` 0x2B
+     - Every record after the first updates the track
+
+.. list-table:: Results of the tracking cases
+   :header-rows: 1
+
+   * - Case and seed
+     - Records
+     - Outcome
+   * - ``track_basic`` nominal
+     - 43
+     - 7 new, 28 updated, 4 coasted and 4 with beat 7 zero, each as placed
+   * - ``track_use_case_3`` sustained_walk
+     - 96
+     - 53 new and 43 updated. Solve interval 2,991 cycles mean against 2,992
+       for ``use_case_3`` on the same design and seed
+   * - ``track_eviction`` nominal
+     - 15
+     - A returned to its slot after the accumulate-only eviction and was
+       updated there. 7 new, 7 updated, 1 accumulate-only
+   * - ``track_epoch`` nominal
+     - 36
+     - 12 restarts of a tag under a newer epoch, each a new track. 16 new and
+       20 updated records
+   * - ``track_abort`` nominal
+     - 81
+     - 23 ABORTED (3 without a lookup, 20 with a lookup and a write-back)
+       and 16 aborts after the record. The tag's next packet starts a new
+       track after each of the 20 and is updated after the others. Run again with the chain probe (``+chain``), 18 aborts came
+       before the job's result reached track, 5 while it was in track and
+       16 after it had left
+   * - ``track_drop_mode`` nominal
+     - 10
+     - 4 dropped. The written record of the tag shows 4 updates
+   * - ``track_write_error`` nominal
+     - 5
+     - The retried record shows 3 updates and the next one 4
+   * - ``track_latency`` nominal
+     - 8
+     - 4 new, then 4 updated back to back, 11,105 cycles at most
+   * - ``track_walk_rtl`` nominal
+     - 20
+     - 1 new, then 19 updated
+
+With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
+walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
+every five packets, because the rate learnt from one update leaves the next
+peak outside the gate. The case therefore sets higher gains.
+
+``make epoch-wrap TRACK=1`` runs ``epoch_wrap`` with tracking on (case
+``epoch_wrap_track``), outside CI like the plain run.
+
 Randomized stress
 ~~~~~~~~~~~~~~~~~
 
@@ -1997,6 +2131,29 @@ channels got random states of their own.
      - 11,157 at most, 10,654 mean
      - 14,000
 
+With the track unit between search and wr and tracking off, the same seeds
+gave 5,573 cycles in ``single_packet``, 5,592 in ``dual_single_packet``,
+11,019 at most in ``four_back_to_back``, 11,050 in ``steady_stream`` and
+11,152 in ``dual_short_burst``. With tracking on, the cases of the table
+below gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Latency (cycles)
+     - Limit
+   * - One packet of each of four tracked tags, then four back to back from
+       idle, each updating its track (``top track_latency``)
+     - 11,105 at most, 9,048 mean
+     - 14,000
+   * - Five tracked tags (``top track_basic``)
+     - 11,203 at most, 9,930 mean
+     - 14,000
+   * - A walking tag, 20 packets (``top track_walk_rtl``)
+     - 11,186 at most, 10,710 mean
+     - 14,000
+
 The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` come from
 the steps of these targets up to their scores, run one by one on the final
 design, with every record equal to the model's. Before the grant rule of the
@@ -2028,6 +2185,14 @@ every 3,000 cycles, the interval follows the consumer.
    * - ``top use_case_3``, 96 packets
      - 2,992 mean
      - 11,969 at most, 11,641 mean
+     - 8,000 and 14,000
+   * - ``top use_case_3``, 96 packets, with the track unit and tracking off
+     - 2,992 mean
+     - 11,969 at most, 11,642 mean
+     - 8,000 and 14,000
+   * - ``top track_use_case_3``, the same 96 packets with tracking on
+     - 2,991 mean
+     - 11,973 at most, 11,665 mean
      - 8,000 and 14,000
    * - ``make use-case-3 COUNT=2000``, release 1.0
      - 3,007 mean
