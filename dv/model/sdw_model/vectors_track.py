@@ -37,6 +37,7 @@ CASES = {
     "horizon_coast": "a track at elevation 80 degrees moving outward coasts past the horizon",
     "mid_elevations": "random directions at elevations 20 to 70 degrees with small motion and noise",
     "reflection_first": "three peaks with the reflection first and the direct path second, and tied peaks",
+    "direct_last": "three peaks with two reflections first and the direct path third",
     "horizon_cap": "gaps above TRACK_HORIZON cap the prediction",
     "rate_saturation": "rate driven to the 18-bit limits by steps of 20 degrees a microsecond",
     "idle_sweep": "tracks idle for two and three sweep periods restart, none for zero",
@@ -450,6 +451,23 @@ def reflection_first(c):
         # Tied peaks go to the lower index
         c.expect(c.record(tag, stamp, [c.far_peaks(az, el)[0], (az, el), (az, el)]), track.UPDATED, peak=1)
         c.expect(c.record(tag, stamp + 20000, [(az, el), (az, el), c.far_peaks(az, el)[0]]), track.UPDATED, peak=0)
+
+
+def direct_last(c):
+    for n in range(4):
+        tag = c.tag()
+        start = (int(c.generator.integers(3600)), int(c.generator.integers(200, 800)))
+        stamp = c.walk(tag, 1000, start, (2, 1), 4, 20000)
+        az, el = (start[0] + 8) % 3600, start[1] + 4
+        for _ in range(6):
+            c.expect(c.record(tag, stamp, c.far_peaks(az, el, 2) + [(az, el)]), track.UPDATED, peak=2)
+            az, el, stamp = (az + 2) % 3600, el + 1, stamp + 20000
+
+        # A miss with three far peaks coasts and reports peak 0
+        c.expect(c.record(tag, stamp, c.far_peaks(az, el, 3)), track.COASTED, peak=0)
+        stamp += 20000
+        az, el = track.angles(*c.store.word(tag.index)["dir"])
+        c.expect(c.record(tag, stamp, c.far_peaks(az, el, 2) + [(az, el)]), track.UPDATED, peak=2)
 
 
 def horizon_cap(c):

@@ -82,6 +82,7 @@ module tb_track;
   int unsigned worst_pass;
   int unsigned measured_update;
   int unsigned measured_pass;
+  int unsigned output_stalls;
 
   sdw_track #(
       .TICK_CYCLES(TICK_CYCLES),
@@ -333,11 +334,25 @@ module tb_track;
     return "";
   endfunction
 
+  // Step a random state by value
+  function automatic int unsigned step_rand(input int unsigned state);
+    int unsigned value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    return value ^ (value << 5);
+  endfunction
+
   // Apply backpressure, a new pattern every 256 cycles
+  // The state is assigned here rather than passed to next_rand, because with next_rand in this
+  // block Verilator 5.052 read ready_state as 0 from the first cycle on and wr was never stalled.
   always @(negedge clk) begin
     int unsigned pick;
-    if ((cycle % 256) == 0) ready_mode = next_rand(ready_state) % 5;
-    pick = next_rand(ready_state) % 16;
+    if ((cycle % 256) == 0) begin
+      ready_state = step_rand(ready_state);
+      ready_mode  = ready_state % 5;
+    end
+    ready_state = step_rand(ready_state);
+    pick = ready_state % 16;
     unique case (ready_mode)
       0, 1:    wr_track_ready <= 1'b1;
       2:       wr_track_ready <= pick < 12;
@@ -373,6 +388,7 @@ module tb_track;
         fail($sformatf("output valid after an abort before the next record, cycle %0d", cycle));
 
       if (measuring && track_wr_valid && !wr_track_ready) measure_stalls++;
+      if (track_wr_valid && !wr_track_ready) output_stalls++;
 
       // Output
       if (track_wr_valid && wr_track_ready) begin
@@ -611,6 +627,7 @@ module tb_track;
              measured_update, UPDATE_LIMIT);
     $display("tb_track: worst pass-through %0d cycles (%0d measured, limit %0d)", worst_pass,
              measured_pass, PASS_LIMIT);
+    $display("tb_track: %0d cycles with an output waiting on wr", output_stalls);
     $display("tb_track: longest traffic between resets and idle sweeps %0d cycles (sweep period %0d)",
              longest_segment, SWEEP_CYCLES);
     $display("TEST PASSED track %s", case_name);
