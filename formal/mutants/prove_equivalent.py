@@ -73,7 +73,8 @@ FROM_RESET = {
             ["sdw_cfg_pair.u_tab.g_cal.0.u_cal_ram.address", "sdw_cfg_pair.u_tab.tab_q"]),
 }
 
-# Mutant: miter top, module of the mutated file, design files, miter files (read after the design)
+# Mutant: miter top, module of the mutated file, design files, miter files (read after the design), and
+# optionally techmap files applied before async2sync
 # The miter holds the module and a copy of it with the mutant planted, renamed with _mutant, drives
 # both with the same free inputs from reset and asserts that their outputs are the same. Its helper
 # invariants relate the state of the two copies, so k-induction of a small depth proves it, where
@@ -81,7 +82,16 @@ FROM_RESET = {
 MITERS = {
     "M39": ("sdw_cfg_load_miter", "sdw_cfg_load", ["rtl/common/sdw_pkg.sv", "rtl/units/sdw_cfg_load.sv"],
             ["sdw_cfg_load_miter.sv"]),
+    "M58": ("sdw_sched_miter", "sdw_sched", ["rtl/common/sdw_pkg.sv", "rtl/units/sdw_sched.sv"],
+            ["sdw_sched_miter.sv"], ["sdw_hold_load_map.v"]),
 }
+
+# Map the asynchronous loads of a register's own value, which a reset branch that holds the register
+# elaborates to, into flops with an enable. A load left unmapped becomes a loop in async2sync, which
+# check -assert then refuses. The map runs straight after prep, because opt_dff on such a load drops
+# the constant of a later branch (the index cleared at a grant in M58) as if it were a synchronous reset.
+MAP_HOLD_LOADS = """techmap -map {name} t:$aldff t:$aldffe
+"""
 
 EQY = """[gold]
 {gold}
@@ -142,8 +152,8 @@ smtbmc yices
 [script]
 read_slang -D FORMAL {names} --top {top}
 prep -top {top}
-async2sync
-
+{maps}async2sync
+{check}
 [files]
 {paths}
 """
@@ -189,7 +199,8 @@ def prepare(ident, variant, build_root, row):
 
 def prepare_miter(ident, build_root, row):
     """Copy the design, add a renamed copy of the mutated module with the mutant planted and the miter."""
-    top, module, design, extra = MITERS[ident]
+    top, module, design, extra, *maps = MITERS[ident]
+    maps = maps[0] if maps else []
     work = build_root / ident / "miter"
     if work.exists():
         shutil.rmtree(work)
@@ -207,12 +218,14 @@ def prepare_miter(ident, build_root, row):
     problem = run_mutants.replace_line(work / "src", mutant_name, int(number), old, new)
     if problem:
         return None, problem
-    for name in extra:
+    for name in extra + maps:
         shutil.copy(HERE / name, work / "src" / name)
     names = [pathlib.Path(name).name for name in design] + [mutant_name] + extra
     sby = work / "proof.sby"
     sby.write_text(MITER_SBY.format(names=" ".join(names), top=top,
-                              paths="\n".join(str(work / "src" / name) for name in names)))
+                                    maps="".join(MAP_HOLD_LOADS.format(name=name) for name in maps),
+                                    check="check -assert\n" if maps else "",
+                                    paths="\n".join(str(work / "src" / name) for name in names + maps)))
     return sby, ""
 
 

@@ -30,6 +30,8 @@ CASES = {
     "drain": "DRAIN stops acceptance and raises DRAINED when the table is empty",
     "reset_traffic": "reset in mid-traffic and an access in the first cycle after it",
     "random_mix": "random register, packet and ring traffic",
+    "abort_clears": "aborts at random points of traffic, each ABORTED job after its lookup clears its track slot",
+    "track_reset": "reset in mid-traffic with every tracking field set, then the tracking reset values",
     "dual_image_load": "8,448-byte dual images load and both calibration tables read back",
     "single_image_load": "a release 1.0 image of 4,352 bytes loads into a single bank and nothing past it is read",
     "dual_load_error": "a bus error in the polarization 1 table fails the load and its commit",

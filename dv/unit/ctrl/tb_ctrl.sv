@@ -662,6 +662,7 @@ module tb_ctrl;
   int             cal_pol1_reads;
   int             dual_records;
   int             dual_aborted_records;
+  int             aborted_records;
   int             dual_error_records;
   int             ref_outside_records;
   int             mode_flips_in_flight;
@@ -1171,6 +1172,7 @@ module tb_ctrl;
            jobs[seq].commits_at_grant
            ));
     last_epoch = epoch;
+    if (got[0][23:16] == ST_ABORTED) aborted_records++;
     if (got[0][REC_DUAL_BIT]) begin
       dual_records++;
       if (got[0][23:16] == ST_ABORTED) dual_aborted_records++;
@@ -1766,6 +1768,50 @@ module tb_ctrl;
     run_until_quiet(3000);
   endtask
 
+  // Aborts at random points of traffic with tracking parameters set, each followed by clean traffic
+  task automatic case_abort_clears();
+    logic [31:0] st;
+    bring_up(4);
+    for (int round = 0; round < 8; round++) begin
+      random_track_registers();
+      send(4 + urand(5));
+      wait_cycles(100 + urand(700));
+      reg_write(REG_ABORT, 1);
+      reg_write(REG_CTRL, 32'h1);
+      run_until_quiet(5000);
+
+      // Let the settle time end, since the abort may have come after the last job retired
+      wait_cycles(80);
+      reg_read(REG_STATUS, st);
+      if (st[9]) fail("abort still busy");
+      send(3);
+      run_until_quiet(5000);
+    end
+    $display("tb_ctrl: %0d ABORTED records, %0d track clears checked", aborted_records,
+             track_clears_checked);
+    if (aborted_records == 0 || track_clears_checked == 0)
+      fail("no ABORTED record or no track clear in the case");
+  endtask
+
+  // Reset in mid-traffic with every tracking field set, then the reset values
+  task automatic case_track_reset();
+    bring_up(3);
+    write_track_registers({6{32'hFFFF_FFFF}});
+    send(8);
+    wait_cycles(600 + urand(600));
+    @(negedge clk);
+    rst_n = 1'b0;
+    reset_state();
+    wait_cycles(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!rst_sync_n) @(negedge clk);
+    check_track_registers();
+    bring_up(3);
+    send(8);
+    run_until_quiet(3000);
+  endtask
+
   task automatic case_random_mix();
     int image;
     bring_up(3);
@@ -2070,6 +2116,7 @@ module tb_ctrl;
     cal_pol1_reads = 0;
     dual_records = 0;
     dual_aborted_records = 0;
+    aborted_records = 0;
     dual_error_records = 0;
     ref_outside_records = 0;
     mode_flips_in_flight = 0;
@@ -2101,6 +2148,8 @@ module tb_ctrl;
       "drain": case_drain();
       "reset_traffic": case_reset_traffic();
       "random_mix": case_random_mix();
+      "abort_clears": case_abort_clears();
+      "track_reset": case_track_reset();
       "dual_image_load": case_dual_image_load();
       "single_image_load": case_single_image_load();
       "dual_load_error": case_dual_load_error();
