@@ -301,7 +301,9 @@ Verification
   was run with the command of ``make mutants`` at one job
   (``run_mutants.py --jobs 1 --builds 1 --proof-jobs 1``), to build one
   testbench at a time on the shared host, in 9 minutes. ``make mutants``
-  itself was not run on release 1.1.
+  itself was not run on release 1.1. Of the 56 rows with tracking, only the
+  13 tracking rows (M47 to M59) were run, with ``run_mutants.py --only``,
+  and the whole table has not been run since tracking was added.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to
@@ -311,17 +313,34 @@ Verification
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- Five surviving mutants are waived (M09, M13, M20, M26 and M39), each with
-  an equivalence proof in ``formal/mutants`` that ``make mutants`` runs. The
-  limit of two waivers is applied only to mutants without such a proof, and
-  no mutant is waived without one. Counted as the requirements word the
-  limit, at most two waived, the table has three waivers too many.
-- 29 of the 43 rows of the mutant table are on control lines and 14 on
+- The unit testbenches of jac, cov, ctx and rvt apply no random output
+  backpressure. Each steps its ready generator with ``next_rand(ready_state)``
+  in an ``always @(negedge clk)`` block, and Verilator 5.052 reads
+  ``ready_state`` there as 0 from the first call on, so the random draw is
+  always 0 and ready stays high apart from the fixed hold patterns of each
+  testbench. A copy of each testbench that prints ``ready_state`` after a
+  number of calls showed 0 every time (after 1,000 and 5,000 calls in ``jac
+  random_psd``, 1,000 in ``ctx random_stream``, and 10 and 100 in ``cov
+  back_to_back`` and ``rvt back_to_back``). The track
+  testbench had the same fault and steps its state by value now. The other
+  four are unchanged, and their cases have not been run with backpressure.
+- Six surviving mutants are waived (M09, M13, M20, M26, M39 and M58), each
+  with an equivalence proof in ``formal/mutants`` that ``make mutants`` runs.
+  The limit of two waivers is applied only to mutants without such a proof,
+  and no mutant is waived without one. Counted as the requirements word the
+  limit, at most two waived, the table has four waivers too many.
+- The proof of M58 (the track view of the job table not cleared by a reset)
+  covers ``sdw_sched`` only. It shows that the mutant differs only in
+  ``sched_track_job`` of entries not granted since the reset. That track
+  never reads such an entry is by reading ``sdw_track``, not by proof, and no
+  test can show the difference at the block's ports.
+- 35 of the 56 rows of the mutant table are on control lines and 21 on
   datapath lines, where half must be on control lines.
   ``dv/mutants/draw_mutants.py`` rounds the control share of each unit's
   draw up, so every unit drawn with an odd count took one control line more,
   and the three rows drawn in place of removed ones (M31, M32 and M33) were
-  draws of one and took control lines.
+  draws of one and took control lines. Of the 13 tracking rows, 6 are on
+  control lines and 7 on datapath lines.
 - Mutant M20 (ranking of two coarse minima of equal cost in search)
   survives and is waived with its eqy proof. The search cases
   ``tied_minima`` and ``tied_coarse_minima`` give coarse minima of exactly equal cost at the

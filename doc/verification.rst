@@ -59,11 +59,17 @@ before tracking. In every cycle the testbench compares ``sched_track_job`` of
 each job in the table with the tracking parameters at its grant and the
 index of its lookup, and it expects a track clear in the cycle after each
 abort for exactly the jobs the abort turns into ABORTED records after their
-lookup. ``ctrl record_flags`` is the only case with such clears (3 with its
-CI seed). The expected record carries the track fields in beat 7 of a solve
-record and zero elsewhere. ``ctrl reset_traffic`` checks the reset values of
-the six tracking registers, the bits a write keeps and a refused partial
-write, and ``ctrl random_mix`` writes random tracking values in every round.
+lookup. ``ctrl record_flags`` (3 clears with its CI seed) and ``ctrl
+abort_clears`` (6 clears and 15 ABORTED records) are the cases with such
+clears. ``abort_clears`` aborts eight bursts of four to eight packets at
+random points, with random tracking values, and fails if it sees no ABORTED
+record or no clear. The expected record carries the track fields in beat 7
+of a solve record and zero elsewhere. ``ctrl reset_traffic`` checks the
+reset values of the six tracking registers, the bits a write keeps and a
+refused partial write, and ``ctrl random_mix`` writes random tracking values
+in every round. ``ctrl track_reset`` sets every tracking bit, resets the
+block with jobs in flight and then makes the same checks as
+``reset_traffic``, so a tracking field that a reset does not clear shows.
 
 These unit cases set up orderings that random traffic reaches rarely:
 
@@ -1609,6 +1615,22 @@ row of the list.
 Every line point and every branch point of the lines added for the
 dual-polarized feature is hit (40 of 40 and 79 of 79).
 
+The track points were checked in coverage runs of their own, not in a full
+``make coverage``. The 26 track unit cases (``python3 dv/run_tests.py
+--unit track --build build/cov_track --coverage build/cov_track/data --jobs
+2``, then ``dv/coverage_report.py`` on that data) hit every point of
+``sdw_track_cover`` and ``sdw_track_chk`` but ``c_track_out_backpressure``
+and ``c_track_peak_2``. The track testbench never stalled wr, because
+Verilator 5.052 read the state of its backpressure generator as 0 in every
+cycle, so wr was always ready. With the state stepped by value, and with
+``track direct_last``, whose records put the direct path third behind two
+far reflections, the 27 cases hit both points (3,383 and 28 times) and pass.
+The nine top-level tracking cases, run the same way with ``--unit top`` and
+their case names, hit ``c_track_out_backpressure`` 2,579 times but not
+``c_track_peak_2``, ``c_track_dt_zero``, ``c_track_horizon_clamp``,
+``c_track_w_clamp``, ``c_track_rate_saturation``, ``c_track_wrap_clear``
+or ``c_track_sweep_clear``, which the unit cases hit.
+
 The last ``make coverage`` of release 1.0, run by ``.ci/run`` on 8 cores in a
 fresh clone over 230 cases, gave 1,599 of 1,661 line points, 1,672 of 1,752
 branch points and 46 of 46 cover points.
@@ -3024,17 +3046,21 @@ The stage has not been timed on an idle host.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 43 one-line faults of the
-RTL: the 30 rows of release 1.0 and 13 rows drawn on the lines that the
+The mutant table ``dv/mutants/mutants.tsv`` holds 56 one-line faults of the
+RTL: the 30 rows of release 1.0, 13 rows drawn on the lines that the
 dual-polarized feature added (M34 to M46, with ``--new-since`` and the source
-names ``dual`` and, for the grant rule of sched, ``dual-grant``). They are deliberate test bugs, never part of the design: each is planted
+names ``dual`` and, for the grant rule of sched, ``dual-grant``) and 13 rows
+drawn on the lines that tracking added (M47 to M59, with ``--new-since``),
+ten of them in track, two in sched and one in cfg. They are deliberate test
+bugs, never part of the design: each is planted
 only in a copy of the RTL under the build folder. A row gives the unit, the
 kind (control or data), the file and line, the operator, the old and new text
 and the test that must catch the fault. ``dv/mutants/draw_mutants.py`` drew
 the lines with ``shuf`` from a named random source and picked each
 operator from the fixed list in ``operators.py``. Rows are only added. A row
-leaves the table only if its mutant does not build or its line is gone, and
-its test may be changed to the case that kills it.
+leaves the table only if its mutant does not build or its line is gone. A
+row's test may be changed before the row is first run. After a run it is
+changed only to a test added for the purpose, and the commit says why.
 
 ``make mutants`` runs ``dv/mutants/run_mutants.py`` on the rows of the units
 listed in ``enabled.list``. A mutant is killed when its test fails by its own
@@ -3051,9 +3077,11 @@ original otherwise. For example, M29 becomes ``if (sdw_mutant_pkg::active ==
 full_events_q <= full_events_q + 1'b1; end``. The copy first runs every test
 of its group with no mutant selected, and all must pass, or every row of the
 group is an error. Each row then runs its own test with its mutant selected.
-A testbench with one row gets a plain copy with the mutant line in place. The
-control-plane testbench takes about 12 minutes to build on an idle host, so
-one copy per mutant would not fit the stage's time.
+A testbench with one row, and a row whose line cannot be rewritten that way
+(M57), gets a plain copy with the mutant line in place. The control-plane
+testbench took about 12 minutes to build on an idle host when this was
+set up, so one copy per mutant would not fit the stage's time. In the runs
+of the tracking rows it built in 129 to 148 s on the shared host.
 
 A survivor that no test can catch is proved equivalent in
 ``formal/mutants`` (``prove_equivalent.py``) and waived in ``waivers.list``
@@ -3073,7 +3101,9 @@ on odd beats made it fail, but the partition of the loaded tables was not
 decided, so that check (``prove_equivalent.py --from-reset M26``) does not
 pass and is not part of the waiver. For M13 the eqy run of ``sdw_cov`` did
 not finish partitioning in 12 minutes, and M09 was not run.
-``formal/mutants`` gives the details.
+``formal/mutants`` gives the details. M39 and M58 are proved
+with SymbiYosys miter proofs of the module and its mutant copy, which carry
+their waivers.
 
 .. list-table:: Mutant results of ``make mutants``
    :header-rows: 1
@@ -3180,6 +3210,18 @@ not finish partitioning in 12 minutes, and M09 was not run.
    * - M46 (sched, grant rule)
      - ``ctrl random_mix``
      - killed
+   * - M47 to M56 (track)
+     - ``track random_traffic``
+     - killed
+   * - M57 (sched, abort marks)
+     - ``ctrl abort_clears``
+     - killed
+   * - M58 (sched, track view not cleared by reset)
+     - ``ctrl random_mix``
+     - survives, proved equivalent for sched, waived
+   * - M59 (cfg, ``TRACK_CTRL.ENABLE`` not cleared by reset)
+     - ``ctrl track_reset``
+     - killed
 
 Of the 30 rows of release 1.0, 26 are killed and 4 are waived, each with its
 proof, and none is listed as a survivor. That is the result of the full
@@ -3238,6 +3280,87 @@ top-level testbench checks every write response, so a test can catch M27.
 Its test is now ``top reconfig``. Run alone
 (``dv/mutants/run_mutants.py --only M27``), it was killed at the setup write
 of ``OFFSET_MAX``, whose response carried the register's value 0x2666.
+
+The 13 tracking rows were run on their own with ``python3
+dv/mutants/run_mutants.py --build build/mutants --jobs 4 --builds 3
+--proof-jobs 1`` and ``--only`` for each of M47 to M59. The ten track rows
+share one copy of the track testbench, which built in 26 s, and the run took
+4.7 minutes. Every track row is killed by ``track random_traffic``. The
+three rows of sched and cfg survived the tests they were drawn with (``ctrl
+random_mix`` and ``ctrl reset_traffic``). A case was added for each of M57
+and M59, and their rows now name these cases. M58 is proved equivalent for
+sched and waived. A second run of M57 to M59 killed M57 and M59 and passed the M58
+proof, and a run of M47 to M56 after the fix of the track testbench's
+backpressure (Coverage results, above) killed all ten again.
+
+.. list-table:: Tracking rows
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Caught by
+   * - M47 (track)
+     - A store write leaves the track's valid bit clear
+     - Record 2 is NEW where the model has UPDATED
+   * - M48 (track)
+     - A result is taken whenever the input buffer is free
+     - ``a_output_taken`` of ``sdw_track_chk``
+   * - M49 (track)
+     - The owner comparison is loaded in every state but the one after the
+       store read
+     - ``a_new_rule`` (a track restarted although its owner matched)
+   * - M50 (track)
+     - The filter stays waiting after a peak that is not the last
+     - ``a_update_limit`` (more than 400 cycles in work)
+   * - M51 (track)
+     - The stored valid bit is never taken
+     - ``a_new_rule``
+   * - M52 (track)
+     - The peak counter is not cleared after the last peak
+     - Record 40 reports peak 2 where the model has 0
+   * - M53 (track)
+     - The store's valid bits are cleared in every cycle out of reset
+     - Record 2 is NEW where the model has UPDATED
+   * - M54 (track)
+     - The update flag of the record in work keeps its first value
+     - The testbench's progress watchdog at cycle 4,041
+   * - M55 (track)
+     - The rate shift subtracts the exponent of dt
+     - Record 49 has residual 562 where the model has 14,243
+   * - M56 (track)
+     - The input buffer's valid is cleared in every cycle out of reset
+     - ``a_held_bound``
+   * - M57 (sched)
+     - An abort marks no job, so no job retires ABORTED and no slot is
+       cleared
+     - ``ctrl abort_clears``: the aborted jobs never retire and the
+       testbench's drain limit fails the case
+   * - M58 (sched)
+     - A reset leaves the track view of every entry as it was
+     - Not caught, proved equivalent for sched (below)
+   * - M59 (cfg)
+     - A reset leaves ``TRACK_CTRL.ENABLE`` as it was
+     - ``ctrl track_reset``: ``TRACK_CTRL`` reads 0x00104001 after the
+       reset where 0x00104000 is expected
+
+``ctrl random_mix`` never aborts, so it cannot catch M57, and ``ctrl
+abort_burst`` and ``ctrl record_flags`` also fail with it. ``ctrl
+reset_traffic`` writes no tracking register before its resets, and M59
+survived it because Verilator's random start value of ``ENABLE`` was 0 with
+its seed. ``ctrl track_reset`` sets every tracking bit before a reset in
+mid-traffic, so the fault shows at any start value.
+
+M58 cannot be caught at the block's ports. An entry's track view is loaded
+at its grant, so after a reset the two copies differ only in entries not yet
+granted, and no reader looks at those. The miter proof of
+``prove_equivalent.py M58`` shows this for ``sdw_sched``: every output is
+the same, the clear requests name the same slots, and ``sched_track_job``
+is the same for every entry granted since the reset. That track reads the
+view only at the slot of a result it holds, whose job was granted after the
+reset because every unit resets together, is from reading ``sdw_track`` and
+is not part of the proof (:doc:`known_issues`). The proof fails with the
+track clear register held in reset planted instead, and is not decided with
+the M57 line planted (``formal/mutants`` gives the details).
 
 Gate level
 ----------
