@@ -1768,7 +1768,7 @@ module tb_ctrl;
     run_until_quiet(3000);
   endtask
 
-  // Aborts at random points of traffic with tracking parameters set, each followed by clean traffic
+  // Abort bursts at random points with random tracking values, each followed by clean traffic
   task automatic case_abort_clears();
     logic [31:0] st;
     bring_up(4);
@@ -1793,7 +1793,7 @@ module tb_ctrl;
       fail("no ABORTED record or no track clear in the case");
   endtask
 
-  // Reset in mid-traffic with every tracking field set, then the reset values
+  // Reset in mid-traffic with every tracking field set, then check the reset values
   task automatic case_track_reset();
     bring_up(3);
     write_track_registers({6{32'hFFFF_FFFF}});
