@@ -851,7 +851,11 @@ class Stress:
 def write(case, out_dir, seed):
     if case != "stress":
         raise KeyError(case)
-    stress = Stress("stress_" + str(seed))
+    write_run(Stress("stress_" + str(seed)), out_dir, seed)
+
+
+def write_run(stress, out_dir, seed):
+    """Draw the session of a seed and write its files."""
     stress.run(extra=EXTRA)
     plan = stress.plan
     print("stress %s: %d packets, %d segments" % (seed, plan.packets, len(plan.segments)))

@@ -6,7 +6,7 @@ from . import control, pack, rng, track
 from .vectors_top import (PARAM_FIELD, REG, UC3_AGE_LIMIT, UC3_CI_PACKETS, UC3_CONSUMER, UC3_MEM_READY,
                           UC3_RING_LOG2, UC3_SOLVE_INTERVAL, Bank, Script, malformed, set_address, use_case_3)
 from .vectors_top_epochs import (CTRL_ENABLE, STATUS_ABORT_BUSY, BankConfig, Plan, commit_by_kind, tag_pool)
-from . import vectors_top_ports
+from . import vectors_top_ports, vectors_top_stress
 
 CASES = {
     "track_basic": "five tags with updates, coasts, a restart at the miss limit, a timeout, a second peak, "
@@ -20,6 +20,7 @@ CASES = {
     "track_write_error": "a record answered with SLVERR and written again updates its track once",
     "track_latency": "four tracked packets back to back from idle at 8 sweeps, latency limit 14000",
     "track_walk_rtl": "a tag walking 1.5 degrees in azimuth every 100 ms for 20 packets, each restarting its context",
+    "track_stress": "the session of top stress on the same seed with tracking on at every set-up",
     "epoch_wrap_track": "epoch_wrap with tracking on (make epoch-wrap TRACK=1, outside CI)",
 }
 
@@ -556,10 +557,21 @@ def epoch_wrap_track(plan):
     vectors_top_ports.epoch_wrap(plan, param=dict(TRACK_ON))
 
 
+def track_stress(out_dir, seed):
+    """The stress session of the seed, with the tracking registers written at every set-up."""
+    stress = vectors_top_stress.Stress("stress_" + str(seed))
+    setup = stress.plan.setup
+    stress.plan.setup = lambda param=None: setup(dict(param or {}, **TRACK_ON))
+    vectors_top_stress.write_run(stress, out_dir, seed)
+
+
 # Writers
 
 def write(case, out_dir, seed):
     name = case + "_" + str(seed)
+    if case == "track_stress":
+        track_stress(out_dir, seed)
+        return
     if case in ("track_epoch", "track_abort", "epoch_wrap_track"):
         plan = Plan(name)
         {"track_epoch": track_epoch, "track_abort": track_abort, "epoch_wrap_track": epoch_wrap_track}[case](plan)
