@@ -986,6 +986,11 @@ with tracking off, and its records have beat 7 zero.
        100 ms for 20 packets, ``AGE_LIMIT`` 50,000 us so every packet
        restarts its context, ``ALPHA`` 0x80 and ``BETA`` 0x2B
      - Every record after the first updates the track
+   * - ``track_stress``
+     - The session of ``top stress`` on the same seed (same packets, events
+       and backpressure), with the tracking registers written, ``ENABLE``
+       set, at every set-up. Replayed
+     - As ``top stress``
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1027,6 +1032,12 @@ with tracking off, and its records have beat 7 zero.
    * - ``track_walk_rtl`` nominal
      - 20
      - 1 new, then 19 updated
+   * - ``track_stress`` mixed_walk, stress_walk_010, stress_walk_047
+     - 85, 92, 93
+     - Every record equals the model, with 29, 21 and 19 new, 6, 4 and 3
+       updated and 11, 4 and 5 coasted tracks, and 10, 15 and 10 ABORTED
+       records, 6, 8 and 4 of them with a lookup. The stress packets come
+       from random directions, so few records update a track
 
 With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
 walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
