@@ -1011,8 +1011,10 @@ with tracking off, and its records have beat 7 zero.
        updated there. 7 new, 7 updated, 1 accumulate-only
    * - ``track_epoch`` nominal
      - 36
-     - 12 restarts of a tag under a newer epoch, each a new track. 16 new and
-       20 updated records
+     - At each of the three flips, three jobs of the old epoch were still
+       in flight, and their records updated the tracks of that epoch. The
+       first packet of every tag after a flip restarted its context and
+       started a new track (12 in all). 16 new and 20 updated records
    * - ``track_abort`` nominal
      - 81
      - 23 ABORTED (3 without a lookup, 20 with a lookup and a write-back)
