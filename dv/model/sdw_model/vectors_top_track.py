@@ -58,10 +58,10 @@ def beat7(record):
 class TrackScript(Script):
     """A model-checked script whose packets may name the track state their record must show."""
 
-    def __init__(self, name, generator_name=None):
+    def __init__(self, name):
         super().__init__(name)
         self.ctx_monitor = True
-        self.generator = rng("top_track", generator_name or name)
+        self.generator = rng("top_track", name)
         self.bank = Bank(name, 0)
         self.wants = {}
         self.labels = {}
@@ -202,7 +202,8 @@ def track_basic(script):
         if number in (0, 1, 3, 5):
             plan.append(("E", near["E"], None, track.NEW if number == 0 else track.UPDATED, None))
         if number == 2:
-            sources = [scenario.Source(near["E"][0], near["E"][1], 0.35), scenario.Source(far["E"][0], far["E"][1], 1.0)]
+            sources = [scenario.Source(near["E"][0], near["E"][1], 0.35),
+                       scenario.Source(far["E"][0], far["E"][1], 1.0)]
             plan.append(("E two sources", None, sources, track.UPDATED, 1))
         rounds.append((now, off, plan))
 
