@@ -1047,7 +1047,12 @@ every five packets, because the rate learnt from one update leaves the next
 peak outside the gate. The case therefore sets higher gains.
 
 ``make epoch-wrap TRACK=1`` runs ``epoch_wrap`` with tracking on (case
-``epoch_wrap_track``), outside CI like the plain run.
+``epoch_wrap_track``), outside CI like the plain run. Run with ``JOBS=1``, it
+passed in 29 minutes with the wrap at cycle 62,223,642. The packets of T and
+U granted before the flip to epoch 0 updated their tracks of epoch 0xFFFF
+(two and one updates), T, U and the third tag then started new tracks under
+epoch 0, and T was updated again. All 10 records and write-backs equal the
+model.
 
 Randomized stress
 ~~~~~~~~~~~~~~~~~
