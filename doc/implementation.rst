@@ -354,6 +354,223 @@ matrix size parameter, and neither unit was synthesized in between.
 ``sdw_jac8_top`` was not synthesized again with the settings above. Its last
 figures (184,650 cells and 973 ps) were taken with the Kogge-Stone adder map.
 
+Unit runs of release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.2 adds ``sdw_track`` between search and wr. ingest, drift, cov,
+rvt, jac, order, steer and search keep their RTL and ports, and the package
+gained types that none of their ports use. These eight were synthesized
+again on the release 1.2 sources, three at a time into the work folder of
+``make synth`` (``build/synth``), with ``make -C syn unit-<unit>
+NUM_CORES=2``. Each gave exactly the cells, area, slack and worst path of
+the table above, and their netlists are the ones joined for release 1.2.
+Run time and peak memory are those of the whole rule, synthesis and timing,
+from ``/usr/bin/time -v`` on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+     - Run time (min)
+     - Peak memory (GB)
+   * - ingest
+     - 3,202
+     - 400.1
+     - 1,167.1
+     - 0.9
+     - 0.31
+   * - drift
+     - 110,111
+     - 13,339.2
+     - 747.8
+     - 3.5
+     - 0.83
+   * - cov
+     - 256,639
+     - 32,091.5
+     - 1,173.3
+     - 7.3
+     - 2.55
+   * - rvt
+     - 88,001
+     - 10,906.4
+     - 949.2
+     - 3.5
+     - 0.89
+   * - jac (N = 16)
+     - 461,426
+     - 49,059.5
+     - 1,354.5
+     - 14.5
+     - 4.71
+   * - order
+     - 58,564
+     - 7,546.0
+     - 811.3
+     - 2.8
+     - 0.57
+   * - steer
+     - 190,505
+     - 21,699.2
+     - 1,166.1
+     - 6.5
+     - 2.25
+   * - search
+     - 331,954
+     - 40,631.9
+     - 797.9
+     - 11.1
+     - 2.03
+
+ctx, sched, cfg and wr changed with tracking, and were synthesized on the
+release 1.2 sources in the same way once ``sdw_top`` instantiated the track
+unit, one after another beside a run of ctx. The last column gives the
+figures of release 1.1 from the table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+     - Worst path
+     - Run time (min)
+     - Peak memory (GB)
+     - Release 1.1
+   * - ctx
+     - 126,969
+     - 58,740.4
+     - 1,035.3
+     - ``cfg_ctx_epoch_zero`` to ``ctx_sched_evt[14]``
+     - 4.8
+     - 0.97
+     - 127,869 cells, 1,035 ps
+   * - sched
+     - 9,012
+     - 1,321.7
+     - 1,544.7
+     - ``cfg_sched_ctrl[269]`` to ``sched_all_desc[10]``
+     - 0.9
+     - 0.34
+     - 7,139 cells, 1,572 ps
+   * - cfg
+     - 20,874
+     - 8,993.5
+     - 1,421.7
+     - ``sched_cfg_stat[1]`` to ``rec_count_q[14]``
+     - 1.1
+     - 0.40
+     - 20,283 cells, 1,418 ps
+   * - wr
+     - 6,402
+     - 920.5
+     - 1,275.2
+     - ``cfg_wr_ring[65]`` to ``drops_q[20]``
+     - 0.5
+     - 0.32
+     - 5,835 cells, 1,281 ps
+   * - track
+     - 26,281
+     - 6,266.4
+     - 1,204.5
+     - ``u_filter/u_mul/state_q[3]`` to ``u_filter/u_mul/prod_q[28]``
+     - 1.5
+     - 0.42
+     - new
+
+Every unit of release 1.2 meets the 2.5 ns clock at the slow corner before
+placement. The lookup of ctx (``sdw_ctx_lookup``) did not change, and in
+this run it takes 17,557 of the 126,969 cells of ctx.
+
+Every synthesis run also writes the cells and area of its block by
+submodule (``syn/unit_cells.py`` on the Yosys statistics of the flow) to
+``<block>.cells.txt`` in the work folder and prints it. Each level lists the
+block's own logic first and then its submodules, largest first, with their
+share of the block. ``make -C syn cells-<block>`` prints the report of the
+last run again. jac and steer are flattened before mapping, so their reports
+hold one line.
+
+Track unit
+~~~~~~~~~~
+
+``sdw_track`` was synthesized alone as it reached the release 1.2 sources,
+with ``make -C syn unit-track NUM_CORES=2`` into ``build/synth``. It took
+1.5 minutes and 0.44 GB and meets the clock. Its worst path runs inside the
+shared multiplier, from the state register ``u_filter/u_mul/state_q[3]`` to
+``u_filter/u_mul/prod_q[28]``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (um^2)
+     - Slack (ps)
+   * - track
+     - 26,280
+     - 6,266.3
+     - 1,204.5
+
+Its cells by submodule, from the report of the same run, are below. The area
+there is that of the Yosys statistics, 41.1 um^2 less in all than the area of
+the timing run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Cells
+     - Share
+     - Area (um^2)
+   * - own logic of ``sdw_track`` (input buffer, job fields, output register)
+     - 4,885
+     - 18.6%
+     - 790.4
+   * - ``u_filter`` (``sdw_track_filter``), own logic with the sequencer and
+       the reciprocal
+     - 7,701
+     - 29.3%
+     - 987.9
+   * - ``u_filter.u_mul`` (``sdw_track_mul``), the one multiplier
+     - 5,175
+     - 19.7%
+     - 578.4
+   * - ``u_filter.u_cordic`` (``sdw_track_cordic``), the one iterative
+       CORDIC with its arctangent table
+     - 1,987
+     - 7.6%
+     - 226.1
+   * - ``u_store`` (``sdw_track_store``), valid, used and zero-epoch bits
+       and the sweep counters
+     - 5,446
+     - 20.7%
+     - 720.6
+   * - ``u_store.u_ram`` (``sdw_ram_sp``), the ``fakeram7_256x256`` macro and
+       its read hold register
+     - 1,086
+     - 4.1%
+     - 2,921.8
+   * - total
+     - 26,280
+     - 100%
+     - 6,225.2
+
+Run again on the sources that connect track in ``sdw_top``, where only
+signal names of ``sdw_track_filter`` changed for its checker, the unit gave
+26,281 cells (one more, in the own logic of ``u_filter``), 6,266.4 um^2 and
+the same slack and worst path. The layout below was made from the first run's
+sources.
+
+The unit is sized to one record per Jacobi solve (2,917 cycles), with one
+iterative CORDIC and one multiplier shared by every step of the filter, as
+the track specification asks. At 26,280 cells it is under the 40,000 cells
+of a unit laid out whole, so ``PNR_BLOCKS`` holds ``track`` as the whole
+unit with its store macro.
+
 Area of cov and order
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -568,6 +785,80 @@ resizer must buffer at placement.
 
 No path fails 2,500 ps, so no unit has a path to pipeline.
 
+Release 1.2
+~~~~~~~~~~~
+
+The joined netlist of release 1.2 holds the thirteen unit netlists of Unit
+runs of release 1.2 under the glue of the ``sdw_top`` that connects track.
+It was made with ``make -C syn synth-join BUILD=build/synth NUM_CORES=2``
+after the unit runs, beside a layout of track.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells
+     - 1,689,945 in the joined netlist (1,689,940 in the thirteen units and
+       five cells of glue), 21 of them memory macros
+   * - Area
+     - 251,916.3 um^2, the sum of the unit runs, macros included
+   * - Worst setup slack
+     - 949.2 ps, inside rvt (``e1_op_s1[189]`` to
+       ``g_part[14].g_used.value_q[23]``), as in release 1.1
+   * - Failing endpoints
+     - none among the 20,194 worst endpoints of the report
+   * - Run time
+     - 13.9 minutes for the glue, the join and the timing, 4.8 GB at most
+
+The design grew by 28,671 cells and 6,764 um^2 against release 1.1, of
+which track brings 26,281 cells and 6,266 um^2. The worst path into track
+runs from the abort flop of sched to ``u_track/u_filter/axis_q[0]`` with
+1,115.7 ps, and the worst endpoint of every unit but ingest, sched and cfg is
+among those listed, none under 949.2 ps. The abort pulse of sched into
+search (972.4 ps) is now the longest path between units, ahead of the
+calibration read into drift (991.2 ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Worst path through its inputs
+   * - search
+     - 972.4
+     - ``u_sched/sched_all_abort`` to ``u_search/u_nms/col_base_q[5]``
+   * - drift
+     - 991.2
+     - ``u_cfg/u_tab/rd_macro_q[0]`` to ``u_drift/u_cal/xi_s1[30]``
+   * - jac, order
+     - 1,042.3
+     - ``u_sched/sched_all_abort`` to ``u_jac/u_ctrl.step_q[4]``
+   * - track
+     - 1,115.7
+     - ``u_sched/sched_all_abort`` to ``u_track/u_filter/axis_q[0]``
+   * - ctx
+     - 1,122.2
+     - ``u_sched/sched_all_abort`` to ``u_ctx/u_merge/step_q[4]``
+   * - steer
+     - 1,136.8
+     - ``u_sched/sched_all_abort`` to ``u_steer/load_pos_x_s1[0][62]``
+   * - cov
+     - 1,229.7
+     - ``u_sched/sched_all_abort`` to ``u_cov/u_array/snap_i_q[0][50]``
+   * - rvt
+     - 1,246.7
+     - ``u_sched/sched_all_abort`` to ``u_rvt/g_entry[78].re_q[10]``
+   * - wr
+     - 1,301.2
+     - ``m_axi_bresp[0]`` to ``u_wr/head_q[20]``
+   * - cfg, sched
+     - 1,425.5
+     - ``u_ingest/u_skid.spare_valid_q`` through sched to ``u_cfg/pkt_count_q[14]``
+   * - ingest
+     - 1,446.3
+     - ``u_cfg/active_bank_q`` to ``u_ingest/marker_pending_q``
+
 Gate-level simulation
 ---------------------
 
@@ -630,14 +921,57 @@ GB of address space (14 by default) or ``GLS_TIMEOUT`` seconds (7,200), so a
 build that outgrows the machine fails rather than starving other jobs.
 ``/usr/bin/time -v`` reports the time and peak memory of every step in the
 logs under ``build/gls``. ``GLS_JOBS`` (2) sets both the reset checks run at
-once and the jobs of the Verilator build.
+once and the units built at once by ``make gls-top``.
 
-The testbench on a netlist is built in two steps, Verilator and then the C++
-compile, so that the Verilator process has ended before the compilers
-start. On the whole netlist Verilator held 11.4 GB until its end, and the
-two compilers of the largest files took 5.1 to 6.6 GB each. Verilator's own
-``--binary`` build keeps the Verilator process while it compiles, and so
-needs both at once.
+Build of the joined netlist
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-top`` builds the testbench on the joined netlist unit by unit, so
+that no step holds the whole netlist. ``dv/gls/build_top.py`` splits
+``build/gls/sdw_top_cells.v`` into one file per unit under
+``build/gls/parts`` and builds every unit of ``GLS_LIB_UNITS`` alone, first
+with Verilator (``--lib-create``) and then with its C++ compile, into a
+library and a wrapper module under ``build/gls/obj/lib/<unit>``. The wrapper
+has the name and ports of the unit. The last step verilates the testbench,
+the glue of ``sdw_top``, the units that stay with it and the wrappers, and
+links the libraries into ``build/gls/obj/top/Vtb_top``. ``GLS_JOBS`` units
+are built at once, largest first, each compiled with one job, and the last
+step compiles with ``GLS_JOBS`` jobs. A unit whose part and options are
+unchanged is not built again. Every step runs under the limits above and
+prints its time and peak memory, and its logs are in its own folder.
+
+A unit stays in the last step when the testbench reads inside it, because a
+library hides its insides. The script finds such a unit by its instance in a
+hierarchical path of the testbench (``u_dut.u_ctx`` for the context
+write-back monitor), so ctx is built with the testbench.
+
+What is simulated does not change. Every module of the joined netlist is in
+exactly one step, and every step takes the same Verilator options
+(``GLS_VCOMMON``) and C++ options (``GLS_CFLAGS``, every level ``-O0``) as
+the one-step build did. A wrapper calls its library on every change of its
+inputs and on every edge of its clock and reset, and the library's flop
+outputs reach the wrapper's outputs in the same scheduling region as a flop
+of the testbench step. The initial value of every flop and macro word is
+still drawn at random from the seed (``--x-initial unique``), but a library
+draws its own values, so they differ from those of a flat build of the same
+netlist.
+
+The build was split because the one-step build no longer fits the shared
+machine. On the release 1.1 netlist (1,661,274 cells) Verilator held 11.4 GB
+for 38 minutes, and then each of the two compilers of the largest files held
+5.1 to 6.6 GB. That compile was killed by the out-of-memory handler while a
+layout ran beside it. Fewer compile jobs and smaller output files do not
+help Verilator, whose memory grows with the whole netlist, and each C++ file
+includes the header of the whole model. With one step per unit, Verilator
+and the compilers only ever hold one unit. The drift netlist (110,111 cells)
+took 1.3 minutes and 0.79 GB in Verilator and 2.2 minutes in its C++
+compile, at most 0.30 GB for each compiler.
+
+The wrapper was checked on its own before the joined netlist was built.
+``single_packet`` with the drift netlist built as a library inside the RTL
+of release 1.1 passed with the record equal to the model and a latency of
+5,581 cycles, as in the RTL run. That build was run by hand with the
+commands of the script.
 
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
@@ -661,8 +995,10 @@ buffers, three threads).
 Blocks
 ~~~~~~
 
-A unit of up to 40,000 cells is laid out whole, and ingest, sched, wr and
-cfg are all under 20,000. A larger unit is laid out as its largest submodule
+A unit of up to 40,000 cells is laid out whole. ingest, sched, wr and cfg
+are all under 20,000, and track, new in release 1.2, has 26,280 with its
+track store macro (``fakeram7_256x256``), which is in the macro lists of
+every block. A larger unit is laid out as its largest submodule
 under about 25,000 cells, built with the parameters it has inside the unit
 and selected by a block name (``jac_dpe`` builds ``sdw_jac_dpe``). A
 submodule block reads the files of its unit, and ``config.mk`` gives its
@@ -678,6 +1014,10 @@ Jacobi array at N = 8 is laid out as its three PE types and its controller.
    * - ``ingest``, ``sched``, ``wr``, ``cfg``
      - the units whole
      - 2,390, 7,129, 5,849, 19,641
+   * - ``track``
+     - ``sdw_track`` whole with its defaults (``TICK_CYCLES`` 400,
+       ``SWEEP_LOG2`` 30), with the track store macro
+     - 26,280
    * - ``jac_dpe``
      - ``sdw_jac_dpe``, ``W`` 31 (diagonal PE of the array at N = 8)
      - 6,036
