@@ -992,6 +992,11 @@ with tracking off, and its records have beat 7 zero.
        100 ms for 20 packets, ``AGE_LIMIT`` 50,000 us so every packet
        restarts its context, ``ALPHA`` 0x80 and ``BETA`` 0x2B
      - Every record after the first updates the track
+   * - ``track_stress``
+     - The session of ``top stress`` on the same seed (same packets, events
+       and backpressure), with the tracking registers written, ``ENABLE``
+       set, at every set-up. Replayed
+     - As ``top stress``
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1012,8 +1017,10 @@ with tracking off, and its records have beat 7 zero.
        updated there. 7 new, 7 updated, 1 accumulate-only
    * - ``track_epoch`` nominal
      - 36
-     - 12 restarts of a tag under a newer epoch, each a new track. 16 new and
-       20 updated records
+     - At each of the three flips, three jobs of the old epoch were still
+       in flight, and their records updated the tracks of that epoch. The
+       first packet of every tag after a flip restarted its context and
+       started a new track (12 in all). 16 new and 20 updated records
    * - ``track_abort`` nominal
      - 81
      - 23 ABORTED (3 without a lookup, 20 with a lookup and a write-back)
@@ -1033,6 +1040,12 @@ with tracking off, and its records have beat 7 zero.
    * - ``track_walk_rtl`` nominal
      - 20
      - 1 new, then 19 updated
+   * - ``track_stress`` mixed_walk, stress_walk_010, stress_walk_047
+     - 85, 92, 93
+     - Every record equals the model, with 29, 21 and 19 new, 6, 4 and 3
+       updated and 11, 4 and 5 coasted tracks, and 10, 15 and 10 ABORTED
+       records, 6, 8 and 4 of them with a lookup. The stress packets come
+       from random directions, so few records update a track
 
 With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
 walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
@@ -1040,7 +1053,12 @@ every five packets, because the rate learnt from one update leaves the next
 peak outside the gate. The case therefore sets higher gains.
 
 ``make epoch-wrap TRACK=1`` runs ``epoch_wrap`` with tracking on (case
-``epoch_wrap_track``), outside CI like the plain run.
+``epoch_wrap_track``), outside CI like the plain run. Run with ``JOBS=1``, it
+passed in 29 minutes with the wrap at cycle 62,223,642. The packets of T and
+U granted before the flip to epoch 0 updated their tracks of epoch 0xFFFF
+(two and one updates), T, U and the third tag then started new tracks under
+epoch 0, and T was updated again. All 10 records and write-backs equal the
+model.
 
 Randomized stress
 ~~~~~~~~~~~~~~~~~
