@@ -8,10 +8,64 @@ A release needs every feature and no known data corruption or hang.
 Features
 --------
 
-- The per-tag angle tracking filter, an ESPRIT closed-form path beside the
-  search, an angle-of-departure mode and an IQ capture buffer for field
-  calibration, the later work of the requirements after the dual-polarized
-  arrays, are not in this release.
+- An ESPRIT closed-form path beside the search, an angle-of-departure mode
+  and an IQ capture buffer for field calibration, the later work of the
+  requirements after the per-tag angle tracking, are not in this release.
+
+Angle tracking
+--------------
+
+- With the reset gate (0x1000) a new track cannot lock onto a tag that moves
+  more than about 2 degrees between packets, because a new track starts with
+  zero rate. On the short walk of ``track_targets.py walk --short --set
+  gate=0x1000`` it coasted 15 times and restarted 4 times, and 2 of 11
+  packets were within 2 degrees. The walking targets run with 0x2000, and the
+  interface specification (section Angle tracking, Moving tags) says how to
+  size the gate. With the reset gains (ALPHA 0x40, BETA 0x10) the model loses
+  a tag moving about 1.25 degrees a packet, so ``top track_walk_rtl`` uses
+  ALPHA 0x80 and BETA 0x2B.
+- Lower gains miss the walking target: ALPHA 64 and BETA 12 reach 78.85% on
+  the walk (99.12% in pairs), and ALPHA 128 with BETA 0 loses the tag near
+  the zenith and reaches 48.08%. The figures of ``make track-walk`` hold for
+  the settings it prints.
+- The stationary ratio of ``make track-stationary`` is partly set by the
+  gate. At 10 dB some peaks are far off (in seed ``still_tag_b`` 26 of 181
+  peaks are more than 3 degrees off, one by 90 degrees), and the gate rejects
+  them. Only the default seed ``still_tag``, with every peak within 1.72
+  degrees, measures the smoothing alone (ratio 0.247).
+- The accuracy targets are measured in the bit-true model, three seeds each,
+  with the tag as a plane wave that does not move during a packet. Through
+  the RTL only the 20-packet walk of ``top track_walk_rtl`` runs, with every
+  record equal to the model.
+- The bound between the fixed-point and the double-precision filter in the
+  model's self-test (32 LSB and 0.1 degree) was set after measuring 19.4 LSB,
+  not derived beforehand. The rate update has a dead band: it rounds to zero
+  when abs(r) is below about dt / (512 beta) LSB (24 LSB, 0.02 degree, at
+  BETA 4 and 50 ms).
+- A direction exactly at the zenith (u = v = 0) reports azimuth 999, the
+  value that the vectoring gives with no azimuth to find (track unit
+  specification, section Angles of the estimate).
+- No case lets a sweep of the track store fall inside traffic, so a track
+  kept by its used bit across one sweep is not observed. The unit cases
+  check the invalidation after two sweep periods only, and the model refuses
+  an idle of one period as timing-dependent. The 2^30 microsecond sweep of
+  the product is never reached at the top level.
+- The unit testbench drives ``sched_track_clear`` exactly one cycle after the
+  abort. Clears at other times, and a clear or sweep in the same cycle as a
+  store write, are not tested at unit level.
+- The track checker checks a restart at the miss limit only against the
+  stored miss count, not the association, and reads the job's slot from the
+  unit's own work register.
+- The "inside track" aborts of ``top track_abort`` (5 of its 39 aborts) are
+  placed by delays from the measured timing of a lone job. A timing change
+  could move them out of the window without failing the case.
+- ``top track_stress`` draws random directions, so few of its records update
+  a track. ``make stress`` does not enable tracking.
+- ``c_track_peak_2`` is hit by the track unit cases and not by any top-level
+  case.
+- search's output ports keep their names ``search_wr_valid``,
+  ``wr_search_ready`` and ``search_wr_result``, and the top connects them to
+  the nets ``search_track_*``. Renaming them means synthesizing search again.
 
 Accuracy
 --------
@@ -474,9 +528,6 @@ Verification
 - An abort in the cycle in which the ring writer is in ``WR_BUILD`` can
   happen, but no case places one there, so that cycle of the release 1.0
   writer is not covered.
-- No cover point shows an abort while a dual job is in drift or cov at the
-  top level. Such aborts are placed by ``drift dual_abort`` and ``ctrl
-  record_flags`` and drawn by the stress cases.
 - That a single bank ignores the polarization bit of its map is checked at
   the top level only through the stray bits of the single banks of
   ``epoch_commits_dual``. The unit cases ``ingest single_ignores_pol`` and
