@@ -40,6 +40,7 @@ module tb_cov;
   int unsigned ends_seen;
   int unsigned stall_run;
   int unsigned stall_max;
+  int unsigned output_stalls = 0;
   int unsigned refused_samples;
   int unsigned refused_markers;
   bit inputs_done;
@@ -204,10 +205,21 @@ module tb_cov;
     inputs_done     = 1'b1;
   end
 
+  // Step a random state by value
+  function automatic int unsigned step_rand(input int unsigned state);
+    int unsigned value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    return value ^ (value << 5);
+  endfunction
+
   // Apply backpressure and check every output
+  // The state is assigned here rather than passed to next_rand, because with next_rand in this
+  // block Verilator 5.052 read ready_state as 0 from the first cycle on and ready never went low.
   always @(negedge clk) begin
     int unsigned pick;
-    pick = next_rand(ready_state) % 16;
+    ready_state = step_rand(ready_state);
+    pick = ready_state % 16;
     ready_cycle++;
     rvt_cov_ready = (pick < 11) || full_ready || ((((ready_cycle / 300) + seed) % 3) == 0);
 
@@ -224,6 +236,7 @@ module tb_cov;
     if (!rst_n) begin
       rvt_cov_ready = 1'b0;
     end else begin
+      if (cov_rvt_valid && !rvt_cov_ready && !sched_all_abort) output_stalls++;
       if (cov_rvt_valid && rvt_cov_ready && !sched_all_abort) begin
         if (beats_seen >= exp_beats.size()) fail("unexpected matrix beat");
         if (cov_rvt_beat !== exp_beats[beats_seen]) begin
@@ -297,6 +310,7 @@ module tb_cov;
           fail("extra output after the last expected one");
         end
         $display("tb_cov: longest input stall %0d cycles", stall_max);
+        $display("tb_cov: %0d cycles with a matrix beat waiting on ready", output_stalls);
         $display("tb_cov: refused %0d sample cycles and %0d marker cycles", refused_samples,
                  refused_markers);
         if (paced) $display("tb_cov: input paced by the case, so no refusal is allowed");
