@@ -36,6 +36,7 @@ module tb_rvt;
   bit inputs_done;
   bit no_gaps;
   int unsigned ready_cycle;
+  int unsigned output_stalls = 0;
   bit full_ready;
 
   sdw_rvt u_dut (
@@ -220,7 +221,17 @@ module tb_rvt;
     inputs_done   = 1'b1;
   end
 
+  // Step a random state by value
+  function automatic int unsigned step_rand(input int unsigned state);
+    int unsigned value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    return value ^ (value << 5);
+  endfunction
+
   // Apply backpressure and check every output
+  // The state is assigned here rather than passed to next_rand, because with next_rand in this
+  // block Verilator 5.052 read ready_state as 0 from the first cycle on and ready never went low.
   always @(negedge clk) begin
     int unsigned pick;
     if (skip_pending) begin
@@ -230,9 +241,11 @@ module tb_rvt;
       end
       skip_pending = 1'b0;
     end
-    pick = next_rand(ready_state) % 16;
+    ready_state = step_rand(ready_state);
+    pick = ready_state % 16;
     ready_cycle++;
     ctx_rvt_ready = (pick < 11) || full_ready || ((((ready_cycle / 300) + seed) % 3) == 0);
+    if (rst_n && rvt_ctx_valid && !ctx_rvt_ready && !sched_all_abort) output_stalls++;
     if (!rst_n) begin
       ctx_rvt_ready = 1'b0;
     end else if (rvt_ctx_valid && ctx_rvt_ready && !sched_all_abort) begin
@@ -272,6 +285,7 @@ module tb_rvt;
       if (inputs_done && (beats_seen == exp_beats.size())) begin
         repeat (200) @(negedge clk);
         if (beats_seen != exp_beats.size()) fail("extra output after the last expected one");
+        $display("tb_rvt: %0d cycles with an output beat waiting on ready", output_stalls);
         $display("TEST PASSED rvt %s", case_name);
         $finish;
       end
