@@ -71,6 +71,7 @@ module tb_ctx;
   int unsigned job_gap_max;
   int unsigned wait_cycles;
   int unsigned waited_lookups;
+  int unsigned output_stalls = 0;
   bit was_waiting;
   int unsigned ctx_writes_expected = 0;
 
@@ -259,14 +260,26 @@ module tb_ctx;
     end
   end
 
+  // Step a random state by value
+  function automatic int unsigned step_rand(input int unsigned state);
+    int unsigned value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    return value ^ (value << 5);
+  endfunction
+
   // Apply backpressure and check every output
+  // The state is assigned here rather than passed to next_rand, because with next_rand in this
+  // block Verilator 5.052 read ready_state as 0 from the first cycle on and ready never went low.
   always @(negedge clk) begin
     int unsigned  pick;
     sdw_ctx_evt_t expected;
     cycle++;
-    pick = next_rand(ready_state) % 16;
+    ready_state = step_rand(ready_state);
+    pick = ready_state % 16;
     jac_ctx_ready = !jac_held && ((pick < 10) || ((((cycle / 500) + seed) % 3) == 0));
     if (!rst_n) jac_ctx_ready = 1'b0;
+    if (rst_n && ctx_jac_valid && !jac_ctx_ready && !jac_held) output_stalls++;
     quiet++;
 
     if (rst_n && ctx_jac_valid && jac_ctx_ready) begin
@@ -489,6 +502,8 @@ module tb_ctx;
     end
     $display("tb_ctx: %0d lookups waited on a pinned victim, %0d cycles in all", waited_lookups,
              wait_cycles);
+    $display("tb_ctx: %0d cycles with a jac beat waiting on ready, outside jac holds",
+             output_stalls);
     $display("TEST PASSED ctx %s", case_name);
     $finish;
   end
