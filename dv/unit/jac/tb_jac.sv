@@ -80,6 +80,8 @@ module tb_jac;
   longint unsigned last_in_cycle;
   longint unsigned first_valid_cycle;
   int unsigned stall_cycles;
+  int unsigned output_stalls;
+  int unsigned layout_stalls;
   bit seen_valid;
 
   sdw_jac #(
@@ -393,14 +395,25 @@ module tb_jac;
   always @(posedge clk) cycle <= cycle + 1;
   initial cycle = 0;
 
+  // Step a random state by value
+  function automatic int unsigned step_rand(input int unsigned state);
+    int unsigned value;
+    value = state ^ (state << 13);
+    value = value ^ (value >> 17);
+    return value ^ (value << 5);
+  endfunction
+
   // Apply backpressure and check every output beat
+  // The state is assigned here rather than passed to next_rand, because with next_rand in this
+  // block Verilator 5.052 read ready_state as 0 from the first cycle on and ready never went low.
   always @(negedge clk) begin
     int unsigned   pick;
     int unsigned   steps;
     int unsigned   run_cycles;
     int unsigned   busy;
     sdw_eig_beat_t expect_beat;
-    pick = next_rand(ready_state) % 16;
+    ready_state = step_rand(ready_state);
+    pick = ready_state % 16;
     out_ready = pick < 11;
     // Ignore the outputs until reset has been seen, since they start from random state
     if (!rst_n) reset_seen = 1'b1;
@@ -409,7 +422,10 @@ module tb_jac;
         seen_valid = 1'b1;
         first_valid_cycle = cycle;
       end
-      if (!out_ready) stall_cycles++;
+      if (!out_ready) begin
+        stall_cycles++;
+        output_stalls++;
+      end
       if (out_ready) begin
         if (job_out >= jobs) fail("unexpected output beat");
         expect_beat = exp_beats[job_out*size+beat_out];
@@ -490,6 +506,7 @@ module tb_jac;
   always @(negedge clk) begin
     sdw_eig_beat_t expect_beat;
     layout_out_ready = (next_rand(layout_state) % 4) != 0;
+    if (layout_rst_n && layout_out_valid && !layout_out_ready && size == SMALL_N) layout_stalls++;
     if (layout_rst_n && layout_out_valid && layout_out_ready && size == SMALL_N) begin
       if (layout_beats >= exp_beats.size()) fail("unexpected layout top beat");
       expect_beat = exp_beats[layout_beats];
@@ -518,12 +535,17 @@ module tb_jac;
     beat_out = 0;
     checks_failed = 0;
     stall_cycles = 0;
+    output_stalls = 0;
+    layout_stalls = 0;
     seen_valid = 1'b0;
     forever begin
       @(negedge clk);
       if (inputs_done && job_out == jobs && layout_done) begin
         if (checks_failed != 0) fail($sformatf("%0d checks failed", checks_failed));
         $display("tb_jac: %0d jobs, %0d beats matched", jobs, jobs * size);
+        $display("tb_jac: %0d cycles with an output beat waiting on ready", output_stalls);
+        if (size == SMALL_N)
+          $display("tb_jac: %0d cycles with a layout top beat waiting on ready", layout_stalls);
         $display("TEST PASSED jac %s", case_name);
         $finish;
       end
