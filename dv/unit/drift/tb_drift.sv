@@ -427,6 +427,7 @@ module tb_drift;
   int event_wait_max;
   int release_wait_max;
   int release_stall_max;
+  int output_stalls;
 
   always @(posedge clk) begin
     if (!tb_rst_n || sched_all_abort || !rst_n) begin
@@ -437,7 +438,9 @@ module tb_drift;
       event_wait_max   <= (!tb_rst_n) ? 0 : event_wait_max;
       release_wait_max <= (!tb_rst_n) ? 0 : release_wait_max;
       release_stall_max <= (!tb_rst_n) ? 0 : release_stall_max;
+      output_stalls     <= (!tb_rst_n) ? 0 : output_stalls;
     end else begin
+      if (drift_cov_valid && !cov_drift_ready) output_stalls <= output_stalls + 1;
       if (ingest_drift_valid && drift_ingest_ready && ingest_drift_smp.eop) begin
         marker_at_q <= cycle_q;
         markers_q   <= markers_q + 1;
@@ -497,6 +500,8 @@ module tb_drift;
                    case_name, release_wait_max);
           $display("drift %s: longest wait from input marker to input release with cov stalls %0d cycles",
                    case_name, release_stall_max);
+          $display("drift %s: %0d cycles with an output beat waiting on cov", case_name,
+                   output_stalls);
           $display("TEST PASSED drift %s", case_name);
           $finish;
         end
