@@ -388,14 +388,18 @@ module tb_ingest;
   end
 
   // Check outputs with random backpressure
+  int output_stalls;
+
   always @(posedge clk) begin
     if (!tb_rst_n) begin
       out_idx_q          <= 0;
       hdr_idx_q          <= 0;
       close_idx_q        <= 0;
       drift_ingest_ready <= 1'b0;
+      output_stalls      <= 0;
     end else begin
       drift_ingest_ready <= full_rate || (($urandom % 8) < 6);
+      if (ingest_drift_valid && !drift_ingest_ready) output_stalls <= output_stalls + 1;
       if (ingest_drift_valid && drift_ingest_ready) begin
         sdw_ing_smp_t expected;
         if (out_idx_q >= n_out) begin
@@ -530,6 +534,8 @@ module tb_ingest;
           if (full_stalls_q != 0) begin
             fail("a full-rate packet stalled after its first beat");
           end
+          $display("ingest %s: %0d cycles with an output beat waiting on drift", case_name,
+                   output_stalls);
           $display("TEST PASSED ingest %s", case_name);
           $finish;
         end
