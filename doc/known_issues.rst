@@ -313,17 +313,19 @@ Verification
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- The unit testbenches of jac, cov, ctx and rvt apply no random output
-  backpressure. Each steps its ready generator with ``next_rand(ready_state)``
-  in an ``always @(negedge clk)`` block, and Verilator 5.052 reads
-  ``ready_state`` there as 0 from the first call on, so the random draw is
-  always 0 and ready stays high apart from the fixed hold patterns of each
-  testbench. A copy of each testbench that prints ``ready_state`` after a
-  number of calls showed 0 every time (after 1,000 and 5,000 calls in ``jac
-  random_psd``, 1,000 in ``ctx random_stream``, and 10 and 100 in ``cov
-  back_to_back`` and ``rvt back_to_back``). The track
-  testbench had the same fault and steps its state by value now. The other
-  four are unchanged, and their cases have not been run with backpressure.
+- Until the ready draw of the jac, cov, ctx and rvt testbenches was stepped
+  by value, their cases ran without random output backpressure, because
+  Verilator 5.052 read ``ready_state`` as 0 inside ``next_rand`` in the
+  ready block whenever no other block read it. The cause in Verilator was
+  not traced further. Other draws of the testbenches that pass their state
+  to ``next_rand`` in ``initial`` blocks, or step a shared state from a
+  function, were checked only where the stalled cycles or idle input cycles
+  were counted (the input gaps of cov and rvt, the jac layout top, and
+  ``order mdl_snapshots`` and ``search one_source``). The draws of the AXI4
+  memory model were not probed.
+- ``ingest header_short`` and ``ingest too_short`` never stall the output
+  with their CI seed (64 and 30 output beats), so these two cases check no
+  output backpressure.
 - Six surviving mutants are waived (M09, M13, M20, M26, M39 and M58), each
   with an equivalence proof in ``formal/mutants`` that ``make mutants`` runs.
   The limit of two waivers is applied only to mutants without such a proof,

@@ -42,6 +42,84 @@ fails a test that stops making progress. The files are read through the
 shared package ``dv/common/sdw_tb_pkg.sv``, which fails the test on a missing
 file, an unparsed line or a value wider than its struct.
 
+Output backpressure
+~~~~~~~~~~~~~~~~~~~
+
+The ready of each unit's output is drawn anew in every cycle, as listed below.
+At the end of a passing case each of these testbenches prints the number of
+cycles in which an output beat was valid and its ready low, outside reset and
+abort cycles, so you can see in every log that backpressure was applied. The
+counts are those of one run of every listed case with its CI seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Ready of the output
+     - Stalled cycles per case
+     - All cases
+   * - jac
+     - ``order_jac_ready`` high with probability 11/16. The N = 8 layout top
+       has its own draw, with ``out_ready`` high with probability 3/4
+     - 14 to 49 (layout top 14 and 17)
+     - 13 cases, 340 cycles
+   * - cov
+     - ``rvt_cov_ready`` high with probability 11/16, high throughout one
+       300-cycle window in three, high throughout a paced case and held low
+       as ``ready_hold.hex`` asks
+     - 0 (``dual_random_orders``, paced) to 3,012 (``marker_queue_full``,
+       3,000-cycle hold)
+     - 15 cases, 3,348 cycles
+   * - rvt
+     - ``ctx_rvt_ready`` high with probability 11/16 and high throughout one
+       300-cycle window in three
+     - 13 to 88
+     - 18 cases, 790 cycles
+   * - ctx
+     - ``jac_ctx_ready`` high with probability 10/16, high throughout one
+       500-cycle window in three and low while the script holds jac (these
+       cycles are not counted)
+     - 13 to 254
+     - 39 cases, 3,382 cycles
+   * - drift
+     - ``cov_drift_ready`` high with probability 5/8 from ``$urandom``, and
+       high from the marker to the input release in every other job
+     - 8 to 532
+     - 32 cases, 3,340 cycles
+   * - ingest
+     - ``drift_ingest_ready`` high with probability 6/8 from ``$urandom``, and
+       high throughout every other packet
+     - 0 (``header_short`` and ``too_short``, 64 and 30 output beats) to 180
+     - 30 cases, 1,696 cycles
+
+The jac, cov, ctx, rvt and track testbenches step their xorshift state by
+value in the ready block (``ready_state = step_rand(ready_state)``). With
+``next_rand(ready_state)``, whose argument is ``inout``, Verilator 5.052
+read ``ready_state`` as 0 in that block whenever no other block of the
+testbench read it. The draw was then always 0 and ready never went low from
+the random draw, so every case of these five testbenches had run without
+random output backpressure before the change. With only the stall count
+added to the earlier draw, the rvt and ctx testbenches showed 0 stalled
+cycles in every case (18 and 39 cases) and the cov testbench showed only the
+2,999 cycles of the hold in ``cov marker_queue_full``. A copy of each
+earlier testbench with a separate block that counts stalls showed 0 in
+``jac random_psd``, ``rvt back_to_back`` (both seeds) and ``track
+random_traffic``. Note that a ``$display`` of ``ready_state`` in another
+block hides the fault. The same copies with such a print stalled (86 and 69
+cycles in ``rvt back_to_back``, 482 in ``track random_traffic``), so you
+must count stalled cycles to check a draw rather than print its state.
+
+The input gaps, drawn with ``next_rand(drive_state)`` in ``initial`` blocks,
+were drawn correctly before the change (210 and 196 idle input cycles in
+``rvt back_to_back``, 161 and 227 in ``cov back_to_back``), and so was the
+ready of the jac layout top, whose state is also stepped by the block that
+drives its input (14 stalled cycles in ``jac single_source_n8`` before and
+after). Drift and ingest draw ready with ``$urandom`` and were not affected.
+The order and search testbenches step a state shared with their input
+drivers and stalled their outputs in the same kind of copy (3 of 11 valid
+cycles in ``order mdl_snapshots``, 6 of 14 in ``search one_source``).
+Every case of the six testbenches passes with backpressure applied.
+
 The ctx testbench also carries the context write-back monitor of the top
 level (below), with its taps on the unit's matrix RAMs. Every ctx case
 without an abort or a reset starts its script with ``ctx_writes N``, and the
