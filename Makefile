@@ -162,10 +162,12 @@ use-case-3:
 	  +verilator+rand+reset+2 +verilator+seed+3 | tee $(BUILD)/use_case_3/sim.log
 	grep -q "TEST PASSED" $(BUILD)/use_case_3/sim.log
 
-# Epoch wrap from 0xFFFF to 0 through the RTL: 65,536 commits, then the replay (outside CI)
+# Epoch wrap from 0xFFFF to 0 through the RTL: 65,536 commits, then the replay (outside CI).
+# TRACK=1 runs it with tracking on.
+EPOCH_WRAP_CASE = $(if $(filter 1,$(TRACK)),epoch_wrap_track,epoch_wrap)
 epoch-wrap:
 	@mkdir -p $(BUILD)/epoch_wrap/vec
-	$(PYTHON) dv/model/gen_vectors.py --unit top --case epoch_wrap --seed nominal --out $(BUILD)/epoch_wrap/vec
+	$(PYTHON) dv/model/gen_vectors.py --unit top --case $(EPOCH_WRAP_CASE) --seed nominal --out $(BUILD)/epoch_wrap/vec
 	verilator --binary --timing --assert -Wno-fatal -O2 --x-assign unique --x-initial unique \
 	  -CFLAGS -O1 --quiet -j $(JOBS) -f dv/tb/tb.f --top-module tb_top --Mdir $(BUILD)/epoch_wrap/obj
 	$(BUILD)/epoch_wrap/obj/Vtb_top +vec_dir=$(BUILD)/epoch_wrap/vec +seed=1 \
@@ -194,15 +196,18 @@ pnr:
 GLS_BUILD := $(BUILD)/gls
 GLS_NETLIST := $(BUILD)/synth/top/joined/results/asap7/sdw_top/base/1_2_yosys.v
 GLS_JOBS ?= 2
-GLS_SOURCES := dv/gls/sdw_gls_macros.sv $(GLS_BUILD)/sdw_top_cells.v
 # The bound checkers and cover checkers of rtl/sdw_check.f reach into RTL
 # names that the netlist no longer has, so the netlist is built without them
 GLS_TB := rtl/common/sdw_pkg.sv rtl/common/sdw_cordic_pkg.sv dv/tb/sdw_tb_axi_mem.sv \
 	dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv
 # Skip the DFG optimizer of Verilator, which on the jac netlist alone took a
 # fifth of the Verilator time and 8% more memory
-GLS_VFLAGS := --cc --exe --main --timing -fno-dfg -Wno-fatal -Wno-lint -Wno-style --quiet \
+GLS_VCOMMON := -fno-dfg -Wno-fatal -Wno-lint -Wno-style --quiet \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps --output-split 20000 --output-split-cfuncs 2000
+GLS_VFLAGS := --cc --exe --main --timing $(GLS_VCOMMON)
+# Units of the joined netlist that gls-top builds as libraries of their own.
+# A unit whose insides the testbench reads (ctx) stays in the testbench step.
+GLS_LIB_UNITS ?= ingest drift cov rvt ctx jac order steer search track sched cfg wr
 GLS_CFLAGS := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 TIME := /usr/bin/time -v
 # Stop a simulator build that grows past GLS_MEMORY GB or runs longer than
@@ -210,7 +215,6 @@ TIME := /usr/bin/time -v
 # shared machine
 GLS_MEMORY ?= 14
 GLS_TIMEOUT ?= 7200
-GLS_LIMIT = timeout $(GLS_TIMEOUT) prlimit --as=$$(( $(GLS_MEMORY) * 1024 * 1024 * 1024 ))
 
 # Both halves run, and the target fails if either fails
 gls:
@@ -236,14 +240,12 @@ gls-top:
 	  echo "gls: $(GLS_BUILD)/sdw_top_cells.v is up to date"; \
 	else $(MAKE) -C syn gls-cells GLS_NETLIST=$(GLS_NETLIST) GLS_OUT=$(GLS_BUILD)/sdw_top_cells.v; fi
 	@status=0; \
-	echo "gls: building the top-level testbench on the joined netlist, log in $(GLS_BUILD)/build.log"; \
-	rm -f $(GLS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_BUILD)/obj/top; \
-	{ $(TIME) $(GLS_LIMIT) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) -DSDW_CTX_NETLIST \
-	  $(GLS_TB) $(GLS_SOURCES) --top-module tb_top --Mdir $(GLS_BUILD)/obj/top \
-	  && $(TIME) $(GLS_LIMIT) make -s -C $(GLS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
-	  > $(GLS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
-	awk '/Elapsed|Maximum resident/ { step = (++n <= 2) ? "verilator" : "C++ compile"; sub(/^[ \t]*/, ""); \
-	  print "gls: " step " " $$0 }' $(GLS_BUILD)/build.log; \
+	echo "gls: building the top-level testbench on the joined netlist unit by unit, logs in $(GLS_BUILD)/obj"; \
+	rm -f $(GLS_BUILD)/obj/top/Vtb_top; \
+	$(PYTHON) dv/gls/build_top.py --netlist $(GLS_BUILD)/sdw_top_cells.v --macros dv/gls/sdw_gls_macros.sv \
+	  --testbench $(GLS_TB) --units $(GLS_LIB_UNITS) --build $(GLS_BUILD) --jobs $(GLS_JOBS) \
+	  --memory $(GLS_MEMORY) --timeout $(GLS_TIMEOUT) --vflags="$(GLS_VCOMMON)" \
+	  --top-vflags=-DSDW_CTX_NETLIST --make-flags="$(GLS_CFLAGS)" || { echo "gls: build FAILED"; status=1; }; \
 	if [ -x $(GLS_BUILD)/obj/top/Vtb_top ]; then \
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
 	    --timeout $(GLS_TIMEOUT) || status=1; \

@@ -8,10 +8,64 @@ A release needs every feature and no known data corruption or hang.
 Features
 --------
 
-- The per-tag angle tracking filter, an ESPRIT closed-form path beside the
-  search, an angle-of-departure mode and an IQ capture buffer for field
-  calibration, the later work of the requirements after the dual-polarized
-  arrays, are not in this release.
+- An ESPRIT closed-form path beside the search, an angle-of-departure mode
+  and an IQ capture buffer for field calibration, the later work of the
+  requirements after the per-tag angle tracking, are not in this release.
+
+Angle tracking
+--------------
+
+- With the reset gate (0x1000) a new track cannot lock onto a tag that moves
+  more than about 2 degrees between packets, because a new track starts with
+  zero rate. On the short walk of ``track_targets.py walk --short --set
+  gate=0x1000`` it coasted 15 times and restarted 4 times, and 2 of 11
+  packets were within 2 degrees. The walking targets run with 0x2000, and the
+  interface specification (section Angle tracking, Moving tags) says how to
+  size the gate. With the reset gains (ALPHA 0x40, BETA 0x10) the model loses
+  a tag moving about 1.25 degrees a packet, so ``top track_walk_rtl`` uses
+  ALPHA 0x80 and BETA 0x2B.
+- Lower gains miss the walking target: ALPHA 64 and BETA 12 reach 78.85% on
+  the walk (99.12% in pairs), and ALPHA 128 with BETA 0 loses the tag near
+  the zenith and reaches 48.08%. The figures of ``make track-walk`` hold for
+  the settings it prints.
+- The stationary ratio of ``make track-stationary`` is partly set by the
+  gate. At 10 dB some peaks are far off (in seed ``still_tag_b`` 26 of 181
+  peaks are more than 3 degrees off, one by 90 degrees), and the gate rejects
+  them. Only the default seed ``still_tag``, with every peak within 1.72
+  degrees, measures the smoothing alone (ratio 0.247).
+- The accuracy targets are measured in the bit-true model, three seeds each,
+  with the tag as a plane wave that does not move during a packet. Through
+  the RTL only the 20-packet walk of ``top track_walk_rtl`` runs, with every
+  record equal to the model.
+- The bound between the fixed-point and the double-precision filter in the
+  model's self-test (32 LSB and 0.1 degree) was set after measuring 19.4 LSB,
+  not derived beforehand. The rate update has a dead band: it rounds to zero
+  when abs(r) is below about dt / (512 beta) LSB (24 LSB, 0.02 degree, at
+  BETA 4 and 50 ms).
+- A direction exactly at the zenith (u = v = 0) reports azimuth 999, the
+  value that the vectoring gives with no azimuth to find (track unit
+  specification, section Angles of the estimate).
+- No case lets a sweep of the track store fall inside traffic, so a track
+  kept by its used bit across one sweep is not observed. The unit cases
+  check the invalidation after two sweep periods only, and the model refuses
+  an idle of one period as timing-dependent. The 2^30 microsecond sweep of
+  the product is never reached at the top level.
+- The unit testbench drives ``sched_track_clear`` exactly one cycle after the
+  abort. Clears at other times, and a clear or sweep in the same cycle as a
+  store write, are not tested at unit level.
+- The track checker checks a restart at the miss limit only against the
+  stored miss count, not the association, and reads the job's slot from the
+  unit's own work register.
+- The "inside track" aborts of ``top track_abort`` (5 of its 39 aborts) are
+  placed by delays from the measured timing of a lone job. A timing change
+  could move them out of the window without failing the case.
+- ``top track_stress`` draws random directions, so few of its records update
+  a track. ``make stress`` does not enable tracking.
+- ``c_track_peak_2`` is hit by the track unit cases and not by any top-level
+  case.
+- search's output ports keep their names ``search_wr_valid``,
+  ``wr_search_ready`` and ``search_wr_result``, and the top connects them to
+  the nets ``search_track_*``. Renaming them means synthesizing search again.
 
 Accuracy
 --------
@@ -301,7 +355,9 @@ Verification
   was run with the command of ``make mutants`` at one job
   (``run_mutants.py --jobs 1 --builds 1 --proof-jobs 1``), to build one
   testbench at a time on the shared host, in 9 minutes. ``make mutants``
-  itself was not run on release 1.1.
+  itself was not run on release 1.1. Of the 56 rows with tracking, only the
+  13 tracking rows (M47 to M59) were run, with ``run_mutants.py --only``,
+  and the whole table has not been run since tracking was added.
 - The ordering model of the epoch wrap (``ctx_wrap``) allows
   one abort a run, so two aborts with the wrap's clear pending are not
   model-checked. With two it explored 7.3 million states in 235 s, close to
@@ -311,17 +367,36 @@ Verification
 - The control-plane testbench (``dv/unit/ctrl``) computes its expected
   records from the interface specification itself, not from the bit-true
   model.
-- Five surviving mutants are waived (M09, M13, M20, M26 and M39), each with
-  an equivalence proof in ``formal/mutants`` that ``make mutants`` runs. The
-  limit of two waivers is applied only to mutants without such a proof, and
-  no mutant is waived without one. Counted as the requirements word the
-  limit, at most two waived, the table has three waivers too many.
-- 29 of the 43 rows of the mutant table are on control lines and 14 on
+- Until the ready draw of the jac, cov, ctx and rvt testbenches was stepped
+  by value, their cases ran without random output backpressure, because
+  Verilator 5.052 read ``ready_state`` as 0 inside ``next_rand`` in the
+  ready block whenever no other block read it. The cause in Verilator was
+  not traced further. Other draws of the testbenches that pass their state
+  to ``next_rand`` in ``initial`` blocks, or step a shared state from a
+  function, were checked only where the stalled cycles or idle input cycles
+  were counted (the input gaps of cov and rvt, the jac layout top, and
+  ``order mdl_snapshots`` and ``search one_source``). The draws of the AXI4
+  memory model were not probed.
+- ``ingest header_short`` and ``ingest too_short`` never stall the output
+  with their CI seed (64 and 30 output beats), so these two cases check no
+  output backpressure.
+- Six surviving mutants are waived (M09, M13, M20, M26, M39 and M58), each
+  with an equivalence proof in ``formal/mutants`` that ``make mutants`` runs.
+  The limit of two waivers is applied only to mutants without such a proof,
+  and no mutant is waived without one. Counted as the requirements word the
+  limit, at most two waived, the table has four waivers too many.
+- The proof of M58 (the track view of the job table not cleared by a reset)
+  covers ``sdw_sched`` only. It shows that the mutant differs only in
+  ``sched_track_job`` of entries not granted since the reset. That track
+  never reads such an entry is by reading ``sdw_track``, not by proof, and no
+  test can show the difference at the block's ports.
+- 35 of the 56 rows of the mutant table are on control lines and 21 on
   datapath lines, where half must be on control lines.
   ``dv/mutants/draw_mutants.py`` rounds the control share of each unit's
   draw up, so every unit drawn with an odd count took one control line more,
   and the three rows drawn in place of removed ones (M31, M32 and M33) were
-  draws of one and took control lines.
+  draws of one and took control lines. Of the 13 tracking rows, 6 are on
+  control lines and 7 on datapath lines.
 - Mutant M20 (ranking of two coarse minima of equal cost in search)
   survives and is waived with its eqy proof. The search cases
   ``tied_minima`` and ``tied_coarse_minima`` give coarse minima of exactly equal cost at the
@@ -455,9 +530,6 @@ Verification
 - An abort in the cycle in which the ring writer is in ``WR_BUILD`` can
   happen, but no case places one there, so that cycle of the release 1.0
   writer is not covered.
-- No cover point shows an abort while a dual job is in drift or cov at the
-  top level. Such aborts are placed by ``drift dual_abort`` and ``ctrl
-  record_flags`` and drawn by the stress cases.
 - That a single bank ignores the polarization bit of its map is checked at
   the top level only through the stray bits of the single banks of
   ``epoch_commits_dual``. The unit cases ``ingest single_ignores_pol`` and

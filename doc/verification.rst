@@ -42,6 +42,84 @@ fails a test that stops making progress. The files are read through the
 shared package ``dv/common/sdw_tb_pkg.sv``, which fails the test on a missing
 file, an unparsed line or a value wider than its struct.
 
+Output backpressure
+~~~~~~~~~~~~~~~~~~~
+
+The ready of each unit's output is drawn anew in every cycle, as listed below.
+At the end of a passing case each of these testbenches prints the number of
+cycles in which an output beat was valid and its ready low, outside reset and
+abort cycles, so you can see in every log that backpressure was applied. The
+counts are those of one run of every listed case with its CI seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Ready of the output
+     - Stalled cycles per case
+     - All cases
+   * - jac
+     - ``order_jac_ready`` high with probability 11/16. The N = 8 layout top
+       has its own draw, with ``out_ready`` high with probability 3/4
+     - 14 to 49 (layout top 14 and 17)
+     - 13 cases, 340 cycles
+   * - cov
+     - ``rvt_cov_ready`` high with probability 11/16, high throughout one
+       300-cycle window in three, high throughout a paced case and held low
+       as ``ready_hold.hex`` asks
+     - 0 (``dual_random_orders``, paced) to 3,012 (``marker_queue_full``,
+       3,000-cycle hold)
+     - 15 cases, 3,348 cycles
+   * - rvt
+     - ``ctx_rvt_ready`` high with probability 11/16 and high throughout one
+       300-cycle window in three
+     - 13 to 88
+     - 18 cases, 790 cycles
+   * - ctx
+     - ``jac_ctx_ready`` high with probability 10/16, high throughout one
+       500-cycle window in three and low while the script holds jac (these
+       cycles are not counted)
+     - 13 to 254
+     - 39 cases, 3,382 cycles
+   * - drift
+     - ``cov_drift_ready`` high with probability 5/8 from ``$urandom``, and
+       high from the marker to the input release in every other job
+     - 8 to 532
+     - 32 cases, 3,340 cycles
+   * - ingest
+     - ``drift_ingest_ready`` high with probability 6/8 from ``$urandom``, and
+       high throughout every other packet
+     - 0 (``header_short`` and ``too_short``, 64 and 30 output beats) to 180
+     - 30 cases, 1,696 cycles
+
+The jac, cov, ctx, rvt and track testbenches step their xorshift state by
+value in the ready block (``ready_state = step_rand(ready_state)``). With
+``next_rand(ready_state)``, whose argument is ``inout``, Verilator 5.052
+read ``ready_state`` as 0 in that block whenever no other block of the
+testbench read it. The draw was then always 0 and ready never went low from
+the random draw, so every case of these five testbenches had run without
+random output backpressure before the change. With only the stall count
+added to the earlier draw, the rvt and ctx testbenches showed 0 stalled
+cycles in every case (18 and 39 cases) and the cov testbench showed only the
+2,999 cycles of the hold in ``cov marker_queue_full``. A copy of each
+earlier testbench with a separate block that counts stalls showed 0 in
+``jac random_psd``, ``rvt back_to_back`` (both seeds) and ``track
+random_traffic``. Note that a ``$display`` of ``ready_state`` in another
+block hides the fault. The same copies with such a print stalled (86 and 69
+cycles in ``rvt back_to_back``, 482 in ``track random_traffic``), so you
+must count stalled cycles to check a draw rather than print its state.
+
+The input gaps, drawn with ``next_rand(drive_state)`` in ``initial`` blocks,
+were drawn correctly before the change (210 and 196 idle input cycles in
+``rvt back_to_back``, 161 and 227 in ``cov back_to_back``), and so was the
+ready of the jac layout top, whose state is also stepped by the block that
+drives its input (14 stalled cycles in ``jac single_source_n8`` before and
+after). Drift and ingest draw ready with ``$urandom`` and were not affected.
+The order and search testbenches step a state shared with their input
+drivers and stalled their outputs in the same kind of copy (3 of 11 valid
+cycles in ``order mdl_snapshots``, 6 of 14 in ``search one_source``).
+Every case of the six testbenches passes with backpressure applied.
+
 The ctx testbench also carries the context write-back monitor of the top
 level (below), with its taps on the unit's matrix RAMs. Every ctx case
 without an abort or a reset starts its script with ``ctx_writes N``, and the
@@ -59,11 +137,17 @@ before tracking. In every cycle the testbench compares ``sched_track_job`` of
 each job in the table with the tracking parameters at its grant and the
 index of its lookup, and it expects a track clear in the cycle after each
 abort for exactly the jobs the abort turns into ABORTED records after their
-lookup. ``ctrl record_flags`` is the only case with such clears (3 with its
-CI seed). The expected record carries the track fields in beat 7 of a solve
-record and zero elsewhere. ``ctrl reset_traffic`` checks the reset values of
-the six tracking registers, the bits a write keeps and a refused partial
-write, and ``ctrl random_mix`` writes random tracking values in every round.
+lookup. ``ctrl record_flags`` (3 clears with its CI seed) and ``ctrl
+abort_clears`` (6 clears and 15 ABORTED records) are the cases with such
+clears. ``abort_clears`` aborts eight bursts of four to eight packets at
+random points, with random tracking values, and fails if it sees no ABORTED
+record or no clear. The expected record carries the track fields in beat 7
+of a solve record and zero elsewhere. ``ctrl reset_traffic`` checks the
+reset values of the six tracking registers, the bits a write keeps and a
+refused partial write, and ``ctrl random_mix`` writes random tracking values
+in every round. ``ctrl track_reset`` sets every tracking bit, resets the
+block with jobs in flight and then makes the same checks as
+``reset_traffic``, so a tracking field that a reset does not clear shows.
 
 These unit cases set up orderings that random traffic reaches rarely:
 
@@ -902,6 +986,158 @@ top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
 40 packets. Every record must equal the model's, and the angles must meet the
 98% target, with every miss printed.
 
+Angle tracking cases
+~~~~~~~~~~~~~~~~~~~~
+
+The cases of ``vectors_top_track.py`` run with ``TRACK_CTRL.ENABLE`` set, so
+every ``OK`` record carries the track fields of beat 7. The whole-block model
+keeps the track store of the track unit specification and updates the track
+of the job's context slot in packet order, also when it solves its jobs in
+batches. It clears the slot of every ABORTED record with ``CTX_LOOKUP`` set,
+the tracks of epoch 0 at a flip to epoch 0 and every track at a reset, which
+is where the interface specification (section Angle tracking) places these
+events whatever the timing. The vector writer prints the track fields of
+every record, and it fails when a record does not get the track state or
+update count that its packet is placed for. Every other case of the list runs
+with tracking off, and its records have beat 7 zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checks beyond records and write-backs
+   * - ``track_basic``
+     - Five tags in their own sets, one packet each in ten rounds 100 ms
+       apart, ``AGE_LIMIT`` 50,000 us and ``TRACK_TIMEOUT`` 350,000 us. A
+       walks slowly, sends a malformed packet in round 2 and a second packet
+       300 us after its first in round 6. B moves 30 degrees or more after
+       round 2. C comes from a far direction once. D pauses for 500 ms. E
+       sends one packet with a second, stronger source far away. Round 4 runs
+       with ``TRACK_CTRL.ENABLE`` clear. Then ``TRACK_CTRL`` is cleared by a
+       write placed in the grant cycle of a packet of A and set by one placed
+       in the cycle that takes the first beat of another
+     - A is updated in every round. B coasts three times, restarts on the
+       fourth miss and is updated from the new direction. C coasts once and
+       is updated again. D restarts after the pause. E is updated from peak
+       1. The malformed packet, the packets of round 4 and the packet after
+       the placed clear have beat 7 zero, and the packets of the placed writes
+       see tracking on
+   * - ``track_use_case_3``
+     - The packets, ring and consumer of ``use_case_3`` on the same seed,
+       with tracking on
+     - As ``use_case_3``
+   * - ``track_eviction``
+     - Seven tags of one set. A is tracked in its way, B, C and D fill the
+       set, and E evicts A as an accumulate-only job (``MIN_COUNT`` 0xFFFF).
+       B, C and D come again, so A returns to its old way. Then F, B and C
+       evict in turn, and A comes once more
+     - A restarts its context in its old slot and finds its own track there
+       (updated). Every tag that takes a slot another tag has tracked starts
+       a new track
+   * - ``track_epoch``
+     - Four tags in their own sets, two packets each, then three commits made
+       with packets of every tag in flight (inside a packet, after a TLAST,
+       and a commit of a bank whose load starts inside a packet), each
+       followed by a packet of every tag. Replayed
+     - Every record equals the model under its epoch
+   * - ``track_abort``
+     - One tag, aborted 20 to 11,000 cycles after the TLAST of its solve
+       job (39 delays, 25 cycles apart from 5,100 to 5,650, where a lone job
+       at 8 sweeps leaves search, passes track and writes its record), each
+       abort followed by the tag's next packet. Replayed
+     - Every record equals the model under the ``CTX_LOOKUP`` of its ABORTED
+       predecessor. The replay fails unless aborts land both before and
+       after the lookup
+   * - ``track_drop_mode``
+     - A four-record ring with no consumer in drop mode. A tag and three
+       others fill it, three packets of the tag and one of another are
+       dropped, the ring is freed and the tag's next packet is written
+     - Exactly four records dropped, ``RING_DROPS`` and ``RING_HEAD``. The
+       written record of the tag shows four updates, one for each dropped
+       record
+   * - ``track_write_error``
+     - One tag, three packets, then a record answered with SLVERR, cleared by
+       software and written again, then one more packet
+     - ``STATUS.WRITE_ERR`` and HEAD while the writer halts. The retried record
+       shows three updates and the next one four
+   * - ``track_latency``
+     - One packet of each of four tags, then four packets of the same tags
+       back to back from idle at 8 sweeps, each updating its track
+     - Latency at most 14,000 cycles
+   * - ``track_walk_rtl``
+     - A tag walking 1.5 degrees in azimuth and 1 degree in elevation every
+       100 ms for 20 packets, ``AGE_LIMIT`` 50,000 us so every packet
+       restarts its context, ``ALPHA`` 0x80 and ``BETA`` 0x2B
+     - Every record after the first updates the track
+   * - ``track_stress``
+     - The session of ``top stress`` on the same seed (same packets, events
+       and backpressure), with the tracking registers written, ``ENABLE``
+       set, at every set-up. Replayed
+     - As ``top stress``
+
+.. list-table:: Results of the tracking cases
+   :header-rows: 1
+
+   * - Case and seed
+     - Records
+     - Outcome
+   * - ``track_basic`` nominal
+     - 43
+     - 7 new, 28 updated, 4 coasted and 4 with beat 7 zero, each as placed
+   * - ``track_use_case_3`` sustained_walk
+     - 96
+     - 53 new and 43 updated. Solve interval 2,991 cycles mean against 2,992
+       for ``use_case_3`` on the same design and seed
+   * - ``track_eviction`` nominal
+     - 15
+     - A returned to its slot after the accumulate-only eviction and was
+       updated there. 7 new, 7 updated, 1 accumulate-only
+   * - ``track_epoch`` nominal
+     - 36
+     - At each of the three flips, three jobs of the old epoch were still
+       in flight, and their records updated the tracks of that epoch. The
+       first packet of every tag after a flip restarted its context and
+       started a new track (12 in all). 16 new and 20 updated records
+   * - ``track_abort`` nominal
+     - 81
+     - 23 ABORTED (3 without a lookup, 20 with a lookup and a write-back)
+       and 16 aborts after the record. The tag's next packet starts a new
+       track after each of the 20 and is updated after the others. Run again with the chain probe (``+chain``), 18 aborts came
+       before the job's result reached track, 5 while it was in track and
+       16 after it had left
+   * - ``track_drop_mode`` nominal
+     - 10
+     - 4 dropped. The written record of the tag shows 4 updates
+   * - ``track_write_error`` nominal
+     - 5
+     - The retried record shows 3 updates and the next one 4
+   * - ``track_latency`` nominal
+     - 8
+     - 4 new, then 4 updated back to back, 11,105 cycles at most
+   * - ``track_walk_rtl`` nominal
+     - 20
+     - 1 new, then 19 updated
+   * - ``track_stress`` mixed_walk, stress_walk_010, stress_walk_047
+     - 85, 92, 93
+     - Every record equals the model, with 29, 21 and 19 new, 6, 4 and 3
+       updated and 11, 4 and 5 coasted tracks, and 10, 15 and 10 ABORTED
+       records, 6, 8 and 4 of them with a lookup. The stress packets come
+       from random directions, so few records update a track
+
+With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
+walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
+every five packets, because the rate learnt from one update leaves the next
+peak outside the gate. The case therefore sets higher gains.
+
+``make epoch-wrap TRACK=1`` runs ``epoch_wrap`` with tracking on (case
+``epoch_wrap_track``), outside CI like the plain run. Run with ``JOBS=1``, it
+passed in 29 minutes with the wrap at cycle 62,223,642. The packets of T and
+U granted before the flip to epoch 0 updated their tracks of epoch 0xFFFF
+(two and one updates), T, U and the third tag then started new tracks under
+epoch 0, and T was updated again. All 10 records and write-backs equal the
+model.
+
 Randomized stress
 ~~~~~~~~~~~~~~~~~
 
@@ -1475,6 +1711,22 @@ row of the list.
 Every line point and every branch point of the lines added for the
 dual-polarized feature is hit (40 of 40 and 79 of 79).
 
+The track points were checked in coverage runs of their own, not in a full
+``make coverage``. The 26 track unit cases (``python3 dv/run_tests.py
+--unit track --build build/cov_track --coverage build/cov_track/data --jobs
+2``, then ``dv/coverage_report.py`` on that data) hit every point of
+``sdw_track_cover`` and ``sdw_track_chk`` but ``c_track_out_backpressure``
+and ``c_track_peak_2``. The track testbench never stalled wr, because
+Verilator 5.052 read the state of its backpressure generator as 0 in every
+cycle, so wr was always ready. With the state stepped by value, and with
+``track direct_last``, whose records put the direct path third behind two
+far reflections, the 27 cases hit both points (3,383 and 28 times) and pass.
+The nine top-level tracking cases, run the same way with ``--unit top`` and
+their case names, hit ``c_track_out_backpressure`` 2,579 times but not
+``c_track_peak_2``, ``c_track_dt_zero``, ``c_track_horizon_clamp``,
+``c_track_w_clamp``, ``c_track_rate_saturation``, ``c_track_wrap_clear``
+or ``c_track_sweep_clear``, which the unit cases hit.
+
 The last ``make coverage`` of release 1.0, run by ``.ci/run`` on 8 cores in a
 fresh clone over 230 cases, gave 1,599 of 1,661 line points, 1,672 of 1,752
 branch points and 46 of 46 cover points.
@@ -1997,6 +2249,29 @@ channels got random states of their own.
      - 11,157 at most, 10,654 mean
      - 14,000
 
+With the track unit between search and wr and tracking off, the same seeds
+gave 5,573 cycles in ``single_packet``, 5,592 in ``dual_single_packet``,
+11,019 at most in ``four_back_to_back``, 11,050 in ``steady_stream`` and
+11,152 in ``dual_short_burst``. With tracking on, the cases of the table
+below gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Latency (cycles)
+     - Limit
+   * - One packet of each of four tracked tags, then four back to back from
+       idle, each updating its track (``top track_latency``)
+     - 11,105 at most, 9,048 mean
+     - 14,000
+   * - Five tracked tags (``top track_basic``)
+     - 11,203 at most, 9,930 mean
+     - 14,000
+   * - A walking tag, 20 packets (``top track_walk_rtl``)
+     - 11,186 at most, 10,710 mean
+     - 14,000
+
 The rows of ``make use-case-1-rtl`` and ``make use-case-4-rtl`` come from
 the steps of these targets up to their scores, run one by one on the final
 design, with every record equal to the model's. Before the grant rule of the
@@ -2028,6 +2303,14 @@ every 3,000 cycles, the interval follows the consumer.
    * - ``top use_case_3``, 96 packets
      - 2,992 mean
      - 11,969 at most, 11,641 mean
+     - 8,000 and 14,000
+   * - ``top use_case_3``, 96 packets, with the track unit and tracking off
+     - 2,992 mean
+     - 11,969 at most, 11,642 mean
+     - 8,000 and 14,000
+   * - ``top track_use_case_3``, the same 96 packets with tracking on
+     - 2,991 mean
+     - 11,973 at most, 11,665 mean
      - 8,000 and 14,000
    * - ``make use-case-3 COUNT=2000``, release 1.0
      - 3,007 mean
@@ -2911,17 +3194,21 @@ The stage has not been timed on an idle host.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 43 one-line faults of the
-RTL: the 30 rows of release 1.0 and 13 rows drawn on the lines that the
+The mutant table ``dv/mutants/mutants.tsv`` holds 56 one-line faults of the
+RTL: the 30 rows of release 1.0, 13 rows drawn on the lines that the
 dual-polarized feature added (M34 to M46, with ``--new-since`` and the source
-names ``dual`` and, for the grant rule of sched, ``dual-grant``). They are deliberate test bugs, never part of the design: each is planted
+names ``dual`` and, for the grant rule of sched, ``dual-grant``) and 13 rows
+drawn on the lines that tracking added (M47 to M59, with ``--new-since``),
+ten of them in track, two in sched and one in cfg. They are deliberate test
+bugs, never part of the design: each is planted
 only in a copy of the RTL under the build folder. A row gives the unit, the
 kind (control or data), the file and line, the operator, the old and new text
 and the test that must catch the fault. ``dv/mutants/draw_mutants.py`` drew
 the lines with ``shuf`` from a named random source and picked each
 operator from the fixed list in ``operators.py``. Rows are only added. A row
-leaves the table only if its mutant does not build or its line is gone, and
-its test may be changed to the case that kills it.
+leaves the table only if its mutant does not build or its line is gone. A
+row's test may be changed before the row is first run. After a run it is
+changed only to a test added for the purpose, and the commit says why.
 
 ``make mutants`` runs ``dv/mutants/run_mutants.py`` on the rows of the units
 listed in ``enabled.list``. A mutant is killed when its test fails by its own
@@ -2938,9 +3225,11 @@ original otherwise. For example, M29 becomes ``if (sdw_mutant_pkg::active ==
 full_events_q <= full_events_q + 1'b1; end``. The copy first runs every test
 of its group with no mutant selected, and all must pass, or every row of the
 group is an error. Each row then runs its own test with its mutant selected.
-A testbench with one row gets a plain copy with the mutant line in place. The
-control-plane testbench takes about 12 minutes to build on an idle host, so
-one copy per mutant would not fit the stage's time.
+A testbench with one row, and a row whose line cannot be rewritten that way
+(M57), gets a plain copy with the mutant line in place. The control-plane
+testbench took about 12 minutes to build on an idle host when this was
+set up, so one copy per mutant would not fit the stage's time. In the runs
+of the tracking rows it built in 129 to 148 s on the shared host.
 
 A survivor that no test can catch is proved equivalent in
 ``formal/mutants`` (``prove_equivalent.py``) and waived in ``waivers.list``
@@ -2960,7 +3249,9 @@ on odd beats made it fail, but the partition of the loaded tables was not
 decided, so that check (``prove_equivalent.py --from-reset M26``) does not
 pass and is not part of the waiver. For M13 the eqy run of ``sdw_cov`` did
 not finish partitioning in 12 minutes, and M09 was not run.
-``formal/mutants`` gives the details.
+``formal/mutants`` gives the details. M39 and M58 are proved
+with SymbiYosys miter proofs of the module and its mutant copy, which carry
+their waivers.
 
 .. list-table:: Mutant results of ``make mutants``
    :header-rows: 1
@@ -3067,6 +3358,18 @@ not finish partitioning in 12 minutes, and M09 was not run.
    * - M46 (sched, grant rule)
      - ``ctrl random_mix``
      - killed
+   * - M47 to M56 (track)
+     - ``track random_traffic``
+     - killed
+   * - M57 (sched, abort marks)
+     - ``ctrl abort_clears``
+     - killed
+   * - M58 (sched, track view not cleared by reset)
+     - ``ctrl random_mix``
+     - survives, proved equivalent for sched, waived
+   * - M59 (cfg, ``TRACK_CTRL.ENABLE`` not cleared by reset)
+     - ``ctrl track_reset``
+     - killed
 
 Of the 30 rows of release 1.0, 26 are killed and 4 are waived, each with its
 proof, and none is listed as a survivor. That is the result of the full
@@ -3126,6 +3429,87 @@ Its test is now ``top reconfig``. Run alone
 (``dv/mutants/run_mutants.py --only M27``), it was killed at the setup write
 of ``OFFSET_MAX``, whose response carried the register's value 0x2666.
 
+The 13 tracking rows were run on their own with ``python3
+dv/mutants/run_mutants.py --build build/mutants --jobs 4 --builds 3
+--proof-jobs 1`` and ``--only`` for each of M47 to M59. The ten track rows
+share one copy of the track testbench, which built in 26 s, and the run took
+4.7 minutes. Every track row is killed by ``track random_traffic``. The
+three rows of sched and cfg survived the tests they were drawn with (``ctrl
+random_mix`` and ``ctrl reset_traffic``). A case was added for each of M57
+and M59, and their rows now name these cases. M58 is proved equivalent for
+sched and waived. A second run of M57 to M59 killed M57 and M59 and passed the M58
+proof, and a run of M47 to M56 after the fix of the track testbench's
+backpressure (Coverage results, above) killed all ten again.
+
+.. list-table:: Tracking rows
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Caught by
+   * - M47 (track)
+     - A store write leaves the track's valid bit clear
+     - Record 2 is NEW where the model has UPDATED
+   * - M48 (track)
+     - A result is taken whenever the input buffer is free
+     - ``a_output_taken`` of ``sdw_track_chk``
+   * - M49 (track)
+     - The owner comparison is loaded in every state but the one after the
+       store read
+     - ``a_new_rule`` (a track restarted although its owner matched)
+   * - M50 (track)
+     - The filter stays waiting after a peak that is not the last
+     - ``a_update_limit`` (more than 400 cycles in work)
+   * - M51 (track)
+     - The stored valid bit is never taken
+     - ``a_new_rule``
+   * - M52 (track)
+     - The peak counter is not cleared after the last peak
+     - Record 40 reports peak 2 where the model has 0
+   * - M53 (track)
+     - The store's valid bits are cleared in every cycle out of reset
+     - Record 2 is NEW where the model has UPDATED
+   * - M54 (track)
+     - The update flag of the record in work keeps its first value
+     - The testbench's progress watchdog at cycle 4,041
+   * - M55 (track)
+     - The rate shift subtracts the exponent of dt
+     - Record 49 has residual 562 where the model has 14,243
+   * - M56 (track)
+     - The input buffer's valid is cleared in every cycle out of reset
+     - ``a_held_bound``
+   * - M57 (sched)
+     - An abort marks no job, so no job retires ABORTED and no slot is
+       cleared
+     - ``ctrl abort_clears``: the aborted jobs never retire and the
+       testbench's drain limit fails the case
+   * - M58 (sched)
+     - A reset leaves the track view of every entry as it was
+     - Not caught, proved equivalent for sched (below)
+   * - M59 (cfg)
+     - A reset leaves ``TRACK_CTRL.ENABLE`` as it was
+     - ``ctrl track_reset``: ``TRACK_CTRL`` reads 0x00104001 after the
+       reset where 0x00104000 is expected
+
+``ctrl random_mix`` never aborts, so it cannot catch M57, and ``ctrl
+abort_burst`` and ``ctrl record_flags`` also fail with it. ``ctrl
+reset_traffic`` writes no tracking register before its resets, and M59
+survived it because Verilator's random start value of ``ENABLE`` was 0 with
+its seed. ``ctrl track_reset`` sets every tracking bit before a reset in
+mid-traffic, so the fault shows at any start value.
+
+M58 cannot be caught at the block's ports. An entry's track view is loaded
+at its grant, so after a reset the two copies differ only in entries not yet
+granted, and no reader looks at those. The miter proof of
+``prove_equivalent.py M58`` shows this for ``sdw_sched``: every output is
+the same, the clear requests name the same slots, and ``sched_track_job``
+is the same for every entry granted since the reset. That track reads the
+view only at the slot of a result it holds, whose job was granted after the
+reset because every unit resets together, is from reading ``sdw_track`` and
+is not part of the proof (:doc:`known_issues`). The proof fails with the
+track clear register held in reset planted instead, and is not decided with
+the M57 line planted (``formal/mutants`` gives the details).
+
 Gate level
 ----------
 
@@ -3140,7 +3524,7 @@ joined netlist that holds an empty unit, and is outside CI.
    * - Check
      - Simulator
      - Passes when
-   * - Reset of each of the twelve unit netlists (``dv/gls/run_reset.py``)
+   * - Reset of each of the thirteen unit netlists (``dv/gls/run_reset.py``)
      - Icarus, every flop and macro word starting at X
      - In both runs of the harness, every output of the unit is 0 or 1 in
        each of the 40 cycles after reset, apart from the exclusions below,
@@ -3185,7 +3569,10 @@ payload that another unit's check excludes (below), and the inputs from
 outside that the protocol leaves undefined while their valid or select is
 low (``s_axis_tdata``, ``s_axis_tuser`` and ``s_axis_tlast``, the APB
 address, write, data, strobe and protection inputs, the AXI4 R channel
-payload and the B channel ID and response). That run comes closer to the
+payload and the B channel ID and response). The result of search reaches
+track as ``search_track_result``, not under the name of the output of
+search, so a rule of its own makes it unknown while
+``search_track_valid`` is low. That run comes closer to the
 whole netlist started from X, in which the neighbours leave these inputs
 unknown after reset. :doc:`known_issues` says what it still leaves out.
 
@@ -3279,6 +3666,10 @@ valids are given in the same order.
    * - search
      - ``search_steer_req``, ``search_wr_result``
      - while ``search_steer_valid`` and ``search_wr_valid`` are high
+     - As for ingest
+   * - track
+     - ``track_wr_result``
+     - while ``track_wr_valid`` is high
      - As for ingest
    * - wr
      - ``m_axi_awaddr``, ``m_axi_wdata``

@@ -49,8 +49,8 @@ rtl/units/sdw_cfg_tab.sv
 rtl/units/sdw_cfg.sv
 rtl/units/sdw_wr.sv
 rtl/units/sdw_track_atan.sv
-rtl/units/sdw_track_cordic.sv
 rtl/units/sdw_track_recip.sv
+rtl/units/sdw_track_cordic.sv
 rtl/units/sdw_track_mul.sv
 rtl/units/sdw_track_filter.sv
 rtl/units/sdw_track_store.sv
