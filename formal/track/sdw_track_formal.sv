@@ -6,14 +6,14 @@ module sdw_track_formal
     input logic clk,
     input logic rst_n,
 
-    input logic                                sched_all_abort,
-    input logic                                search_track_valid,
-    input sdw_result_t                         search_track_result,
+    input logic                          sched_all_abort,
+    input logic                          search_track_valid,
+    input sdw_result_t                   search_track_result,
     input sdw_job_desc_t    [N_JOBS-1:0] sched_all_desc,
     input sdw_track_job_t   [N_JOBS-1:0] sched_track_job,
-    input sdw_track_clear_t                    sched_track_clear,
-    input logic                                cfg_track_epoch_wrap,
-    input logic                                wr_track_ready
+    input sdw_track_clear_t              sched_track_clear,
+    input logic                          cfg_track_epoch_wrap,
+    input logic                          wr_track_ready
 );
 
   logic              track_search_ready;
@@ -21,7 +21,7 @@ module sdw_track_formal
   sdw_track_result_t track_wr_result;
 
   // Start from reset
-  logic started_q = 1'b0;
+  logic              started_q = 1'b0;
 
   always @(posedge clk) started_q <= 1'b1;
   always @* if (!started_q) assume (!rst_n);
