@@ -6,20 +6,20 @@ covariance, averages it per tag over 256 tags, makes it real with the unitary
 transform, solves it with a Brent-Luk Jacobi array, counts the sources by MDL
 and searches azimuth and elevation. Every packet gives one 64-byte record in a
 ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
-ASAP7 as the reference flow. This is release 1.1, which adds
-dual-polarized arrays and the offset refinement over the trailing sweep to
-release 1.0. Its misses and unfinished runs are listed in Known issues.
-Per-tag angle tracking (the unit sdw_track between search and wr) is on main
-and is not yet part of a release.
+ASAP7 as the reference flow. Release 1.1 added dual-polarized arrays and
+the offset refinement over the trailing sweep to release 1.0. Per-tag angle
+tracking (the unit sdw_track between search and wr, reported in record beat
+7) is on main and is not yet part of a release. Misses and unfinished runs
+are listed in Known issues.
 
 ```
  IQ (AXI4-Stream)
    |
- ingest -> drift -> cov -> rvt -> ctx -> jac -> order -> search -> wr -> AXI4 writes (ring)
-   |         |                     |               steer --'     |
-   |      calibration            SRAM                            |
-   v                                                             v
- sched (four-entry job table, in-order retirement) <-------------'
+ ingest -> drift -> cov -> rvt -> ctx -> jac -> order -> search -> track -> wr -> AXI4 writes (ring)
+   |         |                     |               steer --'      |        |
+   |      calibration            SRAM                            SRAM      |
+   v                                                                       v
+ sched (four-entry job table, in-order retirement) <-----------------------'
  APB4 -> cfg (registers, banks A and B, table loader) -> AXI4 reads, irq
 ```
 
@@ -56,6 +56,14 @@ and is not yet part of a release.
   packets, drain and abort, and a ring writer with stall or drop modes.
 - A grant rule that holds a new packet while two jobs wait for the Jacobi
   array, so the 14,000-cycle latency holds for any arrival pattern.
+- Per-tag angle tracking: one track per context slot in one SRAM macro, an
+  alpha-beta filter on unit direction vectors (azimuth wrap and zenith need
+  no special case), association of the peak nearest the prediction within a
+  gate, coasting and restart after a miss limit, the rate learnt only across
+  gaps of at least `TRACK_DT_MIN`, a capped horizon, and tracks cleared by
+  aborts, the epoch wrap and an idle sweep so that a record's track fields
+  never depend on timing. One iterative CORDIC and one multiplier serve a
+  record in at most 233 cycles.
 
 ## Layout
 
@@ -102,10 +110,12 @@ run. Each is also listed in Known issues.
 Targets outside CI: `make use-case-1`, `make use-case-1-rtl`,
 `make use-case-4`, `make use-case-4-rtl`, `make use-case-dual` and
 `make use-case-dual-rtl` (accuracy; `use-case-dual` takes `ORDER`, `SLOT`
-and `REF_POSITION`), `make use-case-3`
+and `REF_POSITION`), `make track-stationary`, `make track-walk` and
+`make track-walk-pairs` (tracking accuracy in the bit-true model),
+`make use-case-3`
 (2,000 packets of 256 tags through the RTL), `make epoch-wrap` (65,536
 commits through the RTL and a wrap of the epoch with jobs in flight, about
-60 million cycles), `make stress SEEDS=N` (N randomized top-level runs
+60 million cycles; `TRACK=1` runs it with tracking on), `make stress SEEDS=N` (N randomized top-level runs
 that mix traffic, malformed packets, commits, aborts, resets, drop mode,
 error responses and backpressure, two at a time), `make model` (Murphi models), `make synth` and
 `make pnr` (OpenROAD flow), and `make gls` (gate-level checks of the
