@@ -131,12 +131,19 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Latency, last IQ beat to record write response, one packet | 5,581 cycles | 14,000 | `make ci` (top single_packet) |
-| Latency, four packets back to back from idle | 11,006 cycles max (13,602 in release 1.0, before the grant rule) | 14,000 | `make ci` (top four_back_to_back) |
-| Latency, steady stream of 12 packets with repeated tags | 11,047 cycles max | 14,000 | `make ci` (top steady_stream) |
-| Latency, bursts of four of the shortest dual packets from idle in a smoothing bank at 8 sweeps and the full field of view | 11,153 cycles max (14,054 before the grant rule). The interface specification bounds any arrival pattern at about 11,560 | 14,000 | `make ci` (top dual_short_burst) |
-| Latency, one dual packet of 160 us | 5,597 cycles | 14,000 | `make ci` (top dual_single_packet) |
-| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Latency, last IQ beat to record write response, one packet | 5,573 cycles | 14,000 | `make coverage` (top single_packet) |
+| Latency, four packets back to back from idle | 11,019 cycles max (13,602 in release 1.0, before the grant rule) | 14,000 | `make coverage` (top four_back_to_back) |
+| Latency, steady stream of 12 packets with repeated tags | 11,050 cycles max | 14,000 | `make coverage` (top steady_stream) |
+| Latency, bursts of four of the shortest dual packets from idle in a smoothing bank at 8 sweeps and the full field of view | 11,152 cycles max (14,054 before the grant rule). The interface specification bounds any arrival pattern at about 11,560 | 14,000 | `make coverage` (top dual_short_burst) |
+| Latency, one dual packet of 160 us | 5,592 cycles | 14,000 | `make coverage` (top dual_single_packet) |
+| Latency with tracking on: four packets back to back from idle at 8 sweeps, a walk of 20 packets, and 43 records of a few tags that update, coast and restart | 11,105, 11,186 and 11,203 cycles max | 14,000 | `make coverage` (top track_latency, track_walk_rtl, track_basic) |
+| Track unit, cycles from a record's entry into work to its exit while wr is ready | 233 at most for a record on the update path (three peaks, rate update), 3 for any other, over the 27 unit cases; the track proof bounds the update path at 231 counted cycles | 400 and 4 | `make coverage` (track cases), `make formal` (track.sby) |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost (release 1.1; not run again with the track unit in the design) | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Use case 3 traffic, 96 packets of 256 tags, with tracking on and off on the same RTL and seed | every record equal to the model, solve interval 2,991 cycles mean with tracking and 2,992 without, latency 11,973 and 11,969 cycles max | one solve per 8,000 cycles, 14,000 | `make coverage` (top track_use_case_3, use_case_3) |
+| Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
+| Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
+| The same walk with packets in pairs 600 us apart, TRACK_DT_MIN 10 ms | 113 of 113 within 2 degrees (worst 0.649 degree), largest step 3.262 degrees against 3.412 for the truth | 95% within 2 degrees, no jump | `make track-walk-pairs` |
+| Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions, and an epoch wrap with two jobs of epoch 0xFFFF in flight | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
@@ -153,14 +160,14 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
-| Coverage of `rtl/` over the 284 cases of `dv/tests.list` | lines 96.3% (1,620 of 1,683), branches 95.5% (1,706 of 1,786), all 83 cover points of the checkers hit. In the coverage run of 281 cases every line and branch point that the dual-polarized arrays added was hit | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
-| Mutant table, 43 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added | 38 killed, 5 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 by a SymbiYosys miter of the loader), none waived without a proof, three waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
-| Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 | each property proved at a stated depth, every cover reached | `make formal` |
+| Coverage of `rtl/` over the 325 cases of `dv/tests.list` | lines 96.5% (1,876 of 1,944), branches 95.8% (1,921 of 2,006), all 104 cover points of the checkers hit, the 20 of the track unit and the abort of a dual job in drift or cov included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Mutant table, 56 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added and 13 on the lines that tracking added | 50 killed, 6 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, four waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
+| Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 284 cases, on the development host while three layouts, accuracy runs and other builds took most of its cores (load average 13 to 24) | 32.3 minutes, 375 passed, 0 failed (coverage 31.7, mutants 24.0, formal 21.8 minutes), over the limit on the loaded host (known issues). An earlier run at a load average of 16 to 19 took 27.8 minutes | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host with the other cores idle, fresh clone, empty HOME, 230 cases (release 1.0; not run again with the 284 cases of the current design) | 13.7 minutes, 284 passed, 0 failed (coverage on one core 13.6, mutants on the other 5.8) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
-| Unit synthesis at the slow corner (ASAP7 WC, before placement), with the dual-polarized arrays | every unit meets 2,500 ps, least slack 748 ps (drift) | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Synthesis of the units) |
-| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with the dual-polarized arrays and the grant rule | 1,661,274 cells, 245,152 um^2, worst slack 949 ps (rvt), no failing path | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
+| Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps, least slack 747.8 ps (drift); track 26,281 cells (filter 7,702, store 5,446, multiplier 5,175, CORDIC 1,987), 6,266 um^2, slack 1,204.5 ps | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Unit runs of release 1.2) |
+| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,945 cells, 251,916 um^2, worst slack 949.2 ps (rvt), no failing path | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
 | Release 1.0 gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor and the dual-polarized arrays): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
 | Top single_packet with the netlists of ingest, drift, cov, sched, cfg and wr (the units that changed with the dual-polarized arrays, 402,950 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (33 minutes, at most 2.9 GB). On the 1,661,274-cell netlist `make gls-top` did not complete: its Verilator step passed (37.9 minutes, 11.4 GB) and its C++ compile was killed by the out-of-memory handler while a layout held 12 GB, and `make gls-reset` was not run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov sched cfg wr" GLS_JOBS=2` |
 | Top dual_single_packet on the same build (dual bank, 160 us packet) | the record equal to the model, latency 5,597 cycles as in the RTL run | every record equal to the model | `python3 dv/gls/run_gls.py --build <gls-units build> --case dual_single_packet --seed-name nominal` |
