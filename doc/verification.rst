@@ -17,9 +17,9 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 284 cases: 61 top-level cases and 223 unit
+exits cleanly. The list holds 325 cases: 73 top-level cases and 252 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
-5, search 43 and the control plane 17). Cases listed in
+5, search 43, track 27 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
 :doc:`known_issues`. CI runs the same cases through ``make coverage``
@@ -1686,11 +1686,12 @@ stage takes on a job.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below are from ``make coverage JOBS=2`` on the final design,
-over the 281 cases then in ``dv/tests.list``, all of which passed. It took
-16 minutes on a loaded host. The second walks of ``dual_map_random`` and ``epoch_commits_dual``
-and ``dual_short_burst`` were not in its list. CI repeats the run over every
-row of the list.
+The figures below are from ``make coverage JOBS=4`` on the release 1.2
+design, over the 325 cases of ``dv/tests.list``, all of which passed, before
+the unit testbenches of jac, cov, ctx and rvt had their backpressure draw
+fixed (Output backpressure, above). It took 21 minutes on a host loaded by a
+layout and gate-level builds. CI repeats the run over every row of the
+list.
 
 .. list-table::
    :header-rows: 1
@@ -1699,20 +1700,20 @@ row of the list.
      - Result
      - Target
    * - Line points of ``rtl/``
-     - 1,616 of 1,678 (96.3%)
+     - 1,876 of 1,944 (96.5%)
      - 90%
    * - Branch points of ``rtl/``
-     - 1,706 of 1,784 (95.6%)
+     - 1,921 of 2,006 (95.8%)
      - 90%
    * - Cover points
-     - 83 of 83 hit
+     - 104 of 104 hit
      - every point
 
 Every line point and every branch point of the lines added for the
 dual-polarized feature is hit (40 of 40 and 79 of 79).
 
-The track points were checked in coverage runs of their own, not in a full
-``make coverage``. The 26 track unit cases (``python3 dv/run_tests.py
+In that run every track point is hit. Before it, the track points were
+checked in coverage runs of their own. The 26 track unit cases (``python3 dv/run_tests.py
 --unit track --build build/cov_track --coverage build/cov_track/data --jobs
 2``, then ``dv/coverage_report.py`` on that data) hit every point of
 ``sdw_track_cover`` and ``sdw_track_chk`` but ``c_track_out_backpressure``
