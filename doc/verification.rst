@@ -1689,7 +1689,7 @@ Coverage results
 The figures below are from ``make coverage JOBS=4`` on the release 1.2
 design, over the 325 cases of ``dv/tests.list``, all of which passed, before
 the unit testbenches of jac, cov, ctx and rvt had their backpressure draw
-fixed (Output backpressure, above). It took 21 minutes on a host loaded by a
+fixed (Output backpressure, above). It took about 20 minutes on a host loaded by a
 layout and gate-level builds. CI repeats the run over every row of the
 list.
 
