@@ -973,6 +973,118 @@ of release 1.1 passed with the record equal to the model and a latency of
 5,581 cycles, as in the RTL run. That build was run by hand with the
 commands of the script.
 
+Results of release 1.2
+~~~~~~~~~~~~~~~~~~~~~~
+
+The checks below ran on the netlists of Unit runs of release 1.2 and the
+joined netlist of 1,689,945 cells, on the shared machine.
+
+``make gls-reset`` (``GLS_JOBS=2``) ran beside a layout of track and took
+27.5 minutes, at most 3.2 GB. Twelve of the thirteen units and the glue
+passed both runs. cov failed its second run, in which the payload of
+``drift_cov_smp`` is unknown while ``drift_cov_valid`` is low:
+``cov_drift_ready`` is unknown in each of the 40 cycles after reset. Its
+RTL gives the ready as ``running_q && queue_in_ready &&
+(drift_cov_smp.eop || pol_free[in_pol])``, so the ready depends on the
+sample's end-of-packet bit and polarization, which are undefined while the
+valid is low. The first run, with known inputs, passes. cov has not changed
+since release 1.1, which had no reset check, so the failure dates from the
+dual-polarized arrays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Outputs checked (bits)
+     - Excluded (bits)
+     - Icarus compile
+     - Result
+   * - ingest
+     - 3,202
+     - 5 (5)
+     - 3 (159)
+     - 0.5 s, 0.03 GB
+     - passed
+   * - drift
+     - 110,111
+     - 4 (4)
+     - 3 (86)
+     - 39 s, 0.75 GB
+     - passed
+   * - cov
+     - 256,639
+     - 3 (3)
+     - 2 (420)
+     - 720 s, 1.80 GB
+     - failed, ``cov_drift_ready`` unknown with unknown payloads
+   * - rvt
+     - 88,001
+     - 2 (2)
+     - 1 (215)
+     - 132 s, 0.51 GB
+     - passed
+   * - ctx
+     - 126,969
+     - 4 (33)
+     - 1 (244)
+     - 72 s, 0.79 GB
+     - passed
+   * - jac
+     - 461,426
+     - 2 (2)
+     - 1 (464)
+     - 1,057 s, 3.09 GB
+     - passed
+   * - order
+     - 58,564
+     - 2 (2)
+     - 1 (953)
+     - 29 s, 0.37 GB
+     - passed
+   * - steer
+     - 190,505
+     - 1 (1)
+     - 1 (338)
+     - 259 s, 1.42 GB
+     - passed
+   * - search
+     - 331,954
+     - 5 (5)
+     - 3 (286)
+     - 137 s, 2.36 GB
+     - passed
+   * - track
+     - 26,281
+     - 2 (2)
+     - 1 (284)
+     - 5.4 s, 0.18 GB
+     - passed
+   * - sched
+     - 9,012
+     - 13 (1,908)
+     - 0
+     - 8.0 s, 0.07 GB
+     - passed
+   * - cfg
+     - 20,874
+     - 20 (553)
+     - 2 (3,198)
+     - 11.5 s, 0.16 GB
+     - passed
+   * - wr
+     - 6,402
+     - 16 (169)
+     - 2 (104)
+     - 1.6 s, 0.05 GB
+     - passed
+   * - glue of ``sdw_top``
+     - 5
+     - 27 (242)
+     - 0
+     - 0.6 s, 0.03 GB
+     - passed
+
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
 a smaller build than the whole netlist for checking one unit's netlist, and

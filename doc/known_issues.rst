@@ -641,6 +641,15 @@ Implementation
   the top-level testbench, now has a state of its own. On the whole netlist
   ``single_packet`` now takes 5,581 cycles, as the RTL run does. The ``make
   gls-units`` runs were not repeated with the change.
+- The reset check of the cov netlist fails in its second run on the
+  release 1.2 netlists (``make gls-reset``): with the payload of
+  ``drift_cov_smp`` unknown while ``drift_cov_valid`` is low,
+  ``cov_drift_ready`` is unknown in every cycle after reset, because the RTL
+  forms the ready from the sample's end-of-packet bit and polarization
+  (``drift_cov_smp.eop || pol_free[in_pol]``). The ready is therefore a
+  function of an undefined payload whenever no sample is offered. The run
+  with known inputs passes, and the other twelve units and the glue pass
+  both runs.
 - The gate-level checks run the netlist before placement with zero-delay
   cells, so they check function, not timing, and they see no clock tree and
   no hold buffers.
