@@ -1631,13 +1631,62 @@ first layout, in line with the 20% found in ``order_count`` and
 ``ctx_lookup``. The figure of 430 ps now exceeds the tree by 104 ps, which
 the top-level tree must give the flops of cfg.
 
+Layout of track
+~~~~~~~~~~~~~~~
+
+track was laid out with ``make -C syn pnr PNR_BLOCKS=track NUM_CORES=2``
+from the sources of the first unit run (26,280 cells), in its own work
+folder ``build/syn/track``, at the common ``tree_latency`` of 150 ps. The
+run was stopped in its detailed routing after 1 hour 20 minutes, so that
+``make gls-top`` could run with no layout beside it, and it has not been
+routed. Its figures up to the stop are below (slack and latency in ps at
+WC, estimated on the parasitics of each step).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Figure
+   * - Floorplan
+     - core of 13,826 um^2 at 45% utilization, the ``fakeram7_256x256``
+       macro of the track store placed by the flow
+   * - Placement
+     - 6,337 um^2, 46% of the core
+   * - Clock tree synthesis
+     - tree estimated at up to 303.2 ps to the capturing pins, against the
+       budget of 150 ps. Hold repair met its 35 ps margin with 4,915 buffers
+       on 2,524 endpoints, and the design grew to 6,806 um^2
+   * - Global routing
+     - 408 more hold buffers on 238 endpoints, 6,837 um^2, worst setup slack
+       651.3 ps with no negative slack. The tree spans 246.7 ps (flop
+       ``u_filter/dir_q[2][2]``) to 299.6 ps (the clock pin of the store
+       macro)
+   * - Detailed routing
+     - 5,915 violations after the first of its passes, stopped in the second,
+       at 9.7 GB
+
+The tree of track is about twice the 150 ps budget after clock tree
+synthesis and global routing, as the trees of ``ctx_lookup`` and cfg were
+before their layouts at their own figures. The routed tree of those blocks
+came out about 20% under the estimate, which would still leave track near
+240 ps. ``syn/config.mk`` gives track no figure of its own, so a finished
+layout would be checked against 150 ps and is expected to fail that check,
+and to fail hold at BC on paths to its output ports, as ``ctx_lookup`` and
+cfg did before their figures. The layout can be taken up again from its
+global route with the same command, since the flow keeps the results of
+every finished step.
+
 Open checks
 ~~~~~~~~~~~
 
-Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the only unit
-with no block, because no submodule of cov fits (see Blocks). ``make pnr``
-has not been run over the whole list in one pass. Every block passes
-``syn/pnr_report.py`` in its last layout, ``order_count``, ``ctx_lookup``
-and cfg at their own figures. ingest, sched, wr, cfg and ``drift_pick``
-were laid out on the RTL of release 1.1, and the ten other blocks, whose RTL
-did not change, on that of release 1.0.
+Every block of ``PNR_BLOCKS`` of release 1.1 has been routed at least once,
+and cov is the only unit with no block, because no submodule of cov fits
+(see Blocks). track, the block that release 1.2 adds, has not been routed
+(see Layout of track). ``make pnr`` has not been run over the whole list in
+one pass. Every block of release 1.1 passes ``syn/pnr_report.py`` in its last
+layout, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
+ingest, sched, wr, cfg and ``drift_pick`` were laid out on the RTL of
+release 1.1, and the ten other blocks, whose RTL did not change, on that of
+release 1.0. sched, wr and cfg changed again with tracking and have not been
+laid out on the RTL of release 1.2. The RTL of ``ctx_lookup`` did not change
+in release 1.2.
