@@ -1085,6 +1085,69 @@ dual-polarized arrays.
      - 0.6 s, 0.03 GB
      - passed
 
+``make gls-top`` (``GLS_JOBS=2``) ran next, with no layout beside it, and
+passed in 45.2 minutes: ``single_packet`` on the joined netlist wrote the
+model's record and context write-back with a latency of 5,573 cycles, as in
+the RTL run of release 1.2. The cell models took about 3 minutes (1,689,924
+cells written as functions), the build 38 minutes and the case 216 s. No
+step held more than 2.9 GB, and the two steps that ran at once never held
+more than 5.5 GB together (the Verilator steps of jac and search). ctx stayed
+in the testbench step for the context write-back monitor, and the other
+twelve units were built as libraries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Verilator (min, GB)
+     - C++ compile (min, GB)
+   * - jac
+     - 5.1, 2.89
+     - 13.8, 0.47
+   * - search
+     - 4.3, 2.62
+     - 14.5, 0.44
+   * - cov
+     - 2.7, 1.71
+     - 7.7, 0.37
+   * - steer
+     - 1.7, 1.30
+     - 6.2, 0.33
+   * - drift
+     - 1.1, 0.76
+     - 3.7, 0.28
+   * - rvt
+     - 1.0, 0.56
+     - 2.6, 0.28
+   * - order
+     - 0.6, 0.39
+     - 1.7, 0.29
+   * - track
+     - 0.2, 0.20
+     - 0.9, 0.28
+   * - cfg
+     - 0.2, 0.17
+     - 0.8, 0.28
+   * - sched
+     - 0.1, 0.09
+     - 0.6, 0.28
+   * - wr
+     - 0.1, 0.06
+     - 0.6, 0.28
+   * - ingest
+     - under 0.1, 0.04
+     - 0.5, 0.28
+   * - testbench, with the glue and ctx
+     - 1.7, 0.94
+     - 1.9, 0.32 (two jobs)
+
+Against the one-step build of release 1.1 (11.4 GB and 38 minutes in
+Verilator alone, then a compile that was killed), the Verilator steps add up
+to 18.9 minutes and the compiles to 55.5 minutes, and the largest step needs
+a quarter of the memory. Each compile ran with one job at 0.3 to 0.5 GB, so
+the build fits beside a layout or the simulation builds of other work,
+although the rule of this team still keeps layouts apart from it.
+
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
 a smaller build than the whole netlist for checking one unit's netlist, and

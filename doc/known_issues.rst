@@ -596,20 +596,15 @@ Implementation
   under the top for timing, and no flat run of the whole design was made.
   The figures are taken before placement, with ideal clocks and no wire
   load.
-- The gate-level runs were made on the netlists of release 1.0, before the
-  zoom 1 elevation factor was added to search and before the dual-polarized
-  feature changed ingest, drift, cov, cfg, sched and wr. ``make gls-top``
-  did not complete on the netlists of release 1.1 (``make -C syn
-  synth-join``, 1,661,274 cells, 949.2 ps of slack before placement). Its
-  Verilator step passed (37.9 minutes, 11.4 GB), but the kernel's
-  out-of-memory handler killed one of its two compilers after 1 hour 46
-  minutes of the C++ compile, while the cfg layout held 12 GB of the shared
-  machine, so no testbench binary was built and the target failed.
-  ``make gls-reset`` was not run on them.
-  ``make gls-units`` ran ``single_packet`` with the netlists of ingest,
-  drift, cov, sched, cfg and wr in the RTL of the other units and passed,
-  and so did ``dual_single_packet`` on the same build. No other case ran on
-  a netlist of release 1.1.
+- The gate-level checks of release 1.2 ran on the netlists of its unit
+  runs and on the joined netlist of 1,689,945 cells: ``make gls-top``
+  passed (``single_packet``, latency 5,573 cycles as in the RTL run), and
+  ``make gls-reset`` passed for twelve units and the glue but failed for cov
+  (next item). ``make gls`` was not run as one command, and no case other
+  than ``single_packet`` ran on the joined netlist. The gate-level checks of
+  release 1.1 did not complete: ``make gls-top`` on its netlist was killed
+  for memory in the C++ compile of the one-step build, and ``make
+  gls-reset`` was not run on it.
 - The reset check of ``make gls`` runs on each unit netlist and on the glue,
   not on the whole joined netlist started from X, because the Icarus compile
   of the whole netlist (1,653,750 cells) was stopped unfinished after 31
@@ -623,13 +618,14 @@ Implementation
   after reset has passed. An unknown that crosses two units after reset
   under the top's values is therefore not ruled out.
 - The Verilator build of the whole netlist for ``make gls-top`` was killed
-  twice by the kernel's out-of-memory handler on the shared machine (at
-  12.3 GB and 11.4 GB), because Verilator's own build kept the Verilator
-  process while the compilers ran. The target now builds in two steps, and
-  so it passed in 46 minutes with ``GLS_JOBS=2``, at most 11.4 GB at once.
-  ``make gls`` was not run as one command: its two halves, ``make
-  gls-reset`` and ``make gls-top``, passed in separate runs on the same
-  netlists.
+  by the kernel's out-of-memory handler three times on the shared machine
+  in releases 1.0 and 1.1, at up to 12.3 GB in Verilator or in the C++
+  compile beside a layout. The target now builds each unit as a library of
+  its own (Implementation, section Build of the joined netlist). On the
+  release 1.2 netlist no step held more than 2.9 GB. A library draws its own
+  random initial values, so the start state differs from that of a flat
+  build of the same netlist, and the insides of a library cannot be read by
+  the testbench, which keeps ctx in the testbench step.
 - With the netlists of steer and search inside the RTL, ``single_packet``
   wrote the model's record and context write-back with a latency of 5,560
   cycles, where the RTL run took 5,577. A trace of both runs shows that they
