@@ -1145,8 +1145,8 @@ Against the one-step build of release 1.1 (11.4 GB and 38 minutes in
 Verilator alone, then a compile that was killed), the Verilator steps add up
 to 18.9 minutes and the compiles to 55.5 minutes, and the largest step needs
 a quarter of the memory. Each compile ran with one job at 0.3 to 0.5 GB, so
-the build fits beside a layout or the simulation builds of other work,
-although the rule of this team still keeps layouts apart from it.
+the build fits on the shared machine beside the simulation builds of other
+work. It was not run beside a layout.
 
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
