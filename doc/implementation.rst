@@ -973,6 +973,181 @@ of release 1.1 passed with the record equal to the model and a latency of
 5,581 cycles, as in the RTL run. That build was run by hand with the
 commands of the script.
 
+Results of release 1.2
+~~~~~~~~~~~~~~~~~~~~~~
+
+The checks below ran on the netlists of Unit runs of release 1.2 and the
+joined netlist of 1,689,945 cells, on the shared machine.
+
+``make gls-reset`` (``GLS_JOBS=2``) ran beside a layout of track and took
+27.5 minutes, at most 3.2 GB. Twelve of the thirteen units and the glue
+passed both runs. cov failed its second run, in which the payload of
+``drift_cov_smp`` is unknown while ``drift_cov_valid`` is low:
+``cov_drift_ready`` is unknown in each of the 40 cycles after reset. Its
+RTL gives the ready as ``running_q && queue_in_ready &&
+(drift_cov_smp.eop || pol_free[in_pol])``, so the ready depends on the
+sample's end-of-packet bit and polarization, which are undefined while the
+valid is low. The first run, with known inputs, passes. cov has not changed
+since release 1.1, which had no reset check, so the failure dates from the
+dual-polarized arrays.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Outputs checked (bits)
+     - Excluded (bits)
+     - Icarus compile
+     - Result
+   * - ingest
+     - 3,202
+     - 5 (5)
+     - 3 (159)
+     - 0.5 s, 0.03 GB
+     - passed
+   * - drift
+     - 110,111
+     - 4 (4)
+     - 3 (86)
+     - 39 s, 0.75 GB
+     - passed
+   * - cov
+     - 256,639
+     - 3 (3)
+     - 2 (420)
+     - 720 s, 1.80 GB
+     - failed, ``cov_drift_ready`` unknown with unknown payloads
+   * - rvt
+     - 88,001
+     - 2 (2)
+     - 1 (215)
+     - 132 s, 0.51 GB
+     - passed
+   * - ctx
+     - 126,969
+     - 4 (33)
+     - 1 (244)
+     - 72 s, 0.79 GB
+     - passed
+   * - jac
+     - 461,426
+     - 2 (2)
+     - 1 (464)
+     - 1,057 s, 3.09 GB
+     - passed
+   * - order
+     - 58,564
+     - 2 (2)
+     - 1 (953)
+     - 29 s, 0.37 GB
+     - passed
+   * - steer
+     - 190,505
+     - 1 (1)
+     - 1 (338)
+     - 259 s, 1.42 GB
+     - passed
+   * - search
+     - 331,954
+     - 5 (5)
+     - 3 (286)
+     - 137 s, 2.36 GB
+     - passed
+   * - track
+     - 26,281
+     - 2 (2)
+     - 1 (284)
+     - 5.4 s, 0.18 GB
+     - passed
+   * - sched
+     - 9,012
+     - 13 (1,908)
+     - 0
+     - 8.0 s, 0.07 GB
+     - passed
+   * - cfg
+     - 20,874
+     - 20 (553)
+     - 2 (3,198)
+     - 11.5 s, 0.16 GB
+     - passed
+   * - wr
+     - 6,402
+     - 16 (169)
+     - 2 (104)
+     - 1.6 s, 0.05 GB
+     - passed
+   * - glue of ``sdw_top``
+     - 5
+     - 27 (242)
+     - 0
+     - 0.6 s, 0.03 GB
+     - passed
+
+``make gls-top`` (``GLS_JOBS=2``) ran next, with no layout beside it, and
+passed in 45.2 minutes: ``single_packet`` on the joined netlist wrote the
+model's record and context write-back with a latency of 5,573 cycles, as in
+the RTL run of release 1.2. The cell models took about 3 minutes (1,689,924
+cells written as functions), the build 38 minutes and the case 216 s. No
+step held more than 2.9 GB, and the two steps that ran at once never held
+more than 5.5 GB together (the Verilator steps of jac and search). ctx stayed
+in the testbench step for the context write-back monitor, and the other
+twelve units were built as libraries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Verilator (min, GB)
+     - C++ compile (min, GB)
+   * - jac
+     - 5.1, 2.89
+     - 13.8, 0.47
+   * - search
+     - 4.3, 2.62
+     - 14.5, 0.44
+   * - cov
+     - 2.7, 1.71
+     - 7.7, 0.37
+   * - steer
+     - 1.7, 1.30
+     - 6.2, 0.33
+   * - drift
+     - 1.1, 0.76
+     - 3.7, 0.28
+   * - rvt
+     - 1.0, 0.56
+     - 2.6, 0.28
+   * - order
+     - 0.6, 0.39
+     - 1.7, 0.29
+   * - track
+     - 0.2, 0.20
+     - 0.9, 0.28
+   * - cfg
+     - 0.2, 0.17
+     - 0.8, 0.28
+   * - sched
+     - 0.1, 0.09
+     - 0.6, 0.28
+   * - wr
+     - 0.1, 0.06
+     - 0.6, 0.28
+   * - ingest
+     - under 0.1, 0.04
+     - 0.5, 0.28
+   * - testbench, with the glue and ctx
+     - 1.7, 0.94
+     - 1.9, 0.32 (two jobs)
+
+Against the one-step build of release 1.1 (11.4 GB and 38 minutes in
+Verilator alone, then a compile that was killed), the Verilator steps add up
+to 18.9 minutes and the compiles to 55.5 minutes, and the largest step needs
+a quarter of the memory. Each compile ran with one job at 0.3 to 0.5 GB, so
+the build fits on the shared machine beside the simulation builds of other
+work. It was not run beside a layout.
+
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
 a smaller build than the whole netlist for checking one unit's netlist, and
@@ -1519,13 +1694,62 @@ first layout, in line with the 20% found in ``order_count`` and
 ``ctx_lookup``. The figure of 430 ps now exceeds the tree by 104 ps, which
 the top-level tree must give the flops of cfg.
 
+Layout of track
+~~~~~~~~~~~~~~~
+
+track was laid out with ``make -C syn pnr PNR_BLOCKS=track NUM_CORES=2``
+from the sources of the first unit run (26,280 cells), in its own work
+folder ``build/syn/track``, at the common ``tree_latency`` of 150 ps. The
+run was stopped in its detailed routing after 1 hour 20 minutes, so that
+``make gls-top`` could run with no layout beside it, and it has not been
+routed. Its figures up to the stop are below (slack and latency in ps at
+WC, estimated on the parasitics of each step).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Figure
+   * - Floorplan
+     - core of 13,826 um^2 at 45% utilization, the ``fakeram7_256x256``
+       macro of the track store placed by the flow
+   * - Placement
+     - 6,337 um^2, 46% of the core
+   * - Clock tree synthesis
+     - tree estimated at up to 303.2 ps to the capturing pins, against the
+       budget of 150 ps. Hold repair met its 35 ps margin with 4,915 buffers
+       on 2,524 endpoints, and the design grew to 6,806 um^2
+   * - Global routing
+     - 408 more hold buffers on 238 endpoints, 6,837 um^2, worst setup slack
+       651.3 ps with no negative slack. The tree spans 246.7 ps (flop
+       ``u_filter/dir_q[2][2]``) to 299.6 ps (the clock pin of the store
+       macro)
+   * - Detailed routing
+     - 5,915 violations after the first of its passes, stopped in the second,
+       at 9.7 GB
+
+The tree of track is about twice the 150 ps budget after clock tree
+synthesis and global routing, as the trees of ``ctx_lookup`` and cfg were
+before their layouts at their own figures. The routed tree of those blocks
+came out about 20% under the estimate, which would still leave track near
+240 ps. ``syn/config.mk`` gives track no figure of its own, so a finished
+layout would be checked against 150 ps and is expected to fail that check,
+and to fail hold at BC on paths to its output ports, as ``ctx_lookup`` and
+cfg did before their figures. The layout can be taken up again from its
+global route with the same command, since the flow keeps the results of
+every finished step.
+
 Open checks
 ~~~~~~~~~~~
 
-Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the only unit
-with no block, because no submodule of cov fits (see Blocks). ``make pnr``
-has not been run over the whole list in one pass. Every block passes
-``syn/pnr_report.py`` in its last layout, ``order_count``, ``ctx_lookup``
-and cfg at their own figures. ingest, sched, wr, cfg and ``drift_pick``
-were laid out on the RTL of release 1.1, and the ten other blocks, whose RTL
-did not change, on that of release 1.0.
+Every block of ``PNR_BLOCKS`` of release 1.1 has been routed at least once,
+and cov is the only unit with no block, because no submodule of cov fits
+(see Blocks). track, the block that release 1.2 adds, has not been routed
+(see Layout of track). ``make pnr`` has not been run over the whole list in
+one pass. Every block of release 1.1 passes ``syn/pnr_report.py`` in its last
+layout, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
+ingest, sched, wr, cfg and ``drift_pick`` were laid out on the RTL of
+release 1.1, and the ten other blocks, whose RTL did not change, on that of
+release 1.0. sched, wr and cfg changed again with tracking and have not been
+laid out on the RTL of release 1.2. The RTL of ``ctx_lookup`` did not change
+in release 1.2.
