@@ -154,10 +154,11 @@ Cycle behaviour
 
 Input
    ``cov_drift_ready`` is low during reset and in the first cycle after it.
-   Otherwise it is high when the six-entry queue of pending snapshots and
-   markers has room and the offered beat is a marker, or a sample whose
-   polarization's next buffer is free. Ready is thus a function of flops and
-   of the ``eop`` and ``pol`` fields of the offered beat, so a sample of one
+   Otherwise it is high when a beat is offered, the six-entry queue of
+   pending snapshots and markers has room and the offered beat is a marker, or a sample whose
+   polarization's next buffer is free. Ready is thus a function of flops,
+   of ``drift_cov_valid`` and of the ``eop`` and ``pol`` fields of the offered
+   beat, and never of the payload of an empty drift FIFO, so a sample of one
    polarization is taken while both buffers of the other wait for their
    passes. A completed snapshot, tagged with its buffer, and every marker
    enter the queue, which is served in order.

@@ -152,16 +152,17 @@ module sdw_cov
   end
 
   // Accept samples and markers
-  // Ready follows the polarization of the offered sample, so a sample of one polarization passes
-  // while both buffers of the other are waiting for their passes.
-  assign in_pol          = drift_cov_smp.pol;
-  assign cov_drift_ready = running_q && queue_in_ready && (drift_cov_smp.eop || pol_free[in_pol]);
-  assign in_fire         = drift_cov_valid && cov_drift_ready && !sched_all_abort;
-  assign in_sample       = in_fire && !drift_cov_smp.eop;
-  assign snap_done       = in_sample && (fill_q[in_pol] == LAST_ROW);
-  assign wr_buffer       = {in_pol, wr_sel_q[in_pol]};
-  assign rd_buffer       = head.buffer;
-  assign pass_done       = issue && (row_q == LAST_ROW);
+  // Ready follows the offered sample's polarization, so one polarization passes while the other's
+  // buffers wait, and is low with no sample offered, so it never reads an empty FIFO's payload.
+  assign in_pol = drift_cov_smp.pol;
+  assign cov_drift_ready = running_q && queue_in_ready && drift_cov_valid &&
+      (drift_cov_smp.eop || pol_free[in_pol]);
+  assign in_fire = drift_cov_valid && cov_drift_ready && !sched_all_abort;
+  assign in_sample = in_fire && !drift_cov_smp.eop;
+  assign snap_done = in_sample && (fill_q[in_pol] == LAST_ROW);
+  assign wr_buffer = {in_pol, wr_sel_q[in_pol]};
+  assign rd_buffer = head.buffer;
+  assign pass_done = issue && (row_q == LAST_ROW);
 
   // Count samples into the snapshot buffers of their polarization
   always_ff @(posedge clk or negedge rst_n) begin
