@@ -138,7 +138,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Latency, one dual packet of 160 us | 5,592 cycles | 14,000 | `make coverage` (top dual_single_packet) |
 | Latency with tracking on: four packets back to back from idle at 8 sweeps, a walk of 20 packets, and 43 records of a few tags that update, coast and restart | 11,105, 11,186 and 11,203 cycles max | 14,000 | `make coverage` (top track_latency, track_walk_rtl, track_basic) |
 | Track unit, cycles from a record's entry into work to its exit while wr is ready | 233 at most for a record on the update path (three peaks, rate update), 3 for any other, over the 27 unit cases; the track proof bounds the update path at 231 counted cycles | 400 and 4 | `make coverage` (track cases), `make formal` (track.sby) |
-| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost, as in release 1.1 | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost, as in release 1.1 (built before the same change in cov) | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Use case 3 traffic, 96 packets of 256 tags, with tracking on and off on the same RTL and seed | every record equal to the model, solve interval 2,991 cycles mean with tracking and 2,992 without, latency 11,973 and 11,969 cycles max | one solve per 8,000 cycles, 14,000 | `make coverage` (top track_use_case_3, use_case_3) |
 | Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
 | Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
@@ -147,14 +147,14 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
-| Use case 1 through the RTL, 2,000 packets | every record equal to the model, latency 11,119 cycles max on the release 1.2 RTL. The score was not taken again (98.05% in release 1.0 on the same packets) | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
+| Use case 1 through the RTL, 2,000 packets | every record equal to the model, latency 11,119 cycles max on the release 1.2 RTL (built before cov's ready took drift's valid, a change that moves no transfer). The score was not taken again (98.05% in release 1.0 on the same packets) | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 91.67% (275), missed. Packets of one snapshot now refine the offset with the trailing pairs (59.0% in release 1.0, with the older MUSIC truth) | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain, smoothing and dual banks | every record equal to the model under its epoch, on two seeds, a smoothing variant and two seeds that alternate single and dual banks, where each first packet of a tag after a commit restarts its context | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth, epoch_commits_dual) |
 | Randomized stress, 200 seeds of about 100 packets mixing single and dual banks in three port orders, malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | release 1.1: all 200 passed: 18,163 records (9,441 of dual banks) and 7,224 context write-backs equal to the model, 335 records dropped, every interrupt count as expected, 272,937 register probe reads, no hang. 11,177 records timed at 11,151 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
 | Randomized stress on the release 1.2 RTL (tracking off), the first 40 of those seeds | all 40 passed: 3,647 records equal to the model, 53 dropped, 2,331 timed at 10,893 cycles at most. The 200-seed run was not repeated | every record equal, no hang, latency 14,000 | `make stress SEEDS=40` |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model; with tracking on, the two jobs of 0xFFFF updated their tracks and the epoch 0 packets started new ones (29 minutes, on the RTL before the last change to the track filter's comments and checkers) | the interface specification's wrap order | `make epoch-wrap`, `make epoch-wrap TRACK=1` |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC (release 1.0 run; single-bank packets of four snapshots take the unchanged path) | 90% | `make use-case-4` |
-| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,160 cycles max on the release 1.2 RTL, where every source count and ranked peak again equals the model (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
+| Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,160 cycles max on the release 1.2 RTL (built before the same change in cov), where every source count and ranked peak again equals the model (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
 | Dual-polarized arrays, bit-true model: 2,000 packets of one source of random polarization uniform on the Poincare sphere, 10 to 30 dB, 160 us CTEs with 1 us slots, per-port errors that the calibration removes, the balanced sweep order of the interface specification, reference port at position 5 | 98.86% (1,476 of 1,493) within 0.25 degree of MUSIC over the packets whose reference port receives a quarter of the power or more, error records counted as misses (one ST_ERR_COHERE); 80.67% of the other 507. The balanced order was chosen after the element-block run below missed (known issues) | 98% of 2,000 | `make use-case-dual` |
 | The same, 2,000 packets with the elements of each feed in raster order (element blocks) | 86.47% (1,291 of 1,493), missed; 77.12% of the other 507. The residual offset step becomes a direction tilt in this order (known issues) | 98% | `make use-case-dual ORDER=blocks` |
 | The same model run outside the working bands, 200 packets each: 2 us slots; the reference port at position 13 and at 29 with 1 us slots | 98.14% (158 of 161), 90.06% (145 of 161) and 89.73% (131 of 146) of the counted packets within 0.25 degree of MUSIC, `REF_OUTSIDE` in every record | none, measured and listed | `make use-case-dual SLOT=2 COUNT=200`, `make use-case-dual REF_POSITION=13 COUNT=200`, `make use-case-dual REF_POSITION=29 COUNT=200` |
