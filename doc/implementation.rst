@@ -991,6 +991,13 @@ valid is low. The first run, with known inputs, passes. cov has not changed
 since release 1.1, which had no reset check, so the failure dates from the
 dual-polarized arrays.
 
+cov's ready now also requires ``drift_cov_valid``. cov was synthesized again
+(``make -C syn unit-cov``, 255,871 cells, 31,990.1 um^2, 1,151.4 ps of
+slack), and its reset check passed both runs (``python3 dv/gls/run_reset.py
+--synth build/synth --units cov --no-glue``, 905 s). The joined netlist with
+it has 1,689,177 cells (``make -C syn synth-join``). The other rows below are
+those of the run on the earlier netlists.
+
 .. list-table::
    :header-rows: 1
 

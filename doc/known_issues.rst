@@ -709,15 +709,19 @@ Implementation
   the top-level testbench, now has a state of its own. On the whole netlist
   ``single_packet`` now takes 5,581 cycles, as the RTL run does. The ``make
   gls-units`` runs were not repeated with the change.
-- The reset check of the cov netlist fails in its second run on the
-  release 1.2 netlists (``make gls-reset``): with the payload of
-  ``drift_cov_smp`` unknown while ``drift_cov_valid`` is low,
-  ``cov_drift_ready`` is unknown in every cycle after reset, because the RTL
-  forms the ready from the sample's end-of-packet bit and polarization
-  (``drift_cov_smp.eop || pol_free[in_pol]``). The ready is therefore a
-  function of an undefined payload whenever no sample is offered. The run
-  with known inputs passes, and the other twelve units and the glue pass
-  both runs.
+- The reset check of the first release 1.2 cov netlist failed its second
+  run: with the payload of ``drift_cov_smp`` unknown while
+  ``drift_cov_valid`` was low, ``cov_drift_ready`` was unknown after reset,
+  because the ready was formed from the offered sample's end-of-packet bit
+  and polarization even when no sample was offered. cov's ready now also
+  requires ``drift_cov_valid``, which moves no transfer, and the
+  resynthesized cov netlist (255,871 cells, 1,151.4 ps of slack) passes both
+  runs of the reset check (``python3 dv/gls/run_reset.py --units cov``).
+  ``make gls-top`` passed on the joined netlist with the earlier cov
+  netlist (1,689,945 cells) and was not run again on the joined netlist
+  with the new one (1,689,177 cells). The full ``make gls-reset`` ran on the
+  earlier netlists, where the other twelve units and the glue passed both
+  runs.
 - The gate-level checks run the netlist before placement with zero-delay
   cells, so they check function, not timing, and they see no clock tree and
   no hold buffers.
