@@ -970,8 +970,10 @@ compile, at most 0.30 GB for each compiler.
 The wrapper was checked on its own before the joined netlist was built.
 ``single_packet`` with the drift netlist built as a library inside the RTL
 of release 1.1 passed with the record equal to the model and a latency of
-5,581 cycles, as in the RTL run. That build was run by hand with the
-commands of the script.
+5,581 cycles, as in the RTL run, and so did the same case with the netlists
+of ingest, order, sched, cfg and wr as five libraries, cfg with its
+calibration macros. These builds were run by hand with the commands of the
+script and ``dv/gls/run_gls.py``.
 
 Results of release 1.2
 ~~~~~~~~~~~~~~~~~~~~~~
