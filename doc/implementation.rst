@@ -1290,6 +1290,13 @@ utilization of 45% its die would have a perimeter of 111 um, where pin
 placement needs 326 um, so ``config.mk`` gives ingest a utilization of 4%.
 Most of its instances are therefore fillers.
 
+sched has 2,348 port bits with tracking, against 1,687 before. The first
+layout of sched on the release 1.2 RTL (``make -C syn pnr PNR_BLOCKS=sched
+NUM_CORES=2``) stopped in pin placement, because its die at 45% has a
+perimeter of 224.8 um and the pins need 225.4 um. ``config.mk`` therefore
+gives sched a utilization of 40%, which gives its die a perimeter of about
+238 um.
+
 cfg has more port bits (3,850), but its two calibration macros bring it to
 about 5,900 um^2, so its die at 45% has a perimeter of about 460 um and it
 keeps the common utilization. A layout at 20% was tried first and stopped

@@ -82,6 +82,9 @@ export GDS_ALLOW_EMPTY = fake.*
 # Give ingest a low utilization, because its 3,395 port bits need a die
 # perimeter of about 330 um and its logic alone would fill a 28 um square
 SDW_UTILIZATION_ingest = 4
+# Give sched 40%, because with tracking its 2,348 port bits need a die
+# perimeter of 225.4 um, just over that of its die at 45%
+SDW_UTILIZATION_sched = 40
 # Keep cfg at the common figure despite its 3,850 port bits, because at 20%
 # its input hold paths failed by up to 208 ps and hold repair stopped at the
 # buffer limit of the resizer
