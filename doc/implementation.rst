@@ -970,8 +970,10 @@ compile, at most 0.30 GB for each compiler.
 The wrapper was checked on its own before the joined netlist was built.
 ``single_packet`` with the drift netlist built as a library inside the RTL
 of release 1.1 passed with the record equal to the model and a latency of
-5,581 cycles, as in the RTL run. That build was run by hand with the
-commands of the script.
+5,581 cycles, as in the RTL run, and so did the same case with the netlists
+of ingest, order, sched, cfg and wr as five libraries, cfg with its
+calibration macros. These builds were run by hand with the commands of the
+script and ``dv/gls/run_gls.py``.
 
 Results of release 1.2
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1294,6 +1296,13 @@ ingest has 3,395 port bits and about 300 um^2 of logic. At the common
 utilization of 45% its die would have a perimeter of 111 um, where pin
 placement needs 326 um, so ``config.mk`` gives ingest a utilization of 4%.
 Most of its instances are therefore fillers.
+
+sched has 2,348 port bits with tracking, against 1,687 before. The first
+layout of sched on the release 1.2 RTL (``make -C syn pnr PNR_BLOCKS=sched
+NUM_CORES=2``) stopped in pin placement, because its die at 45% has a
+perimeter of 224.8 um and the pins need 225.4 um. ``config.mk`` therefore
+gives sched a utilization of 40%, which gives its die a perimeter of about
+238 um.
 
 cfg has more port bits (3,850), but its two calibration macros bring it to
 about 5,900 um^2, so its die at 45% has a perimeter of about 460 um and it
