@@ -997,8 +997,11 @@ cov's ready now also requires ``drift_cov_valid``. cov was synthesized again
 (``make -C syn unit-cov``, 255,871 cells, 31,990.1 um^2, 1,151.4 ps of
 slack), and its reset check passed both runs (``python3 dv/gls/run_reset.py
 --synth build/synth --units cov --no-glue``, 905 s). The joined netlist with
-it has 1,689,177 cells (``make -C syn synth-join``). The other rows below are
-those of the run on the earlier netlists.
+it has 1,689,177 cells and the same worst slack, 949.2 ps in rvt (``make -C
+syn synth-join``). With that cov netlist in the RTL of the other units,
+``single_packet`` passes at 5,573 cycles (``make gls-units GLS_UNITS=cov``).
+``make gls-top`` was not run again on the new joined netlist. The other rows
+below are those of the run on the earlier netlists.
 
 .. list-table::
    :header-rows: 1
