@@ -624,6 +624,23 @@ Verification
 Implementation
 --------------
 
+- track has not been routed. Its first layout (``make -C syn pnr
+  PNR_BLOCKS=track NUM_CORES=2``) reached global routing with 651.3 ps of
+  setup slack at WC and was stopped in detailed routing (5,915 violations
+  after the first pass, 9.7 GB) so that ``make gls-top`` could run with no
+  layout beside it. Its clock tree was estimated at 246.7 to 299.6 ps
+  against the 150 ps budget, so, like ``ctx_lookup`` and cfg, it will need a
+  figure of its own in ``syn/config.mk`` and a second layout. The layout can
+  be resumed from its global route.
+- cfg, sched and wr, which tracking changed, have not been routed on the
+  release 1.2 RTL. Their last layouts are those of release 1.1. A layout of
+  sched at 45% utilization failed pin placement with the pins that tracking
+  added, and ``syn/config.mk`` now gives it 40%. Tracking is therefore on
+  main but not yet a release.
+- ``make synth`` and ``make gls`` were not run as single commands. The units
+  were synthesized with ``make -C syn unit-<unit>`` and joined with ``make
+  -C syn synth-join``, which is what ``make synth`` runs, and ``make
+  gls-reset`` and ``make gls-top`` ran separately.
 - sdw_steer synthesizes alone with 1,166 ps of setup slack at the slow
   corner before placement, but at 190,505 cells (21,699 um^2) it is
   still over the size at which units are laid out whole.
