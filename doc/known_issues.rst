@@ -63,6 +63,14 @@ Angle tracking
   a track. ``make stress`` does not enable tracking.
 - ``c_track_peak_2`` is hit by the track unit cases and not by any top-level
   case.
+- The track store's tick prescaler and sweep counter repeat those of
+  ``sdw_ctx_lookup`` line for line. A shared timer module would change the
+  context store's netlist and its laid-out block, so it was left for a later
+  change.
+- The track proof's property that a store write goes to the slot that was
+  read (``a_write_read_slot``) has no simulation copy in the track checker,
+  and the proof cuts the filter's values, so the values of the store word
+  and the record fields rest on simulation against the model alone.
 - search's output ports keep their names ``search_wr_valid``,
   ``wr_search_ready`` and ``search_wr_result``, and the top connects them to
   the nets ``search_track_*``. Renaming them means synthesizing search again.
