@@ -269,13 +269,15 @@ Verification
   stress plans built on it place images 16 KB apart, as
   ``vectors_top.Script`` does.
 
-- ``.ci/run`` took 32.3 minutes on 8 cores of the development host while
-  three layouts, accuracy runs and other builds held most of its cores (load
-  average 13 to 24), over the 30-minute limit, and 27.8 minutes in an
-  earlier run at a load average of 16 to 19. It was not timed on an idle
-  host or on two cores with the 284 cases and 43 mutant rows of release
-  1.1. Release 1.0 took 4.3 and 13.7 minutes there with 230 cases and 30
-  rows.
+- ``.ci/run`` took 31.5 minutes on 8 cores of the development host while two
+  layouts and a two-core CI run held its cores (load average 12 to 14), over
+  the 30-minute limit, and 15.0 minutes in an earlier run beside a
+  gate-level build. It was not timed on idle cores with the 325 cases and 56
+  mutant rows of the current design. The two-core run (``taskset -c 6,7
+  bash .ci/run``) was stopped unfinished after about 75 minutes on the same
+  loaded host, with ``make coverage`` still running on its one core, so the
+  90-minute limit on two cores is unmeasured. Release 1.0 took 4.3 and 13.7
+  minutes on the idle host with 230 cases and 30 rows.
 
 - No search case reaches the 591 zoom points of the worst case in the
   search specification. In ``walk_worst`` and ``walk_worst_smooth`` every
