@@ -1758,6 +1758,50 @@ cfg did before their figures. The layout can be taken up again from its
 global route with the same command, since the flow keeps the results of
 every finished step.
 
+Layout of sched on the release 1.2 RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+sched was laid out again after ``make gls-top``, at 40% utilization (see
+Blocks), with ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2``. The run took
+1 hour 17 minutes and at most 4.4 GB, and its detailed routing went from
+2,661 violations after the first pass to none after the fifth. It fails
+``syn/pnr_report.py`` on one check: its clock tree reaches 174.6 ps at WC,
+over the budget of 150 ps. Every other figure passes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Routed nets
+     - Routing violations
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Insertion WC
+     - Insertion BC
+     - Result
+   * - sched
+     - 15,426
+     - 15,778
+     - 0
+     - 848.8
+     - 60.7
+     - 1,326.9
+     - 23.3
+     - 151.3 to 174.6
+     - 82.2 to 99.6
+     - fails the 150 ps tree budget
+
+In release 1.1 the routed tree of sched was 117.3 to 135.7 ps with 12,052
+cells. Clock tree synthesis estimated the new tree at up to 196.9 ps, and
+hold repair then inserted 2,509 buffers on 1,278 endpoints. The ports of
+sched are timed against 150 ps, so its output hold at BC (23.3 ps) is
+optimistic by up to the 24.6 ps that its tree exceeds the budget. sched has
+no figure of its own in ``config.mk``, and the block was not laid out again
+with one.
+
 Open checks
 ~~~~~~~~~~~
 
@@ -1769,6 +1813,7 @@ one pass. Every block of release 1.1 passes ``syn/pnr_report.py`` in its last
 layout, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
 ingest, sched, wr, cfg and ``drift_pick`` were laid out on the RTL of
 release 1.1, and the ten other blocks, whose RTL did not change, on that of
-release 1.0. sched, wr and cfg changed again with tracking and have not been
-laid out on the RTL of release 1.2. The RTL of ``ctx_lookup`` did not change
-in release 1.2.
+release 1.0. sched, wr and cfg changed again with tracking. sched was laid
+out on the RTL of release 1.2 and fails the tree budget (see Layout of sched
+on the release 1.2 RTL), and wr and cfg have not been laid out on it. The RTL
+of ``ctx_lookup`` did not change in release 1.2.

@@ -640,11 +640,15 @@ Implementation
   against the 150 ps budget, so, like ``ctx_lookup`` and cfg, it will need a
   figure of its own in ``syn/config.mk`` and a second layout. The layout can
   be resumed from its global route.
-- cfg, sched and wr, which tracking changed, have not been routed on the
-  release 1.2 RTL. Their last layouts are those of release 1.1. A layout of
+- cfg and wr, which tracking changed, have not been routed on the release
+  1.2 RTL, and their last layouts are those of release 1.1. A layout of
   sched at 45% utilization failed pin placement with the pins that tracking
-  added, and ``syn/config.mk`` now gives it 40%. Tracking is therefore on
-  main but not yet a release.
+  added, and ``syn/config.mk`` now gives it 40%. At 40% sched routes with no
+  violation and meets setup and hold at both corners (848.8 ps setup at WC,
+  23.3 ps hold at BC), but its routed tree reaches 174.6 ps at WC, over the
+  150 ps budget, so it fails ``syn/pnr_report.py``, and its output hold at
+  BC is optimistic by up to 24.6 ps (``make -C syn pnr PNR_BLOCKS=sched
+  NUM_CORES=2``). Tracking is therefore on main but not yet a release.
 - ``make synth`` and ``make gls`` were not run as single commands. The units
   were synthesized with ``make -C syn unit-<unit>`` and joined with ``make
   -C syn synth-join``, which is what ``make synth`` runs, and ``make
