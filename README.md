@@ -179,7 +179,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Release 1.0: top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
 | Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 15 blocks in their last layouts. ingest, sched, wr, cfg and the whole-turn choice of drift were laid out on the release 1.1 RTL: ingest 449.1 ps setup at WC and 23.3 ps hold at BC, sched 912.6 and 12.1 ps, wr 964.7 and 13.5 ps, the whole-turn choice 901.9 and 22.8 ps, and cfg with the four calibration macros of the dual banks at its own 430 ps tree figure (tree 279.3 to 325.8 ps, setup 829.6 ps at WC, hold 12.0 ps at BC). The source count of order passes at its own 190 ps (tree 180.6 ps) and the tag lookup of ctx at its own 245 ps (tree 234.0 ps). `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
-| Layout of track (26,280 cells, the new block of release 1.2, laid out whole with its store macro) | not routed: the first layout reached global routing (setup 651.3 ps at WC, tree estimated at 246.7 to 299.6 ps against the 150 ps budget) and was stopped in detailed routing (5,915 violations after its first pass, 9.7 GB) so that `make gls-top` could run alone; sched was then laid out again on the release 1.2 RTL. cfg, sched and wr are not yet routed on the release 1.2 RTL (see known issues) | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=2` |
+| Layout of track (26,280 cells, the new block of release 1.2, laid out whole with its store macro) | not routed: the first layout reached global routing (setup 651.3 ps at WC, tree estimated at 246.7 to 299.6 ps against the 150 ps budget) and was stopped in detailed routing (5,915 violations after its first pass, 9.7 GB) so that `make gls-top` could run alone. sched on the release 1.2 RTL (at 40% utilization for its new pins) routes with no violation, 848.8 ps setup at WC and 23.3 ps hold at BC, but its tree of 174.6 ps is over the 150 ps budget, so it fails `syn/pnr_report.py`. cfg and wr are not yet routed on the release 1.2 RTL (see known issues) | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=2`, `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2` |
 
 The 8-core CI figure of the current design was taken on a loaded development host,
 and the 2-core one, from release 1.0, on two of its cores with the others
