@@ -274,9 +274,9 @@ Verification
   the 30-minute limit, and 15.0 minutes in an earlier run beside a
   gate-level build. It was not timed on idle cores with the 325 cases and 56
   mutant rows of the current design. The two-core run (``taskset -c 6,7
-  bash .ci/run``) was stopped unfinished after about 75 minutes on the same
-  loaded host, with ``make coverage`` still running on its one core, so the
-  90-minute limit on two cores is unmeasured. Release 1.0 took 4.3 and 13.7
+  bash .ci/run``) passed in 75.0 minutes on the same loaded host, inside the
+  90-minute limit with little margin, because ``make coverage`` ran on one
+  core for 74.9 minutes while layouts and the 8-core run shared the host. Release 1.0 took 4.3 and 13.7
   minutes on the idle host with 230 cases and 30 rows.
 
 - No search case reaches the 591 zoom points of the worst case in the

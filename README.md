@@ -166,7 +166,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 325 cases, on the development host while two layouts and a two-core CI run used it (load average 12 to 14) | 31.5 minutes, 437 passed, 0 failed (coverage 31.2, formal 24.0, mutants 19.2 minutes), over the limit on the loaded host. An earlier run of the same cases, one RTL line and some documents before, took 15.0 minutes beside a gate-level build and two long top-level runs. Not timed on idle cores (known issues) | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | not finished when it was stopped after about 75 minutes, with coverage still running on its one core (mutants 22.5, formal 19.3 minutes); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps, least slack 747.8 ps (drift); track 26,281 cells (filter 7,702, store 5,446, multiplier 5,175, CORDIC 1,987), 6,266 um^2, slack 1,204.5 ps | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Unit runs of release 1.2) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,945 cells, 251,916 um^2, worst slack 949.2 ps (rvt), no failing path; with the resynthesized cov 1,689,177 cells and the same worst slack | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
 | Release 1.2 gate-level netlists of `make -C syn synth-join` (1,689,945 cells, before cov's ready took drift's valid): top single_packet on the joined netlist in Verilator, built unit by unit | passes, the record and the context write-back equal to the model, latency 5,573 cycles as in the RTL run (45.2 minutes, no step over 2.9 GB) | every record equal to the model | `make gls-top GLS_JOBS=2` |
