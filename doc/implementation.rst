@@ -182,8 +182,9 @@ longer is given its own figure in ``config.mk``
 ``SDW_TREE_LATENCY``), because its input setup and output hold checks would
 otherwise be optimistic by the difference. The figure is set a few ps over
 the tree of the block's last layout, since it must be known before the tree
-is built, and over the estimate after clock tree synthesis for cfg, whose
-tree grew with the dual banks. It is read when the block is synthesized and is written into every
+is built. For cfg, whose tree grew with the dual banks, and for track, whose
+first layout was not routed, it is set over the estimate after clock tree
+synthesis. It is read when the block is synthesized and is written into every
 later constraints file of the flow, so a block whose figure changes must be
 laid out again from synthesis.
 
@@ -203,6 +204,13 @@ laid out again from synthesis.
      - 430
      - 267.3 before the dual banks added two calibration macros, 417.7
        estimated after clock tree synthesis with them
+   * - sched
+     - 180
+     - 174.6 on the release 1.2 RTL, with the pins of the track unit
+   * - track
+     - 310
+     - 246.7 to 299.6 estimated after global routing, 303.2 estimated after
+       clock tree synthesis (not routed)
    * - every other block and ``make synth``
      - 150
      - 147.8 or less

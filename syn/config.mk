@@ -93,10 +93,14 @@ export PLACE_DENSITY ?= 0.55
 # Clock insertion delay of the blocks whose own tree is longer than the 150 ps
 # of constraint.sdc, a few ps over the tree of their last layout. The ports of
 # such a block are timed against its own figure, so hold repair after clock
-# tree synthesis meets the output hold of the real tree.
+# tree synthesis meets the output hold of the real tree. The figures of cfg
+# and track are over the estimate after clock tree synthesis, because their
+# last layouts were not routed.
 SDW_TREE_LATENCY_order_count = 190
 SDW_TREE_LATENCY_ctx_lookup = 245
 SDW_TREE_LATENCY_cfg = 430
+SDW_TREE_LATENCY_sched = 180
+SDW_TREE_LATENCY_track = 310
 export SDW_TREE_LATENCY ?= $(SDW_TREE_LATENCY_$(SDW_BLOCK))
 # Time the hold side of the ports of cfg against one of its own flops (see
 # constraint.sdc), so its figure moves only the setup side of its ports. Its
