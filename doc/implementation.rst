@@ -1368,13 +1368,14 @@ The blocks below were laid out one to three at a time on a shared machine,
 each with the command in the last column. Slack and insertion delay are in
 ps, and the insertion delay is given as minimum and maximum over the flops of
 the rising clock edge. Cells are the instances without fillers and well
-taps. The Jacobi controller and the vector and diagonal PEs were laid out
-with a hold repair margin of 20 ps, the others with 35 ps. ``order_count`` and ``ctx_lookup`` were laid
-out at their own figures of 190 and 245 ps, and every other block at
-150 ps. cfg was laid out at its own figure of
-430 ps, with the four calibration macros of the dual banks. ingest,
-``drift_pick``, cfg, sched and wr were laid out again on the RTL of release
-1.1 with the 35 ps margin.
+taps, and for the blocks of release 1.2 the cells after synthesis follow in
+parentheses. The Jacobi controller and the vector and diagonal PEs were laid
+out with a hold repair margin of 20 ps, the others with 35 ps.
+``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
+and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
+track at 310 ps, and every other block at 150 ps. ingest, ``drift_pick``,
+cfg, sched and wr were laid out again on the RTL of release 1.1 with the
+35 ps margin, and track on the RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1555,10 +1556,23 @@ out at their own figures of 190 and 245 ps, and every other block at
      - 279.3 to 325.8
      - 164.4 to 190.9
      - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=5``
+   * - track
+     - 31,745 (26,281)
+     - 32,960
+     - 0
+     - 735.2
+     - 83.6
+     - 1,356.6
+     - -6.7
+     - 220.1 to 270.1
+     - 128.8 to 160.5
+     - ``make -C syn pnr PNR_BLOCKS=track NUM_CORES=3``
 
-Every block in the table routes without a violation and meets setup and
-hold at both corners against its budget. All but ``order_count``,
-``ctx_lookup`` and cfg keep their own clock tree inside 150 ps, and
+Every block in the table routes without a violation, and every block but
+track meets setup and hold at both corners against its budget. track fails
+hold at BC by up to 6.7 ps on eight of its output ports (see Layout of
+track). All but ``order_count``, ``ctx_lookup``, cfg and track keep their
+own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.8 ps at WC. The trees of
 ``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (267.3 ps
 before the dual banks) are longer and have figures of their own (see Clock
@@ -1619,10 +1633,11 @@ run RUN_SCRIPT=syn/sta_route.tcl``) after the cell count was added to it.
 Clock trees over the budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The clock trees of ``order_count``, ``ctx_lookup`` and cfg come out longer
-than 150 ps, because they drive more flops. ``order_count`` has 1,400 flops
-and ``ctx_lookup`` 1,948 and its two tag macros, and the flow builds three
-levels below the root buffer for each. cfg had 4,243 flops and two
+The clock trees of ``order_count``, ``ctx_lookup``, cfg and track come out
+longer than 150 ps, because they drive more flops. ``order_count`` has 1,400
+flops and ``ctx_lookup`` 1,948 and its two tag macros, and the flow builds
+three levels below the root buffer for each. track has 3,157 flops and its
+store macro, with four clock buffers on the path to every flop. cfg had 4,243 flops and two
 calibration macros and got five levels. The 432 flops of ``drift_pick`` and
 the 313 of ``steer_sine`` take one level. In ``order_count`` most of the
 delay is in the buffers, and the clock reaches its latest flop through four
@@ -1691,6 +1706,13 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 4,094, 254
      - 2 h 33 min
      - 12.5 GB
+   * - track
+     - 310
+     - 220.1 to 270.1
+     - 128.8 to 160.5
+     - 962, 698
+     - 1 h 56 min
+     - 10.3 GB
 
 ``order_count`` passes every check at 190 ps. Its tree came out at 180.6 ps
 (184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
@@ -1721,50 +1743,100 @@ first layout, in line with the 20% found in ``order_count`` and
 ``ctx_lookup``. The figure of 430 ps now exceeds the tree by 104 ps, which
 the top-level tree must give the flops of cfg.
 
+The routed tree of track, 270.1 ps at WC, is inside its figure of 310 ps and
+17% under the 327.0 ps estimated after clock tree synthesis of the same
+layout. The block still fails hold at BC on output ports by up to 6.7 ps
+(see Layout of track).
+
 Layout of track
 ~~~~~~~~~~~~~~~
 
-track was laid out with ``make -C syn pnr PNR_BLOCKS=track NUM_CORES=2``
-from the sources of the first unit run (26,280 cells), in its own work
-folder ``build/syn/track``, at the common ``tree_latency`` of 150 ps. The
-run was stopped in its detailed routing after 1 hour 20 minutes, so that
-``make gls-top`` could run with no layout beside it, and it has not been
-routed. Its figures up to the stop are below (slack and latency in ps at
-WC, estimated on the parasitics of each step).
+The first layout of track (``make -C syn pnr PNR_BLOCKS=track
+NUM_CORES=2``, from the sources of the first unit run with 26,280 cells) was
+made at the common ``tree_latency`` of 150 ps. It was stopped in its
+detailed routing after 1 hour 20 minutes, with 5,915 violations after the
+first pass and 9.7 GB held, so that ``make gls-top`` could run with no
+layout beside it. Its tree was estimated at up to 303.2 ps at WC after clock
+tree synthesis and at 246.7 to 299.6 ps after global routing, and hold
+repair had inserted 4,915 buffers on 2,524 endpoints after clock tree
+synthesis and 408 after global routing. ``config.mk`` therefore gives track
+its own figure of 310 ps (see Blocks laid out alone).
+
+track was laid out again from synthesis at 310 ps with ``make -C syn pnr
+PNR_BLOCKS=track NUM_CORES=3``, in its own work folder, beside a layout of
+cfg. The run took 1 hour 56 minutes and at most 10.3 GB, the peak of its
+detailed routing. The steps of the flow took the times below, from their
+logs (slack and latency in ps at WC, estimated on the parasitics of each
+step).
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Figure
+     - Run time
+     - Peak memory
+   * - Synthesis
+     - 26,281 cells, 6,225 um^2 in the Yosys statistics
+     - 1.0 min
+     - 0.36 GB
    * - Floorplan
      - core of 13,826 um^2 at 45% utilization, the ``fakeram7_256x256``
        macro of the track store placed by the flow
+     - 1.3 min
+     - 0.45 GB
    * - Placement
      - 6,337 um^2, 46% of the core
+     - 7.3 min
+     - 0.77 GB
    * - Clock tree synthesis
-     - tree estimated at up to 303.2 ps to the capturing pins, against the
-       budget of 150 ps. Hold repair met its 35 ps margin with 4,915 buffers
-       on 2,524 endpoints, and the design grew to 6,806 um^2
+     - 196 clock buffers for 3,157 flops and the macro, four buffers on
+       every flop's clock path, tree estimated at up to 327.0 ps. Hold
+       repair found 2,541 failing endpoints, inserted 962 buffers and
+       stopped at 14.9 ps, under its 35 ps margin, on
+       ``track_wr_result[132]``. 6,689 um^2
+     - 2.0 min
+     - 0.71 GB
    * - Global routing
-     - 408 more hold buffers on 238 endpoints, 6,837 um^2, worst setup slack
-       651.3 ps with no negative slack. The tree spans 246.7 ps (flop
-       ``u_filter/dir_q[2][2]``) to 299.6 ps (the clock pin of the store
-       macro)
+     - hold repair inserted 698 more buffers on 301 endpoints and met the
+       margin (35.0 ps). 6,741 um^2, setup slack 658.2 ps, tree estimated
+       at up to 293.8 ps
+     - 14.4 min
+     - 1.08 GB
    * - Detailed routing
-     - 5,915 violations after the first of its passes, stopped in the second,
-       at 9.7 GB
+     - 5,421, 641, 390, 15 and 0 violations after its five passes, three
+       threads
+     - 1 h 26 min
+     - 10.3 GB
+   * - Fill and final report
+     - 31,745 cells, 32,960 routed nets
+     - 3.3 min
+     - 1.25 GB
 
-The tree of track is about twice the 150 ps budget after clock tree
-synthesis and global routing, as the trees of ``ctx_lookup`` and cfg were
-before their layouts at their own figures. The routed tree of those blocks
-came out about 20% under the estimate, which would still leave track near
-240 ps. ``syn/config.mk`` gives track no figure of its own, so a finished
-layout would be checked against 150 ps and is expected to fail that check,
-and to fail hold at BC on paths to its output ports, as ``ctx_lookup`` and
-cfg did before their figures. The layout can be taken up again from its
-global route with the same command, since the flow keeps the results of
-every finished step.
+The block routes with no violation, its tree of 220.1 to 270.1 ps at WC and
+128.8 to 160.5 ps at BC is inside its figure, and setup has 735.2 ps of
+slack at WC, on the worst path of synthesis
+(``u_filter/u_mul/state_q[3]`` to ``u_filter/u_mul/prod_q[28]``). It fails
+``syn/pnr_report.py`` on hold at BC. Eight output ports fail, seven bits of
+``track_wr_result`` and ``track_search_ready``, the worst by 6.7 ps from the
+flop ``track_wr_result[190]`` to its port, and all 227 endpoints with less
+than 10 ps of hold slack at BC are output ports. Hold at WC has 83.6 ps
+(``in_result_q[73]`` to ``work_result_q[73]``).
+
+The failing paths are those that hold repair after global routing had
+brought to 35 ps on the estimated parasitics, so the extracted layout has
+up to 41.7 ps less hold slack on them than the estimate, against the 11 to
+15 ps of the blocks in Hold repair. The cause of the larger gap was not
+examined. Each output needs about 130 ps of hold delay at BC, because
+``io_clock`` keeps the 310 ps of the slow corner there while the launching
+flop is clocked at 145 ps (six buffers on ``track_wr_result[190]``).
+Against the first layout, the figure of 310 ps moved the hold repair from
+the inputs to the outputs and cut the hold buffers from 5,323 to 1,660.
+
+The counts of failing endpoints above come from a separate OpenSTA run on
+the routed block (``find_timing_paths`` at BC with the loading steps of
+``syn/sta_route.tcl``), which is not part of the project. The layout was
+not repeated, so track has no passing layout.
 
 Layout of sched on the release 1.2 RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1815,8 +1887,9 @@ Open checks
 
 Every block of ``PNR_BLOCKS`` of release 1.1 has been routed at least once,
 and cov is the only unit with no block, because no submodule of cov fits
-(see Blocks). track, the block that release 1.2 adds, has not been routed
-(see Layout of track). ``make pnr`` has not been run over the whole list in
+(see Blocks). track, the block that release 1.2 adds, routes with no
+violation inside its own figure of 310 ps, but fails hold at BC by up to
+6.7 ps on eight output ports (see Layout of track). ``make pnr`` has not been run over the whole list in
 one pass. Every block of release 1.1 passes ``syn/pnr_report.py`` in its last
 layout, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
 ingest, sched, wr, cfg and ``drift_pick`` were laid out on the RTL of
