@@ -1633,11 +1633,12 @@ run RUN_SCRIPT=syn/sta_route.tcl``) after the cell count was added to it.
 Clock trees over the budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The clock trees of ``order_count``, ``ctx_lookup``, cfg and track come out
-longer than 150 ps, because they drive more flops. ``order_count`` has 1,400
+The clock trees of ``order_count``, ``ctx_lookup``, cfg, track and sched
+come out longer than 150 ps, because they drive more flops. ``order_count`` has 1,400
 flops and ``ctx_lookup`` 1,948 and its two tag macros, and the flow builds
 three levels below the root buffer for each. track has 3,157 flops and its
-store macro, with four clock buffers on the path to every flop. cfg had 4,243 flops and two
+store macro, and sched 1,785 flops with tracking, both with four clock
+buffers on the path to every flop. cfg had 4,243 flops and two
 calibration macros and got five levels. The 432 flops of ``drift_pick`` and
 the 313 of ``steer_sine`` take one level. In ``order_count`` most of the
 delay is in the buffers, and the clock reaches its latest flop through four
@@ -1713,6 +1714,13 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 962, 698
      - 1 h 56 min
      - 10.3 GB
+   * - sched
+     - 180
+     - not routed
+     - not routed
+     - 2,712 at the buffer limit, none
+     - 4 min 53 s
+     - 0.56 GB
 
 ``order_count`` passes every check at 190 ps. Its tree came out at 180.6 ps
 (184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
@@ -1747,6 +1755,10 @@ The routed tree of track, 270.1 ps at WC, is inside its figure of 310 ps and
 17% under the 327.0 ps estimated after clock tree synthesis of the same
 layout. The block still fails hold at BC on output ports by up to 6.7 ps
 (see Layout of track).
+
+sched did not reach a tree at its figure of 180 ps, because hold repair after
+clock tree synthesis stopped at the buffer limit of the resizer (see Layout
+of sched on the release 1.2 RTL).
 
 Layout of track
 ~~~~~~~~~~~~~~~
@@ -1878,9 +1890,24 @@ In release 1.1 the routed tree of sched was 117.3 to 135.7 ps with 12,052
 cells. Clock tree synthesis estimated the new tree at up to 196.9 ps, and
 hold repair then inserted 2,509 buffers on 1,278 endpoints. The ports of
 sched are timed against 150 ps, so its output hold at BC (23.3 ps) is
-optimistic by up to the 24.6 ps that its tree exceeds the budget. sched has
-no figure of its own in ``config.mk``, and the block was not laid out again
-with one.
+optimistic by up to the 24.6 ps that its tree exceeds the budget.
+
+``config.mk`` therefore gives sched its own figure of 180 ps, and the block
+was laid out again from synthesis (9,012 cells) with ``make -C syn pnr
+PNR_BLOCKS=sched NUM_CORES=2``, beside a layout of wr. This layout stopped
+in clock tree synthesis after 4 minutes 53 seconds, at most 0.56 GB, because
+hold repair reached the buffer limit of the resizer (RSZ-0060). The tree has
+112 clock buffers for 1,785 flops, with four on every flop's clock path.
+Before repair every hold path met with 13.2 ps or more, but 2,195 endpoints
+were under the 35 ps margin, against 1,278 in the first layout, and the
+endpoints named in the repair log are mostly output ports
+(``sched_all_desc``, ``sched_track_job``). Each output has 30 ps more hold
+to meet at 180 ps than at 150 ps. Repair had inserted 2,712 buffers
+(12.2% of the cell area) and brought the worst path to 30.4 ps, 4.6 ps short
+of the margin, when it stopped. The flow wrote no clock tree report and no
+route, so the tree at 180 ps was not measured. The layout was not repeated,
+so sched has no layout on the release 1.2 RTL that passes
+``syn/pnr_report.py``. Its best figures are those of the first layout above.
 
 Open checks
 ~~~~~~~~~~~
@@ -1895,6 +1922,8 @@ layout, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
 ingest, sched, wr, cfg and ``drift_pick`` were laid out on the RTL of
 release 1.1, and the ten other blocks, whose RTL did not change, on that of
 release 1.0. sched, wr and cfg changed again with tracking. sched was laid
-out on the RTL of release 1.2 and fails the tree budget (see Layout of sched
-on the release 1.2 RTL), and wr and cfg have not been laid out on it. The RTL
+out on the RTL of release 1.2 and fails the tree budget of 150 ps, and its
+layout at its own figure of 180 ps stopped in hold repair after clock tree
+synthesis (see Layout of sched on the release 1.2 RTL). wr and cfg have not
+been laid out on it. The RTL
 of ``ctx_lookup`` did not change in release 1.2.
