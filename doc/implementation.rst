@@ -1374,8 +1374,8 @@ out with a hold repair margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
 track at 310 ps, and every other block at 150 ps. ingest, ``drift_pick``,
-cfg, sched and wr were laid out again on the RTL of release 1.1 with the
-35 ps margin, and track on the RTL of release 1.2.
+cfg and sched were laid out again on the RTL of release 1.1 with the 35 ps
+margin, and track and wr on the RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1447,15 +1447,15 @@ cfg, sched and wr were laid out again on the RTL of release 1.1 with the
      - 52.9 to 66.8
      - ``make -C syn pnr PNR_BLOCKS=jac_dpe NUM_CORES=3``
    * - wr
-     - 7,602
-     - 8,044
+     - 8,336 (6,402)
+     - 8,821
      - 0
-     - 964.7
-     - 80.6
-     - 1,446.7
-     - 13.5
-     - 112.2 to 132.7
-     - 60.9 to 73.6
+     - 983.0
+     - 72.3
+     - 1,441.7
+     - 14.3
+     - 116.7 to 135.2
+     - 64.4 to 76.8
      - ``make -C syn pnr PNR_BLOCKS=wr NUM_CORES=2``
    * - order_log2
      - 2,557
@@ -1581,9 +1581,10 @@ and globally routed with ``NUM_CORES=1`` and detail routed with
 ``NUM_CORES=3``, because its detailed routing was stopped twice to keep the
 runs inside their memory budget and then resumed from the global route.
 
-ingest, ``drift_pick``, cfg, sched and wr changed with the dual-polarized
+ingest, ``drift_pick``, cfg and sched changed with the dual-polarized
 arrays and the grant rule, and their rows are from layouts of the release
-1.1 RTL. The cfg layout was placed and globally routed with
+1.1 RTL. The rows of wr and track are from layouts of the release 1.2 RTL
+(see Layout of wr on the release 1.2 RTL and Layout of track). The cfg layout was placed and globally routed with
 ``NUM_CORES=4`` and detail routed with ``NUM_CORES=5``, because its first
 detailed routing was killed by the kernel's out-of-memory handler at
 7.6 GB on the shared machine and was resumed from the global route. Its
@@ -1909,21 +1910,65 @@ route, so the tree at 180 ps was not measured. The layout was not repeated,
 so sched has no layout on the release 1.2 RTL that passes
 ``syn/pnr_report.py``. Its best figures are those of the first layout above.
 
+Layout of wr on the release 1.2 RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+wr changed with tracking, and its first layout on the release 1.2 RTL was
+stopped in detailed routing at the end of a working session. It was laid out
+again from synthesis (6,402 cells) with the same configuration, ``make -C
+syn pnr PNR_BLOCKS=wr NUM_CORES=2``, beside a layout of sched. The run took
+28 minutes 27 seconds and at most 2.79 GB, the peak of its detailed routing,
+which took 19.1 minutes and went from 1,243 violations after the first pass
+to none after the fifth. Global routing took 3.5 minutes and every other
+step less than a minute.
+
+wr passes every check of ``syn/pnr_report.py`` at 150 ps (row in Results).
+Its tree has 74 clock buffers for 1,229 flops, three on every flop's clock
+path, and was estimated at up to 155.6 ps after clock tree synthesis and
+147.9 ps after global routing. Routed, it spans 116.7 to 135.2 ps at WC.
+Hold repair met the 35 ps margin with 1,114 buffers on 1,105 endpoints after
+clock tree synthesis and 72 on 71 endpoints after global routing. The worst
+setup path at WC runs from the input ``cfg_wr_ring[67]`` to
+``drops_q[20]`` (983.0 ps), and the worst hold path at BC from
+``full_events_q[28]`` to the output ``wr_cfg_stat[93]`` (14.3 ps).
+
+The layout of release 1.1 had 7,602 cells, 964.7 ps of setup slack at WC,
+13.5 ps of hold slack at BC and a tree of 112.2 to 132.7 ps at WC.
+
 Open checks
 ~~~~~~~~~~~
 
 Every block of ``PNR_BLOCKS`` of release 1.1 has been routed at least once,
 and cov is the only unit with no block, because no submodule of cov fits
-(see Blocks). track, the block that release 1.2 adds, routes with no
-violation inside its own figure of 310 ps, but fails hold at BC by up to
-6.7 ps on eight output ports (see Layout of track). ``make pnr`` has not been run over the whole list in
-one pass. Every block of release 1.1 passes ``syn/pnr_report.py`` in its last
-layout, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
-ingest, sched, wr, cfg and ``drift_pick`` were laid out on the RTL of
-release 1.1, and the ten other blocks, whose RTL did not change, on that of
-release 1.0. sched, wr and cfg changed again with tracking. sched was laid
-out on the RTL of release 1.2 and fails the tree budget of 150 ps, and its
-layout at its own figure of 180 ps stopped in hold repair after clock tree
-synthesis (see Layout of sched on the release 1.2 RTL). wr and cfg have not
-been laid out on it. The RTL
-of ``ctx_lookup`` did not change in release 1.2.
+(see Blocks). ``make pnr`` has not been run over the whole list in one pass.
+Every block of release 1.1 passes ``syn/pnr_report.py`` in its last layout
+on that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
+The rows of ingest, sched, cfg and ``drift_pick`` in Results are from the
+RTL of release 1.1, and those of the ten other blocks before track, whose
+RTL did not change, from that of release 1.0. The RTL of
+``ctx_lookup`` did not change in release 1.2.
+
+sched, wr and cfg changed again with tracking, and track is new. On the
+release 1.2 RTL the blocks stand as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Last layout
+     - Result
+   * - track
+     - at its own figure of 310 ps
+     - routes with no violation and its tree fits, but hold at BC fails by
+       up to 6.7 ps on eight output ports (see Layout of track)
+   * - sched
+     - at its own figure of 180 ps
+     - stopped in hold repair after clock tree synthesis. The layout before,
+       at 150 ps, routes and meets timing but its tree of 174.6 ps is over
+       the budget (see Layout of sched on the release 1.2 RTL)
+   * - wr
+     - at 150 ps
+     - passes (see Layout of wr on the release 1.2 RTL)
+   * - cfg
+     - none
+     - not laid out on the release 1.2 RTL
