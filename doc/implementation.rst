@@ -1805,7 +1805,7 @@ step).
    * - Clock tree synthesis
      - 196 clock buffers for 3,157 flops and the macro, four buffers on
        every flop's clock path, tree estimated at up to 327.0 ps. Hold
-       repair found 2,541 failing endpoints, inserted 962 buffers and
+       repair found 2,541 endpoints under its margin, inserted 962 buffers and
        stopped at 14.9 ps, under its 35 ps margin, on
        ``track_wr_result[132]``. 6,689 um^2
      - 2.0 min
@@ -1840,9 +1840,10 @@ The failing paths are those that hold repair after global routing had
 brought to 35 ps on the estimated parasitics, so the extracted layout has
 up to 41.7 ps less hold slack on them than the estimate, against the 11 to
 15 ps of the blocks in Hold repair. The cause of the larger gap was not
-examined. Each output needs about 130 ps of hold delay at BC, because
-``io_clock`` keeps the 310 ps of the slow corner there while the launching
-flop is clocked at 145 ps (six buffers on ``track_wr_result[190]``).
+examined. Each output path needs about 85 ps of delay after its flop at BC,
+because ``io_clock`` keeps the 310 ps of the slow corner there while the
+launching flop is clocked at 145 ps. On ``track_wr_result[190]`` this delay
+is made of five hold buffers and the output buffer.
 Against the first layout, the figure of 310 ps moved the hold repair from
 the inputs to the outputs and cut the hold buffers from 5,323 to 1,660.
 
@@ -1903,8 +1904,8 @@ Before repair every hold path met with 13.2 ps or more, but 2,195 endpoints
 were under the 35 ps margin, against 1,278 in the first layout, and the
 endpoints named in the repair log are mostly output ports
 (``sched_all_desc``, ``sched_track_job``). Each output has 30 ps more hold
-to meet at 180 ps than at 150 ps. Repair had inserted 2,712 buffers
-(12.2% of the cell area) and brought the worst path to 30.4 ps, 4.6 ps short
+to meet at 180 ps than at 150 ps. Repair had inserted 2,712 buffers,
+which raised the cell area by 12.2%, and brought the worst path to 30.4 ps, 4.6 ps short
 of the margin, when it stopped. The flow wrote no clock tree report and no
 route, so the tree at 180 ps was not measured. The layout was not repeated,
 so sched has no layout on the release 1.2 RTL that passes
@@ -1944,8 +1945,8 @@ and cov is the only unit with no block, because no submodule of cov fits
 Every block of release 1.1 passes ``syn/pnr_report.py`` in its last layout
 on that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
 The rows of ingest, sched, cfg and ``drift_pick`` in Results are from the
-RTL of release 1.1, and those of the ten other blocks before track, whose
-RTL did not change, from that of release 1.0. The RTL of
+RTL of release 1.1, and those of the ten blocks whose RTL has not changed
+since release 1.0 from that release. The RTL of
 ``ctx_lookup`` did not change in release 1.2.
 
 sched, wr and cfg changed again with tracking, and track is new. On the
