@@ -48,6 +48,9 @@ CASES = {
     "abort_after": "abort after a record has left, then the same tag's next record",
     "reset_mid": "reset between records: every track restarts",
     "random_traffic": "about 200 records over the 256 slots with repeats, random parameters, one to three peaks",
+    "random_registers": "240 records on 24 slots with every register drawn per job, edges 0, 1 and the largest weighted",
+    "random_clears": "220 records on 12 slots with aborts, aborts in work, epoch wraps, resets and idle sweeps among them",
+    "sweep_in_traffic": "ten sweeps of the store placed among records, inside an update, at its write and beside clears",
 }
 
 
@@ -73,6 +76,14 @@ class Case:
         self.segment = 0
         self.used_addresses = set()
         self.used_indices = set()
+
+        # Slots whose bits a sweep inside traffic leaves to timing
+        self.window_end = 0
+        self.doomed = set()
+        self.loose_used = set()
+        self.loose_valid = set()
+        self.phase_known = True
+        self.sweeps = 0
 
     # Tags
 
@@ -118,12 +129,47 @@ class Case:
         self.segment += 1
         if self.segment > SEGMENT_RECORDS:
             raise ValueError("%s: more than %d records without an idle or a reset" % (self.name, SEGMENT_RECORDS))
+        self.settle(result, desc, job)
         self.inputs.append(result)
         self.descs.append(desc)
         self.jobs.append(job)
         fields = self.store.process(result, desc, job)
         self.outputs.append({"fields": fields, "result": result})
         return fields
+
+    def in_window(self):
+        return len(self.inputs) < self.window_end
+
+    def unsure(self, index):
+        """True when the valid bit of a slot depends on where a sweep fell."""
+        return index in self.loose_valid or (self.in_window() and index in self.doomed)
+
+    def restarts_anyway(self, index, desc, job):
+        word = self.store.word(index)
+        dt = (desc["hdr"]["timestamp"] - word["stamp"]) % STAMP_MOD
+        return (word["dev_addr"] != desc["hdr"]["dev_addr"] or word["epoch"] != desc["epoch"]
+                or dt > job["param"]["timeout"])
+
+    def settle(self, result, desc, job):
+        """Check that a record does not depend on where a sweep fell, and note the bits it leaves open."""
+        if not self.store.on_update_path(result, job):
+            return
+        index = job["index"]
+        if self.unsure(index) and not self.restarts_anyway(index, desc, job):
+            raise ValueError("%s record %d: slot %d may be invalid by a sweep, so the record must restart"
+                             % (self.name, len(self.inputs), index))
+
+        # A write near a sweep is valid either way, but its used bit is not known
+        self.loose_valid.discard(index)
+        if self.in_window():
+            self.loose_used.add(index)
+        else:
+            self.loose_used.discard(index)
+
+    def forget(self, indices):
+        for index in indices:
+            self.loose_used.discard(index)
+            self.loose_valid.discard(index)
 
     def peek(self, tag, stamp, peaks, **kwargs):
         """Fields a record would get, without offering it."""
@@ -156,6 +202,7 @@ class Case:
             raise ValueError("an abort clears one to %d slots" % N_JOBS)
         self.event("abort", *indices)
         self.store.abort_clear(indices)
+        self.forget(indices)
 
     def abort_inside(self, tag, stamp, peaks, indices, **kwargs):
         """Offer a record of the update path and abort it in work."""
@@ -178,21 +225,52 @@ class Case:
         self.descs.append(desc)
         self.jobs.append(job)
         self.store.abort_clear(indices)
+        self.forget(indices)
 
     def wrap(self):
         self.event("wrap")
+        self.forget([index for index in range(track.N_TRACKS) if self.store.zero_epoch(index)])
         self.store.epoch_wrap()
 
     def idle_sweeps(self, k):
+        if self.in_window() and k:
+            raise ValueError("%s: idle sweeps inside a sweep window" % self.name)
         self.event("idle_sweeps", k)
         self.store.idle_sweeps(k)
         if k:
             self.segment = 0
+            self.forget(range(track.N_TRACKS))
+
+            # The sweep counter keeps counting through the idle, so where the next sweep falls is not known
+            self.phase_known = False
 
     def reset(self):
+        if self.in_window():
+            raise ValueError("%s: reset inside a sweep window" % self.name)
         self.event("reset")
         self.store.reset()
         self.segment = 0
+        self.forget(range(track.N_TRACKS))
+        self.phase_known = True
+
+    def sweep(self, cycles, records):
+        """Stop the given cycles before the next sweep, then offer records around it."""
+        if not self.phase_known:
+            raise ValueError("%s: a sweep event needs a reset after idle sweeps" % self.name)
+        if self.in_window():
+            raise ValueError("%s: sweep inside a sweep window" % self.name)
+        self.event("sweep", cycles, records)
+
+        # Model the sweep ahead of the window, and keep the window off the slots where that matters
+        self.doomed = {index for index in range(track.N_TRACKS)
+                       if self.store.valid(index) and not self.store.used(index)}
+        kept = {index for index in self.loose_used if self.store.valid(index)}
+        self.loose_used = set()
+        self.store.sweep()
+        self.loose_valid = {index for index in self.loose_valid | kept if self.store.valid(index)}
+        self.window_end = len(self.inputs) + records
+        self.segment = 0
+        self.sweeps += 1
 
     # Helpers of the cases
 
@@ -682,6 +760,329 @@ def random_traffic(c):
         elif n == 170:
             c.idle_sweeps(0)
 
+
+# Random sessions
+
+REGISTER_MAX = {"alpha": (1 << P("TRACK_COEF_W")) - 1, "beta": (1 << P("TRACK_COEF_W")) - 1,
+                "gate": (1 << P("TRACK_GATE_W")) - 1, "misses": (1 << P("TRACK_MISSES_W")) - 1,
+                "timeout": STAMP_MOD - 1, "dt_min": (1 << P("TRACK_DT_MIN_W")) - 1,
+                "horizon": (1 << P("TRACK_HORIZON_W")) - 1}
+REGISTER_TYPICAL = {"alpha": (64, 128, 200), "beta": (16, 43, 64), "gate": (0x400, 0x1000, 0x2000, 0x4000),
+                    "misses": (2, 3, 5), "timeout": (50000, 1000000, 10000000),
+                    "dt_min": (500, 1000, 20000), "horizon": (5000, 100000, 1000000)}
+HALF_STAMP = STAMP_MOD >> 1
+
+# Leads of a sweep event: inside the first record's work, at its store write, among later arrivals
+LEAD_EARLY = (1, 48)
+LEAD_WRITE = ((148, 162), (226, 240))
+LEAD_LATE = (300, 3000)
+
+# Gaps of a clear or an epoch wrap after a sweep lead of 0 to 24 cycles bring its invalidation onto the sweep
+LEAD_CLEAR = (0, 24)
+
+
+class Session:
+    """Tags on a pool of slots, with random registers, stamps and peaks."""
+
+    def __init__(self, c, slots, fresh_share, edge_share, owner_share):
+        self.c = c
+        self.slots = list(slots)
+        self.fresh_share = fresh_share
+        self.edge_share = edge_share
+        self.owner_share = owner_share
+        self.tags = {}
+        self.motion = {}
+        self.profile = {}
+        self.counts = {state: 0 for state in (track.NONE, track.NEW, track.UPDATED, track.COASTED)}
+        self.follows = {}
+        for index in self.slots:
+            self.new_owner(index)
+
+    # Draws
+
+    def draw(self, low, high):
+        return int(self.c.generator.integers(low, high + 1))
+
+    def chance(self, share):
+        return self.c.generator.random() < share
+
+    def register(self, name):
+        if self.chance(self.edge_share):
+            return int(self.c.generator.choice([0, 1, REGISTER_MAX[name]]))
+        if self.chance(0.5):
+            return int(self.c.generator.choice(REGISTER_TYPICAL[name]))
+        return self.draw(0, REGISTER_MAX[name])
+
+    def address(self):
+        while True:
+            address = self.draw(1, (1 << 48) - 1)
+            if address not in self.c.used_addresses:
+                self.c.used_addresses.add(address)
+                return address
+
+    def new_owner(self, index, kind=None):
+        """Put a new tag on a slot: a new address, an address one bit away, or the same address in another epoch."""
+        old = self.tags.get(index)
+        kind = self.draw(0, 2) if kind is None and old is not None else kind or 0
+        epoch = int(self.c.generator.choice([1, 1, 2, 0, LAST_EPOCH]))
+        if kind == 1:
+            tag = Tag(old.address ^ (1 << self.draw(0, 47)), index, old.epoch)
+        elif kind == 2:
+            tag = Tag(old.address, index, (old.epoch + self.draw(1, LAST_EPOCH)) % (LAST_EPOCH + 1))
+        else:
+            tag = Tag(self.address(), index, epoch)
+        self.tags[index] = tag
+        self.motion[index] = [self.draw(0, 3599), self.draw(0, 900), self.draw(-8, 8), self.draw(-5, 5)]
+        self.profile[index] = {name: self.register(name) if self.chance(0.3)
+                               else int(self.c.generator.choice(REGISTER_TYPICAL[name])) for name in REGISTER_MAX}
+        return tag
+
+    def param(self, index):
+        param = dict(self.profile[index])
+        for name in REGISTER_MAX:
+            if self.chance(self.fresh_share):
+                param[name] = self.register(name)
+        return param
+
+    def stamp(self, index, param):
+        """A stamp whose gap to the slot's last write sits on an edge of the registers or of the stamp range."""
+        last = self.c.store.word(index)["stamp"]
+        pick = self.draw(0, 15)
+        if pick < 5:
+            dt = self.draw(1, 50000)
+        elif pick == 5:
+            dt = 0
+        elif pick == 6:
+            dt = max(0, param["dt_min"] + self.draw(-1, 1))
+        elif pick == 7:
+            dt = param["timeout"] + self.draw(0, 1)
+        elif pick == 8:
+            dt = param["horizon"] + self.draw(-1, 1)
+        elif pick == 9:
+            dt = HALF_STAMP + self.draw(-2, 2)
+        elif pick == 10:
+            dt = STAMP_MOD - self.draw(1, 3)
+        elif pick == 11:
+            dt = self.draw(1, STAMP_MOD - 1)
+        elif pick == 12:
+            # Cross the wrap of the stamp from just below 2^32
+            return self.draw(STAMP_MOD - 30000, STAMP_MOD - 1) if last < STAMP_MOD - 30000 else last + self.draw(1, 60000)
+        else:
+            dt = self.draw(1000, 40000)
+        return (last + dt) % STAMP_MOD
+
+    def peaks(self, index, stamp, param, count=None):
+        """A direct peak near the prediction or the tag's own direction, reflections and ties."""
+        tag = self.tags[index]
+        word = self.c.store.word(index)
+        az, el, step_az, step_el = self.motion[index]
+        owned = self.c.store.valid(index) and word["dev_addr"] == tag.address and word["epoch"] == tag.epoch
+        if owned and self.chance(0.8):
+            az, el = self.c.predicted(tag, stamp, param["horizon"])
+        az, el = (az + step_az) % 3600, min(900, max(0, el + step_el))
+        self.motion[index][:2] = [az, el]
+        scale = int(self.c.generator.choice([0, 2, 2, 8, 30]))
+        direct = ((az + self.c.noise(scale)) % 3600, min(900, max(0, el + self.c.noise(scale))))
+        count = self.draw(1, MAX_SRC) if count is None else count
+        peaks = [self.c.random_peak() for _ in range(count)]
+        if self.chance(0.85):
+            peaks[self.draw(0, count - 1)] = direct
+        if count > 1 and self.chance(0.15):
+            first = self.draw(0, count - 1)
+            peaks[(first + 1) % count] = peaks[first]
+        return peaks
+
+    # Records
+
+    def pick(self):
+        return int(self.c.generator.choice(self.slots))
+
+    def record(self, index=None, update=False, owner=None, count=None):
+        """One random record of the tag on a slot; with update set it takes the update path."""
+        c = self.c
+        index = self.pick() if index is None else index
+        if owner is not None or self.chance(self.owner_share):
+            self.new_owner(index, owner)
+
+        # A slot that a sweep may have invalidated takes a new tag, so the record restarts either way
+        if c.unsure(index):
+            self.new_owner(index, 0)
+        tag = self.tags[index]
+        param = self.param(index)
+        stamp = self.stamp(index, param)
+        peaks = self.peaks(index, stamp, param, count)
+        n_src = None
+        draw = self.draw(0, 19)
+        if not update and draw == 0:
+            param["enable"] = 0
+        elif not update and draw == 1:
+            n_src = 0
+        else:
+            param["enable"] = 1
+
+        # Put the gate on the nearest peak's distance, or one below it
+        if param.get("enable", 1) and n_src is None and self.chance(0.15):
+            probe = c.peek(tag, stamp, peaks, **dict(param, gate=REGISTER_MAX["gate"]))
+            if probe["state"] == track.UPDATED and 1 <= probe["residual"] < REGISTER_MAX["gate"]:
+                param["gate"] = probe["residual"] - self.draw(0, 1)
+        fields = c.record(tag, stamp, peaks, n_src=n_src, **param)
+        self.counts[fields["state"]] += 1
+        return fields
+
+    def follow(self, index, group):
+        """A record of the slot's own tag on its track's direction, which updates the track if it is still valid."""
+        c = self.c
+        tag = self.tags[index]
+        param = dict(self.profile[index], enable=1, timeout=STAMP_MOD - 1, gate=REGISTER_MAX["gate"])
+        stamp = (c.store.word(index)["stamp"] + self.draw(1, 40000)) % STAMP_MOD
+        fields = c.record(tag, stamp, [c.predicted(tag, stamp, param["horizon"])], **param)
+        self.counts[fields["state"]] += 1
+        states = self.follows.setdefault(group, {})
+        states[fields["state"]] = states.get(fields["state"], 0) + 1
+
+    def abort_inside(self, others=None):
+        c = self.c
+        index = self.pick()
+        if c.unsure(index):
+            self.new_owner(index, 0)
+        tag = self.tags[index]
+        param = dict(self.param(index), enable=1)
+        stamp = self.stamp(index, param)
+        others = self.draw(0, N_JOBS - 1) if others is None else others
+        indices = [index] + [int(x) for x in c.generator.choice(track.N_TRACKS, others, replace=False) if x != index]
+        c.abort_inside(tag, stamp, self.peaks(index, stamp, param), indices[:N_JOBS], **param)
+
+    def abort(self):
+        count = self.draw(1, N_JOBS)
+        pool = self.slots + [self.draw(0, track.N_TRACKS - 1)]
+        self.c.abort(sorted({int(x) for x in self.c.generator.choice(pool, count)}))
+
+    def event(self, shares):
+        """Draw one event between records from the given shares."""
+        c = self.c
+        kind = self.c.generator.choice(list(shares), p=[share / sum(shares.values()) for share in shares.values()])
+        if kind == "abort":
+            self.abort()
+        elif kind == "abort_inside":
+            self.abort_inside()
+        elif kind == "wrap":
+            c.wrap()
+        elif kind == "drain":
+            c.drain()
+        elif kind == "idle":
+            c.idle_sweeps(0)
+        elif kind == "idle_sweeps":
+            c.idle_sweeps(int(c.generator.choice([2, 2, 3])))
+        elif kind == "reset":
+            c.reset()
+
+    def summary(self):
+        c = self.c
+        events = {}
+        for item in c.events:
+            events[item[1]] = events.get(item[1], 0) + 1
+        print("%s: %d records, %d none, %d new, %d updated, %d coasted, events %s"
+              % (c.name, len(c.inputs), self.counts[track.NONE], self.counts[track.NEW],
+                 self.counts[track.UPDATED], self.counts[track.COASTED],
+                 " ".join("%s %d" % item for item in sorted(events.items())) or "none"))
+
+
+def session_slots(c, count):
+    slots = [int(x) for x in c.generator.choice(track.N_TRACKS, count, replace=False)]
+    slots[0] = int(c.generator.choice([0, track.N_TRACKS - 1]))
+    return sorted(set(slots))
+
+
+def traffic(session, records, event_share, shares):
+    for _ in range(records):
+        if session.c.segment >= SEGMENT_RECORDS - 2:
+            session.c.idle_sweeps(0 if session.c.sweeps else 2)
+            session.c.reset()
+        session.record()
+        if session.chance(event_share):
+            session.event(shares)
+
+
+def random_registers(c):
+    session = Session(c, session_slots(c, 24), fresh_share=0.5, edge_share=0.35, owner_share=0.05)
+    traffic(session, 240, 0.03, {"abort": 2, "wrap": 1, "idle": 1, "drain": 1})
+    session.summary()
+
+
+def random_clears(c):
+    session = Session(c, session_slots(c, 12), fresh_share=0.15, edge_share=0.25, owner_share=0.08)
+    traffic(session, 220, 0.25, {"abort": 5, "abort_inside": 4, "wrap": 2, "reset": 1, "drain": 1,
+                                 "idle": 1, "idle_sweeps": 1})
+    session.summary()
+
+
+def sweep_in_traffic(c):
+    """Sweeps placed among records, with tracks kept by their used bit and tracks that go."""
+    session = Session(c, session_slots(c, 20), fresh_share=0.1, edge_share=0.15, owner_share=0.03)
+    shares = {"abort": 3, "abort_inside": 1, "wrap": 1, "drain": 1, "idle": 1}
+    kinds = {"early": 0, "write": 0, "late": 0, "clear": 0, "wrap": 0}
+    periods = 10
+    for period in range(periods):
+        # Now and then lose the phase of the sweeps with idle sweeps and find it again with a reset
+        if period == periods // 2:
+            c.idle_sweeps(2)
+            c.reset()
+
+        # Each period writes only part of the slots, so the next sweep finds tracks without their used bit
+        active = [index for index in session.slots if session.chance(0.5)] or session.slots[:1]
+        for _ in range(session.draw(15, 45)):
+            session.record(int(c.generator.choice(active)))
+            if session.chance(0.1):
+                session.event(shares)
+
+        # Place the sweep
+        kind = str(c.generator.choice(["early", "write", "write", "late", "clear", "wrap"]))
+        kinds[kind] += 1
+        written = []
+        if kind in ("clear", "wrap"):
+            c.sweep(session.draw(*LEAD_CLEAR), 0)
+            if kind == "clear":
+                session.abort()
+            else:
+                c.wrap()
+        else:
+            if kind == "late":
+                lead, peaks = session.draw(*LEAD_LATE), session.draw(1, MAX_SRC)
+                window = lead // 100 + 2
+            elif kind == "early":
+                lead, peaks, window = session.draw(*LEAD_EARLY), session.draw(1, MAX_SRC), session.draw(1, 3)
+            else:
+                # The leads of a write were read off the update times of one and three peaks in this testbench
+                peaks = int(c.generator.choice([1, MAX_SRC]))
+                lead, window = session.draw(*LEAD_WRITE[0 if peaks == 1 else 1]), session.draw(1, 3)
+            c.sweep(lead, window)
+
+            # The first record of the window writes a slot whose valid bit the sweep would otherwise take
+            targets = sorted(c.doomed & set(session.slots)) or session.slots
+            written.append(int(c.generator.choice(targets)))
+            session.record(written[0], update=True, owner=0, count=peaks)
+            for _ in range(window - 1):
+                session.record()
+                if session.chance(0.1):
+                    session.event({"abort": 2, "abort_inside": 1, "wrap": 1})
+
+        # Follow up the slot written at the sweep, slots the sweep kept and slots it invalidated
+        kept = [index for index in session.slots if c.store.valid(index) and not c.unsure(index)]
+        gone = [index for index in sorted(c.doomed & set(session.slots))
+                if not c.store.valid(index) and not c.unsure(index)]
+        for group, name in ((written, "written"), (kept, "kept"), (gone, "gone")):
+            for index in group[:3]:
+                session.follow(index, name)
+
+    # Every tag once more after the last sweep
+    for index in session.slots:
+        session.record(index)
+    session.summary()
+    print("sweep_in_traffic: %d sweeps in traffic, %s" % (c.sweeps, " ".join("%s %d" % item for item in kinds.items())))
+    for name, states in session.follows.items():
+        print("sweep_in_traffic: follow-up of slots %s at a sweep: %s" % (name, " ".join(
+            "%s %d" % (label, states.get(state, 0)) for label, state in
+            (("new", track.NEW), ("updated", track.UPDATED), ("coasted", track.COASTED)))))
 
 BUILDERS = {name: globals()[name] for name in CASES}
 

@@ -529,6 +529,10 @@ def replay(folder):
                 store.idle_sweeps(arguments[0])
             elif kind == "reset":
                 store.reset()
+            elif kind == "sweep":
+                # The generator keeps the window's records off every slot where the sweep's place matters
+                assert len(arguments) == 2 and n + arguments[1] <= len(inputs)
+                store.sweep()
             else:
                 raise AssertionError("unknown event %s" % kind)
         if n == len(inputs) or dropped:

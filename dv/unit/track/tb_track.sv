@@ -17,6 +17,7 @@ module tb_track;
   localparam int unsigned MAX_CLEARS = 4;
   localparam int unsigned STALL_LIMIT = 4000;
   localparam int unsigned PROGRESS_EVERY = 50;
+  localparam int unsigned SWEEP_MARGIN = 16;
 
   typedef struct {
     int unsigned record;
@@ -71,6 +72,15 @@ module tb_track;
   int unsigned longest_segment;
   sdw_track_result_t held_result;
   bit held;
+
+  // Sweep window
+  int unsigned sweep_base;
+  bit hold_pending;
+  int unsigned hold_record;
+  int unsigned hold_until;
+  bit lead_pending;
+  int unsigned lead_record;
+  int unsigned sweeps_in_traffic;
 
   // Cycle counts
   bit measuring;
@@ -214,6 +224,13 @@ module tb_track;
       "idle_sweeps": begin
         if (item.args.size() != 1) fail({"idle_sweeps takes one count: ", item.line});
         cycle_limit += item.args[0] * SWEEP_CYCLES;
+      end
+      "sweep": begin
+        if (item.args.size() != 2) fail({"sweep takes a cycle count and a record count: ", item.line});
+        if (item.args[0] + SWEEP_MARGIN >= SWEEP_CYCLES) fail({"sweep lead too long: ", item.line});
+        if (item.record + item.args[1] > in_rows.size())
+          fail({"sweep window past the last record: ", item.line});
+        cycle_limit += SWEEP_CYCLES;
       end
       default: fail({"unknown event: ", item.line});
     endcase
@@ -453,11 +470,13 @@ module tb_track;
         in_unit.push_back(offer_record);
         taken = 1'b1;
 
-        // Keep every track write within one sweep period of the last reset or idle sweeps,
-        // because a second sweep in traffic would make the expected tracks depend on timing
-        if (cycle - segment_start > longest_segment) longest_segment = cycle - segment_start;
-        if (cycle - segment_start + UPDATE_LIMIT >= SWEEP_CYCLES)
-          fail($sformatf("record %0d taken %0d cycles after the last reset or idle sweeps, %s",
+        // Keep every track write within one sweep period of the last reset, idle sweeps or
+        // window sweep, because a sweep the vectors do not place makes the tracks depend on timing.
+        // A record taken before the sweep of its window is not counted.
+        if ((cycle > segment_start) && (cycle - segment_start > longest_segment))
+          longest_segment = cycle - segment_start;
+        if ((cycle > segment_start) && (cycle - segment_start + UPDATE_LIMIT >= SWEEP_CYCLES))
+          fail($sformatf("record %0d taken %0d cycles after the last reset, idle sweeps or sweep, %s",
                          offer_record, cycle - segment_start,
                          "too close to a second sweep for the expected tracks to hold"));
       end
@@ -477,6 +496,12 @@ module tb_track;
   task automatic offer(input int unsigned record, input bit with_gap);
     int unsigned pick;
     int unsigned gap;
+
+    // Offer the first record of a sweep window at once, so the sweep falls a known time after it
+    if (lead_pending && (record == lead_record)) begin
+      with_gap     = 1'b0;
+      lead_pending = 1'b0;
+    end
     if (with_gap) begin
       pick = next_rand(gap_state) % 16;
       if (pick < 6) gap = 0;
@@ -488,6 +513,12 @@ module tb_track;
 
     // Reuse a table slot only after its previous record has left, as the job table does
     if (record >= N_JOBS) while (!done[record-N_JOBS]) @(negedge clk);
+
+    // Hold the first record after a sweep window until the sweep has passed
+    if (hold_pending && (record == hold_record)) begin
+      while (cycle < hold_until) @(negedge clk);
+      hold_pending = 1'b0;
+    end
 
     sched_all_desc[record%N_JOBS]  = desc_rows[record];
     sched_track_job[record%N_JOBS] = job_rows[record];
@@ -537,12 +568,45 @@ module tb_track;
     sched_track_clear = '0;
   endtask
 
+  // First sweep of the store after a cycle, counted from the last reset
+  function automatic int unsigned next_sweep(input int unsigned after);
+    return sweep_base + ((after - sweep_base) / SWEEP_CYCLES + 1) * SWEEP_CYCLES;
+  endfunction
+
+  // Stop just before the next sweep and offer a window of records around it
+  task automatic sweep_window(input event_t item);
+    int unsigned sweep_cycle;
+    drain();
+    sweep_cycle = next_sweep(cycle);
+
+    // A sweep that passed since the last reset, idle sweeps or sweep window has no model
+    if (sweep_cycle != next_sweep(segment_start))
+      fail($sformatf("sweep event at cycle %0d: the sweep of cycle %0d has passed in traffic",
+                     cycle, next_sweep(segment_start)));
+    if (sweep_cycle - cycle < item.args[0] + SWEEP_MARGIN)
+      fail($sformatf("sweep event at cycle %0d: %0d cycles to the sweep, fewer than %0d", cycle,
+                     sweep_cycle - cycle, item.args[0] + SWEEP_MARGIN));
+    while (cycle + item.args[0] < sweep_cycle) @(negedge clk);
+    hold_pending  = 1'b1;
+    lead_pending  = item.args[1] != 0;
+    lead_record   = item.record;
+    hold_record   = item.record + item.args[1];
+    hold_until    = sweep_cycle + SWEEP_MARGIN;
+    segment_start = sweep_cycle;
+    sweeps_in_traffic++;
+    $display("tb_track: sweep at cycle %0d, records %0d to %0d around it", sweep_cycle,
+             item.record, hold_record);
+  endtask
+
   // Perform one event
   task automatic perform(input event_t item, output bit offered_here);
     int unsigned slots[$];
     offered_here = 1'b0;
     $display("tb_track: event '%s' at cycle %0d, %0d records offered, %0d checked", item.line,
              cycle, offered, checked);
+    if (hold_pending && ((item.kind == "reset") || (item.kind == "idle_sweeps") ||
+                         (item.kind == "sweep")))
+      fail({"event inside a sweep window: ", item.line});
     unique case (item.kind)
       "drain": drain();
       "abort": begin
@@ -577,7 +641,9 @@ module tb_track;
         repeat (RESET_CYCLES) @(negedge clk);
         rst_n = 1'b1;
         segment_start = cycle;
+        sweep_base = cycle;
       end
+      "sweep": sweep_window(item);
       default: fail({"unknown event: ", item.line});
     endcase
   endtask
@@ -599,9 +665,12 @@ module tb_track;
       sched_all_desc[j]  = '0;
       sched_track_job[j] = '0;
     end
+    hold_pending         = 1'b0;
+    lead_pending         = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     segment_start = cycle;
+    sweep_base = cycle;
     repeat (2) @(negedge clk);
 
     next_event = 0;
@@ -619,6 +688,7 @@ module tb_track;
     end
 
     drain();
+    if (hold_pending) while (cycle < hold_until) @(negedge clk);
     if (checked != out_rows.size())
       fail($sformatf("%0d outputs, track_out.hex holds %0d", checked, out_rows.size()));
     $display("tb_track: %0d records offered, %0d dropped by aborts, %0d outputs match", offered,
@@ -630,6 +700,7 @@ module tb_track;
     $display("tb_track: %0d cycles with an output waiting on wr", output_stalls);
     $display("tb_track: longest traffic between resets and idle sweeps %0d cycles (sweep period %0d)",
              longest_segment, SWEEP_CYCLES);
+    $display("tb_track: %0d sweeps inside traffic", sweeps_in_traffic);
     $display("TEST PASSED track %s", case_name);
     $finish;
   end
