@@ -14,7 +14,7 @@ SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multip
 
 .PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr gls gls-reset gls-top gls-units clean ci \
 	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl use-case-dual use-case-dual-rtl \
-	epoch-wrap stress track-stationary track-walk track-walk-pairs
+	epoch-wrap stress track-fuzz track-stationary track-walk track-walk-pairs
 
 all: lint test elab
 
@@ -183,6 +183,18 @@ stress:
 	@mkdir -p $(BUILD)/stress
 	@for n in $$(seq 1 $(SEEDS)); do printf "top stress stress_walk_%03d\n" $$n; done > $(BUILD)/stress/stress.list
 	$(PYTHON) dv/run_tests.py --list $(BUILD)/stress/stress.list --build $(BUILD)/stress --jobs $(STRESS_JOBS)
+
+# Random track unit cases against the model over SEEDS named seeds (outside CI): random_registers,
+# random_clears and sweep_in_traffic, each with the seeds FUZZ_BASE_001 to FUZZ_BASE_<SEEDS>, two at a time
+FUZZ_BASE ?= fuzz_walk
+FUZZ_JOBS ?= 2
+TRACK_FUZZ_CASES := random_registers random_clears sweep_in_traffic
+track-fuzz:
+	@mkdir -p $(BUILD)/track_fuzz
+	@for n in $$(seq 1 $(SEEDS)); do for c in $(TRACK_FUZZ_CASES); do \
+	  printf "track %s %s_%03d\n" $$c $(FUZZ_BASE) $$n; done; done > $(BUILD)/track_fuzz/track_fuzz.list
+	@echo "track-fuzz: $(words $(TRACK_FUZZ_CASES)) cases, seeds $(FUZZ_BASE)_001 to $(FUZZ_BASE)_$$(printf %03d $(SEEDS)), logs in $(BUILD)/track_fuzz/log"
+	$(PYTHON) dv/run_tests.py --list $(BUILD)/track_fuzz/track_fuzz.list --build $(BUILD)/track_fuzz --jobs $(FUZZ_JOBS)
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

@@ -325,10 +325,25 @@ directory holds:
      - drain, then idle k x 262,144 + 16 cycles
    * - ``reset``
      - drain, then hold reset for 4 cycles
+   * - ``sweep <cycles> <records>``
+     - drain, wait until the given number of cycles before the next sweep,
+       offer record n at once and the next ``records`` - 1 records as usual,
+       and hold the record after them until 16 cycles after the sweep
 
 The generator places ``abort_inside`` only on a record of the update path
 and with fewer cycles than its work takes, and ``idle_sweeps`` with k of 0 or
-at least 2, so the expected files do not depend on timing. The testbench
+at least 2, so the expected files do not depend on timing.
+
+The testbench counts the sweeps from the last reset. A ``sweep`` event must
+come before the second sweep after the last reset or ``sweep`` event, and no
+``sweep`` event may follow idle sweeps without a reset in between, because
+the counter keeps running through an idle. The model applies the sweep
+before record n. Inside the window a record of the update path may use a
+slot that the sweep invalidates only when it restarts the track anyway, and
+a slot written in the window has a used bit that depends on which side of
+the sweep the write fell. The generator treats that bit as unknown until the
+slot is written outside a window, and after the next sweep it gives the
+slot's next record a new owner. The testbench
 checks every output against ``track_out.hex``, the 400 and 4 cycle limits
 from the cycle a record enters work while wr is ready, and that nothing
 leaves after an abort until the next record is offered.

@@ -772,13 +772,15 @@ REGISTER_TYPICAL = {"alpha": (64, 128, 200), "beta": (16, 43, 64), "gate": (0x40
                     "dt_min": (500, 1000, 20000), "horizon": (5000, 100000, 1000000)}
 HALF_STAMP = STAMP_MOD >> 1
 
-# Leads of a sweep event: inside the first record's work, at its store write, among later arrivals
+# Leads of a sweep event: inside the first record's work, at its store write, among later arrivals.
+# The first record of a window starts a new track, which this testbench saw leave 80 cycles after its offer.
 LEAD_EARLY = (1, 48)
-LEAD_WRITE = ((148, 162), (226, 240))
+LEAD_WRITE = (72, 88)
 LEAD_LATE = (300, 3000)
 
-# Gaps of a clear or an epoch wrap after a sweep lead of 0 to 24 cycles bring its invalidation onto the sweep
-LEAD_CLEAR = (0, 24)
+# With no record in the window, an abort or an epoch wrap right after the event is sampled 10 or 9 cycles after
+# the lead starts, so these leads put it up to ten cycles either side of the sweep
+LEAD_CLEAR = (1, 19)
 
 
 class Session:
@@ -871,7 +873,7 @@ class Session:
             dt = self.draw(1000, 40000)
         return (last + dt) % STAMP_MOD
 
-    def peaks(self, index, stamp, param, count=None):
+    def peaks(self, index, stamp, param):
         """A direct peak near the prediction or the tag's own direction, reflections and ties."""
         tag = self.tags[index]
         word = self.c.store.word(index)
@@ -883,7 +885,7 @@ class Session:
         self.motion[index][:2] = [az, el]
         scale = int(self.c.generator.choice([0, 2, 2, 8, 30]))
         direct = ((az + self.c.noise(scale)) % 3600, min(900, max(0, el + self.c.noise(scale))))
-        count = self.draw(1, MAX_SRC) if count is None else count
+        count = self.draw(1, MAX_SRC)
         peaks = [self.c.random_peak() for _ in range(count)]
         if self.chance(0.85):
             peaks[self.draw(0, count - 1)] = direct
@@ -897,7 +899,7 @@ class Session:
     def pick(self):
         return int(self.c.generator.choice(self.slots))
 
-    def record(self, index=None, update=False, owner=None, count=None):
+    def record(self, index=None, update=False, owner=None):
         """One random record of the tag on a slot; with update set it takes the update path."""
         c = self.c
         index = self.pick() if index is None else index
@@ -910,7 +912,7 @@ class Session:
         tag = self.tags[index]
         param = self.param(index)
         stamp = self.stamp(index, param)
-        peaks = self.peaks(index, stamp, param, count)
+        peaks = self.peaks(index, stamp, param)
         n_src = None
         draw = self.draw(0, 19)
         if not update and draw == 0:
@@ -996,8 +998,7 @@ def session_slots(c, count):
 def traffic(session, records, event_share, shares):
     for _ in range(records):
         if session.c.segment >= SEGMENT_RECORDS - 2:
-            session.c.idle_sweeps(0 if session.c.sweeps else 2)
-            session.c.reset()
+            session.c.idle_sweeps(2)
         session.record()
         if session.chance(event_share):
             session.event(shares)
@@ -1028,8 +1029,9 @@ def sweep_in_traffic(c):
             c.idle_sweeps(2)
             c.reset()
 
-        # Each period writes only part of the slots, so the next sweep finds tracks without their used bit
-        active = [index for index in session.slots if session.chance(0.5)] or session.slots[:1]
+        # Periods write the two halves of the slots in turn, so each sweep finds tracks without their used bit
+        active = [index for number, index in enumerate(session.slots)
+                  if (number + period) % 2 == 0 or session.chance(0.2)]
         for _ in range(session.draw(15, 45)):
             session.record(int(c.generator.choice(active)))
             if session.chance(0.1):
@@ -1047,20 +1049,17 @@ def sweep_in_traffic(c):
                 c.wrap()
         else:
             if kind == "late":
-                lead, peaks = session.draw(*LEAD_LATE), session.draw(1, MAX_SRC)
+                lead = session.draw(*LEAD_LATE)
                 window = lead // 100 + 2
-            elif kind == "early":
-                lead, peaks, window = session.draw(*LEAD_EARLY), session.draw(1, MAX_SRC), session.draw(1, 3)
             else:
-                # The leads of a write were read off the update times of one and three peaks in this testbench
-                peaks = int(c.generator.choice([1, MAX_SRC]))
-                lead, window = session.draw(*LEAD_WRITE[0 if peaks == 1 else 1]), session.draw(1, 3)
+                lead = session.draw(*(LEAD_EARLY if kind == "early" else LEAD_WRITE))
+                window = session.draw(1, 3)
             c.sweep(lead, window)
 
             # The first record of the window writes a slot whose valid bit the sweep would otherwise take
             targets = sorted(c.doomed & set(session.slots)) or session.slots
             written.append(int(c.generator.choice(targets)))
-            session.record(written[0], update=True, owner=0, count=peaks)
+            session.record(written[0], update=True, owner=0)
             for _ in range(window - 1):
                 session.record()
                 if session.chance(0.1):
@@ -1070,8 +1069,8 @@ def sweep_in_traffic(c):
         kept = [index for index in session.slots if c.store.valid(index) and not c.unsure(index)]
         gone = [index for index in sorted(c.doomed & set(session.slots))
                 if not c.store.valid(index) and not c.unsure(index)]
-        for group, name in ((written, "written"), (kept, "kept"), (gone, "gone")):
-            for index in group[:3]:
+        for group, name, count in ((written, "written", 1), (kept, "kept", 3), (gone, "gone", 6)):
+            for index in group[:count]:
                 session.follow(index, name)
 
     # Every tag once more after the last sweep

@@ -493,8 +493,8 @@ def test_fixed_against_float(alpha, beta, period, speed):
 
 # Unit testbench vectors
 
-def replay(folder):
-    """Records that leave, from the written files and events alone."""
+def replay(folder, sweep=track.TrackStore.sweep):
+    """Records that leave, from the written files and events alone; sweep is the rule of a sweep event."""
     inputs = pack.read_hex(os.path.join(folder, "track_in.hex"), "sdw_result_t")
     descs = pack.read_hex(os.path.join(folder, "track_desc.hex"), "sdw_job_desc_t")
     jobs = pack.read_hex(os.path.join(folder, "track_job.hex"), "sdw_track_job_t")
@@ -532,7 +532,7 @@ def replay(folder):
             elif kind == "sweep":
                 # The generator keeps the window's records off every slot where the sweep's place matters
                 assert len(arguments) == 2 and n + arguments[1] <= len(inputs)
-                store.sweep()
+                sweep(store)
             else:
                 raise AssertionError("unknown event %s" % kind)
         if n == len(inputs) or dropped:
@@ -551,3 +551,30 @@ def test_vector_cases_replay(tmp_path, seed):
         expected = pack.read_hex(str(folder / "track_out.hex"), "sdw_track_result_t")
         assert replay(str(folder)) == expected
         print("PASS %s %s: %d records leave" % (case, seed, len(expected)))
+
+
+# Sweep rules with a fault, each of which must change some record of sweep_in_traffic
+
+def sweep_removes_nothing(store):
+    store.used_bits = [False] * track.N_TRACKS
+
+
+def sweep_removes_all(store):
+    store.valid_bits = [False] * track.N_TRACKS
+    store.used_bits = [False] * track.N_TRACKS
+
+
+def sweep_keeps_used(store):
+    for index in range(track.N_TRACKS):
+        if not store.used_bits[index]:
+            store.valid_bits[index] = False
+
+
+@pytest.mark.parametrize("rule", [sweep_removes_nothing, sweep_removes_all, sweep_keeps_used])
+@pytest.mark.parametrize("seed", ["nominal", "sweep_walk"])
+def test_sweep_in_traffic_sees_the_sweep(tmp_path, seed, rule):
+    vectors_track.write("sweep_in_traffic", str(tmp_path), seed)
+    expected = pack.read_hex(str(tmp_path / "track_out.hex"), "sdw_track_result_t")
+    changed = sum(1 for got, want in zip(replay(str(tmp_path), rule), expected) if got != want)
+    print("PASS %s %s: %d of %d records change" % (rule.__name__, seed, changed, len(expected)))
+    assert changed > 0

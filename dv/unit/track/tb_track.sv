@@ -80,6 +80,8 @@ module tb_track;
   int unsigned hold_until;
   bit lead_pending;
   int unsigned lead_record;
+  bit lead_shown;
+  int unsigned lead_sweep;
   int unsigned sweeps_in_traffic;
 
   // Cycle counts
@@ -427,6 +429,12 @@ module tb_track;
                  record, track_wr_result.fields.state, track_wr_result.fields.peak,
                  track_wr_result.fields.updates, track_wr_result.fields.residual,
                  track_wr_result.fields.az, track_wr_result.fields.el);
+        if (lead_shown && (record == lead_record)) begin
+          $display("tb_track: record %0d leaves at sweep cycle %0s%0d", record,
+                   (cycle < lead_sweep) ? "-" : "+",
+                   (cycle < lead_sweep) ? lead_sweep - cycle : cycle - lead_sweep);
+          lead_shown = 1'b0;
+        end
         done[record] = 1'b1;
         checked++;
         if ((checked % PROGRESS_EVERY) == 0)
@@ -469,6 +477,9 @@ module tb_track;
         end
         in_unit.push_back(offer_record);
         taken = 1'b1;
+        if (lead_shown && (offer_record == lead_record))
+          $display("tb_track: record %0d taken at sweep cycle -%0d", offer_record,
+                   lead_sweep - cycle);
 
         // Keep every track write within one sweep period of the last reset, idle sweeps or
         // window sweep, because a sweep the vectors do not place makes the tracks depend on timing.
@@ -564,9 +575,21 @@ module tb_track;
     in_unit   = {};
     measuring = 1'b0;
     sched_track_clear = clear;
+    show_near_sweep("clear");
     @(negedge clk);
     sched_track_clear = '0;
   endtask
+
+  // Print where a clear or an epoch wrap falls against the sweep of an open window
+  function automatic void show_near_sweep(input string what);
+    int unsigned edge_cycle;
+    edge_cycle = cycle + 1;
+    if (hold_pending)
+      $display("tb_track: %s sampled at sweep cycle %0s%0d", what,
+               (edge_cycle < hold_until - SWEEP_MARGIN) ? "-" : "+",
+               (edge_cycle < hold_until - SWEEP_MARGIN) ? hold_until - SWEEP_MARGIN - edge_cycle :
+                                                          edge_cycle - hold_until + SWEEP_MARGIN);
+  endfunction
 
   // First sweep of the store after a cycle, counted from the last reset
   function automatic int unsigned next_sweep(input int unsigned after);
@@ -589,7 +612,9 @@ module tb_track;
     while (cycle + item.args[0] < sweep_cycle) @(negedge clk);
     hold_pending  = 1'b1;
     lead_pending  = item.args[1] != 0;
+    lead_shown    = item.args[1] != 0;
     lead_record   = item.record;
+    lead_sweep    = sweep_cycle;
     hold_record   = item.record + item.args[1];
     hold_until    = sweep_cycle + SWEEP_MARGIN;
     segment_start = sweep_cycle;
@@ -627,6 +652,7 @@ module tb_track;
       "wrap": begin
         drain();
         cfg_track_epoch_wrap = 1'b1;
+        show_near_sweep("epoch wrap");
         @(negedge clk);
         cfg_track_epoch_wrap = 1'b0;
       end
@@ -667,6 +693,7 @@ module tb_track;
     end
     hold_pending         = 1'b0;
     lead_pending         = 1'b0;
+    lead_shown           = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     segment_start = cycle;
