@@ -45,14 +45,21 @@ Angle tracking
 - A direction exactly at the zenith (u = v = 0) reports azimuth 999, the
   value that the vectoring gives with no azimuth to find (track unit
   specification, section Angles of the estimate).
-- No case lets a sweep of the track store fall inside traffic, so a track
-  kept by its used bit across one sweep is not observed. The unit cases
-  check the invalidation after two sweep periods only, and the model refuses
-  an idle of one period as timing-dependent. The 2^30 microsecond sweep of
-  the product is never reached at the top level.
+- ``track sweep_in_traffic`` places sweeps of the track store among records
+  and checks tracks kept by their used bit and tracks invalidated across one
+  sweep. The used bit of a write made near a sweep is never checked, because
+  the vectors cannot know on which side of the sweep the write fell, so a
+  write in the same cycle as a sweep that loses its used bit would not be
+  found. The sweep's cycle is the testbench's count from reset, and the
+  leads that aim at the store write rest on the 80 cycles that a new track
+  took from offer to output in this testbench. The store write itself is not
+  visible at the ports, so a write in exactly the sweep's cycle is likely
+  (the first record of a window left at every offset from 8 cycles before
+  the sweep to 8 after in 50 seeds) but not shown. The 2^30 microsecond
+  sweep of the product is never reached at the top level.
 - The unit testbench drives ``sched_track_clear`` exactly one cycle after the
-  abort. Clears at other times, and a clear or sweep in the same cycle as a
-  store write, are not tested at unit level.
+  abort. Clears at other times, and a clear in the same cycle as a store
+  write, are not tested at unit level.
 - The track checker checks a restart at the miss limit only against the
   stored miss count, not the association, and reads the job's slot from the
   unit's own work register.

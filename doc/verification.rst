@@ -17,9 +17,9 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 325 cases: 73 top-level cases and 252 unit
+exits cleanly. The list holds 331 cases: 73 top-level cases and 258 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
-5, search 43, track 27 and the control plane 19). Cases listed in
+5, search 43, track 33 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
 :doc:`known_issues`. CI runs the same cases through ``make coverage``
@@ -187,6 +187,112 @@ These unit cases set up orderings that random traffic reaches rarely:
        of the model's trace and stored in
        ``dv/model/sdw_model/search_worst_table.py`` (Search at the zoom
        bound, below)
+
+Random track cases
+~~~~~~~~~~~~~~~~~~
+
+Three cases of the track testbench draw a whole session from the seed name,
+and the model gives every expected record. Tags own slots of a small pool
+(one of them slot 0 or 255) and take over each other's slots with a new
+address, an address one bit away or the same address in another epoch. The
+registers of a job are drawn inside their ranges, with 0, 1 and the largest
+value each weighted. The timestamp of a record is drawn against the last
+write of its slot, so that dt falls on the edges below. The direct peak lies
+near the track's prediction with up to 3 degrees of noise, among random
+reflections and ties, and up to one record in seven has ``TRACK_GATE`` set
+to the nearest distance or one below it. One record in ten has ``ENABLE`` clear or
+``N_SRC`` 0 and must pass through. Input gaps and wr's backpressure come
+from the seed, as in every track case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Session
+   * - ``random_registers``
+     - 240 records on 24 slots. Each register of a job is drawn afresh with
+       probability 1/2 and is otherwise the tag's own draw. A few aborts,
+       epoch wraps and drains
+   * - ``random_clears``
+     - 220 records on 12 slots, with an event after one record in four:
+       aborts of one to four slots, aborts of a record in work, epoch wraps,
+       resets, drains and idle sweeps of 0, 2 or 3 periods
+   * - ``sweep_in_traffic``
+     - Ten sweeps of the store among 15 to 45 records each, described below
+
+.. list-table:: Edges of dt
+   :header-rows: 1
+
+   * - Draw
+     - dt
+   * - Rate update edge
+     - ``TRACK_DT_MIN`` - 1, ``TRACK_DT_MIN`` and ``TRACK_DT_MIN`` + 1
+   * - Timeout edge
+     - ``TRACK_TIMEOUT`` and ``TRACK_TIMEOUT`` + 1
+   * - Horizon edge
+     - ``TRACK_HORIZON`` - 1 to ``TRACK_HORIZON`` + 1
+   * - Zero and short
+     - 0, 1 to 50,000
+   * - Long
+     - 2^31 - 2 to 2^31 + 2, 2^32 - 3 to 2^32 - 1, any 32-bit value
+   * - Stamp wrap
+     - from the last 30,000 microseconds below 2^32 across the wrap
+
+``sweep_in_traffic`` places its sweeps with the testbench event ``sweep
+<cycles> <records>`` (track unit specification, section Unit testbench
+vectors). The event stops the given number of cycles before the next sweep,
+offers the first record of the window at once and holds the record after
+the window until the sweep has passed. The periods write the two halves of
+the 20 slots in turn, so every sweep finds tracks that it keeps by their
+used bit and tracks that it invalidates. The lead of each sweep is one of:
+
+- 1 to 48 cycles, so the sweep falls early in the first record's work
+- 72 to 88 cycles, around the store write of the first record, which starts
+  a new track and left 80 cycles after its offer in this testbench
+- 300 to 3,000 cycles, with a window of lead / 100 + 2 records, so the sweep
+  falls among later arrivals
+- 1 to 19 cycles with an empty window, followed by an abort or an epoch
+  wrap, whose clear then falls within ten cycles of the sweep.
+
+The first record of a window puts a new tag on a slot that the sweep would
+invalidate. After each window, the slot's own tag sends a record on its
+track's direction, and so do up to three slots that the sweep kept and up to
+six that it invalidated, so a wrong valid bit shows as the wrong state. Half
+way through the case runs idle sweeps and a reset, because the testbench
+cannot place a sweep after a long idle. The model self-test
+``test_sweep_in_traffic_sees_the_sweep`` replays the case with three faulty
+sweep rules (removing nothing, removing every track, keeping the used bits)
+and checks that each changes records. With the seed ``nominal`` they change
+27, 78 and 27 of 371 records.
+
+A write close to a sweep leaves a used bit that depends on which side of the
+sweep it fell, so the cases never depend on that bit. The generator gives
+such a slot a new owner after the next sweep, and no case checks that a
+write in the same cycle as a sweep keeps its used bit.
+
+Run
+
+.. code-block:: sh
+
+   make track-fuzz SEEDS=50
+
+to run the three cases with the seeds ``fuzz_walk_001`` to ``fuzz_walk_050``
+(``FUZZ_BASE`` changes the base name), two at a time (``FUZZ_JOBS``), in
+``BUILD/track_fuzz``. The target is outside CI, and ``dv/tests.list`` runs
+each case with two seeds (``nominal`` and ``edge_draw``, ``clear_storm`` or
+``sweep_walk``). Every CI run takes under 15 seconds.
+
+With 50 seeds all 150 runs passed in about 7 minutes on two cores, with
+every record equal to the model. Of the 43,730 records that left the unit,
+3,872 passed through, 21,868 started new tracks, 11,938 updated and 6,052
+coasted. The testbench placed 500 sweeps in traffic. Of the 343 windows with
+records, the first record left within ten cycles of the sweep in 163, at
+every offset from 8 cycles before to 8 after at least six times. Of the
+clears and epoch wraps, 84 and 73 were sampled within ten cycles of a sweep.
+Among the records that found their own track, dt was 0 in 1,758,
+``TRACK_DT_MIN`` - 1 in 457, ``TRACK_DT_MIN`` in 405, ``TRACK_TIMEOUT`` in
+882, within two of 2^31 in 213 and 2^32 - 3 or more in 91, and 995 crossed
+the stamp wrap. 831 restarted at dt = ``TRACK_TIMEOUT`` + 1.
 
 Search at the zoom bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
