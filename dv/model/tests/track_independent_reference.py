@@ -231,12 +231,35 @@ def filter_update(prediction, rate, residual, dt, params):
     return position, rate
 
 
+def filter_record(old, restart, dt, vectors, params):
+    """Return (fields without angles, new track without owner) of one record."""
+    if not restart:
+        prediction = predict(old, dt, params)
+        k, distance, residual = associate(vectors, prediction)
+        if distance <= params.gate_field:
+            position, rate = filter_update(prediction, old.rate, residual, dt, params)
+            new = Track(position, rate, updates=min(old.updates + 1, 255), misses=0)
+            return Fields(STATE_UPDATED, k, new.updates, min(distance, 65535)), new
+        if old.misses < params.misses_field:
+            new = Track(prediction, old.rate, updates=old.updates, misses=old.misses + 1)
+            return Fields(STATE_COASTED, 0, new.updates, min(distance, 65535)), new
+    return Fields(STATE_NEW), Track(vectors[0], (0, 0, 0))
+
+
 @dataclass
 class Store:
     tracks: list = field(default_factory=lambda: [Track() for _ in range(SLOTS)])
     valid: list = field(default_factory=lambda: [False] * SLOTS)
     used: list = field(default_factory=lambda: [False] * SLOTS)
     zero_epoch: list = field(default_factory=lambda: [False] * SLOTS)
+
+    def owner_check(self, slot, address, epoch, timestamp, params):
+        """Return (restart, dt) of a record before its peaks are looked at."""
+        old = self.tracks[slot]
+        dt = (timestamp - old.stamp) % (1 << 32)
+        restart = (not self.valid[slot] or old.address != address or old.epoch != epoch
+                   or dt > params.timeout_field)
+        return restart, dt
 
     def update(self, slot, address, epoch, timestamp, peaks, params):
         """Run one record on the update path and return its beat 7 fields.
@@ -245,28 +268,8 @@ class Store:
         """
         assert 1 <= len(peaks) <= 3
         vectors = [peak_vector(a, e) for a, e in peaks]
-        old = self.tracks[slot]
-        dt = (timestamp - old.stamp) % (1 << 32)
-
-        # Check ownership and age
-        restart = (not self.valid[slot] or old.address != address or old.epoch != epoch
-                   or dt > params.timeout_field)
-        fields = Fields()
-        if not restart:
-            prediction = predict(old, dt, params)
-            k, distance, residual = associate(vectors, prediction)
-            if distance <= params.gate_field:
-                position, rate = filter_update(prediction, old.rate, residual, dt, params)
-                new = Track(position, rate, updates=min(old.updates + 1, 255), misses=0)
-                fields = Fields(STATE_UPDATED, k, new.updates, min(distance, 65535))
-            elif old.misses < params.misses_field:
-                new = Track(prediction, old.rate, updates=old.updates, misses=old.misses + 1)
-                fields = Fields(STATE_COASTED, 0, new.updates, min(distance, 65535))
-            else:
-                restart = True
-        if restart:
-            new = Track(vectors[0], (0, 0, 0))
-            fields = Fields(STATE_NEW)
+        restart, dt = self.owner_check(slot, address, epoch, timestamp, params)
+        fields, new = filter_record(self.tracks[slot], restart, dt, vectors, params)
 
         # Write the word and its bits
         new.address, new.epoch, new.stamp = address, epoch, timestamp
