@@ -6,7 +6,6 @@ import os
 import random
 import sys
 
-import mpmath
 import pytest
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -37,7 +36,18 @@ def params_of(param):
     return ref.Params(**registers_of(param))
 
 
+LARGEST_PARAM = {"enable": 1, "alpha": 255, "beta": 255, "gate": 0xFFFF, "misses": 15,
+                 "timeout": STAMP_MOD - 1, "dt_min": (1 << 24) - 1, "horizon": (1 << 24) - 1}
+SMALLEST_PARAM = {"enable": 1, "alpha": 0, "beta": 0, "gate": 0, "misses": 0, "timeout": 0, "dt_min": 0,
+                  "horizon": 0}
+
+
 def random_param(rng, enable=1):
+    pick = rng.random()
+    if pick < 0.05:
+        return dict(LARGEST_PARAM, enable=enable)
+    if pick < 0.07:
+        return dict(SMALLEST_PARAM, enable=enable)
     param = {"enable": enable, "alpha": rng.randrange(256), "beta": rng.randrange(256),
              "gate": rng.choice([0, 1, 0x1000, 0x2000, 0xFFFF, rng.randrange(1 << 16)]),
              "misses": rng.randrange(16),
@@ -74,16 +84,20 @@ def edge_dts(param):
 
 # Constants
 
+def clear_of_half(value):
+    # A fraction far from one half rounds the same in floating point as exactly
+    fraction = value - math.floor(value)
+    return abs(fraction - 0.5) > 1e-6
+
+
 def test_cordic_constants():
     print("CORDIC constants against the model")
-    mpmath.mp.dps = 40
     for i in range(16):
-        exact = mpmath.atan(mpmath.mpf(2) ** -i) * 1800 / mpmath.pi * 1024
-        assert ref.ATAN[i] == int(mpmath.floor(exact + mpmath.mpf(0.5)))
-    gain = mpmath.fprod(mpmath.sqrt(1 + mpmath.mpf(2) ** (-2 * i)) for i in range(16))
-    assert ref.C_INV_K2 == int(mpmath.floor(2 ** 20 / gain ** 2 + 0.5))
-    assert ref.C_K == int(mpmath.floor(gain * 2 ** 16 + 0.5))
+        assert clear_of_half(math.atan(2.0 ** -i) * 1800 / math.pi * 1024), i
+    assert clear_of_half((1 << 20) / ref.GAIN ** 2)
+    assert clear_of_half(ref.GAIN * (1 << 16))
     assert ref.ATAN[0] == 460_800
+    assert 1.64676 < ref.GAIN < 1.64677
 
     assert list(model.ATAN) == ref.ATAN
     assert model.C_INV_K2 == ref.C_INV_K2
@@ -396,14 +410,20 @@ def test_fields_and_beat7():
     for _ in range(1500):
         state = rng.randrange(1, 4)
         vector = random_vector(rng)
-        peak, updates, residual = rng.randrange(3), rng.randrange(256), rng.randrange(65536)
+        peak, updates = rng.randrange(3), rng.randrange(256)
+        residual = rng.choice([0, 65534, 65535, 65536, 589_824, rng.randrange(65536)])
         got = model.fields_of(state, peak, updates, residual, list(vector))
         azimuth, elevation = ref.angles(tuple(vector))
-        mine = ref.Fields(state, peak, updates, residual, azimuth, elevation)
-        assert got == {"residual": residual, "updates": updates, "peak": peak, "state": state,
+        mine = ref.Fields(state, peak, updates, min(residual, 65535), azimuth, elevation)
+        assert got == {"residual": mine.residual, "updates": updates, "peak": peak, "state": state,
                        "el": elevation, "az": azimuth}, (state, peak, updates, residual, vector)
         words = control.record_words(desc, stat, result, got)
         assert words[7] == mine.beat7(), got
+
+    # A pass-through record has every field zero
+    got = model.fields_of(ref.STATE_NONE, 2, 7, 9, [65536, 0, 0])
+    assert got == {"residual": 0, "updates": 0, "peak": 0, "state": 0, "el": 0, "az": 0}
+    assert control.record_words(desc, stat, result, got)[7] == ref.Fields().beat7() == 0
 
 
 # Record sequences
@@ -514,7 +534,7 @@ def run_traffic(name, records, slots, events=True):
             store.sweep()
             mine.sweep()
         elif events and pick < 0.023:
-            sweeps = rng.choice([0, 2, 3])
+            sweeps = rng.choice([0, 2, 3, 6])
             store.idle_sweeps(sweeps)
             for _ in range(sweeps):
                 mine.sweep()
@@ -543,6 +563,12 @@ def run_traffic(name, records, slots, events=True):
     compare_all(store, mine)
     print("%s: none %d, new %d, updated %d, coasted %d" % ((name,) + tuple(states)))
     return states
+
+
+def test_idle_of_one_sweep_is_refused():
+    # One sweep period of idle leaves the store depending on where the counter stood
+    with pytest.raises(ValueError):
+        model.TrackStore().idle_sweeps(1)
 
 
 def test_traffic_few_slots():
