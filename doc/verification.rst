@@ -1138,6 +1138,22 @@ U granted before the flip to epoch 0 updated their tracks of epoch 0xFFFF
 epoch 0, and T was updated again. All 10 records and write-backs equal the
 model.
 
+Every track test takes its expected values from the model, so the model's
+track arithmetic is also compared with an independent reference
+(``dv/model/tests/track_independent_reference.py``), written from the track
+unit specification and the interface specification alone.
+``dv/model/tests/test_track_independent.py`` compares the two through the
+model's public functions, step by step and record by record. The comparison
+covers the CORDIC and table constants, every reciprocal seed, the reciprocal
+of every dt below 2^20 and of every mantissa at the exponents above, unit
+vectors of every azimuth at five elevations (the zenith and the horizon
+among them) and of every elevation at the quadrant edges, angles of random, largest and degenerate vectors, the filter step on
+random words with the gate, DT_MIN, horizon and timeout edges and saturating
+rates, and record sequences with clears, epoch wraps, sweeps and resets. It
+runs in about 15 seconds. With ``SDW_TRACK_EXHAUSTIVE=1`` it also compares
+the unit vectors of all 3,243,600 peaks (about 4 minutes), which passed once
+and is skipped in CI. The model and the reference agree in every comparison.
+
 Randomized stress
 ~~~~~~~~~~~~~~~~~
 

@@ -490,12 +490,16 @@ class Tag:
         self.elevation = rng.choice([0.0, 2.0, 450.0, 898.0, 900.0, rng.uniform(0, 900)])
         self.azimuth_rate = rng.choice([0.0, rng.uniform(-4e-5, 4e-5)])
         self.elevation_rate = rng.choice([0.0, rng.uniform(-2e-5, 2e-5)])
+        self.noise = 15
 
-    def advance(self, rng):
-        gap = rng.choice([0, 1, rng.randint(200, 900), rng.randint(200, 900), 9_999, 10_000, 10_001,
-                          rng.randint(10_000, 200_000), rng.randint(10_000, 200_000),
-                          rng.randint(900_000, 1_100_000), 2_000_000, 2_000_001,
-                          rng.randrange(STAMP_MOD)])
+    def advance(self, rng, calm):
+        if calm:
+            gap = rng.choice([rng.randint(200, 900), rng.randint(20_000, 120_000)])
+        else:
+            gap = rng.choice([0, 1, rng.randint(200, 900), rng.randint(200, 900), 9_999, 10_000, 10_001,
+                              rng.randint(10_000, 200_000), rng.randint(10_000, 200_000),
+                              rng.randint(900_000, 1_100_000), 2_000_000, 2_000_001,
+                              rng.randrange(STAMP_MOD)])
         self.stamp = (self.stamp + gap) % STAMP_MOD
         self.azimuth = (self.azimuth + self.azimuth_rate * gap) % 3600
         self.elevation = min(900.0, max(0.0, self.elevation + self.elevation_rate * gap))
@@ -505,8 +509,8 @@ class Tag:
         peaks = []
         for _ in range(rng.choice([1, 1, 2, 3])):
             if rng.random() < 0.7:
-                azimuth = (true[0] + rng.randint(-15, 15)) % 3600
-                elevation = min(900, max(0, true[1] + rng.randint(-15, 15)))
+                azimuth = (true[0] + rng.randint(-self.noise, self.noise)) % 3600
+                elevation = min(900, max(0, true[1] + rng.randint(-self.noise, self.noise)))
                 peaks.append((azimuth, elevation))
             else:
                 peaks.append((rng.randrange(3600), rng.randrange(901)))
@@ -514,12 +518,18 @@ class Tag:
         return peaks
 
 
-def run_traffic(name, records, slots, events=True):
+def run_traffic(name, records, slots, events=True, calm=False):
     rng = seeded(name)
     store = model.TrackStore()
     mine = ref.Store()
     tags = [Tag(rng, rng.choice(slots)) for _ in range(len(slots) + 3)]
     param = dict(control.RESET_TRACK, enable=1)
+    if calm:
+        # Give every tag its own slot
+        tags = [Tag(rng, slot) for slot in slots]
+        param["gate"] = 0x2000
+        for tag in tags:
+            tag.noise = 4
     states = [0] * 4
     for n in range(records):
         pick = rng.random()
@@ -549,11 +559,11 @@ def run_traffic(name, records, slots, events=True):
             compare_all(store, mine)
 
         tag = rng.choice(tags)
-        if rng.random() < 0.02:
+        if not calm and rng.random() < 0.02:
             # Move the tag to another slot or a new owner
             tag.slot = rng.choice(slots)
             tag.epoch = rng.choice([tag.epoch, (tag.epoch + 1) % (1 << 16)])
-        tag.advance(rng)
+        tag.advance(rng, calm)
         peaks = tag.peaks(rng)
         n_src = rng.choice([0] + [len(peaks)] * 30 + list(range(1, len(peaks))))
         use = dict(param, enable=0) if rng.random() < 0.03 else param
@@ -579,6 +589,11 @@ def test_traffic_few_slots():
 def test_traffic_many_slots():
     states = run_traffic("track-independent-many-slots", 3000, list(range(0, 256, 5)))
     assert min(states) > 30
+
+
+def test_traffic_moving_tags():
+    states = run_traffic("track-independent-moving", 2000, [4, 40, 200], events=False, calm=True)
+    assert states[ref.STATE_UPDATED] > 1000
 
 
 def test_traffic_steady_tag():
