@@ -185,16 +185,24 @@ stress:
 	$(PYTHON) dv/run_tests.py --list $(BUILD)/stress/stress.list --build $(BUILD)/stress --jobs $(STRESS_JOBS)
 
 # Random track unit cases against the model over SEEDS named seeds (outside CI): random_registers,
-# random_clears and sweep_in_traffic, each with the seeds FUZZ_BASE_001 to FUZZ_BASE_<SEEDS>, two at a time
+# random_clears and sweep_in_traffic, each with the seeds FUZZ_BASE_001 to FUZZ_BASE_<SEEDS>, two at a time.
+# The expected records of every run are then replayed through the independent track reference.
 FUZZ_BASE ?= fuzz_walk
 FUZZ_JOBS ?= 2
 TRACK_FUZZ_CASES := random_registers random_clears sweep_in_traffic
 track-fuzz:
+	@rm -rf $(BUILD)/track_fuzz/vec
 	@mkdir -p $(BUILD)/track_fuzz
 	@for n in $$(seq 1 $(SEEDS)); do for c in $(TRACK_FUZZ_CASES); do \
 	  printf "track %s %s_%03d\n" $$c $(FUZZ_BASE) $$n; done; done > $(BUILD)/track_fuzz/track_fuzz.list
 	@echo "track-fuzz: $(words $(TRACK_FUZZ_CASES)) cases, seeds $(FUZZ_BASE)_001 to $(FUZZ_BASE)_$$(printf %03d $(SEEDS)), logs in $(BUILD)/track_fuzz/log"
-	$(PYTHON) dv/run_tests.py --list $(BUILD)/track_fuzz/track_fuzz.list --build $(BUILD)/track_fuzz --jobs $(FUZZ_JOBS)
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --list $(BUILD)/track_fuzz/track_fuzz.list --build $(BUILD)/track_fuzz \
+	  --jobs $(FUZZ_JOBS) || status=1; \
+	echo "track-fuzz: expected records against the independent reference, log in $(BUILD)/track_fuzz/reference.log"; \
+	$(PYTHON) dv/model/track_reference_check.py $(BUILD)/track_fuzz/vec/track/* > $(BUILD)/track_fuzz/reference.log || status=1; \
+	tail -n 1 $(BUILD)/track_fuzz/reference.log; \
+	exit $$status
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

@@ -278,12 +278,19 @@ Run
 
 to run the three cases with the seeds ``fuzz_walk_001`` to ``fuzz_walk_050``
 (``FUZZ_BASE`` changes the base name), two at a time (``FUZZ_JOBS``), in
-``BUILD/track_fuzz``. The target is outside CI, and ``dv/tests.list`` runs
-each case with two seeds (``nominal`` and ``edge_draw``, ``clear_storm`` or
-``sweep_walk``). Every CI run takes under 15 seconds.
+``BUILD/track_fuzz``. The target then replays the records and events of
+every run through the independent track reference with
+``dv/model/track_reference_check.py`` and compares beat 7 of every record
+with the model's, and it fails if a run or the comparison fails. The target
+is outside CI, and ``dv/tests.list`` runs each case with two seeds
+(``nominal`` and ``edge_draw``, ``clear_storm`` or ``sweep_walk``). Every CI
+run takes under 15 seconds. The model self-test
+``test_random_cases_against_reference`` makes the same comparison for the
+seed ``nominal`` of each case.
 
 With 50 seeds all 150 runs passed in about 7 minutes on two cores, with
-every record equal to the model. Of the 43,730 records that left the unit,
+every record equal to the model, and the model's records of all 150 runs
+were equal to the independent reference. Of the 43,730 records that left the unit,
 3,872 passed through, 21,868 started new tracks, 11,938 updated and 6,052
 coasted. The testbench placed 500 sweeps in traffic. Of the 343 windows with
 records, the first record left within ten cycles of the sweep in 163, at

@@ -11,6 +11,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
 
 from sdw_model import control, pack, rng, track, track_float, vectors_track  # noqa: E402
+import track_reference_check  # noqa: E402
 
 ONE = 1 << 16
 RATE_MAX = (1 << 17) - 1
@@ -578,3 +579,15 @@ def test_sweep_in_traffic_sees_the_sweep(tmp_path, seed, rule):
     changed = sum(1 for got, want in zip(replay(str(tmp_path), rule), expected) if got != want)
     print("PASS %s %s: %d of %d records change" % (rule.__name__, seed, changed, len(expected)))
     assert changed > 0
+
+
+# The random cases against the independent reference
+
+@pytest.mark.parametrize("case", ["random_registers", "random_clears", "sweep_in_traffic"])
+def test_random_cases_against_reference(tmp_path, case):
+    vectors_track.write(case, str(tmp_path), "nominal")
+    expected = [control.track_word(row["fields"]) for row in
+                pack.read_hex(str(tmp_path / "track_out.hex"), "sdw_track_result_t")]
+    beats = track_reference_check.replay(str(tmp_path))
+    assert beats == expected
+    print("PASS %s nominal: %d records equal to the independent reference" % (case, len(beats)))
