@@ -200,8 +200,8 @@ value each weighted. The timestamp of a record is drawn against the last
 write of its slot, so that dt falls on the edges below. The direct peak lies
 near the track's prediction with up to 3 degrees of noise, among random
 reflections and ties, and up to one record in seven has ``TRACK_GATE`` set
-to the nearest distance or one below it. One record in ten has ``ENABLE`` clear or
-``N_SRC`` 0 and must pass through. Input gaps and wr's backpressure come
+to the nearest distance or one below it. One record in ten has ``ENABLE``
+clear or ``N_SRC`` 0 and must pass through. Input gaps and wr's backpressure come
 from the seed, as in every track case.
 
 .. list-table::
@@ -236,7 +236,8 @@ from the seed, as in every track case.
    * - Long
      - 2^31 - 2 to 2^31 + 2, 2^32 - 3 to 2^32 - 1, any 32-bit value
    * - Stamp wrap
-     - from the last 30,000 microseconds below 2^32 across the wrap
+     - a stamp in the last 30,000 microseconds below 2^32, and from there a
+       step of up to 60,000 across the wrap
 
 ``sweep_in_traffic`` places its sweeps with the testbench event ``sweep
 <cycles> <records>`` (track unit specification, section Unit testbench
@@ -252,14 +253,14 @@ used bit and tracks that it invalidates. The lead of each sweep is one of:
 - 300 to 3,000 cycles, with a window of lead / 100 + 2 records, so the sweep
   falls among later arrivals
 - 1 to 19 cycles with an empty window, followed by an abort or an epoch
-  wrap, whose clear then falls within ten cycles of the sweep.
+  wrap, whose clear then falls within ten cycles of the sweep
 
 The first record of a window puts a new tag on a slot that the sweep would
 invalidate. After each window, the slot's own tag sends a record on its
 track's direction, and so do up to three slots that the sweep kept and up to
-six that it invalidated, so a wrong valid bit shows as the wrong state. Half
-way through the case runs idle sweeps and a reset, because the testbench
-cannot place a sweep after a long idle. The model self-test
+six that it invalidated, so a wrong valid bit shows as the wrong state.
+Half way through, the case runs idle sweeps and a reset, because the
+testbench cannot place a sweep after a long idle. The model self-test
 ``test_sweep_in_traffic_sees_the_sweep`` replays the case with three faulty
 sweep rules (removing nothing, removing every track, keeping the used bits)
 and checks that each changes records. With the seed ``nominal`` they change
@@ -290,9 +291,9 @@ seed ``nominal`` of each case.
 
 With 50 seeds all 150 runs passed in about 7 minutes on two cores, with
 every record equal to the model, and the model's records of all 150 runs
-were equal to the independent reference. Of the 43,730 records that left the unit,
-3,872 passed through, 21,868 started new tracks, 11,938 updated and 6,052
-coasted. The testbench placed 500 sweeps in traffic. Of the 343 windows with
+were equal to the independent reference. Of the 43,730 records that left
+the unit, 3,872 passed through, 21,868 started new tracks, 11,938 updated
+and 6,052 coasted. The testbench placed 500 sweeps in traffic. Of the 343 windows with
 records, the first record left within ten cycles of the sweep in 163, at
 every offset from 8 cycles before to 8 after at least six times. Of the
 clears and epoch wraps, 84 and 73 were sampled within ten cycles of a sweep.
