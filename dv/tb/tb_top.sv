@@ -283,6 +283,7 @@ module tb_top;
   longint unsigned    ingest_stall_cycles;
   logic               contiguous_sequence;
   semaphore           apb_lock = new(1);
+  logic [3:0]         write_strobe = 4'hF;
 
   // Replay checking of reconfiguration, abort and reset cases
   logic               replay_mode = 1'b0;
@@ -435,7 +436,7 @@ module tb_top;
     pwrite  <= write;
     paddr   <= addr;
     pwdata  <= wdata;
-    pstrb   <= write ? 4'hF : 4'h0;
+    pstrb   <= write ? write_strobe : 4'h0;
     pprot   <= 3'b000;
     @(posedge clk);
     penable <= 1'b1;
@@ -1508,6 +1509,7 @@ module tb_top;
     int unsigned     grant_free;
     int offset;
     int line_no;
+    logic error;
     fd = $fopen({vec_dir, "/cmd.txt"}, "r");
     if (fd == 0) $fatal(1, "TEST FAILED top: missing cmd.txt");
     line_no = 0;
@@ -1521,6 +1523,31 @@ module tb_top;
         "write_err": begin
           void'($fscanf(fd, "%h %h", addr, value));
           apb_write(APB_ADDR_W'(addr), value, 1'b1);
+        end
+        "write_strobe": begin
+          void'($fscanf(fd, "%h %h %h", addr, value, mask));
+          // Set the strobes under the lock, so the consumer's own writes keep all four
+          apb_lock.get();
+          write_strobe = 4'(mask);
+          apb_access(1'b1, APB_ADDR_W'(addr), value, data, error);
+          write_strobe = 4'hF;
+          apb_lock.put();
+          if (!error) begin
+            $display("TEST FAILED top %s: write %h <= %h with strobes %h completed without pslverr", vec_dir,
+                     addr, value, mask);
+            $fatal(1);
+          end
+        end
+        "read_err": begin
+          void'($fscanf(fd, "%h %h", addr, value));
+          apb_lock.get();
+          apb_access(1'b0, APB_ADDR_W'(addr), '0, data, error);
+          apb_lock.put();
+          if (!error || data !== value) begin
+            $display("TEST FAILED top %s: read %h gave %h pslverr %0d, expected %h with pslverr", vec_dir,
+                     addr, data, error, value);
+            $fatal(1);
+          end
         end
         "read": begin
           void'($fscanf(fd, "%h %h %h", addr, value, mask));
