@@ -418,6 +418,11 @@ The testbench reads these files from the case's vector folder:
      - APB write that must complete without PSLVERR.
    * - ``write_err ADDR DATA``
      - APB write that must end with PSLVERR.
+   * - ``write_strobe ADDR DATA STROBES``
+     - APB write with the byte strobes STROBES (hex) that must end with
+       PSLVERR.
+   * - ``read_err ADDR VALUE``
+     - APB read that must end with PSLVERR and return VALUE.
    * - ``read ADDR VALUE MASK``
      - APB read whose masked data must equal the masked value.
    * - ``read_min ADDR MIN``
@@ -1075,6 +1080,28 @@ with tracking off, and its records have beat 7 zero.
        and backpressure), with the tracking registers written, ``ENABLE``
        set, at every set-up. Replayed
      - As ``top stress``
+   * - ``track_registers``
+     - Reads of ``ID``, ``VERSION`` and the six tracking registers after
+       reset. Writes to ``ID`` and ``VERSION``, writes and reads of the
+       unmapped words 0x08C, 0x0A8 and 0x0AC and of the unaligned addresses
+       0x091 and 0x096, and tracking register writes with strobes other than
+       1111. Every tracking register written with four patterns, two random
+       words and a walking one. Then seven tags in their own sets walk 0.3
+       degree in elevation and 1 degree in azimuth every 100 ms, with
+       ``AGE_LIMIT`` 50,000 us and the tracking registers written with their
+       reserved bits set. After two rounds each tag serves one register
+       (``TRACK_CTRL`` twice, for the gains and for ``ENABLE``): a write
+       placed in the grant cycle, one placed in the cycle that takes the
+       first beat, one made after the TLAST while the job is in flight, then
+       a packet under the new value and one after the old value is written
+       back. The ``TRACK_MISSES`` block runs at 7 on packets far from the
+       track. A reset ends the case. Written by ``vectors_top_registers.py``
+     - Every read equals the model's register file, with reserved bits
+       zero, and the reset values after both resets. Every refused access
+       ends with PSLVERR, a refused read returns zero, and none changes a
+       register. The writer replays the tracks and fails unless the record
+       of each placed or in-flight write, or a later one of its tag, would
+       change under the value its job must not see
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1124,6 +1151,24 @@ with tracking off, and its records have beat 7 zero.
        updated and 11, 4 and 5 coasted tracks, and 10, 15 and 10 ABORTED
        records, 6, 8 and 4 of them with a lookup. The stress packets come
        from random directions, so few records update a track
+   * - ``track_registers`` nominal
+     - 49
+     - Every read and record as the model gives them. 9 new, 34 updated, 5
+       coasted and 1 with beat 7 zero (the packet after ``ENABLE`` was
+       cleared with a job in flight). Each of the 28 records of placed or
+       in-flight writes would differ under the other value
+
+The model's self-test ``test_track_registers.py`` reads the register map,
+the tracking register table and the record table of the interface
+specification and the software header ``sw/sdw_regs.h``, which is written by
+hand, not generated. It requires the document, the header and the model to
+agree on the offsets, fields, reset values and access of the six tracking
+registers, on ``ID`` and ``VERSION`` and on the fields of beat 7 and the codes
+of ``TRK_STATE``. The header gives no access types, so access is checked
+between the document and the model only. A table row or header line that the
+test cannot parse fails it. The test also compiles the header with the C
+compiler of the machine and compares the values that C computes with the
+parsed ones.
 
 With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
 walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
