@@ -1095,13 +1095,24 @@ with tracking off, and its records have beat 7 zero.
        first beat, one made after the TLAST while the job is in flight, then
        a packet under the new value and one after the old value is written
        back. The ``TRACK_MISSES`` block runs at 7 on packets far from the
-       track. A reset ends the case. Written by ``vectors_top_registers.py``
+       track. An eighth tag then takes each field at its top bit alone
+       (``ALPHA`` and ``BETA`` 0x80, ``TRACK_GATE`` 0x8000, ``TRACK_TIMEOUT``
+       0x8000_0000, ``TRACK_DT_MIN`` and ``TRACK_HORIZON`` 0x80_0000,
+       ``TRACK_MISSES`` 8 on a far packet), ``TRACK_GATE`` at the distance
+       that its next record meets and one below it, ``TRACK_TIMEOUT`` and
+       ``TRACK_DT_MIN`` at its gap of 100,000 us and one off it, and
+       ``TRACK_MISSES`` 2 on three far packets. A reset ends the case.
+       Written by ``vectors_top_registers.py``
      - Every read equals the model's register file, with reserved bits
        zero, and the reset values after both resets. Every refused access
        ends with PSLVERR, a refused read returns zero, and none changes a
        register. The writer replays the tracks and fails unless the record
-       of each placed or in-flight write, or a later one of its tag, would
-       change under the value its job must not see
+       of each placed or in-flight write, each top bit and each threshold,
+       or a later one of its tag, would change under the value its job must
+       not see (the value without the bit, or the threshold one off). The
+       gate at the distance updates and one below coasts, the timeout at
+       the gap updates and one below restarts, and with two misses allowed
+       the third far packet restarts
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1152,11 +1163,11 @@ with tracking off, and its records have beat 7 zero.
        records, 6, 8 and 4 of them with a lookup. The stress packets come
        from random directions, so few records update a track
    * - ``track_registers`` nominal
-     - 49
-     - Every read and record as the model gives them. 9 new, 34 updated, 5
+     - 71
+     - Every read and record as the model gives them. 12 new, 49 updated, 9
        coasted and 1 with beat 7 zero (the packet after ``ENABLE`` was
-       cleared with a job in flight). Each of the 28 records of placed or
-       in-flight writes would differ under the other value
+       cleared with a job in flight). Each of the 42 probed records would
+       differ under the other value. 370,000 cycles, 27 s with its vectors
 
 The model's self-test ``test_track_registers.py`` reads the register map,
 the tracking register table and the record table of the interface
