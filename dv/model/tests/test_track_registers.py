@@ -300,6 +300,10 @@ def header_register_fields(defines, name):
 # Tests
 
 def test_spec_tables_parse():
+    # Refuse tables of other forms, which the parser would not read
+    other = [line for line in spec_text().splitlines()
+             if re.match(r"^\.\. (csv-)?table::|^\+[-=+]+\+$|^=+( +=+)+$", line)]
+    assert not other, "tables in a form other than list-table: %s" % other
     tables = list_tables(spec_text())
     print("interface specification: %d list tables parsed" % len(tables))
     assert len(tables) >= 10
