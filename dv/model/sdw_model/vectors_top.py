@@ -457,12 +457,14 @@ from . import vectors_top_ports  # noqa: E402
 from . import vectors_top_status  # noqa: E402
 from . import vectors_top_stress  # noqa: E402
 from . import vectors_top_track  # noqa: E402
+from . import vectors_top_track_edges  # noqa: E402
 
 CASES.update(vectors_top_epochs.CASES)
 CASES.update(vectors_top_ports.CASES)
 CASES.update(vectors_top_status.CASES)
 CASES.update(vectors_top_stress.CASES)
 CASES.update(vectors_top_track.CASES)
+CASES.update(vectors_top_track_edges.CASES)
 write_script_case = write
 
 
@@ -477,5 +479,7 @@ def write(case, out_dir, seed):
         vectors_top_stress.write(case, out_dir, seed)
     elif case in vectors_top_track.CASES:
         vectors_top_track.write(case, out_dir, seed)
+    elif case in vectors_top_track_edges.CASES:
+        vectors_top_track_edges.write(case, out_dir, seed)
     else:
         write_script_case(case, out_dir, seed)
