@@ -2,8 +2,8 @@
 
 from . import control, ctx, pack, track
 from .vectors_top import IMAGE_BASE, REG
-from .vectors_top_epochs import BankConfig, set_address, tag_pool
-from .vectors_top_track import ROUND_US, TRACK_OFF, TRACK_ON, TrackScript, beat7
+from .vectors_top_epochs import BankConfig, Plan, set_address, tag_pool
+from .vectors_top_track import ROUND_US, TRACK_OFF, TRACK_ON, TrackScript, beat7, tracked_packet
 from . import vectors_top_dual as dual
 
 CASES = {
@@ -18,6 +18,9 @@ CASES = {
     "track_modes": "tracking in a smoothing bank with coherent paths, in batched accumulation, in a dual bank and "
                    "in a dual smoothing bank",
     "track_angle_corners": "tracks at the zenith, across azimuth 0 and coasting past the horizon",
+    "track_updates_saturate": "one tag updated 260 times, so TRK_UPDATES stops at 255",
+    "track_reset": "tracked tags across a reset at idle and one with jobs in flight, under the same epoch and "
+                   "addresses after each, the second set-up leaving five tracking registers at reset",
 }
 
 P = pack.param
@@ -719,9 +722,95 @@ def check_corners(script):
     print("%s: track azimuths at the zenith %s" % (script.name, states.get("zenith")), flush=True)
 
 
+# Saturation of the update count
+
+SATURATE_PACKETS = 260
+
+
+def track_updates_saturate(script):
+    gen = script.generator
+    scenario = control.scenario_module()
+    script.watchdog = 100_000 + 4000 * SATURATE_PACKETS
+    script.start(TRACK_GATE=0x2000)
+    script.param("AGE_LIMIT", RESTART_AGE_LIMIT)
+    tag = script.new_tag()
+    spot = scenario.random_direction(gen, (20.0, 60.0))
+    for number in range(SATURATE_PACKETS):
+        count = min(number, (1 << P("TRACK_UPDATES_W")) - 1)
+        script.shot(tag, "packet %d" % number, 12_000_000 + number * ROUND_US, direction=spot, cte_len=12,
+                    want=track.NEW if number == 0 else track.UPDATED,
+                    fields={"updates": count} if number >= 250 else None)
+        if number % 64 == 63:
+            script.send()
+    script.send()
+    script.wait_records()
+
+
+# Reset
+
+RESET_SEGMENT_REGISTERS = {"TRACK_GATE": 0, "TRACK_MISSES": 0, "TRACK_TIMEOUT": TIMEOUT_MAX,
+                           "TRACK_DT_MIN": DT_MIN_MAX, "TRACK_HORIZON": 0}
+
+
+def track_reset(plan):
+    gen = plan.generator
+    scenario = control.scenario_module()
+    tags = tag_pool(gen, 3)
+    directions = {tag: scenario.random_direction(gen, (20.0, 60.0)) for tag in tags}
+    plan.setup(dict(TRACK_ON))
+    bank = BankConfig(plan.name, 1, sweeps=8)
+    plan.first_bank(bank)
+    plan.enable()
+
+    def rounds(count):
+        for _ in range(count):
+            for tag in tags:
+                tracked_packet(plan, bank, tag, directions[tag])
+        plan.send()
+
+    # Two packets of every tag, then a reset with the engine idle
+    rounds(2)
+    plan.wait_records(plan.packets)
+    plan.note(" reset at idle; TRACK_CTRL reads its reset value in the first cycle after it")
+    plan.cmds.append("reset 4 2 %03x %x" % (REG["TRACK_CTRL"], control.TRACK_RESET["TRACK_CTRL"]))
+
+    # The same bank gives epoch 1 again, so only the reset tells the old tracks from new ones
+    plan.setup(dict(TRACK_ON))
+    bank = BankConfig(plan.name, 2, sweeps=8, like=bank)
+    plan.first_bank(bank)
+    plan.enable()
+    rounds(2)
+    plan.wait_records(plan.packets)
+
+    # Five registers away from their reset values, then a reset while a tracked job of every tag runs
+    plan.note(" five tracking registers away from their reset values")
+    for name, value in RESET_SEGMENT_REGISTERS.items():
+        plan.write(name, value)
+    plan.segments[-1].setdefault("changes", []).append(
+        {"packet": plan.packets, "fields": {control.TRACK_FIELD[name]: value
+                                            for name, value in RESET_SEGMENT_REGISTERS.items()}})
+    rounds(1)
+    plan.wait_sent(plan.packets)
+    plan.wait(int(gen.integers(1500, 3000)))
+    plan.note(" reset with tracked jobs in flight; TRACK_GATE reads its reset value")
+    plan.cmds.append("reset 6 1 %03x %x" % (REG["TRACK_GATE"], control.TRACK_RESET["TRACK_GATE"]))
+
+    # Set ENABLE only, so the other five tracking registers must be at their reset values
+    plan.setup({"TRACK_CTRL": TRACK_ON["TRACK_CTRL"]})
+    bank = BankConfig(plan.name, 3, sweeps=8, like=bank)
+    plan.first_bank(bank)
+    plan.enable()
+    rounds(3)
+
+
 # Writers
 
 def write(case, out_dir, seed):
+    if case == "track_reset":
+        plan = Plan(case + "_" + str(seed))
+        track_reset(plan)
+        plan.files(out_dir, mem_ready=80)
+        return
     script = EdgeScript(case + "_" + str(seed))
     if case == "track_gain_edges":
         section = track_gain_edges(script)
@@ -741,6 +830,9 @@ def write(case, out_dir, seed):
         require(status == ST["ST_NO_SOURCE"], script, "K's packet under THRESHOLD 0xFFFF has status 0x%02x" % status)
     elif case == "track_modes":
         track_modes(script)
+        script.files(out_dir)
+    elif case == "track_updates_saturate":
+        track_updates_saturate(script)
         script.files(out_dir)
     elif case == "track_angle_corners":
         track_angle_corners(script)
