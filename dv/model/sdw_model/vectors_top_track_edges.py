@@ -679,11 +679,13 @@ def track_angle_corners(script):
     script.begin("tracks at the zenith", TRACK_CTRL=ctrl(alpha=0x80, beta=0x40), TRACK_GATE=0x2000,
                  TRACK_MISSES=6)
     zenith = script.new_tag()
-    for number in range(8):
-        el = [0.0, 0.2, 0.0, 0.4, 0.1, 0.0, 0.3, 0.0][number]
+    first, second = zero_azimuth_draws(script, 0x80)
+    script.shot(zenith, "zenith, first draw", clock, direction=(0.0, 0.0), snr_db=30.0, draw=first, want=track.NEW)
+    script.shot(zenith, "zenith, second draw", clock + ROUND_US, direction=(0.0, 0.0), snr_db=30.0, draw=second,
+                want=track.UPDATED, fields={"az": NO_AZIMUTH, "el": 0})
+    for number in range(2, ZENITH_PACKETS):
         az = float(gen.uniform(0.0, 360.0))
-        script.shot(zenith, "zenith %.1f %.0f" % (el, az), clock + number * ROUND_US, direction=(el, az),
-                    snr_db=30.0, want=track.NEW if number == 0 else None)
+        script.shot(zenith, "zenith %.0f" % az, clock + number * ROUND_US, direction=(0.0, az), snr_db=30.0)
 
     # Across azimuth 0 both ways
     wrap = script.new_tag()
@@ -706,6 +708,45 @@ def track_angle_corners(script):
                     direction=(30.0, (az + 180.0) % 360.0), want=track.COASTED)
     script.send()
     script.wait_records()
+
+
+NO_AZIMUTH = 999
+ZENITH_PACKETS = 8
+ZENITH_DRAWS = 32
+
+
+def zero_azimuth_draws(script, alpha):
+    """Two zenith draws whose update from the first peak to the second leaves u = v = 0.
+
+    The candidates are solved in one batch. The search reports a zenith
+    peak at one of a few azimuths whose unit vectors differ from (0, 0) by a
+    unit or less, so the pair is chosen with the update arithmetic.
+    """
+    from . import top
+    scenario = control.scenario_module()
+    engine = top.Engine(defer=True)
+    engine.load(0, script.bank.image)
+    engine.commit(0)
+    for draw in range(ZENITH_DRAWS):
+        cte = scenario.random_cte("top_track_edges_" + script.name + "_draw", draw, error=script.bank.error,
+                                  switching=script.bank.switching, sources=[scenario.Source(0.0, 0.0, 1.0)],
+                                  dev_addr=script.pool[-1] + draw, timestamp=0, coherent=True, snr_db=30.0,
+                                  cte_len=20)
+        engine.packet(list(cte.beats))
+    solved = engine.finish()
+    vectors = {}
+    for draw in range(ZENITH_DRAWS):
+        record = solved.get(draw)
+        if record is not None and (record[0] >> 24) & 3 and (record[3] >> P("REC7_EL_LSB")) & 0x3FF == 0:
+            vectors[draw] = track.unit_vector(record[3] & 0xFFF, 0)
+    for first, start in vectors.items():
+        for second, end in vectors.items():
+            moved = [track.sat(p + track.rnd(alpha * (m - p), 8)) for p, m in zip(start, end)]
+            if first != second and moved[:2] == [0, 0]:
+                print("%s: zenith draws %d and %d, unit vectors %s and %s" % (script.name, first, second, start, end),
+                      flush=True)
+                return first, second
+    raise RuntimeError("%s: no two of %d zenith draws update a track to u = v = 0" % (script.name, ZENITH_DRAWS))
 
 
 def check_corners(script):
