@@ -2,7 +2,7 @@
 
 from . import control, ctx, pack, track
 from .vectors_top import IMAGE_BASE, REG
-from .vectors_top_epochs import BankConfig, Plan, set_address, tag_pool
+from .vectors_top_epochs import STATUS_ABORT_BUSY, BankConfig, Plan, set_address, tag_pool
 from .vectors_top_track import ROUND_US, TRACK_OFF, TRACK_ON, TrackScript, beat7, tracked_packet
 from . import vectors_top_dual as dual
 
@@ -19,6 +19,8 @@ CASES = {
                    "in a dual smoothing bank",
     "track_angle_corners": "tracks at the zenith, across azimuth 0 and coasting past the horizon",
     "track_updates_saturate": "one tag updated 260 times, so TRK_UPDATES stops at 255",
+    "track_abort_table": "aborts with tracked jobs of four tags in the table at seven delays, each followed by "
+                         "a packet of every tag",
     "track_reset": "tracked tags across a reset at idle and one with jobs in flight, under the same epoch and "
                    "addresses after each, the second set-up leaving five tracking registers at reset",
 }
@@ -474,10 +476,10 @@ def track_enable_toggle(script):
     start = 8_000_000
     marks = {}
 
-    def send(name, round_number, offset, want=None, direction=None, fields=None, label=None):
+    def send(name, round_number, offset, want=None, direction=None, fields=None, label=None, **options):
         stamp = start + round_number * ROUND_US + 1000 * offset
         number = script.shot(tags[name], label or "%s round %d" % (name, round_number), stamp,
-                             direction=direction or directions[name], want=want, fields=fields)
+                             direction=direction or directions[name], want=want, fields=fields, **options)
         marks.setdefault(name, []).append(number)
         return number
 
@@ -539,9 +541,10 @@ def track_enable_toggle(script):
     send("C", 3, 3, want=track.UPDATED, fields={"updates": 2})
     script.send()
 
-    # Round 4 and 5 in flight behind round 3
+    # Round 4 and 5 in flight behind round 3, with an offset error of K between
     back_e = send("A", 4, 0, want=track.NEW, label="A finds E's track")
     send("F", 4, 1, want=track.UPDATED, fields={"updates": 2})
+    offset_error = send("K", 4, 2, want=track.NONE, label="K offset error", step=0.45)
     send("K", 5, 0, want=track.NEW, label="K past the timeout")
     script.send()
     script.wait_records()
@@ -553,7 +556,7 @@ def track_enable_toggle(script):
             raise RuntimeError("%s: record %d (%s) used slot %s, not A's slot %d" % (
                 script.name, number, script.labels[number], script.slot(number), home))
     print("%s: A's slot %d taken by E with tracking off and on" % (script.name, home), flush=True)
-    return no_source
+    return no_source, offset_error
 
 
 # Smoothing, batched accumulation and dual banks
@@ -844,12 +847,49 @@ def track_reset(plan):
     rounds(3)
 
 
+# Aborts of a full job table
+
+ABORT_TABLE_DELAYS = [300, 1500, 3000, 4500, 6000, 8000, 11000]
+
+
+def track_abort_table(plan):
+    gen = plan.generator
+    scenario = control.scenario_module()
+    tags = tag_pool(gen, 4)
+    directions = {tag: scenario.random_direction(gen, (20.0, 60.0)) for tag in tags}
+    plan.setup(dict(TRACK_ON))
+    bank = BankConfig(plan.name, 1, sweeps=8)
+    plan.first_bank(bank)
+    plan.enable()
+    for _ in range(2):
+        for tag in tags:
+            tracked_packet(plan, bank, tag, directions[tag])
+    plan.send()
+    plan.wait_records(plan.packets)
+
+    # Four tracked jobs back to back, an abort, then the next packet of every tag
+    for delay in ABORT_TABLE_DELAYS:
+        plan.note(" abort %d cycles after the TLAST of the fourth of four tracked jobs" % delay)
+        for tag in tags:
+            tracked_packet(plan, bank, tag, directions[tag])
+        plan.send()
+        plan.wait_sent(plan.packets)
+        plan.wait(delay)
+        plan.cmds.append("abort")
+        plan.poll("STATUS", 0, STATUS_ABORT_BUSY)
+        plan.enable()
+        for tag in tags:
+            tracked_packet(plan, bank, tag, directions[tag])
+        plan.send()
+        plan.wait_records(plan.packets)
+
+
 # Writers
 
 def write(case, out_dir, seed):
-    if case == "track_reset":
+    if case in ("track_reset", "track_abort_table"):
         plan = Plan(case + "_" + str(seed))
-        track_reset(plan)
+        {"track_reset": track_reset, "track_abort_table": track_abort_table}[case](plan)
         plan.files(out_dir, mem_ready=80)
         return
     script = EdgeScript(case + "_" + str(seed))
@@ -865,10 +905,12 @@ def write(case, out_dir, seed):
         script.files(out_dir)
         capture_differs(script, seed)
     elif case == "track_enable_toggle":
-        no_source = track_enable_toggle(script)
+        no_source, offset_error = track_enable_toggle(script)
         script.files(out_dir)
         status = (script.records[no_source][0] >> 16) & 0xFF
         require(status == ST["ST_NO_SOURCE"], script, "K's packet under THRESHOLD 0xFFFF has status 0x%02x" % status)
+        status = (script.records[offset_error][0] >> 16) & 0xFF
+        require(status == ST["ST_ERR_OFFSET"], script, "K's packet with a phase step of 0.45 has status 0x%02x" % status)
     elif case == "track_modes":
         track_modes(script)
         script.files(out_dir)
