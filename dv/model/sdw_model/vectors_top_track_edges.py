@@ -170,7 +170,20 @@ def track_gain_edges(script):
         script.shot(same, "full gains same stamp %d" % number, now + 4000, direction=starts[same],
                     want=track.NEW if number == 0 else None)
         script.shot(same, "full gains same stamp again %d" % number, now + 4000, direction=starts[same])
-    clock += 5 * ROUND_US
+
+    # A rate saturated over 1 us, then a gap past the largest horizon, so the prediction takes the whole product
+    for sign in (1.0, -1.0):
+        tag = script.new_tag()
+        start = scenario.random_direction(gen, (25.0, 55.0))
+        now = clock + 6 * ROUND_US
+        script.shot(tag, "saturating rate", now, direction=start, want=track.NEW)
+        script.shot(tag, "saturating rate 1 us later", now + 1, direction=walk(start, 1, sign * 1.0, sign * 1.5),
+                    want=track.UPDATED)
+        for number in range(2, 5):
+            now += HORIZON_MAX + 20_000 * number
+            script.shot(tag, "saturating rate %d after %d us" % (number, HORIZON_MAX + 20_000 * number), now,
+                        direction=walk(start, number, sign * 1.0, sign * 1.5))
+    clock += 4 * HORIZON_MAX
 
     # Largest position gain with no rate gain
     script.begin("ALPHA 0xFF and BETA 0", TRACK_CTRL=ctrl(alpha=COEF_MAX, beta=0), TRACK_TIMEOUT=TIMEOUT_MAX)
