@@ -989,8 +989,9 @@ top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
 Angle tracking cases
 ~~~~~~~~~~~~~~~~~~~~
 
-The cases of ``vectors_top_track.py`` run with ``TRACK_CTRL.ENABLE`` set, so
-every ``OK`` record carries the track fields of beat 7. The whole-block model
+The cases of ``vectors_top_track.py`` and ``vectors_top_track_edges.py`` run
+with ``TRACK_CTRL.ENABLE`` set, apart from the rounds that clear it, so every
+``OK`` record carries the track fields of beat 7. The whole-block model
 keeps the track store of the track unit specification and updates the track
 of the job's context slot in packet order, also when it solves its jobs in
 batches. It clears the slot of every ABORTED record with ``CTX_LOOKUP`` set,
@@ -1075,6 +1076,84 @@ with tracking off, and its records have beat 7 zero.
        and backpressure), with the tracking registers written, ``ENABLE``
        set, at every set-up. Replayed
      - As ``top stress``
+   * - ``track_gain_edges``
+     - Sections of a few walking tags, each packet restarting its context,
+       with ``ALPHA`` and ``BETA`` both 0, both 0xFF (with ``TRACK_DT_MIN`` 0,
+       the largest ``TRACK_HORIZON`` and same-tag pairs 1 us and 0 us apart),
+       0xFF and 0, and 0 and 0xFF. Then rates saturated over 1 us followed by
+       gaps past the largest horizon, gaps one below, at and above the
+       largest ``TRACK_DT_MIN``, and ``TRACK_HORIZON`` 0
+     - With both gains 0 every updated or coasted record keeps the angles
+       of its tag's NEW record. The records after the long gaps are updated
+   * - ``track_gate_edges``
+     - ``TRACK_GATE`` 0 against packets of one noise draw (so their peaks
+       coincide) and of new draws, ``TRACK_GATE`` 0xFFFF against peaks more
+       and less than 0xFFFF away, ``TRACK_MISSES`` 0 and 15,
+       ``TRACK_TIMEOUT`` 0 and 1 against gaps of 0, 1 and 2 us, timestamps
+       across the wrap of 2^32 and one going back, also under the largest
+       ``TRACK_TIMEOUT``
+     - Each record gets its placed state. Repeated draws update with
+       residual 0 under gate 0, the far peaks coast with residual 65535 under
+       gate 0xFFFF, 15 coasts come before the restart
+   * - ``track_capture_in_flight``
+     - Four tags in turn, 36 packets. From packet 4 each packet sees one
+       tracking field flipped between two extremes (``ENABLE``, ``ALPHA``,
+       ``BETA``, gate, misses, timeout, ``TRACK_DT_MIN`` and horizon),
+       written after the earlier packet's TLAST while its job runs. Six of
+       the writes are placed 1 cycle before, at and 1 or 2 cycles after a
+       first beat
+     - The vector writer runs the model again with every job taking the
+       next packet's values, as a capture that comes late would, and
+       requires at least 8 records to differ in beat 7
+   * - ``track_enable_toggle``
+     - Tags A, E, F, G and H in one set and B, C, D and K in others, 100 ms
+       rounds, ``AGE_LIMIT`` 50,000 us and ``TRACK_TIMEOUT`` 250,000 us.
+       ``ENABLE`` is cleared by a write placed at the first beat of round 1
+       and set by one in the grant cycle of the first packet of round 2,
+       both with jobs in flight. With tracking off, E takes A's stale way
+       and C comes from far away. G then sends an accumulate-only packet,
+       K a no-source one (threshold mode, ``THRESHOLD`` 0xFFFF) and later an
+       offset error, each with tracking on
+     - A returns to its way and finds its own track (updated once). C is
+       updated with its count unchanged by the far packet. B, G and K start
+       new tracks, as the records with tracking off, without a source,
+       accumulate-only or in error did not refresh them. E and A take the
+       way from each other and start new tracks
+   * - ``track_modes``
+     - Two-path and three-path tags in a smoothing bank, batches of
+       accumulate-only packets (``FORCE_ACC``) closed by a solve with one
+       batch left unsolved (``TRACK_TIMEOUT`` 150,000 us), then a dual bank
+       and a dual smoothing bank with two coherent paths, each after a
+       commit
+     - A track follows peak 1 or 2 where it is nearer. The tag whose solve
+       was skipped starts a new track, the other is updated. Every tag
+       starts a new track after each commit
+   * - ``track_angle_corners``
+     - A tag at the zenith, whose first two packets are chosen among noise
+       draws (solved in the model) so that the update leaves u = v = 0 with
+       ``ALPHA`` 0x80. A tag crossing azimuth 0 both ways. A tag walking
+       down to 88 degrees from the zenith, then coasting on its rate with
+       peaks far away
+     - The second zenith record reports azimuth 999. Every record across
+       azimuth 0 is updated. The coasting track reports elevation 900
+   * - ``track_updates_saturate``
+     - One tag, 260 packets 100 ms apart
+     - ``TRK_UPDATES`` counts to 255 and stays there
+   * - ``track_reset``
+     - Three tags, two packets each, a reset at idle, the same bank
+       committed again (epoch 1 again) and two more packets each, five
+       tracking registers away from their reset values, a reset with a
+       tracked job of every tag in flight, then a set-up that writes only
+       ``TRACK_CTRL``. Replayed
+     - The read of ``TRACK_CTRL`` and of ``TRACK_GATE`` in the first cycles
+       after the resets give their reset values. The first record of every
+       tag after a reset starts a new track
+   * - ``track_abort_table``
+     - Four tags, then seven rounds of one packet of each tag back to back
+       and an abort 300 to 11,000 cycles after the fourth TLAST, each round
+       followed by a packet of every tag. Replayed
+     - Every record equals the model under the ``CTX_LOOKUP`` bits of the
+       ABORTED records
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1124,6 +1203,40 @@ with tracking off, and its records have beat 7 zero.
        updated and 11, 4 and 5 coasted tracks, and 10, 15 and 10 ABORTED
        records, 6, 8 and 4 of them with a lookup. The stress packets come
        from random directions, so few records update a track
+   * - ``track_gain_edges`` nominal
+     - 75
+     - 13 new, 51 updated and 11 coasted. 12 records with both gains 0
+       kept the angles of their NEW record. The saturated rates predict
+       azimuth 315 and 135 degrees at elevations 90 and 54.7 degrees
+   * - ``track_gate_edges`` nominal
+     - 54
+     - 15 new, 18 updated and 21 coasted, each as placed
+   * - ``track_capture_in_flight`` nominal
+     - 36
+     - 16 new, 14 updated, 2 coasted and 4 with beat 7 zero. 16 records
+       change when each job takes the next packet's values. Every placed
+       write landed at its offset
+   * - ``track_enable_toggle`` nominal
+     - 27
+     - 13 new, 6 updated and 8 with beat 7 zero, each as placed
+   * - ``track_modes`` nominal
+     - 59
+     - 11 new, 28 updated and 20 with beat 7 zero (16 accumulate-only and a
+       coherence error among them)
+   * - ``track_angle_corners`` nominal
+     - 26
+     - 3 new, 18 updated and 5 coasted. Azimuth 999 at the zenith, and
+       elevations 89.6 then 90 degrees while the track coasts
+   * - ``track_updates_saturate`` nominal
+     - 260
+     - 1 new and 259 updated, the last 5 with 255 updates
+   * - ``track_reset`` nominal
+     - 21
+     - 9 new, 10 updated and 2 coasted, 3 jobs lost to the second reset
+   * - ``track_abort_table`` nominal
+     - 64
+     - 17 ABORTED (11 with the write-back and 6 without), 21 new and 26
+       updated records
 
 With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
 walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,

@@ -143,7 +143,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
 | Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
 | The same walk with packets in pairs 600 us apart, TRACK_DT_MIN 10 ms | 113 of 113 within 2 degrees (worst 0.649 degree), largest step 3.262 degrees against 3.412 for the truth | 95% within 2 degrees, no jump | `make track-walk-pairs` |
-| Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions, and an epoch wrap with two jobs of epoch 0xFFFF in flight | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
+| Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions, an epoch wrap with two jobs of epoch 0xFFFF in flight, every tracking register at its edges, tracking registers and `ENABLE` rewritten with jobs in flight, smoothing, batched and dual banks, the zenith, azimuth 0 and the horizon, 260 updates, resets and aborts of four tracked jobs | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
