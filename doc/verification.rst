@@ -17,7 +17,7 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 325 cases: 73 top-level cases and 252 unit
+exits cleanly. The list holds 334 cases: 82 top-level cases and 252 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
 5, search 43, track 27 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
@@ -1078,6 +1078,8 @@ with tracking off, and its records have beat 7 zero.
      - As ``top stress``
    * - ``track_gain_edges``
      - Sections of a few walking tags, each packet restarting its context,
+       the largest ``TRACK_HORIZON`` and ``TRACK_DT_MIN`` written as all ones
+       and ``TRACK_CTRL`` with its reserved bits set,
        with ``ALPHA`` and ``BETA`` both 0, both 0xFF (with ``TRACK_DT_MIN`` 0,
        the largest ``TRACK_HORIZON`` and same-tag pairs 1 us and 0 us apart),
        0xFF and 0, and 0 and 0xFF. Then rates saturated over 1 us followed by
@@ -1088,11 +1090,13 @@ with tracking off, and its records have beat 7 zero.
    * - ``track_gate_edges``
      - ``TRACK_GATE`` 0 against packets of one noise draw (so their peaks
        coincide) and of new draws, ``TRACK_GATE`` 0xFFFF against peaks more
-       and less than 0xFFFF away, ``TRACK_MISSES`` 0 and 15,
+       and less than 0xFFFF away, ``TRACK_MISSES`` 0 and 15 (the largest
+       values written as all ones),
        ``TRACK_TIMEOUT`` 0 and 1 against gaps of 0, 1 and 2 us, timestamps
        across the wrap of 2^32 and one going back, also under the largest
        ``TRACK_TIMEOUT``
-     - Each record gets its placed state. Repeated draws update with
+     - Each section reads the six registers back with the bits they keep.
+       Each record gets its placed state. Repeated draws update with
        residual 0 under gate 0, the far peaks coast with residual 65535 under
        gate 0xFFFF, 15 coasts come before the restart
    * - ``track_capture_in_flight``
@@ -1839,7 +1843,17 @@ The nine top-level tracking cases, run the same way with ``--unit top`` and
 their case names, hit ``c_track_out_backpressure`` 2,579 times but not
 ``c_track_peak_2``, ``c_track_dt_zero``, ``c_track_horizon_clamp``,
 ``c_track_w_clamp``, ``c_track_rate_saturation``, ``c_track_wrap_clear``
-or ``c_track_sweep_clear``, which the unit cases hit.
+or ``c_track_sweep_clear``, which the unit cases hit. The nine cases of
+``vectors_top_track_edges.py``, run the same way into their own folder
+(``--build build/cov_top --coverage build/cov_top/data``, then
+``dv/coverage_report.py --data build/cov_top/data``), hit
+``c_track_peak_2`` (once), ``c_track_dt_zero`` (7 times),
+``c_track_horizon_clamp`` (22), ``c_track_w_clamp`` (12) and
+``c_track_rate_saturation`` (12), and miss ``c_track_out_backpressure``,
+``c_track_abort_in_work``, ``c_track_wrap_clear`` and
+``c_track_sweep_clear``. The sweep period of the top level (2^30
+microseconds of 400 cycles) is out of reach of any simulation, so only the
+unit cases reach ``c_track_sweep_clear``.
 
 The last ``make coverage`` of release 1.0, run by ``.ci/run`` on 8 cores in a
 fresh clone over 230 cases, gave 1,599 of 1,661 line points, 1,672 of 1,752

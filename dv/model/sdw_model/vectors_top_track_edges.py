@@ -34,6 +34,8 @@ TIMEOUT_MAX = (1 << P("TS_W")) - 1
 DT_MIN_MAX = (1 << P("TRACK_DT_MIN_W")) - 1
 HORIZON_MAX = (1 << P("TRACK_HORIZON_W")) - 1
 RESIDUAL_MAX = (1 << P("TRACK_RESIDUAL_W")) - 1
+ALL_ONES = 0xFFFFFFFF
+CTRL_RESERVED = 0xFF0000FE
 STAMP_MASK = (1 << P("TS_W")) - 1
 RESTART_AGE_LIMIT = 50_000
 CTRL_ENABLE = 1
@@ -71,6 +73,8 @@ class EdgeScript(TrackScript):
             self.wait_records()
         self.note(text)
         self.track(**registers)
+        for name, value in control.track_registers(self.engine.track_param).items():
+            self.read(name, value)
         self.section = text
 
     def shot(self, tag, label, stamp, direction=None, sources=None, want=None, peak=None, draw=None,
@@ -154,9 +158,9 @@ def track_gain_edges(script):
     gains_zero = script.section
 
     # Both gains 0xFF with TRACK_DT_MIN 0 and the largest horizon; pairs 1 us and 0 us apart
-    script.begin("ALPHA and BETA 0xFF, TRACK_DT_MIN 0, TRACK_HORIZON 0xFFFFFF",
-                 TRACK_CTRL=ctrl(alpha=COEF_MAX, beta=COEF_MAX), TRACK_TIMEOUT=TIMEOUT_MAX, TRACK_DT_MIN=0,
-                 TRACK_HORIZON=HORIZON_MAX)
+    script.begin("ALPHA and BETA 0xFF, TRACK_DT_MIN 0, TRACK_HORIZON written as all ones, reserved TRACK_CTRL bits "
+                 "set", TRACK_CTRL=ctrl(alpha=COEF_MAX, beta=COEF_MAX) | CTRL_RESERVED, TRACK_TIMEOUT=TIMEOUT_MAX,
+                 TRACK_DT_MIN=0, TRACK_HORIZON=ALL_ONES)
     lone, pair, same = script.new_tag(), script.new_tag(), script.new_tag()
     starts = {tag: scenario.random_direction(gen, (20.0, 60.0)) for tag in (lone, pair, same)}
     for number in range(5):
@@ -205,9 +209,9 @@ def track_gain_edges(script):
     clock += 6 * ROUND_US
 
     # Gaps one below, at and above the largest TRACK_DT_MIN, and past the largest horizon
-    script.begin("TRACK_DT_MIN and TRACK_HORIZON 0xFFFFFF, ALPHA 0x80, BETA 0xFF",
-                 TRACK_CTRL=ctrl(alpha=0x80, beta=COEF_MAX), TRACK_TIMEOUT=TIMEOUT_MAX, TRACK_DT_MIN=DT_MIN_MAX,
-                 TRACK_HORIZON=HORIZON_MAX, TRACK_GATE=0x3000)
+    script.begin("TRACK_DT_MIN and TRACK_HORIZON written as all ones, ALPHA 0x80, BETA 0xFF",
+                 TRACK_CTRL=ctrl(alpha=0x80, beta=COEF_MAX), TRACK_TIMEOUT=TIMEOUT_MAX, TRACK_DT_MIN=ALL_ONES,
+                 TRACK_HORIZON=ALL_ONES, TRACK_GATE=0x3000)
     for gaps in ([DT_MIN_MAX - 1, DT_MIN_MAX, DT_MIN_MAX + 20_000, DT_MIN_MAX],
                  [DT_MIN_MAX, DT_MIN_MAX - 1, DT_MIN_MAX + 1, 2 * DT_MIN_MAX]):
         tag = script.new_tag()
@@ -276,7 +280,7 @@ def track_gate_edges(script):
     clock += 6 * ROUND_US
 
     # Largest gate: a peak more than 0xFFFF away coasts with the residual saturated
-    script.begin("TRACK_GATE 0xFFFF", TRACK_GATE=GATE_MAX)
+    script.begin("TRACK_GATE written as all ones", TRACK_GATE=ALL_ONES)
     wide = script.new_tag()
     az = float(gen.uniform(0.0, 360.0))
     plan = [((10.0, az), track.NEW, None), ((80.0, (az + 180.0) % 360.0), track.COASTED, {"residual": RESIDUAL_MAX}),
@@ -299,7 +303,7 @@ def track_gate_edges(script):
     clock += 5 * ROUND_US
 
     # Fifteen misses: fifteen coasts, then the sixteenth miss restarts
-    script.begin("TRACK_MISSES 15", TRACK_MISSES=MISSES_MAX)
+    script.begin("TRACK_MISSES written as all ones", TRACK_MISSES=ALL_ONES)
     tag = script.new_tag()
     near = scenario.random_direction(gen, (15.0, 35.0))
     far = (near[0] + 40.0, (near[1] + 120.0) % 360.0)
