@@ -1078,14 +1078,15 @@ with tracking off, and its records have beat 7 zero.
      - As ``top stress``
    * - ``track_gain_edges``
      - Sections of a few walking tags, each packet restarting its context,
-       the largest ``TRACK_HORIZON`` and ``TRACK_DT_MIN`` written as all ones
-       and ``TRACK_CTRL`` with its reserved bits set,
        with ``ALPHA`` and ``BETA`` both 0, both 0xFF (with ``TRACK_DT_MIN`` 0,
        the largest ``TRACK_HORIZON`` and same-tag pairs 1 us and 0 us apart),
        0xFF and 0, and 0 and 0xFF. Then rates saturated over 1 us followed by
        gaps past the largest horizon, gaps one below, at and above the
-       largest ``TRACK_DT_MIN``, and ``TRACK_HORIZON`` 0
-     - With both gains 0 every updated or coasted record keeps the angles
+       largest ``TRACK_DT_MIN``, and ``TRACK_HORIZON`` 0. The largest
+       ``TRACK_HORIZON`` and ``TRACK_DT_MIN`` are written as all ones, and
+       ``TRACK_CTRL`` once with its reserved bits set
+     - Each section reads the six registers back with the bits they keep.
+       With both gains 0 every updated or coasted record keeps the angles
        of its tag's NEW record. The records after the long gaps are updated
    * - ``track_gate_edges``
      - ``TRACK_GATE`` 0 against packets of one noise draw (so their peaks
