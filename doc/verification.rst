@@ -1136,10 +1136,13 @@ with tracking off, and its records have beat 7 zero.
    * - ``track_angle_corners``
      - A tag at the zenith, whose first two packets are chosen among noise
        draws (solved in the model) so that the update leaves u = v = 0 with
-       ``ALPHA`` 0x80. A tag crossing azimuth 0 both ways. A tag walking
+       ``ALPHA`` 0x80, then two packets of it from 45 degrees and one from
+       the zenith again. A tag crossing azimuth 0 both ways. A tag walking
        down to 88 degrees from the zenith, then coasting on its rate with
        peaks far away
-     - The second zenith record reports azimuth 999. Every record across
+     - The second zenith record reports azimuth 999. The far packets
+       coast, although their empty peak slots (all zero) would lie at the
+       zenith, and the next zenith packet updates from peak 0. Every record across
        azimuth 0 is updated. The coasting track reports elevation 900
    * - ``track_updates_saturate``
      - One tag, 260 packets 100 ms apart
@@ -1229,8 +1232,8 @@ with tracking off, and its records have beat 7 zero.
      - 11 new, 28 updated and 20 with beat 7 zero (16 accumulate-only and a
        coherence error among them)
    * - ``track_angle_corners`` nominal
-     - 26
-     - 3 new, 18 updated and 5 coasted. Azimuth 999 at the zenith, and
+     - 29
+     - 3 new, 19 updated and 7 coasted. Azimuth 999 at the zenith, and
        elevations 89.6 then 90 degrees while the track coasts
    * - ``track_updates_saturate`` nominal
      - 260

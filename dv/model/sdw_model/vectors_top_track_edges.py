@@ -707,6 +707,13 @@ def track_angle_corners(script):
         az = float(gen.uniform(0.0, 360.0))
         script.shot(zenith, "zenith %.0f" % az, clock + number * ROUND_US, direction=(0.0, az), snr_db=30.0)
 
+    # One far peak each: the empty peak slots read as the zenith, and they must not update the track
+    for number in range(ZENITH_PACKETS, ZENITH_PACKETS + 2):
+        script.shot(zenith, "zenith tag seen far away", clock + number * ROUND_US,
+                    direction=(45.0, float(gen.uniform(0.0, 360.0))), want=track.COASTED)
+    script.shot(zenith, "zenith again", clock + (ZENITH_PACKETS + 2) * ROUND_US, direction=(0.0, 0.0), snr_db=30.0,
+                want=track.UPDATED, fields={"peak": 0})
+
     # Across azimuth 0 both ways
     wrap = script.new_tag()
     for number, az in enumerate([359.5, 0.2, 359.7, 0.5, 359.6, 0.8, 359.9, 0.1]):
@@ -776,7 +783,7 @@ def check_corners(script):
         fields = beat7(script.records[number])
         if label.startswith("far peak") and fields["state"] == track.COASTED:
             states.setdefault("coast", []).append(fields["el"])
-        if label.startswith("zenith"):
+        if label.startswith("zenith") and fields["state"] != track.COASTED:
             states.setdefault("zenith", []).append(fields["az"])
     require(max(states.get("coast", [0])) == track.EL_MAX, script,
             "coasting elevations %s reach the horizon" % states.get("coast"))
