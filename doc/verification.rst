@@ -1142,8 +1142,8 @@ with tracking off, and its records have beat 7 zero.
        peaks far away
      - The second zenith record reports azimuth 999. The far packets
        coast, although their empty peak slots (all zero) would lie at the
-       zenith, and the next zenith packet updates from peak 0. Every record across
-       azimuth 0 is updated. The coasting track reports elevation 900
+       zenith, and the next zenith packet updates from peak 0. Every record
+       across azimuth 0 is updated. The coasting track reports elevation 900
    * - ``track_updates_saturate``
      - One tag, 260 packets 100 ms apart
      - ``TRK_UPDATES`` counts to 255 and stays there
