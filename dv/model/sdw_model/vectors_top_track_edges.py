@@ -21,6 +21,8 @@ CASES = {
     "track_updates_saturate": "one tag updated 260 times, so TRK_UPDATES stops at 255",
     "track_abort_table": "aborts with tracked jobs of four tags in the table at seven delays, each followed by "
                          "a packet of every tag",
+    "track_capture_held": "tracking registers written while a first beat waits in the port stage for the grant "
+                          "rule, and while one waits through an abort",
     "track_reset": "tracked tags across a reset at idle and one with jobs in flight, under the same epoch and "
                    "addresses after each, the second set-up leaving five tracking registers at reset",
 }
@@ -908,12 +910,72 @@ def track_abort_table(plan):
         plan.wait_records(plan.packets)
 
 
+# Writes while a first beat waits for its grant
+
+STATUS_ACCEPTING = 1
+STATUS_PKT_OPEN = 1 << 2
+HELD_CHANGES = [{"TRACK_CTRL": TRACK_OFF["TRACK_CTRL"]}, {"TRACK_GATE": 0, "TRACK_MISSES": 0},
+                {"TRACK_TIMEOUT": 0}]
+
+
+def track_capture_held(plan):
+    gen = plan.generator
+    scenario = control.scenario_module()
+    tags = tag_pool(gen, 4)
+    directions = {tag: scenario.random_direction(gen, (20.0, 60.0)) for tag in tags}
+    plan.setup(dict(TRACK_ON))
+    changes = plan.segments[-1].setdefault("changes", [])
+    bank = BankConfig(plan.name, 1, sweeps=8)
+    plan.first_bank(bank)
+    plan.enable()
+    for tag in tags:
+        tracked_packet(plan, bank, tag, directions[tag])
+    plan.send()
+    plan.wait_records(plan.packets)
+
+    def change(values, packet):
+        for name, value in values.items():
+            plan.write(name, value)
+        changes.append({"packet": packet, "fields": {control.TRACK_FIELD[name]: value for name, value in values.items()}})
+
+    def burst():
+        """Four packets back to back from idle; the grant rule holds the fourth while two jobs wait for jac."""
+        for tag in tags:
+            tracked_packet(plan, bank, tag, directions[tag])
+        plan.send()
+        plan.wait_sent(plan.packets - 1)
+        plan.poll("STATUS", 0, STATUS_ACCEPTING | STATUS_PKT_OPEN, 20000)
+
+    # Writes seen by the held packet, which the engine has not granted yet
+    for values in HELD_CHANGES:
+        burst()
+        plan.note(" %s written while the fourth packet waits for its grant" % ", ".join(values))
+        change(values, plan.packets - 1)
+        plan.read("STATUS", 0, STATUS_ACCEPTING | STATUS_PKT_OPEN)
+        plan.wait_records(plan.packets)
+        change({name: TRACK_ON[name] for name in values}, plan.packets)
+
+    # An abort while the fourth packet waits; it is granted after ENABLE with the values written before
+    burst()
+    plan.note(" abort while the fourth packet waits, TRACK_CTRL.ENABLE cleared before CTRL.ENABLE is set")
+    plan.cmds.append("abort")
+    plan.poll("STATUS", 0, STATUS_ABORT_BUSY)
+    change({"TRACK_CTRL": TRACK_OFF["TRACK_CTRL"]}, plan.packets - 1)
+    plan.enable()
+    plan.wait_records(plan.packets)
+    change({"TRACK_CTRL": TRACK_ON["TRACK_CTRL"]}, plan.packets)
+    for tag in tags:
+        tracked_packet(plan, bank, tag, directions[tag])
+    plan.send()
+
+
 # Writers
 
 def write(case, out_dir, seed):
-    if case in ("track_reset", "track_abort_table"):
+    if case in ("track_reset", "track_abort_table", "track_capture_held"):
         plan = Plan(case + "_" + str(seed))
-        {"track_reset": track_reset, "track_abort_table": track_abort_table}[case](plan)
+        {"track_reset": track_reset, "track_abort_table": track_abort_table,
+         "track_capture_held": track_capture_held}[case](plan)
         plan.files(out_dir, mem_ready=80)
         return
     script = EdgeScript(case + "_" + str(seed))
