@@ -17,7 +17,7 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 334 cases: 82 top-level cases and 252 unit
+exits cleanly. The list holds 335 cases: 83 top-level cases and 252 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
 5, search 43, track 27 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
@@ -1110,6 +1110,18 @@ with tracking off, and its records have beat 7 zero.
      - The vector writer runs the model again with every job taking the
        next packet's values, as a capture that comes late would, and
        requires at least 8 records to differ in beat 7
+   * - ``track_capture_held``
+     - Four tags, then four rounds of one packet of each back to back from
+       idle. The grant rule holds the fourth packet of a round while two
+       jobs wait for jac, and ``STATUS`` shows the hold (``ACCEPTING`` and
+       ``PKT_OPEN`` 0) before and after a write of ``TRACK_CTRL`` (tracking
+       off), ``TRACK_GATE`` and ``TRACK_MISSES`` (both 0) or
+       ``TRACK_TIMEOUT`` (0). In the last round the held packet waits
+       through an abort, and tracking is switched off before ``ENABLE`` is
+       written. Replayed
+     - The held packet of each round sees the write (beat 7 zero, a new
+       track, a new track), the other three do not. Tags whose ABORTED
+       record has ``CTX_LOOKUP`` clear keep their tracks
    * - ``track_enable_toggle``
      - Tags A, E, F, G and H in one set and B, C, D and K in others, 100 ms
        rounds, ``AGE_LIMIT`` 50,000 us and ``TRACK_TIMEOUT`` 250,000 us.
@@ -1224,6 +1236,10 @@ with tracking off, and its records have beat 7 zero.
      - 16 new, 14 updated, 2 coasted and 4 with beat 7 zero. 16 records
        change when each job takes the next packet's values. Every placed
        write landed at its offset
+   * - ``track_capture_held`` nominal
+     - 24
+     - 7 new, 12 updated and 5 with beat 7 zero, 3 of them ABORTED (1 with
+       a lookup). The held packets show the written values
    * - ``track_enable_toggle`` nominal
      - 27
      - 13 new, 6 updated and 8 with beat 7 zero, each as placed
@@ -1847,8 +1863,8 @@ The nine top-level tracking cases, run the same way with ``--unit top`` and
 their case names, hit ``c_track_out_backpressure`` 2,579 times but not
 ``c_track_peak_2``, ``c_track_dt_zero``, ``c_track_horizon_clamp``,
 ``c_track_w_clamp``, ``c_track_rate_saturation``, ``c_track_wrap_clear``
-or ``c_track_sweep_clear``, which the unit cases hit. The nine cases of
-``vectors_top_track_edges.py``, run the same way into their own folder
+or ``c_track_sweep_clear``, which the unit cases hit. The first nine cases of
+``vectors_top_track_edges.py`` (all but ``track_capture_held``), run the same way into their own folder
 (``--build build/cov_top --coverage build/cov_top/data``, then
 ``dv/coverage_report.py --data build/cov_top/data``), hit
 ``c_track_peak_2`` (once), ``c_track_dt_zero`` (7 times),
