@@ -1863,9 +1863,10 @@ The nine top-level tracking cases, run the same way with ``--unit top`` and
 their case names, hit ``c_track_out_backpressure`` 2,579 times but not
 ``c_track_peak_2``, ``c_track_dt_zero``, ``c_track_horizon_clamp``,
 ``c_track_w_clamp``, ``c_track_rate_saturation``, ``c_track_wrap_clear``
-or ``c_track_sweep_clear``, which the unit cases hit. The first nine cases of
-``vectors_top_track_edges.py`` (all but ``track_capture_held``), run the same way into their own folder
-(``--build build/cov_top --coverage build/cov_top/data``, then
+or ``c_track_sweep_clear``, which the unit cases hit. Nine cases of
+``vectors_top_track_edges.py`` (all but ``track_capture_held``), run the same
+way into their own folder (``--build build/cov_top --coverage
+build/cov_top/data``, then
 ``dv/coverage_report.py --data build/cov_top/data``), hit
 ``c_track_peak_2`` (once), ``c_track_dt_zero`` (7 times),
 ``c_track_horizon_clamp`` (22), ``c_track_w_clamp`` (12) and
