@@ -128,10 +128,6 @@ def walk(start, number, step_el=0.0, step_az=0.0):
     return (start[0] + step_el * number, (start[1] + step_az * number) % 360.0)
 
 
-def state_of(script, number):
-    return beat7(script.records[number])["state"]
-
-
 def require(condition, script, text):
     if not condition:
         raise RuntimeError("%s: %s" % (script.name, text))
@@ -936,7 +932,8 @@ def track_capture_held(plan):
     def change(values, packet):
         for name, value in values.items():
             plan.write(name, value)
-        changes.append({"packet": packet, "fields": {control.TRACK_FIELD[name]: value for name, value in values.items()}})
+        fields = {control.TRACK_FIELD[name]: value for name, value in values.items()}
+        changes.append({"packet": packet, "fields": fields})
 
     def burst():
         """Four packets back to back from idle; the grant rule holds the fourth while two jobs wait for jac."""
@@ -996,7 +993,8 @@ def write(case, out_dir, seed):
         status = (script.records[no_source][0] >> 16) & 0xFF
         require(status == ST["ST_NO_SOURCE"], script, "K's packet under THRESHOLD 0xFFFF has status 0x%02x" % status)
         status = (script.records[offset_error][0] >> 16) & 0xFF
-        require(status == ST["ST_ERR_OFFSET"], script, "K's packet with a phase step of 0.45 has status 0x%02x" % status)
+        require(status == ST["ST_ERR_OFFSET"], script,
+                "K's packet with a phase step of 0.45 has status 0x%02x" % status)
     elif case == "track_modes":
         track_modes(script)
         script.files(out_dir)
