@@ -458,6 +458,7 @@ from . import vectors_top_status  # noqa: E402
 from . import vectors_top_stress  # noqa: E402
 from . import vectors_top_track  # noqa: E402
 from . import vectors_top_registers  # noqa: E402
+from . import vectors_top_track_edges  # noqa: E402
 
 CASES.update(vectors_top_epochs.CASES)
 CASES.update(vectors_top_ports.CASES)
@@ -465,6 +466,7 @@ CASES.update(vectors_top_status.CASES)
 CASES.update(vectors_top_stress.CASES)
 CASES.update(vectors_top_track.CASES)
 CASES.update(vectors_top_registers.CASES)
+CASES.update(vectors_top_track_edges.CASES)
 write_script_case = write
 
 
@@ -481,5 +483,7 @@ def write(case, out_dir, seed):
         vectors_top_track.write(case, out_dir, seed)
     elif case in vectors_top_registers.CASES:
         vectors_top_registers.write(case, out_dir, seed)
+    elif case in vectors_top_track_edges.CASES:
+        vectors_top_track_edges.write(case, out_dir, seed)
     else:
         write_script_case(case, out_dir, seed)
