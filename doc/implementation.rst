@@ -1000,8 +1000,9 @@ slack), and its reset check passed both runs (``python3 dv/gls/run_reset.py
 it has 1,689,177 cells and the same worst slack, 949.2 ps in rvt (``make -C
 syn synth-join``). With that cov netlist in the RTL of the other units,
 ``single_packet`` passes at 5,573 cycles (``make gls-units GLS_UNITS=cov``).
-``make gls-top`` was not run again on the new joined netlist. The other rows
-below are those of the run on the earlier netlists.
+The other rows below are those of the run on the earlier netlists, and the
+final run on the new joined netlist is described below (Final run of
+release 1.2).
 
 .. list-table::
    :header-rows: 1
@@ -1159,6 +1160,23 @@ to 18.9 minutes and the compiles to 55.5 minutes, and the largest step needs
 a quarter of the memory. Each compile ran with one job at 0.3 to 0.5 GB, so
 the build fits on the shared machine beside the simulation builds of other
 work. It was not run beside a layout.
+
+Final run of release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls GLS_JOBS=6 GLS_MEMORY=16`` then ran as one command on the joined
+netlist with the resynthesized cov (1,689,177 cells), alone on the machine
+apart from the model and simulation work of other changes. No layout ran
+beside it. It passed in 43.7 minutes, and no process held more than
+3.2 GB. ``make gls-reset`` took 16.8 minutes: all thirteen unit netlists and
+the glue passed both runs (14 passed, 0 failed), and jac (1,005 s, 3.09 GB
+in its compile) and cov (642 s, 1.80 GB) took longest. ``make gls-top``
+took 27.0 minutes. It wrote the cell models in 2.4 minutes and built the
+testbench with the twelve unit libraries in 21.6 minutes, since
+six steps ran at once and the build is bounded by the compiles of search
+(13.2 minutes) and jac (12.6 minutes). ``single_packet`` then wrote the
+model's record and context write-back with a latency of 5,573 cycles, as in
+the RTL run, in 167 s.
 
 ``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
 netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
