@@ -11,7 +11,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
-from sdw_model import control, pack, top  # noqa: E402
+from sdw_model import control, pack, top, track  # noqa: E402
 from sdw_model.vectors_top import REGISTER_FIELD, matrix_words  # noqa: E402
 
 ST = pack.STATUS
@@ -54,6 +54,81 @@ CTRL_DROP_MODE = 1 << 4
 
 class Failure(Exception):
     pass
+
+
+class TrackCensus:
+    """Outcome of every track update of the model, and why a track started again.
+
+    A tag's track restarts when the tag held a track before, in this reset
+    segment or an earlier one. The cause is taken from the slot's state just
+    before the update, in the order of the ownership rule.
+    """
+
+    STARTS = ["started", "misses", "timeout", "commit", "abort", "eviction", "reset", "epoch wrap"]
+
+    def __init__(self):
+        self.owner = {}
+        self.counts = {}
+
+    def watch(self, engine, segment):
+        store = engine.tracks
+        process, abort_clear = store.process, store.abort_clear
+        cleared = set()
+
+        def counted(result, desc, job):
+            if not store.on_update_path(result, job):
+                desc["track_kind"] = "disabled" if result["n_src"] and not job["param"]["enable"] else None
+                return process(result, desc, job)
+            index = job["index"]
+            fresh, _ = store.owned(index, desc, job)
+            valid, word = store.valid(index), store.word(index)
+            got = process(result, desc, job)
+            tag = desc["hdr"]["dev_addr"]
+            if got["state"] == track.UPDATED:
+                kind = "updated"
+            elif got["state"] == track.COASTED:
+                kind = "coasted"
+            else:
+                kind = self.start_cause(tag, segment, index, fresh, valid, word, desc, cleared)
+            self.owner[tag] = (segment, index)
+            cleared.discard(index)
+            desc["track_kind"] = kind
+            return got
+
+        def clear(indices):
+            cleared.update(indices)
+            abort_clear(indices)
+
+        store.process = counted
+        store.abort_clear = clear
+
+    def start_cause(self, tag, segment, index, fresh, valid, word, desc, cleared):
+        previous = self.owner.get(tag)
+        if not fresh:
+            return "misses"
+        if previous is None:
+            return "started"
+        if previous[0] != segment:
+            return "reset"
+        if previous[1] != index or (valid and word["dev_addr"] != tag):
+            return "eviction"
+        if not valid:
+            return "abort" if index in cleared else "epoch wrap"
+        if word["epoch"] != desc["epoch"]:
+            return "commit"
+        return "timeout"
+
+    def count(self, job):
+        kind = job["desc"].get("track_kind") if job else None
+        if kind is not None:
+            self.counts[kind] = self.counts.get(kind, 0) + 1
+
+    def summary(self):
+        restarts = [(cause, self.counts.get(cause, 0)) for cause in self.STARTS[1:]]
+        return ("%d started, %d updated, %d coasted, %d restarted (%s), %d solve records with tracking disabled"
+                % (self.counts.get("started", 0), self.counts.get("updated", 0), self.counts.get("coasted", 0),
+                   sum(count for _, count in restarts), ", ".join("%s %d" % item for item in restarts),
+                   self.counts.get("disabled", 0)))
 
 
 def read_packets(path):
@@ -386,7 +461,7 @@ def check_interrupts(number, segment, plan, final, dropped, lost, log):
     return seen
 
 
-def check_segment(number, segment, plan, packets, memory, records, final, log, writebacks):
+def check_segment(number, segment, plan, packets, memory, records, final, log, writebacks, census):
     """Replay one reset segment; returns counts of the record kinds seen."""
     grants, flips, writes = segment["grants"], segment["flips"], segment["records"]
     commits = plan["commits"]
@@ -417,6 +492,8 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
             break
 
     engine = top.Engine(defer=True)
+    census.watch(engine, number)
+    job_of = {}
     for register, value in plan["param"].items():
         engine.set_param(**{REGISTER_FIELD[register]: value})
     committed = 0
@@ -554,6 +631,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
             continue
 
         expected.append(engine.packet(packets[packet_index]))
+        job_of[position] = engine.trace[-1]
         counts["ok"] += 1
 
         # Check apart from the model that a tag last seen under another epoch restarts
@@ -583,6 +661,8 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
                 if words[beat] != want[beat]:
                     log("MISMATCH segment %d record %d beat %d: got %016x model %016x"
                         % (number, position, beat, words[beat], want[beat]))
+        else:
+            census.count(job_of.get(position))
     if mismatches:
         raise Failure("segment %d: %d records differ from the model" % (number, mismatches))
     counts["writebacks"] = check_writebacks(number, writebacks, engine, counts["lost"], log)
@@ -667,9 +747,10 @@ def main():
         totals = {"records": 0, "aborted": {}, "lost": 0, "restart_after_flip": 0, "done_after_abort": 0,
                   "dropped": 0, "timed": 0, "full": 0, "error": 0, "short": 0, "worst": 0}
         all_counts = []
+        census = TrackCensus()
         for number, (segment, segment_plan) in enumerate(zip(segments, plan["segments"])):
             counts = check_segment(number, segment, segment_plan, packets, memory, records,
-                                   number == len(segments) - 1, log, writebacks[number])
+                                   number == len(segments) - 1, log, writebacks[number], census)
             all_counts.append(counts)
             totals["records"] += counts["ok"] + sum(counts["aborted"].values())
             totals["lost"] += counts["lost"]
@@ -696,6 +777,7 @@ def main():
             state = ("NONE", "NEW", "UPDATED", "COASTED")[(words[7] >> P("REC7_STATE_LSB")) & 3]
             by_track[state] = by_track.get(state, 0) + 1
         log("records by track state: %s" % ", ".join("%s %d" % item for item in sorted(by_track.items())))
+        log("track updates of the records: %s" % census.summary())
         log("aborted records by context flags: %s" % (totals["aborted"] or "none"))
         log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset, %d records dropped"
             % (totals["restart_after_flip"], cut, totals["dropped"]))

@@ -73,6 +73,97 @@ EXTRA_EVENTS = ["none", "none", "none", "wait_done", "reset", "abort", "commit_a
                 "write_error", "failed_load", "parameters_in_flight"]
 
 
+# Tracking registers of a tracked session, drawn at every set-up and rewritten
+# like the job parameters. A timeout of 0xFFFFFFFF lets a stale stamp be predicted
+# across the horizon instead of restarting the track.
+TRACK_CHOICES = {"TRACK_GATE": [0x0800, 0x1000, 0x2000, 0x4000], "TRACK_MISSES": [0, 1, 2, 3, 7],
+                 "TRACK_TIMEOUT": [20_000, 100_000, 2_000_000, 0xFFFFFFFF],
+                 "TRACK_DT_MIN": [0, 1_000, 10_000, 100_000],
+                 "TRACK_HORIZON": [5_000, 50_000, 1_000_000, 0xFFFFFF]}
+TRACK_ALPHA = [0x20, 0x40, 0x80, 0xC0, 0xFF]
+TRACK_BETA = [0x00, 0x10, 0x2B, 0x40]
+TRACK_OFF_AT_SETUP = 0.1
+TRACK_OFF_IN_REWRITE = 0.15
+TRACK_IN_FLIGHT = 0.4
+
+# Tag paths in degrees and degrees per second of timestamp
+TAG_EL_RANGE = (15.0, 60.0)
+TAG_SPEEDS = [0.0, 2.0, 20.0, 60.0]
+OUTLIER_SHARE = 0.06
+JUMP_SHARE = 0.03
+
+# Runs of good packets of a few tags in a tracked session
+TRACK_RUNS = 6
+TRACK_RUN_INTERVALS = [2_000, 5_000, 10_000, 30_000]
+
+
+def reflect(value, low, high):
+    """Fold a value into [low, high] as a path that bounces between the limits."""
+    span = high - low
+    phase = (value - low) % (2.0 * span)
+    return low + (phase if phase <= span else 2.0 * span - phase)
+
+
+class TagPaths:
+    """A direction for each tag that moves with the timestamp, with outliers and jumps.
+
+    Every draw comes from a generator of its own, so a session with tracking
+    draws its traffic from the seed as the session without it does.
+    """
+
+    def __init__(self, name, tags, stamp):
+        self.generator = rng("top_stress_tag_paths", name)
+        self.paths = {}
+        for tag in tags:
+            self.paths[tag] = self.new_path(stamp)
+
+    def new_path(self, stamp):
+        generator = self.generator
+        scenario = control.scenario_module()
+        el, az = scenario.random_direction(generator, TAG_EL_RANGE)
+        speed = float(generator.choice(TAG_SPEEDS))
+        heading = float(generator.uniform(0.0, 2.0 * math.pi))
+        return {"stamp": stamp, "el": el, "az": az, "el_rate": speed * math.sin(heading),
+                "az_rate": speed * math.cos(heading)}
+
+    def direction(self, tag, stamp):
+        """(el, az, kind) of a packet of the tag stamped at ``stamp`` microseconds, kind moving, outlier or jump."""
+        generator = self.generator
+        draw = generator.random()
+        if draw < JUMP_SHARE:
+            self.paths[tag] = self.new_path(stamp)
+            kind = "jump"
+        elif draw < JUMP_SHARE + OUTLIER_SHARE:
+            scenario = control.scenario_module()
+            el, az = scenario.random_direction(generator, TAG_EL_RANGE)
+            return el, az, "outlier"
+        else:
+            kind = "moving"
+        path = self.paths[tag]
+        seconds = (stamp - path["stamp"]) * 1e-6
+        el = reflect(path["el"] + path["el_rate"] * seconds, *TAG_EL_RANGE)
+        az = (path["az"] + path["az_rate"] * seconds) % 360.0
+        return el, az, kind
+
+    def registers(self, setup):
+        """Tracking register values, ENABLE set unless the draw clears it."""
+        generator = self.generator
+        values = {name: int(generator.choice(choices)) for name, choices in TRACK_CHOICES.items()}
+        off = generator.random() < (TRACK_OFF_AT_SETUP if setup else TRACK_OFF_IN_REWRITE)
+        alpha = int(generator.choice(TRACK_ALPHA))
+        beta = int(generator.choice(TRACK_BETA))
+        values["TRACK_CTRL"] = control.track_registers(dict(control.RESET_TRACK, enable=int(not off), alpha=alpha,
+                                                            beta=beta))["TRACK_CTRL"]
+        return values
+
+    def one_register(self):
+        """One tracking register and a value for a write placed against a grant."""
+        values = self.registers(setup=False)
+        names = sorted(values)
+        name = names[int(self.generator.integers(len(names)))]
+        return name, values[name]
+
+
 def with_beat(beats, position, tdata=None, tuser=None, tlast=None):
     old = beats[position]
     beats[position] = (old[0] if tdata is None else tdata, old[1] if tuser is None else tuser,
@@ -203,7 +294,7 @@ def malform(generator, beats, bank, kind, slot_us):
 class Stress:
     """One seed: the plan of the replay plus the traffic state of the generator."""
 
-    def __init__(self, name):
+    def __init__(self, name, tracking=False):
         self.plan = StressPlan(name)
         self.generator = rng("top_stress", name)
         self.name = name
@@ -232,6 +323,7 @@ class Stress:
         sets = [int(value) for value in generator.permutation(ctx.SETS)[:6]]
         self.tags = [set_address(generator, sets[number % 2]) for number in range(10)]
         self.tags += [set_address(generator, target) for target in sets[2:]]
+        self.paths = TagPaths(name, self.tags, self.now) if tracking else None
 
     def count(self, key):
         self.counts[key] = self.counts.get(key, 0) + 1
@@ -290,6 +382,8 @@ class Stress:
         """Ring, parameters drawn for this segment, a first bank, ENABLE and the background software."""
         generator = self.generator
         param, _ = self.draw_parameters()
+        if self.paths is not None:
+            param.update(self.paths.registers(setup=True))
         self.ctrl_bits = 0
         self.plan.setup(param)
         size = 1 << self.plan.ring_log2
@@ -331,42 +425,55 @@ class Stress:
             return recent[int(generator.integers(len(recent)))]
         return self.tags[int(generator.integers(len(self.tags)))]
 
-    def packet(self, gap_allowed=True, kind=None):
+    def packet(self, gap_allowed=True, kind=None, tag=None, step=None):
+        """One packet drawn from the seed, or a good packet of a given tag ``step`` us after the last one."""
         generator = self.generator
+        planned = tag is not None
         scenario = control.scenario_module()
         dual = is_dual(self.bank)
         slot_us = 1 if generator.random() < 0.6 else 2
         table = DUAL_LENGTHS[slot_us] if dual else LENGTHS[slot_us]
         snaps = int(generator.choice(sorted(table)))
         lengths = table[snaps]
-        if dual and kind is None and generator.random() < DUAL_SHORT_SHARE:
+        if dual and kind is None and not planned and generator.random() < DUAL_SHORT_SHARE:
             kind = "dual_short"
             lengths = DUAL_SHORT_LENGTHS[slot_us]
         cte_len = int(lengths[int(generator.integers(len(lengths)))])
-        tag = self.next_tag()
+        if not planned:
+            tag = self.next_tag()
 
         # Step the clock, and stamp some packets older than the age limit, most
         # often one that another tag of its set follows, whose miss can then
         # evict this job's way while its write-back is pending
-        self.now += int(generator.integers(50, 3000))
+        self.now += int(generator.integers(50, 3000)) if step is None else step
         stamp = self.now
-        same_set = self.upcoming != tag and ctx.set_index(self.upcoming) == ctx.set_index(tag)
+        same_set = (self.upcoming is not None and self.upcoming != tag
+                    and ctx.set_index(self.upcoming) == ctx.set_index(tag))
         if generator.random() < (0.5 if same_set else 0.05):
             stamp -= self.age_limit + int(generator.integers(1, 3000))
             self.count("stale stamps before a miss in the set" if same_set else "stale stamps")
-        if kind is None and generator.random() < 0.25:
+        if kind is None and not planned and generator.random() < 0.25:
             kind = MALFORMED[int(generator.integers(len(MALFORMED)))]
+        direction = None
+        if self.paths is not None:
+            el, az, motion = self.paths.direction(tag, stamp)
+            direction = (el, az)
+            self.count("tracked packets, %s" % motion)
         if dual:
-            beats = self.dual_beats(tag, stamp, cte_len, slot_us, kind)
+            beats = self.dual_beats(tag, stamp, cte_len, slot_us, kind, direction)
             self.finish_packet(beats, gap_allowed, kind, slot_us, dual, snaps)
             return
         options = {"coherent": True, "error": self.bank.error, "switching": self.bank.switching,
                    "dev_addr": tag, "timestamp": stamp & 0xFFFFFFFF, "cte_len": cte_len, "slot_us": slot_us}
         if kind == "offset":
             options["step"] = 0.25 + float(generator.choice([-1, 1])) * float(generator.uniform(0.16, 0.24))
+        if direction is not None:
+            options["sources"] = [scenario.Source(direction[0], direction[1], 1.0)]
         if self.bank.smooth and generator.random() < 0.5:
             base_el = float(generator.uniform(10.0, 50.0))
             base_az = float(generator.uniform(0.0, 360.0))
+            if direction is not None:
+                base_el, base_az = direction
             options["sources"] = [scenario.Source(base_el + 15.0 * path, (base_az + 40.0 * path) % 360.0, 1.0)
                                   for path in range(2)]
             options["snr_db"] = 20.0
@@ -374,8 +481,12 @@ class Stress:
         self.draws += 1
         self.finish_packet(list(cte.beats), gap_allowed, kind, slot_us, dual, snaps)
 
-    def dual_beats(self, tag, stamp, cte_len, slot_us, kind):
-        """The beats of a packet on the dual bank's wiring, one path or, in a smoothing bank, two coherent ones."""
+    def dual_beats(self, tag, stamp, cte_len, slot_us, kind, direction=None):
+        """The beats of a packet on the dual bank's wiring, one path or, in a smoothing bank, two coherent ones.
+
+        A tracked session gives the direction of the tag, which takes the
+        place of the drawn one after the same draws.
+        """
         generator = self.generator
         scenario = control.scenario_module()
         wiring = self.bank.wiring
@@ -386,6 +497,8 @@ class Stress:
         share = 0.25 if generator.random() < 0.8 else 0.0
         jones = random_jones(draw, wiring.ref_port[1], share)
         el, az = scenario.random_direction(draw)
+        if direction is not None:
+            el, az = direction
         paths = [Path(el, az, jones)]
         options = {"cte_len": cte_len, "slot_us": slot_us, "snr_db": float(draw.uniform(10.0, 30.0))}
         if kind == "offset":
@@ -393,6 +506,8 @@ class Stress:
         if self.bank.smooth and generator.random() < 0.5:
             base_el = float(generator.uniform(10.0, 50.0))
             base_az = float(generator.uniform(0.0, 360.0))
+            if direction is not None:
+                base_el, base_az = direction
             paths = [Path(base_el + 15.0 * path, (base_az + 40.0 * path) % 360.0, jones) for path in range(2)]
             options["snr_db"] = 20.0
         beats, _ = synthesize(draw, wiring, paths, tag, stamp & 0xFFFFFFFF, **options)
@@ -649,6 +764,12 @@ class Stress:
                 changed[PARAM_FIELD[register]] = value
         if "age_limit" not in changed:
             self.age_limit = age_limit
+        if self.paths is not None:
+            for register, value in self.paths.registers(setup=False).items():
+                if self.paths.generator.random() < 0.5:
+                    plan.write(register, value)
+                    changed[control.TRACK_FIELD[register]] = value
+                    self.count("tracking register changes")
         self.ctrl_bits = bits
         changed["force_acc"] = int(bool(bits & CTRL_FORCE_ACC))
         changed["src_threshold"] = int(bool(bits & CTRL_THRESH_MODE))
@@ -676,7 +797,6 @@ class Stress:
             register = registers[int(generator.integers(len(registers)))]
             if register == "CTRL":
                 _, bits = self.draw_parameters()
-                self.ctrl_bits = bits
                 value = CTRL_ENABLE | bits
                 changed = {"force_acc": int(bool(bits & CTRL_FORCE_ACC)),
                            "src_threshold": int(bool(bits & CTRL_THRESH_MODE))}
@@ -684,8 +804,16 @@ class Stress:
                 choices = PARAM_CHOICES[register] + [SETUP_PARAM[register]]
                 value = int(choices[int(generator.integers(len(choices)))])
                 changed = {PARAM_FIELD[register]: value}
-                if register == "AGE_LIMIT":
-                    self.age_limit = value
+
+            # Put a tracking register in place of some writes, after the same draws
+            if self.paths is not None and self.paths.generator.random() < TRACK_IN_FLIGHT:
+                register, value = self.paths.one_register()
+                changed = {control.TRACK_FIELD[register]: value}
+                self.count("tracking register writes in flight")
+            elif register == "CTRL":
+                self.ctrl_bits = bits
+            elif register == "AGE_LIMIT":
+                self.age_limit = value
 
             # A write whose first access cycle is the cycle that takes the first beat is seen, one a cycle later is not
             offset = int(generator.integers(-1, 3))
@@ -763,6 +891,21 @@ class Stress:
             self.expect_irq("commit_err")
         self.count("failed load with a commit" if with_commit else "failed load")
 
+    def track_run(self):
+        """Good packets of one to three tags in turn, a few milliseconds apart, so that their tracks update."""
+        paths = self.paths
+        generator = paths.generator
+        count = int(generator.integers(1, 4))
+        tags = [self.tags[int(index)] for index in generator.permutation(len(self.tags))[:count]]
+        rounds = int(generator.integers(3, 8))
+        interval = int(generator.choice(TRACK_RUN_INTERVALS))
+        self.plan.note(" stress track run: %d rounds of %d tags, %d us apart" % (rounds, count, interval))
+        for _ in range(rounds):
+            for tag in tags:
+                self.packet(tag=tag, step=interval // count)
+        self.plan.send()
+        self.count("track runs")
+
     def enable_toggle(self, first):
         plan = self.plan
         self.moment(first)
@@ -783,6 +926,9 @@ class Stress:
         plan = self.plan
         events = EVENTS + [EXTRA_EVENTS[int(generator.integers(len(EXTRA_EVENTS)))] for _ in range(extra)]
         events = [events[int(index)] for index in generator.permutation(len(events))]
+        if self.paths is not None:
+            for _ in range(TRACK_RUNS):
+                events.insert(int(self.paths.generator.integers(len(events) + 1)), "track_run")
         if self.consumer_partial:
             plan.cmds.append("consumer_partial 1")
         if self.mid_cycle:
@@ -819,6 +965,9 @@ class Stress:
                 continue
             if event == "failed_load":
                 self.failed_load()
+                continue
+            if event == "track_run":
+                self.track_run()
                 continue
             first = self.batch()
             if event in ("abort", "abort_with_commit"):

@@ -21,6 +21,8 @@ CASES = {
     "track_latency": "four tracked packets back to back from idle at 8 sweeps, latency limit 14000",
     "track_walk_rtl": "a tag walking 1.5 degrees in azimuth every 100 ms for 20 packets, each restarting its context",
     "track_stress": "the session of top stress on the same seed with tracking on at every set-up",
+    "track_stress_moving": "the session of top stress on the same seed with random tracking registers, rewritten "
+                           "like the parameters, and a slowly moving direction for each tag with outliers and jumps",
     "epoch_wrap_track": "epoch_wrap with tracking on (make epoch-wrap TRACK=1, outside CI)",
 }
 
@@ -566,12 +568,20 @@ def track_stress(out_dir, seed):
     vectors_top_stress.write_run(stress, out_dir, seed)
 
 
+def track_stress_moving(out_dir, seed):
+    stress = vectors_top_stress.Stress("stress_" + str(seed), tracking=True)
+    vectors_top_stress.write_run(stress, out_dir, seed)
+
+
 # Writers
 
 def write(case, out_dir, seed):
     name = case + "_" + str(seed)
     if case == "track_stress":
         track_stress(out_dir, seed)
+        return
+    if case == "track_stress_moving":
+        track_stress_moving(out_dir, seed)
         return
     if case in ("track_epoch", "track_abort", "epoch_wrap_track"):
         plan = Plan(name)
