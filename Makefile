@@ -176,13 +176,22 @@ epoch-wrap:
 	$(PYTHON) dv/accuracy/replay_records.py $(BUILD)/epoch_wrap/vec | tee $(BUILD)/epoch_wrap/replay.log
 	grep -q "REPLAY PASSED" $(BUILD)/epoch_wrap/replay.log
 
-# Randomized top-level stress over SEEDS named seeds, at most two at once (outside CI)
+# Randomized top-level stress over SEEDS named seeds, at most two at once (outside CI), then the totals.
+# TRACK=1 runs the tracked session of each seed (case track_stress_moving): random tracking registers,
+# rewritten like the parameters, tag directions that move, and runs of good packets of a few tags.
 SEEDS ?= 50
 STRESS_JOBS ?= 2
+STRESS_CASE = $(if $(filter 1,$(TRACK)),track_stress_moving,stress)
 stress:
 	@mkdir -p $(BUILD)/stress
-	@for n in $$(seq 1 $(SEEDS)); do printf "top stress stress_walk_%03d\n" $$n; done > $(BUILD)/stress/stress.list
-	$(PYTHON) dv/run_tests.py --list $(BUILD)/stress/stress.list --build $(BUILD)/stress --jobs $(STRESS_JOBS)
+	@for n in $$(seq 1 $(SEEDS)); do printf "top $(STRESS_CASE) stress_walk_%03d\n" $$n; done \
+	  > $(BUILD)/stress/$(STRESS_CASE).list
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --list $(BUILD)/stress/$(STRESS_CASE).list --build $(BUILD)/stress \
+	  --jobs $(STRESS_JOBS) || status=1; \
+	$(PYTHON) dv/accuracy/stress_summary.py --list $(BUILD)/stress/$(STRESS_CASE).list \
+	  --build $(BUILD)/stress || status=1; \
+	exit $$status
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth

@@ -1153,7 +1153,13 @@ the seed name, and the record checks are those of the replay above. Run
 
 to run the seeds ``stress_walk_001`` to ``stress_walk_200``, two at a time
 (``STRESS_JOBS``), in ``BUILD/stress``. The target is outside CI, and
-``dv/tests.list`` runs three fixed seeds of it.
+``dv/tests.list`` runs three fixed seeds of it. With ``TRACK=1`` the target
+runs the tracked session of each seed instead (see Tracked stress below).
+After the seeds, ``dv/accuracy/stress_summary.py`` prints the totals of the
+passing seeds from their logs: records by status and by track state, records
+dropped, packets cut by a reset, the track updates and the longest latency
+with its seed, segment and packet. A seed whose log lacks one of these
+replay lines fails the target, as a failing seed does.
 
 Each seed draws its own setting:
 
