@@ -1075,6 +1075,12 @@ with tracking off, and its records have beat 7 zero.
        and backpressure), with the tracking registers written, ``ENABLE``
        set, at every set-up. Replayed
      - As ``top stress``
+   * - ``track_stress_moving``
+     - The tracked stress session of the seed (see Tracked stress): random
+       tracking registers, rewritten like the parameters, a slowly moving
+       direction for each tag with outliers and jumps, and six runs of good
+       packets of a few tags. Replayed
+     - As ``top stress``
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1124,6 +1130,15 @@ with tracking off, and its records have beat 7 zero.
        updated and 11, 4 and 5 coasted tracks, and 10, 15 and 10 ABORTED
        records, 6, 8 and 4 of them with a lookup. The stress packets come
        from random directions, so few records update a track
+   * - ``track_stress_moving`` coasting_walk, turning_walk
+     - 160, 148
+     - Every record equals the model. Of 94 and 89 ``OK`` records, 12 and 13
+       started a track, 44 and 39 updated one, 9 and 19 coasted, and 29 and
+       18 restarted one (5 and 2 after misses, 11 and 8 after a reset, 9 and
+       2 after a commit, 2 and 0 after an abort, 1 and 6 after a timeout, and
+       1 and 0 after an eviction). The two seed names were picked from six
+       tried names, all of which passed, as the two whose records show every
+       track outcome
 
 With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
 walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
@@ -1566,6 +1581,130 @@ The watchdog was tried once on a copy of ``mixed_walk`` whose memory
 is held not ready from the last release of packets on (``mem_ready 0``
 before its last ``send``). The run ended at the watchdog after 2,135,701
 cycles with 64 of 72 records, as a hang should.
+
+Tracked stress
+~~~~~~~~~~~~~~
+
+The case ``top track_stress`` writes the tracking registers with ``ENABLE``
+set into the plain stress session, but its packets come from random
+directions, so few of its records update a track. The case
+``top track_stress_moving`` gives each tag a direction of its own that moves
+slowly, so that tracks start, update, coast and restart across the aborts,
+resets, commits and epochs of the session. Run it over named seeds with
+
+.. code-block:: sh
+
+   make stress SEEDS=40 TRACK=1
+
+which runs ``top track_stress_moving`` on the seeds ``stress_walk_001`` to
+``stress_walk_040`` in ``BUILD/stress``, two at a time, and prints the same
+totals as the plain run. Without ``TRACK=1`` the target runs the plain
+session, and every seed of ``top stress`` writes exactly the vectors it wrote
+before the tracked session was added (the vector folders of
+``stress_walk_001``, ``stress_walk_002``, ``stress_walk_007`` and
+``mixed_walk`` of ``top stress``, and of three seeds of ``top
+track_stress``, were compared file by file). The additions of the tracked
+session draw from a generator of their own, but the runs of good packets
+below draw their packets from the seed's generator, so a tracked session
+sends more packets than the plain session of its seed and is not the same
+traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Range
+   * - Tracking registers
+     - Drawn at every set-up, after the parameters. ``ENABLE`` is set in
+       nine set-ups of ten, ``ALPHA`` is 0x20, 0x40, 0x80, 0xC0 or 0xFF and
+       ``BETA`` 0, 0x10, 0x2B or 0x40. ``TRACK_GATE`` is 0x800, 0x1000,
+       0x2000 or 0x4000, ``TRACK_MISSES`` 0, 1, 2, 3 or 7,
+       ``TRACK_TIMEOUT`` 20,000, 100,000 or 2,000,000 us or 0xFFFFFFFF,
+       ``TRACK_DT_MIN`` 0, 1,000, 10,000 or 100,000 us and
+       ``TRACK_HORIZON`` 5,000, 50,000 or 1,000,000 us or 0xFFFFFF
+   * - ``parameters`` event
+     - Each tracking register is written again with probability 0.5 from
+       the same ranges, with ``ENABLE`` clear with probability 0.15, and
+       the replay applies the values from the next packet
+   * - ``parameters_in_flight`` event
+     - Four writes in ten are one tracking register in place of the drawn
+       register, placed by ``write_at_grant`` and replayed like the others
+   * - Tag directions
+     - Each tag starts at a direction uniform on the cap of elevation 15 to
+       60 degrees and moves at 0, 2, 20 or 60 degrees per second of
+       timestamp in a random heading, its elevation folded back at the
+       limits. A stale stamp gives the direction of its own time. In a
+       smoothing bank the first of the two paths takes the tag's direction
+   * - Outliers and jumps
+     - A packet comes from a random direction of the same cap with
+       probability 0.06, and with probability 0.03 the tag starts a new
+       path from a random direction and speed
+   * - Track runs
+     - Six runs placed at random in the event list, each three to seven
+       rounds of one to three tags with the rounds 2, 5, 10 or 30 ms of
+       timestamp apart. A run packet is drawn as a good packet (neither
+       malformed nor a short dual packet), and it can still get an error
+       status from the parameters or a flip
+
+A timeout of 0xFFFFFFFF keeps a track across a stale stamp, whose
+difference modulo 2^32 is then predicted over ``TRACK_HORIZON``. Every record
+is checked against the model by the replay, as in the plain session. The
+replay also prints, for the records it checked, how the model's track ended:
+started (the tag's first track), updated, coasted or restarted, and the solve
+records of jobs granted with tracking disabled. A restart is a new track of a
+tag that held one before, in this reset segment or an earlier one. Its cause
+is taken from the slot's state just before the update, first that matches:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Slot state
+   * - misses
+     - The tag's own track missed once more after ``TRACK_MISSES`` misses
+   * - reset
+     - The tag last held a track before a reset
+   * - eviction
+     - The tag's context moved to another slot, or another tag took the slot
+   * - abort
+     - The track was invalidated by an abort since its last update
+   * - epoch wrap
+     - The track was invalidated otherwise (the wrap of the epoch counter)
+   * - commit
+     - The track holds another epoch
+   * - timeout
+     - The timestamp difference modulo 2^32 exceeds ``TRACK_TIMEOUT``,
+       stale stamps included
+
+.. list-table:: Tracked stress runs
+   :header-rows: 1
+
+   * - Run
+     - Seeds
+     - Outcome
+   * - ``make stress SEEDS=40 TRACK=1`` (``STRESS_JOBS`` 2) on the release
+       1.2 design
+     - ``stress_walk_001`` to ``stress_walk_040``
+     - Every seed passed. 6,413 packets in 149 reset segments, 240 track
+       runs, 192 jumps and 395 outliers. 6,098 records equal the model
+       (2,688 ``OK``, 26 ``NO_SOURCE``, 437 ``ACCUMULATED``, 615 ``ABORTED``
+       and 2,332 error records), and 63 were dropped. Of the ``OK`` records,
+       432 started a track, 1,199 updated one, 157 coasted and 681
+       restarted one (56 after misses, 205 after a reset, 10 after an
+       eviction, 46 after an abort, 189 after a commit and 175 after a
+       timeout), and 219 came from jobs with tracking disabled. 218
+       tracking registers were written at the ``parameters`` event and 54
+       placed in flight. 4,014 records were timed, at most 10,941 cycles
+       (``stress_walk_037``, segment 2, packet 160). The run took about 9
+       minutes on the shared host
+
+The replay's sensitivity to the track arithmetic was tried on the folders of
+this run with the model changed in the replay only. With ``TRACK_GATE``
+halved or ``ALPHA`` one higher, ``stress_walk_001`` failed on beat 7. With
+the reciprocal of the rate update one higher, only ``stress_walk_006`` of
+the 40 seeds failed, so a fault in the lowest bit of the rate path can pass
+a tracked stress run. With the reciprocal doubled, ``stress_walk_001``
+failed.
 
 Coverage
 --------
