@@ -17,7 +17,7 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 325 cases: 73 top-level cases and 252 unit
+exits cleanly. The list holds 327 cases: 75 top-level cases and 252 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
 5, search 43, track 27 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
@@ -1599,11 +1599,12 @@ resets, commits and epochs of the session. Run it over named seeds with
 which runs ``top track_stress_moving`` on the seeds ``stress_walk_001`` to
 ``stress_walk_040`` in ``BUILD/stress``, two at a time, and prints the same
 totals as the plain run. Without ``TRACK=1`` the target runs the plain
-session, and every seed of ``top stress`` writes exactly the vectors it wrote
-before the tracked session was added (the vector folders of
-``stress_walk_001``, ``stress_walk_002``, ``stress_walk_007`` and
-``mixed_walk`` of ``top stress``, and of three seeds of ``top
-track_stress``, were compared file by file). The additions of the tracked
+session, whose draws are those it made before the tracked session was
+added. The vector folders of ``stress_walk_001``, ``stress_walk_002``,
+``stress_walk_007`` and ``mixed_walk`` of ``top stress``, and of
+``stress_walk_003``, ``stress_walk_010`` and ``mixed_walk`` of ``top
+track_stress``, were compared file by file with those of the earlier
+generator and are identical. The additions of the tracked
 session draw from a generator of their own, but the runs of good packets
 below draw their packets from the seed's generator, so a tracked session
 sends more packets than the plain session of its seed and is not the same

@@ -117,7 +117,8 @@ and `REF_POSITION`), `make track-stationary`, `make track-walk` and
 commits through the RTL and a wrap of the epoch with jobs in flight, about
 60 million cycles; `TRACK=1` runs it with tracking on), `make stress SEEDS=N` (N randomized top-level runs
 that mix traffic, malformed packets, commits, aborts, resets, drop mode,
-error responses and backpressure, two at a time), `make model` (Murphi models), `make synth` and
+error responses and backpressure, two at a time; `TRACK=1` runs the tracked session of each seed, with moving
+tags and random tracking registers), `make model` (Murphi models), `make synth` and
 `make pnr` (OpenROAD flow), and `make gls` (gate-level checks of the
 netlists of `make synth`: `make gls-reset` and `make gls-top`, described
 under Gate level in Verification) and `make gls-units` (unit netlists
@@ -143,7 +144,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
 | Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
 | The same walk with packets in pairs 600 us apart, TRACK_DT_MIN 10 ms | 113 of 113 within 2 degrees (worst 0.649 degree), largest step 3.262 degrees against 3.412 for the truth | 95% within 2 degrees, no jump | `make track-walk-pairs` |
-| Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions, and an epoch wrap with two jobs of epoch 0xFFFF in flight | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
+| Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions and two with moving tags, and an epoch wrap with two jobs of epoch 0xFFFF in flight | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
@@ -151,6 +152,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 91.67% (275), missed. Packets of one snapshot now refine the offset with the trailing pairs (59.0% in release 1.0, with the older MUSIC truth) | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain, smoothing and dual banks | every record equal to the model under its epoch, on two seeds, a smoothing variant and two seeds that alternate single and dual banks, where each first packet of a tag after a commit restarts its context | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth, epoch_commits_dual) |
 | Randomized stress, 200 seeds of about 100 packets mixing single and dual banks in three port orders, malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | release 1.1: all 200 passed: 18,163 records (9,441 of dual banks) and 7,224 context write-backs equal to the model, 335 records dropped, every interrupt count as expected, 272,937 register probe reads, no hang. 11,177 records timed at 11,151 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
+| Randomized stress with tracking on the release 1.2 RTL, 40 seeds with random tracking registers rewritten against grants, a slowly moving direction for each tag with outliers and jumps, and runs of good packets of a few tags | all 40 passed: 6,098 records equal to the model, track fields included, 63 dropped. Of 2,688 `OK` records, 432 started a track, 1,199 updated one, 157 coasted and 681 restarted one (after misses, resets, commits, aborts, timeouts and evictions), and 219 had tracking disabled. 4,014 timed at 10,941 cycles at most | every record equal, no hang, latency 14,000 | `make stress SEEDS=40 TRACK=1` |
 | Randomized stress on the release 1.2 RTL (tracking off), the first 40 of those seeds | all 40 passed: 3,647 records equal to the model, 53 dropped, 2,331 timed at 10,893 cycles at most. The 200-seed run was not repeated | every record equal, no hang, latency 14,000 | `make stress SEEDS=40` |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model; with tracking on, the two jobs of 0xFFFF updated their tracks and the epoch 0 packets started new ones (29 minutes, on the RTL before the last change to the track filter's comments and checkers) | the interface specification's wrap order | `make epoch-wrap`, `make epoch-wrap TRACK=1` |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC (release 1.0 run; single-bank packets of four snapshots take the unchanged path) | 90% | `make use-case-4` |
