@@ -486,6 +486,15 @@ Every unit of release 1.2 meets the 2.5 ns clock at the slow corner before
 placement. The lookup of ctx (``sdw_ctx_lookup``) did not change, and in
 this run it takes 17,557 of the 126,969 cells of ctx.
 
+``make synth`` then ran as one command on the final release 1.2 sources
+(21.1 minutes, at most 4.8 GB). It found every unit netlist up to date with
+its sources, so it synthesized no unit again, and it read each unit's timing
+summary, built the glue, joined the thirteen netlists and timed the whole.
+The joined netlist has 1,689,177 cells (1,689,172 in the units), 251,814.9
+um^2 of unit area and a worst slack of 949.2 ps (``u_rvt/e1_op_s1[189]`` to
+``u_rvt/g_part[14].g_used.value_q[23]``), and is the same file, byte for
+byte, as the one that ``make gls`` ran on.
+
 Every synthesis run also writes the cells and area of its block by
 submodule (``syn/unit_cells.py`` on the Yosys statistics of the flow) to
 ``<block>.cells.txt`` in the work folder and prints it. Each level lists the

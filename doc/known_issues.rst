@@ -658,10 +658,12 @@ Implementation
   150 ps budget, so it fails ``syn/pnr_report.py``, and its output hold at
   BC is optimistic by up to 24.6 ps (``make -C syn pnr PNR_BLOCKS=sched
   NUM_CORES=2``). Tracking is therefore on main but not yet a release.
-- ``make synth`` and ``make gls`` were not run as single commands. The units
-  were synthesized with ``make -C syn unit-<unit>`` and joined with ``make
-  -C syn synth-join``, which is what ``make synth`` runs, and ``make
-  gls-reset`` and ``make gls-top`` ran separately.
+- ``make synth`` on the final release 1.2 sources found every unit netlist
+  up to date and only joined and timed them. The unit netlists come from
+  ``make -C syn unit-<unit>`` runs on the same sources. ``make gls`` ran with
+  ``GLS_JOBS=6`` alone on the machine. With six steps at once its memory is
+  within 3.2 GB per process, but the two-job setting of the target was not
+  timed on the final netlist.
 - sdw_steer synthesizes alone with 1,166 ps of setup slack at the slow
   corner before placement, but at 190,505 cells (21,699 um^2) it is
   still over the size at which units are laid out whole.

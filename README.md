@@ -170,7 +170,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | CI on 8 cores, fresh clone, empty HOME, 325 cases, on the development host while two layouts and a two-core CI run used it (load average 12 to 14) | 31.5 minutes, 437 passed, 0 failed (coverage 31.2, formal 24.0, mutants 19.2 minutes), over the limit on the loaded host. An earlier run of the same cases, one RTL line and some documents before, took 15.0 minutes beside a gate-level build and two long top-level runs. Not timed on idle cores (known issues) | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps, least slack 747.8 ps (drift); track 26,281 cells (filter 7,702, store 5,446, multiplier 5,175, CORDIC 1,987), 6,266 um^2, slack 1,204.5 ps | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Unit runs of release 1.2) |
-| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,945 cells, 251,916 um^2, worst slack 949.2 ps (rvt), no failing path; with the resynthesized cov 1,689,177 cells and the same worst slack | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
+| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,177 cells, 251,815 um^2, worst slack 949.2 ps (rvt), no failing path, every unit passed (21.1 minutes, at most 4.8 GB, with the unit netlists up to date) | 2,500 ps | `make synth` |
 | Release 1.2 gate-level netlists (1,689,177 cells joined, with the resynthesized cov): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, as one command with no layout beside it | passed in 43.7 minutes, no process over 3.2 GB: reset 14 passed, 0 failed (16.8 minutes); single_packet wrote the record and the context write-back equal to the model with a latency of 5,573 cycles as in the RTL run (27.0 minutes) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls GLS_JOBS=6 GLS_MEMORY=16` |
 | Release 1.2 unit netlists before cov's ready took drift's valid | the cov netlist failed the reset run with unknown payloads (`cov_drift_ready` unknown while no beat was offered), which led to the change; the other units and the glue passed | every control output known after reset | `make gls-reset GLS_JOBS=2` |
 | Top single_packet with the resynthesized cov netlist (255,871 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,573 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS=cov GLS_JOBS=2` |
