@@ -139,7 +139,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Latency, one dual packet of 160 us | 5,592 cycles | 14,000 | `make coverage` (top dual_single_packet) |
 | Latency with tracking on: four packets back to back from idle at 8 sweeps, a walk of 20 packets, and 43 records of a few tags that update, coast and restart | 11,105, 11,186 and 11,203 cycles max | 14,000 | `make coverage` (top track_latency, track_walk_rtl, track_basic) |
 | Track unit, cycles from a record's entry into work to its exit while wr is ready | 233 at most for a record on the update path (three peaks, rate update), 3 for any other, over the 27 unit cases; the track proof bounds the update path at 231 counted cycles | 400 and 4 | `make coverage` (track cases), `make formal` (track.sby) |
-| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost, as in release 1.1 (built before the same change in cov) | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost, as in release 1.1 (16.3 minutes) | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Use case 3 traffic, 96 packets of 256 tags, with tracking on and off on the same RTL and seed | every record equal to the model, solve interval 2,991 cycles mean with tracking and 2,992 without, latency 11,973 and 11,969 cycles max | one solve per 8,000 cycles, 14,000 | `make coverage` (top track_use_case_3, use_case_3) |
 | Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
 | Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
