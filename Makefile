@@ -248,13 +248,16 @@ gls-top:
 	  --top-vflags=-DSDW_CTX_NETLIST --make-flags="$(GLS_CFLAGS)" || { echo "gls: build FAILED"; status=1; }; \
 	if [ -x $(GLS_BUILD)/obj/top/Vtb_top ]; then \
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
-	    --timeout $(GLS_TIMEOUT) || status=1; \
+	    --timeout $(GLS_TIMEOUT) --memory $(GLS_MEMORY) || status=1; \
 	else echo "GLS FAILED top single_packet: no testbench binary"; status=1; fi; \
 	exit $$status
 
-# single_packet with the netlists of the units in GLS_UNITS inside the RTL of
-# the rest, a smaller build than the whole netlist (outside CI)
+# Top-level cases with the netlists of the units in GLS_UNITS inside the RTL of
+# the rest, a smaller build than the whole netlist (outside CI). Every case of
+# GLS_CASE runs on the one build with the seed named GLS_SEED.
 GLS_UNITS ?= ingest ctx
+GLS_CASE ?= single_packet
+GLS_SEED ?= nominal
 GLS_UNITS_BUILD := $(BUILD)/gls_units
 GLS_RTL := $(filter-out $(addprefix rtl/units/sdw_,$(addsuffix .sv,$(GLS_UNITS))), \
 	$(shell grep -v -e '^\s*$$' -e '^-' rtl/sdw.f))
@@ -271,19 +274,23 @@ gls-units:
 	@status=0; \
 	echo "gls: building the top-level testbench with the netlists of $(GLS_UNITS) in the RTL, log in $(GLS_UNITS_BUILD)/build.log"; \
 	rm -f $(GLS_UNITS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_UNITS_BUILD)/obj/top; \
-	{ $(TIME) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) $(if $(filter ctx,$(GLS_UNITS)),-DSDW_CTX_NETLIST) \
+	limit="timeout $(GLS_TIMEOUT) prlimit --as=$$(( $(GLS_MEMORY) * 1024 * 1024 * 1024 ))"; \
+	{ $(TIME) $$limit verilator $(GLS_VFLAGS) -j $(GLS_JOBS) $(if $(filter ctx,$(GLS_UNITS)),-DSDW_CTX_NETLIST) \
 	  $(GLS_RTL) dv/gls/sdw_gls_macros.sv $(addprefix $(GLS_UNITS_BUILD)/sdw_,$(addsuffix _cells.v,$(GLS_UNITS))) \
 	  dv/tb/sdw_tb_axi_mem.sv dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv --top-module tb_top \
 	  --Mdir $(GLS_UNITS_BUILD)/obj/top \
-	  && $(TIME) make -s -C $(GLS_UNITS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
+	  && $(TIME) $$limit make -s -C $(GLS_UNITS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
 	  > $(GLS_UNITS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
 	awk '/Elapsed|Maximum resident/ { step = (++n <= 2) ? "verilator" : "C++ compile"; sub(/^[ \t]*/, ""); \
 	  print "gls: " step " " $$0 }' $(GLS_UNITS_BUILD)/build.log; \
-	if [ -x $(GLS_UNITS_BUILD)/obj/top/Vtb_top ]; then \
-	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_UNITS_BUILD) --case single_packet --seed-name nominal \
-	    --design "the netlists of $(GLS_UNITS) in the RTL of sdw_top" || status=1; \
-	else echo "GLS FAILED top single_packet: no testbench binary"; status=1; fi; \
-	if [ $$status = 0 ]; then echo "gls-units: passed with the netlists of $(GLS_UNITS)"; \
+	for case in $(GLS_CASE); do \
+	  if [ -x $(GLS_UNITS_BUILD)/obj/top/Vtb_top ]; then \
+	    $(PYTHON) dv/gls/run_gls.py --build $(GLS_UNITS_BUILD) --case $$case --seed-name $(GLS_SEED) \
+	      --timeout $(GLS_TIMEOUT) --memory $(GLS_MEMORY) \
+	      --design "the netlists of $(GLS_UNITS) in the RTL of sdw_top" || status=1; \
+	  else echo "GLS FAILED top $$case $(GLS_SEED): no testbench binary"; status=1; fi; \
+	done; \
+	if [ $$status = 0 ]; then echo "gls-units: $(GLS_CASE) passed with the netlists of $(GLS_UNITS)"; \
 	else echo "gls-units: FAILED with the netlists of $(GLS_UNITS)"; fi; \
 	exit $$status
 

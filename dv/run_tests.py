@@ -84,7 +84,7 @@ def run_case(unit, case, seed_name, build_dir, timeout, coverage):
     return ok, reason, time.time() - start
 
 
-def simulate(unit, case, seed, seed_name, build_dir, timeout, coverage):
+def simulate(unit, case, seed, seed_name, build_dir, timeout, coverage, wrapper=()):
     vec_dir = build_dir / "vec" / unit / f"{case}.{seed_name}"
     vec_dir.mkdir(parents=True, exist_ok=True)
     log = build_dir / "log" / f"{unit}.{case}.{seed_name}.log"
@@ -95,7 +95,7 @@ def simulate(unit, case, seed, seed_name, build_dir, timeout, coverage):
         if result.returncode != 0:
             return False, "vector generation failed"
         binary = build_dir / "obj" / unit / f"Vtb_{unit}"
-        sim = [str(binary), f"+vec_dir={vec_dir}", f"+seed={seed}",
+        sim = [*wrapper, str(binary), f"+vec_dir={vec_dir}", f"+seed={seed}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
         if coverage:
             data = coverage / f"{unit}.{case}.{seed_name}.dat"
