@@ -38,8 +38,9 @@ each tool run.
        gls-top`` (``single_packet`` on the joined netlist), see Gate-level
        simulation
    * - ``make gls-units GLS_UNITS="<units>"``
-     - Runs the top-level case ``single_packet`` with the netlists of the
-       named units inside the RTL of the rest
+     - Runs top-level cases (``GLS_CASE``, ``single_packet`` by default) with
+       the netlists of the named units inside the RTL of the rest, see Unit
+       netlists in the RTL
 
 A unit is built from the common blocks and its own files
 (``rtl/units/sdw_<unit>*.sv``). ``SDW_BLOCK=jac8`` takes ``rtl/sdw_jac8.f``.
@@ -975,6 +976,73 @@ of ingest, order, sched, cfg and wr as five libraries, cfg with its
 calibration macros. These builds were run by hand with the commands of the
 script and ``dv/gls/run_gls.py``.
 
+Unit netlists in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-units`` builds the top-level testbench with the netlists of the
+units in ``GLS_UNITS`` inside the RTL of the rest of ``sdw_top`` and runs
+every case of ``GLS_CASE`` on that one build. Use it to check the netlists
+of a few units with any top-level case. It is a smaller build than the whole
+netlist, and it is not a substitute for ``make gls``. For example, the
+tracking cases below ran with::
+
+   make gls-units GLS_UNITS="ctx track sched cfg wr" GLS_JOBS=2 \
+     GLS_CASE="single_packet track_basic track_abort track_epoch track_walk_rtl"
+
+The target writes the cell models of each unit to
+``build/gls_units/sdw_<unit>_cells.v`` and builds the testbench in one
+Verilator step into ``build/gls_units/obj/top``. Each case then runs as in
+``make gls-top``: ``dv/gls/run_gls.py`` writes the model's vectors, runs
+the binary with the seed of the case and replays the records of a replayed
+case, as ``dv/run_tests.py`` does for the RTL. It prints the latency line
+of the testbench, when the case has one, and the time and peak memory of
+the simulation. The target fails if the build or any case fails. The
+bound checkers are not built, as in ``make gls-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``GLS_UNITS``
+     - ``ingest ctx``
+     - Units whose netlists replace their RTL
+   * - ``GLS_CASE``
+     - ``single_packet``
+     - Top-level cases of ``dv/tests.list`` to run, in order
+   * - ``GLS_SEED``
+     - ``nominal``
+     - Seed name of every case in ``GLS_CASE``
+   * - ``GLS_JOBS``
+     - 2
+     - Jobs of the Verilator step and of the C++ compile
+   * - ``GLS_MEMORY``
+     - 14
+     - Address space limit in GB of each build step and of each simulation
+   * - ``GLS_TIMEOUT``
+     - 7,200
+     - Wall-clock limit in seconds of each build step and of each
+       simulation
+   * - ``BUILD``
+     - ``build``
+     - Folder whose ``synth`` results are read and under which
+       ``gls_units`` is written
+
+A case listed with another seed name (``track_stress mixed_walk``) needs a
+target run of its own. To avoid the rebuild, you can run it on the binary
+that is already built::
+
+   python3 dv/gls/run_gls.py --build build/gls_units --case track_stress --seed-name mixed_walk
+
+The target reads only ``<unit>.status`` and
+``<unit>/results/asap7/sdw_<unit>/base/1_2_yosys.v`` of each unit under
+``BUILD/synth``. To use the netlists of another work folder without writing
+into it, give a ``BUILD`` of your own whose ``synth`` folder holds copies of
+these files. A symbolic link to the folder or hard links (``cp -al``) also
+work, but then a ``make synth`` or an edit in that ``BUILD`` can reach the
+original files.
+
 Results of release 1.2
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1160,10 +1228,161 @@ a quarter of the memory. Each compile ran with one job at 0.3 to 0.5 GB, so
 the build fits on the shared machine beside the simulation builds of other
 work. It was not run beside a layout.
 
-``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
-netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
-a smaller build than the whole netlist for checking one unit's netlist, and
-it is not a substitute for ``make gls``.
+Angle tracking on the unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``single_packet`` leaves tracking disabled at reset, so ``make gls-top`` does
+not reach the tracking path. The tracking cases of ``dv/tests.list`` were
+therefore run with ``make gls-units`` on the release 1.2 netlists of the
+five units that tracking touches: ctx (the slot index in its lookup event),
+track, sched, cfg and wr, 189,538 cells in all (126,969, 26,281, 9,012,
+20,874 and 6,402). The other units stayed RTL. The first five cases ran
+with the command of Unit netlists in the RTL, and the other eight ran on the
+same binary with ``dv/gls/run_gls.py``::
+
+   python3 dv/gls/run_gls.py --build build/gls_units --case <case> --seed-name <seed> \
+     --design "the netlists of ctx track sched cfg wr in the RTL of sdw_top"
+
+The cell models of the five units took 2.3 minutes, including the generator's
+self-test. Verilator took 2.3 minutes and 1.48 GB and the C++ compile 2.0
+minutes and 1.16 GB (two jobs). The machine was running other simulations
+and a gate-level build at the same time, so the times are those of a loaded
+machine.
+
+Every case passed, with every record and context write-back equal to the
+model's. The same cases were run in RTL on the same commit with
+``python3 dv/run_tests.py --jobs 1 --unit top --case <case>``, with the
+bound checkers. They passed as well. The records of every gate-level run,
+and the context write-backs and event logs of the replayed cases, were equal
+to those of the RTL run byte for byte (``cmp``), so in the replayed cases
+every grant, TLAST, abort, reset and record fell in the same cycle. Every
+simulation held 22 to 23 MB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case and seed
+     - Records
+     - Latency, max and mean (cycles)
+     - Gate-level case (s)
+     - Simulation (s)
+     - RTL case (s)
+     - Result
+   * - ``single_packet`` nominal
+     - 1
+     - 5,573, 5,573
+     - 10
+     - 8
+     - 2
+     - passed
+   * - ``track_basic`` nominal
+     - 43
+     - 11,203, 9,930
+     - 166
+     - 152
+     - 12
+     - passed
+   * - ``track_abort`` nominal
+     - 81
+     - 10,793, 5,089
+     - 494
+     - 480
+     - 24
+     - passed, replay passed
+   * - ``track_epoch`` nominal
+     - 36
+     - 10,572, 9,883
+     - 151
+     - 144
+     - 11
+     - passed, replay passed
+   * - ``track_walk_rtl`` nominal
+     - 20
+     - 11,186, 10,710
+     - 94
+     - 89
+     - 6
+     - passed
+   * - ``track_eviction`` nominal
+     - 15
+     - 11,139, 8,751
+     - 57
+     - 50
+     - 5
+     - passed
+   * - ``track_drop_mode`` nominal
+     - 10, of which 4 dropped
+     - 11,038, 5,009
+     - 52
+     - 50
+     - 4
+     - passed
+   * - ``track_write_error`` nominal
+     - 5
+     - 11,021, 7,330
+     - 33
+     - 31
+     - 3
+     - passed
+   * - ``track_latency`` nominal
+     - 8
+     - 11,105, 9,048
+     - 57
+     - 54
+     - 4
+     - passed
+   * - ``track_use_case_3`` sustained_walk
+     - 96
+     - 11,973, 11,665
+     - 417
+     - 396
+     - 27
+     - passed
+   * - ``track_stress`` mixed_walk
+     - 85
+     - not printed
+     - 267
+     - 254
+     - 13
+     - passed, replay passed
+   * - ``track_stress`` stress_walk_010
+     - 92
+     - not printed
+     - 275
+     - 262
+     - 13
+     - passed, replay passed
+   * - ``track_stress`` stress_walk_047
+     - 93
+     - not printed
+     - 193
+     - 179
+     - 13
+     - passed, replay passed
+
+The case times include the vectors and the replay, and the simulation time
+is that of the binary alone. The testbench prints no latency for a replayed
+case. The latencies of ``track_abort`` and ``track_epoch`` are taken from
+their event logs, as the cycle of record N less the TLAST of packet N, and
+are equal in the RTL run. The event logs of ``track_stress`` do not pair
+records with packets across the resets of the session, so no latency is
+given for it.
+
+To look for values that depend on the random initial state of the flops and
+macro words, ``single_packet``, ``track_basic``, ``track_walk_rtl`` and
+``track_epoch`` ran three more times on the same vectors with other
+initial-state seeds (``+verilator+seed+11``, 22 and 33 in place of the
+case's own seed, the rest of the command as in ``dv/run_tests.py``). All 12
+runs passed with the latencies above, and the replays of ``track_epoch``
+passed. Verilator has no unknown value, so an unknown value after reset
+shows up only when one of these draws changes a record. ``make gls-reset``
+checks the outputs of every unit netlist after a reset from unknown values,
+in Icarus.
+
+These runs do not replace a tracking case on the joined netlist. ``make
+gls-top`` runs ``single_packet`` only, and no tracking case has run on the
+netlists of all thirteen units together. The bound checkers, the track
+checker among them, are not built at gate level.
 
 Place and route
 ---------------
