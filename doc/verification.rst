@@ -17,9 +17,9 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 325 cases: 73 top-level cases and 252 unit
+exits cleanly. The list holds 342 cases: 84 top-level cases and 258 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
-5, search 43, track 27 and the control plane 19). Cases listed in
+5, search 43, track 33 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
 :doc:`known_issues`. CI runs the same cases through ``make coverage``
@@ -187,6 +187,120 @@ These unit cases set up orderings that random traffic reaches rarely:
        of the model's trace and stored in
        ``dv/model/sdw_model/search_worst_table.py`` (Search at the zoom
        bound, below)
+
+Random track cases
+~~~~~~~~~~~~~~~~~~
+
+Three cases of the track testbench draw a whole session from the seed name,
+and the model gives every expected record. Tags own slots of a small pool
+(one of them slot 0 or 255) and take over each other's slots with a new
+address, an address one bit away or the same address in another epoch. The
+registers of a job are drawn inside their ranges, with 0, 1 and the largest
+value each weighted. The timestamp of a record is drawn against the last
+write of its slot, so that dt falls on the edges below. The direct peak lies
+near the track's prediction with up to 3 degrees of noise, among random
+reflections and ties, and up to one record in seven has ``TRACK_GATE`` set
+to the nearest distance or one below it. One record in ten has ``ENABLE``
+clear or ``N_SRC`` 0 and must pass through. Input gaps and wr's backpressure come
+from the seed, as in every track case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Session
+   * - ``random_registers``
+     - 240 records on 24 slots. Each register of a job is drawn afresh with
+       probability 1/2 and is otherwise the tag's own draw. A few aborts,
+       epoch wraps and drains
+   * - ``random_clears``
+     - 220 records on 12 slots, with an event after one record in four:
+       aborts of one to four slots, aborts of a record in work, epoch wraps,
+       resets, drains and idle sweeps of 0, 2 or 3 periods
+   * - ``sweep_in_traffic``
+     - Ten sweeps of the store among 15 to 45 records each, described below
+
+.. list-table:: Edges of dt
+   :header-rows: 1
+
+   * - Draw
+     - dt
+   * - Rate update edge
+     - ``TRACK_DT_MIN`` - 1, ``TRACK_DT_MIN`` and ``TRACK_DT_MIN`` + 1
+   * - Timeout edge
+     - ``TRACK_TIMEOUT`` and ``TRACK_TIMEOUT`` + 1
+   * - Horizon edge
+     - ``TRACK_HORIZON`` - 1 to ``TRACK_HORIZON`` + 1
+   * - Zero and short
+     - 0, 1 to 50,000
+   * - Long
+     - 2^31 - 2 to 2^31 + 2, 2^32 - 3 to 2^32 - 1, any 32-bit value
+   * - Stamp wrap
+     - a stamp in the last 30,000 microseconds below 2^32, and from there a
+       step of up to 60,000 across the wrap
+
+``sweep_in_traffic`` places its sweeps with the testbench event ``sweep
+<cycles> <records>`` (track unit specification, section Unit testbench
+vectors). The event stops the given number of cycles before the next sweep,
+offers the first record of the window at once and holds the record after
+the window until the sweep has passed. The periods write the two halves of
+the 20 slots in turn, so every sweep finds tracks that it keeps by their
+used bit and tracks that it invalidates. The lead of each sweep is one of:
+
+- 1 to 48 cycles, so the sweep falls early in the first record's work
+- 72 to 88 cycles, around the store write of the first record, which starts
+  a new track and left 80 cycles after its offer in this testbench
+- 300 to 3,000 cycles, with a window of lead / 100 + 2 records, so the sweep
+  falls among later arrivals
+- 1 to 19 cycles with an empty window, followed by an abort or an epoch
+  wrap, whose clear then falls within ten cycles of the sweep
+
+The first record of a window puts a new tag on a slot that the sweep would
+invalidate. After each window, the slot's own tag sends a record on its
+track's direction, and so do up to three slots that the sweep kept and up to
+six that it invalidated, so a wrong valid bit shows as the wrong state.
+Half way through, the case runs idle sweeps and a reset, because the
+testbench cannot place a sweep after a long idle. The model self-test
+``test_sweep_in_traffic_sees_the_sweep`` replays the case with three faulty
+sweep rules (removing nothing, removing every track, keeping the used bits)
+and checks that each changes records. With the seed ``nominal`` they change
+27, 78 and 27 of 371 records.
+
+A write close to a sweep leaves a used bit that depends on which side of the
+sweep it fell, so the cases never depend on that bit. The generator gives
+such a slot a new owner after the next sweep, and no case checks that a
+write in the same cycle as a sweep keeps its used bit.
+
+Run
+
+.. code-block:: sh
+
+   make track-fuzz SEEDS=50
+
+to run the three cases with the seeds ``fuzz_walk_001`` to ``fuzz_walk_050``
+(``FUZZ_BASE`` changes the base name), two at a time (``FUZZ_JOBS``), in
+``BUILD/track_fuzz``. The target then replays the records and events of
+every run through the independent track reference with
+``dv/model/track_reference_check.py`` and compares beat 7 of every record
+with the model's, and it fails if a run or the comparison fails. The target
+is outside CI, and ``dv/tests.list`` runs each case with two seeds
+(``nominal`` and ``edge_draw``, ``clear_storm`` or ``sweep_walk``). Every CI
+run takes under 15 seconds. The model self-test
+``test_random_cases_against_reference`` makes the same comparison for the
+seed ``nominal`` of each case.
+
+With 50 seeds all 150 runs passed in about 7 minutes on two cores, with
+every record equal to the model, and the model's records of all 150 runs
+were equal to the independent reference. Of the 43,730 records that left
+the unit, 3,872 passed through, 21,868 started new tracks, 11,938 updated
+and 6,052 coasted. The testbench placed 500 sweeps in traffic. Of the 343 windows with
+records, the first record left within ten cycles of the sweep in 163, at
+every offset from 8 cycles before to 8 after at least six times. Of the
+clears and epoch wraps, 84 and 73 were sampled within ten cycles of a sweep.
+Among the records that found their own track, dt was 0 in 1,758,
+``TRACK_DT_MIN`` - 1 in 457, ``TRACK_DT_MIN`` in 405, ``TRACK_TIMEOUT`` in
+882, within two of 2^31 in 213 and 2^32 - 3 or more in 91, and 995 crossed
+the stamp wrap. 831 restarted at dt = ``TRACK_TIMEOUT`` + 1.
 
 Search at the zoom bound
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -418,6 +532,11 @@ The testbench reads these files from the case's vector folder:
      - APB write that must complete without PSLVERR.
    * - ``write_err ADDR DATA``
      - APB write that must end with PSLVERR.
+   * - ``write_strobe ADDR DATA STROBES``
+     - APB write with the byte strobes STROBES (hex) that must end with
+       PSLVERR.
+   * - ``read_err ADDR VALUE``
+     - APB read that must end with PSLVERR and return VALUE.
    * - ``read ADDR VALUE MASK``
      - APB read whose masked data must equal the masked value.
    * - ``read_min ADDR MIN``
@@ -989,8 +1108,9 @@ top-level testbench and runs it. ``LATE=0.5`` gives the late-stamped variant.
 Angle tracking cases
 ~~~~~~~~~~~~~~~~~~~~
 
-The cases of ``vectors_top_track.py`` run with ``TRACK_CTRL.ENABLE`` set, so
-every ``OK`` record carries the track fields of beat 7. The whole-block model
+The cases of ``vectors_top_track.py`` and ``vectors_top_track_edges.py`` run
+with ``TRACK_CTRL.ENABLE`` set, apart from the rounds that clear it, so every
+``OK`` record carries the track fields of beat 7. The whole-block model
 keeps the track store of the track unit specification and updates the track
 of the job's context slot in packet order, also when it solves its jobs in
 batches. It clears the slot of every ABORTED record with ``CTX_LOOKUP`` set,
@@ -1075,6 +1195,137 @@ with tracking off, and its records have beat 7 zero.
        and backpressure), with the tracking registers written, ``ENABLE``
        set, at every set-up. Replayed
      - As ``top stress``
+   * - ``track_registers``
+     - Reads of ``ID``, ``VERSION`` and the six tracking registers after
+       reset. Writes to ``ID`` and ``VERSION``, writes and reads of the
+       unmapped words 0x08C, 0x0A8 and 0x0AC and of the unaligned addresses
+       0x091 and 0x096, and tracking register writes with strobes other than
+       1111. Every tracking register written with four patterns, two random
+       words and a walking one. Then seven tags in their own sets walk 0.3
+       degree in elevation and 1 degree in azimuth every 100 ms, with
+       ``AGE_LIMIT`` 50,000 us and the tracking registers written with their
+       reserved bits set. After two rounds each tag serves one register
+       (``TRACK_CTRL`` twice, for the gains and for ``ENABLE``): a write
+       placed in the grant cycle, one placed in the cycle that takes the
+       first beat, one made after the TLAST while the job is in flight, then
+       a packet under the new value and one after the old value is written
+       back. The ``TRACK_MISSES`` block runs at 7 on packets far from the
+       track. An eighth tag then takes each field at its top bit alone
+       (``ALPHA`` and ``BETA`` 0x80, ``TRACK_GATE`` 0x8000, ``TRACK_TIMEOUT``
+       0x8000_0000, ``TRACK_DT_MIN`` and ``TRACK_HORIZON`` 0x80_0000,
+       ``TRACK_MISSES`` 8 on a far packet), ``TRACK_GATE`` at the distance
+       that its next record meets and one below it, ``TRACK_TIMEOUT`` and
+       ``TRACK_DT_MIN`` at its gap of 100,000 us and one off it, and
+       ``TRACK_MISSES`` 2 on three far packets. A reset ends the case.
+       Written by ``vectors_top_registers.py``
+     - Every read equals the model's register file, with reserved bits
+       zero, and the reset values after both resets. Every refused access
+       ends with PSLVERR, a refused read returns zero, and none changes a
+       register. The writer replays the tracks and fails unless the record
+       of each placed or in-flight write, each top bit and each threshold,
+       or a later one of its tag, would change under the value its job must
+       not see (the value without the bit, or the threshold one off). The
+       gate at the distance updates and one below coasts, the timeout at
+       the gap updates and one below restarts, and with two misses allowed
+       the third far packet restarts
+   * - ``track_gain_edges``
+     - Sections of a few walking tags, each packet restarting its context,
+       with ``ALPHA`` and ``BETA`` both 0, both 0xFF (with ``TRACK_DT_MIN`` 0,
+       the largest ``TRACK_HORIZON`` and same-tag pairs 1 us and 0 us apart),
+       0xFF and 0, and 0 and 0xFF. Then rates saturated over 1 us followed by
+       gaps past the largest horizon, gaps one below, at and above the
+       largest ``TRACK_DT_MIN``, and ``TRACK_HORIZON`` 0. The largest
+       ``TRACK_HORIZON`` and ``TRACK_DT_MIN`` are written as all ones, and
+       ``TRACK_CTRL`` once with its reserved bits set
+     - Each section reads the six registers back with the bits they keep.
+       With both gains 0 every updated or coasted record keeps the angles
+       of its tag's NEW record. The records after the long gaps are updated
+   * - ``track_gate_edges``
+     - ``TRACK_GATE`` 0 against packets of one noise draw (so their peaks
+       coincide) and of new draws, ``TRACK_GATE`` 0xFFFF against peaks more
+       and less than 0xFFFF away, ``TRACK_MISSES`` 0 and 15 (the largest
+       values written as all ones),
+       ``TRACK_TIMEOUT`` 0 and 1 against gaps of 0, 1 and 2 us, timestamps
+       across the wrap of 2^32 and one going back, also under the largest
+       ``TRACK_TIMEOUT``
+     - Each section reads the six registers back with the bits they keep.
+       Each record gets its placed state. Repeated draws update with
+       residual 0 under gate 0, the far peaks coast with residual 65535 under
+       gate 0xFFFF, 15 coasts come before the restart
+   * - ``track_capture_in_flight``
+     - Four tags in turn, 36 packets. From packet 4 each packet sees one
+       tracking field flipped between two extremes (``ENABLE``, ``ALPHA``,
+       ``BETA``, gate, misses, timeout, ``TRACK_DT_MIN`` and horizon),
+       written after the earlier packet's TLAST while its job runs. Six of
+       the writes are placed 1 cycle before, at and 1 or 2 cycles after a
+       first beat
+     - The vector writer runs the model again with every job taking the
+       next packet's values, as a capture that comes late would, and
+       requires at least 8 records to differ in beat 7
+   * - ``track_capture_held``
+     - Four tags, then four rounds of one packet of each back to back from
+       idle. The grant rule holds the fourth packet of a round while two
+       jobs wait for jac, and ``STATUS`` shows the hold (``ACCEPTING`` and
+       ``PKT_OPEN`` 0) before and after a write of ``TRACK_CTRL`` (tracking
+       off), ``TRACK_GATE`` and ``TRACK_MISSES`` (both 0) or
+       ``TRACK_TIMEOUT`` (0). In the last round the held packet waits
+       through an abort, and tracking is switched off before ``ENABLE`` is
+       written. Replayed
+     - The held packet of each round sees the write (beat 7 zero, a new
+       track, a new track), the other three do not. Tags whose ABORTED
+       record has ``CTX_LOOKUP`` clear keep their tracks
+   * - ``track_enable_toggle``
+     - Tags A, E, F, G and H in one set and B, C, D and K in others, 100 ms
+       rounds, ``AGE_LIMIT`` 50,000 us and ``TRACK_TIMEOUT`` 250,000 us.
+       ``ENABLE`` is cleared by a write placed at the first beat of round 1
+       and set by one in the grant cycle of the first packet of round 2,
+       both with jobs in flight. With tracking off, E takes A's stale way
+       and C comes from far away. G then sends an accumulate-only packet,
+       K a no-source one (threshold mode, ``THRESHOLD`` 0xFFFF) and later an
+       offset error, each with tracking on
+     - A returns to its way and finds its own track (updated once). C is
+       updated with its count unchanged by the far packet. B, G and K start
+       new tracks, as the records with tracking off, without a source,
+       accumulate-only or in error did not refresh them. E and A take the
+       way from each other and start new tracks
+   * - ``track_modes``
+     - Two-path and three-path tags in a smoothing bank, batches of
+       accumulate-only packets (``FORCE_ACC``) closed by a solve with one
+       batch left unsolved (``TRACK_TIMEOUT`` 150,000 us), then a dual bank
+       and a dual smoothing bank with two coherent paths, each after a
+       commit
+     - A track follows peak 1 or 2 where it is nearer. The tag whose solve
+       was skipped starts a new track, the other is updated. Every tag
+       starts a new track after each commit
+   * - ``track_angle_corners``
+     - A tag at the zenith, whose first two packets are chosen among noise
+       draws (solved in the model) so that the update leaves u = v = 0 with
+       ``ALPHA`` 0x80, then two packets of it from 45 degrees and one from
+       the zenith again. A tag crossing azimuth 0 both ways. A tag walking
+       down to 88 degrees from the zenith, then coasting on its rate with
+       peaks far away
+     - The second zenith record reports azimuth 999. The far packets
+       coast, although their empty peak slots (all zero) would lie at the
+       zenith, and the next zenith packet updates from peak 0. Every record
+       across azimuth 0 is updated. The coasting track reports elevation 900
+   * - ``track_updates_saturate``
+     - One tag, 260 packets 100 ms apart
+     - ``TRK_UPDATES`` counts to 255 and stays there
+   * - ``track_reset``
+     - Three tags, two packets each, a reset at idle, the same bank
+       committed again (epoch 1 again) and two more packets each, five
+       tracking registers away from their reset values, a reset with a
+       tracked job of every tag in flight, then a set-up that writes only
+       ``TRACK_CTRL``. Replayed
+     - The read of ``TRACK_CTRL`` and of ``TRACK_GATE`` in the first cycles
+       after the resets give their reset values. The first record of every
+       tag after a reset starts a new track
+   * - ``track_abort_table``
+     - Four tags, then seven rounds of one packet of each tag back to back
+       and an abort 300 to 11,000 cycles after the fourth TLAST, each round
+       followed by a packet of every tag. Replayed
+     - Every record equals the model under the ``CTX_LOOKUP`` bits of the
+       ABORTED records
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1124,6 +1375,62 @@ with tracking off, and its records have beat 7 zero.
        updated and 11, 4 and 5 coasted tracks, and 10, 15 and 10 ABORTED
        records, 6, 8 and 4 of them with a lookup. The stress packets come
        from random directions, so few records update a track
+   * - ``track_registers`` nominal
+     - 71
+     - Every read and record as the model gives them. 12 new, 49 updated, 9
+       coasted and 1 with beat 7 zero (the packet after ``ENABLE`` was
+       cleared with a job in flight). Each of the 42 probed records would
+       differ under the other value. 370,000 cycles, 27 s with its vectors
+   * - ``track_gain_edges`` nominal
+     - 75
+     - 13 new, 51 updated and 11 coasted. 12 records with both gains 0
+       kept the angles of their NEW record. The saturated rates predict
+       azimuth 315 and 135 degrees at elevations 90 and 54.7 degrees
+   * - ``track_gate_edges`` nominal
+     - 54
+     - 15 new, 18 updated and 21 coasted, each as placed
+   * - ``track_capture_in_flight`` nominal
+     - 36
+     - 16 new, 14 updated, 2 coasted and 4 with beat 7 zero. 16 records
+       change when each job takes the next packet's values. Every placed
+       write landed at its offset
+   * - ``track_capture_held`` nominal
+     - 24
+     - 7 new, 12 updated and 5 with beat 7 zero, 3 of them ABORTED (1 with
+       a lookup). The held packets show the written values
+   * - ``track_enable_toggle`` nominal
+     - 27
+     - 13 new, 6 updated and 8 with beat 7 zero, each as placed
+   * - ``track_modes`` nominal
+     - 59
+     - 11 new, 28 updated and 20 with beat 7 zero (16 accumulate-only and a
+       coherence error among them)
+   * - ``track_angle_corners`` nominal
+     - 29
+     - 3 new, 19 updated and 7 coasted. Azimuth 999 at the zenith, and
+       elevations 89.6 then 90 degrees while the track coasts
+   * - ``track_updates_saturate`` nominal
+     - 260
+     - 1 new and 259 updated, the last 5 with 255 updates
+   * - ``track_reset`` nominal
+     - 21
+     - 9 new, 10 updated and 2 coasted, 3 jobs lost to the second reset
+   * - ``track_abort_table`` nominal
+     - 64
+     - 17 ABORTED (11 with the write-back and 6 without), 21 new and 26
+       updated records
+
+The model's self-test ``test_track_registers.py`` reads the register map,
+the tracking register table and the record table of the interface
+specification and the software header ``sw/sdw_regs.h``, which is written by
+hand, not generated. It requires the document, the header and the model to
+agree on the offsets, fields, reset values and access of the six tracking
+registers, on ``ID`` and ``VERSION`` and on the fields of beat 7 and the codes
+of ``TRK_STATE``. The header gives no access types, so access is checked
+between the document and the model only. A table row or header line that the
+test cannot parse fails it. The test also compiles the header with the C
+compiler of the machine and compares the values that C computes with the
+parsed ones.
 
 With the reset gains (``ALPHA`` 0x40, ``BETA`` 0x10) the model's track of the
 walk in ``track_walk_rtl`` is updated once, coasts three times and restarts,
@@ -1137,6 +1444,22 @@ U granted before the flip to epoch 0 updated their tracks of epoch 0xFFFF
 (two and one updates), T, U and the third tag then started new tracks under
 epoch 0, and T was updated again. All 10 records and write-backs equal the
 model.
+
+Every track test takes its expected values from the model, so the model's
+track arithmetic is also compared with an independent reference
+(``dv/model/tests/track_independent_reference.py``), written from the track
+unit specification and the interface specification alone.
+``dv/model/tests/test_track_independent.py`` compares the two through the
+model's public functions, step by step and record by record. The comparison
+covers the CORDIC and table constants, every reciprocal seed, the reciprocal
+of every dt below 2^20 and of every mantissa at the exponents above, unit
+vectors of every azimuth at five elevations (the zenith and the horizon
+among them) and of every elevation at the quadrant edges, angles of random, largest and degenerate vectors, the filter step on
+random words with the gate, DT_MIN, horizon and timeout edges and saturating
+rates, and record sequences with clears, epoch wraps, sweeps and resets. It
+runs in about 15 seconds. With ``SDW_TRACK_EXHAUSTIVE=1`` it also compares
+the unit vectors of all 3,243,600 peaks (about 4 minutes), which passed once
+and is skipped in CI. The model and the reference agree in every comparison.
 
 Randomized stress
 ~~~~~~~~~~~~~~~~~
@@ -1726,7 +2049,18 @@ The nine top-level tracking cases, run the same way with ``--unit top`` and
 their case names, hit ``c_track_out_backpressure`` 2,579 times but not
 ``c_track_peak_2``, ``c_track_dt_zero``, ``c_track_horizon_clamp``,
 ``c_track_w_clamp``, ``c_track_rate_saturation``, ``c_track_wrap_clear``
-or ``c_track_sweep_clear``, which the unit cases hit.
+or ``c_track_sweep_clear``, which the unit cases hit. Nine cases of
+``vectors_top_track_edges.py`` (all but ``track_capture_held``), run the same
+way into their own folder (``--build build/cov_top --coverage
+build/cov_top/data``, then
+``dv/coverage_report.py --data build/cov_top/data``), hit
+``c_track_peak_2`` (once), ``c_track_dt_zero`` (7 times),
+``c_track_horizon_clamp`` (22), ``c_track_w_clamp`` (12) and
+``c_track_rate_saturation`` (12), and miss ``c_track_out_backpressure``,
+``c_track_abort_in_work``, ``c_track_wrap_clear`` and
+``c_track_sweep_clear``. The sweep period of the top level (2^30
+microseconds of 400 cycles) is out of reach of any simulation, so only the
+unit cases reach ``c_track_sweep_clear``.
 
 The last ``make coverage`` of release 1.0, run by ``.ci/run`` on 8 cores in a
 fresh clone over 230 cases, gave 1,599 of 1,661 line points, 1,672 of 1,752
