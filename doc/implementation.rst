@@ -1250,25 +1250,35 @@ Angle tracking on the unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``single_packet`` leaves tracking disabled at reset, so ``make gls-top`` does
-not reach the tracking path. The tracking cases of ``dv/tests.list`` were
-therefore run with ``make gls-units`` on the release 1.2 netlists of the
-five units that tracking touches: ctx (the slot index in its lookup event),
-track, sched, cfg and wr, 189,538 cells in all (126,969, 26,281, 9,012,
-20,874 and 6,402). The other units stayed RTL. The first five cases ran
+not reach the tracking path. The 24 top-level tracking cases of
+``dv/tests.list`` were therefore run with ``make gls-units`` on the release
+1.2 netlists of the five units that tracking touches: ctx (the slot index in
+its lookup event), track, sched, cfg and wr, 189,538 cells in all (126,969,
+26,281, 9,012, 20,874 and 6,402). The other units stayed RTL.
+
+The first thirteen cases of the table ran on one build. The first five ran
 with the command of Unit netlists in the RTL, and the other eight ran on the
-same binary with ``dv/gls/run_gls.py``::
+same binary with ``dv/gls/run_gls.py``, one at a time::
 
    python3 dv/gls/run_gls.py --build build/gls_units --case <case> --seed-name <seed> \
      --design "the netlists of ctx track sched cfg wr in the RTL of sdw_top"
 
+The eleven cases from ``track_registers`` on were added to the list later,
+some with testbench commands of their own, so the testbench was built again on
+the same netlists by the same target with ``GLS_CASE`` set to
+``single_packet`` and the eleven cases. ``single_packet`` passed again at
+5,573 cycles as the control. The target was stopped after
+``track_registers``, and the other ten cases ran on its binary with
+``dv/gls/run_gls.py``, two at a time.
+
 The cell models of the five units took 2.3 minutes, including the generator's
-self-test. Verilator took 2.3 minutes and 1.48 GB and the C++ compile 2.0
-minutes and 1.16 GB (two jobs). The machine was running other simulations
-and a gate-level build at the same time, so the times are those of a loaded
-machine.
+self-test, and were reused by the second build. Verilator took 2.3 and 2.2
+minutes at 1.48 GB, and the C++ compile 2.0 and 2.1 minutes at 1.16 GB (two
+jobs). The machine was running other simulations and a gate-level build at
+the same time, so the times are those of a loaded machine.
 
 Every case passed, with every record and context write-back equal to the
-model's. The same cases were run in RTL on the same commit with
+model's. The same cases were run in RTL on the commit of each build with
 ``python3 dv/run_tests.py --jobs 1 --unit top --case <case>``, with the
 bound checkers. They passed as well. The records of every gate-level run,
 and the context write-backs and event logs of the replayed cases, were equal
@@ -1377,14 +1387,92 @@ simulation held 22 to 23 MB.
      - 179
      - 13
      - passed, replay passed
+   * - ``track_registers`` nominal
+     - 71
+     - 11,145, 6,810
+     - 667
+     - 641
+     - 39
+     - passed
+   * - ``track_gain_edges`` nominal
+     - 75
+     - 11,246, 10,462
+     - 586
+     - 564
+     - 25
+     - passed
+   * - ``track_gate_edges`` nominal
+     - 54
+     - 11,130, 9,864
+     - 368
+     - 350
+     - 25
+     - passed
+   * - ``track_capture_in_flight`` nominal
+     - 36
+     - 11,194, 10,856
+     - 199
+     - 174
+     - 19
+     - passed
+   * - ``track_capture_held`` nominal
+     - 24
+     - 10,983, 7,610
+     - 140
+     - 132
+     - 8
+     - passed, replay passed
+   * - ``track_enable_toggle`` nominal
+     - 27
+     - 11,182, 9,564
+     - 87
+     - 81
+     - 11
+     - passed
+   * - ``track_modes`` nominal
+     - 59
+     - 11,323, 7,460
+     - 239
+     - 229
+     - 19
+     - passed
+   * - ``track_angle_corners`` nominal
+     - 29
+     - 11,204, 10,555
+     - 150
+     - 131
+     - 26
+     - passed
+   * - ``track_updates_saturate`` nominal
+     - 260
+     - 11,347, 11,128
+     - 1,480
+     - 1,416
+     - 97
+     - passed
+   * - ``track_reset`` nominal
+     - 21
+     - not printed
+     - 87
+     - 80
+     - 11
+     - passed, replay passed
+   * - ``track_abort_table`` nominal
+     - 64
+     - 10,899, 7,722
+     - 342
+     - 330
+     - 15
+     - passed, replay passed
 
 The case times include the vectors and the replay, and the simulation time
 is that of the binary alone. The testbench prints no latency for a replayed
-case. The latencies of ``track_abort`` and ``track_epoch`` are taken from
-their event logs, as the cycle of record N less the TLAST of packet N, and
-are equal in the RTL run. The event logs of ``track_stress`` do not pair
-records with packets across the resets of the session, so no latency is
-given for it.
+case. The latencies of ``track_abort``, ``track_epoch``,
+``track_capture_held`` and ``track_abort_table`` are taken from their event
+logs, as the cycle of record N less the TLAST of packet N, and are equal in
+the RTL run. The event logs of ``track_stress`` and ``track_reset`` do not
+pair records with packets across the resets of the session, so no latency
+is given for them.
 
 To look for values that depend on the random initial state of the flops and
 macro words, ``single_packet``, ``track_basic``, ``track_walk_rtl`` and
