@@ -117,7 +117,8 @@ and `REF_POSITION`), `make track-stationary`, `make track-walk` and
 commits through the RTL and a wrap of the epoch with jobs in flight, about
 60 million cycles; `TRACK=1` runs it with tracking on), `make stress SEEDS=N` (N randomized top-level runs
 that mix traffic, malformed packets, commits, aborts, resets, drop mode,
-error responses and backpressure, two at a time), `make model` (Murphi models), `make synth` and
+error responses and backpressure, two at a time; `TRACK=1` runs the tracked session of each seed, with moving
+tags and random tracking registers), `make model` (Murphi models), `make synth` and
 `make pnr` (OpenROAD flow), and `make gls` (gate-level checks of the
 netlists of `make synth`: `make gls-reset` and `make gls-top`, described
 under Gate level in Verification) and `make gls-units` (unit netlists
@@ -138,12 +139,12 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Latency, one dual packet of 160 us | 5,592 cycles | 14,000 | `make coverage` (top dual_single_packet) |
 | Latency with tracking on: four packets back to back from idle at 8 sweeps, a walk of 20 packets, and 43 records of a few tags that update, coast and restart | 11,105, 11,186 and 11,203 cycles max | 14,000 | `make coverage` (top track_latency, track_walk_rtl, track_basic) |
 | Track unit, cycles from a record's entry into work to its exit while wr is ready | 233 at most for a record on the update path (three peaks, rate update), 3 for any other, over the 27 unit cases; the track proof bounds the update path at 231 counted cycles | 400 and 4 | `make coverage` (track cases), `make formal` (track.sby) |
-| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost, as in release 1.1 (built before the same change in cov) | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
+| Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost, as in release 1.1 (16.3 minutes) | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
 | Use case 3 traffic, 96 packets of 256 tags, with tracking on and off on the same RTL and seed | every record equal to the model, solve interval 2,991 cycles mean with tracking and 2,992 without, latency 11,973 and 11,969 cycles max | one solve per 8,000 cycles, 14,000 | `make coverage` (top track_use_case_3, use_case_3) |
 | Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
 | Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
 | The same walk with packets in pairs 600 us apart, TRACK_DT_MIN 10 ms | 113 of 113 within 2 degrees (worst 0.649 degree), largest step 3.262 degrees against 3.412 for the truth | 95% within 2 degrees, no jump | `make track-walk-pairs` |
-| Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions, an epoch wrap with two jobs of epoch 0xFFFF in flight, every tracking register at its edges, tracking registers and `ENABLE` rewritten with jobs in flight, smoothing, batched and dual banks, the zenith, azimuth 0 and the horizon, 260 updates, resets and aborts of four tracked jobs | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
+| Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions and two with moving tags, an epoch wrap with two jobs of epoch 0xFFFF in flight, every tracking register at its edges, tracking registers and `ENABLE` rewritten with jobs in flight, smoothing, batched and dual banks, the zenith, azimuth 0 and the horizon, 260 updates, resets and aborts of four tracked jobs | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
 | Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
@@ -151,6 +152,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 91.67% (275), missed. Packets of one snapshot now refine the offset with the trailing pairs (59.0% in release 1.0, with the older MUSIC truth) | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain, smoothing and dual banks | every record equal to the model under its epoch, on two seeds, a smoothing variant and two seeds that alternate single and dual banks, where each first packet of a tag after a commit restarts its context | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth, epoch_commits_dual) |
 | Randomized stress, 200 seeds of about 100 packets mixing single and dual banks in three port orders, malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | release 1.1: all 200 passed: 18,163 records (9,441 of dual banks) and 7,224 context write-backs equal to the model, 335 records dropped, every interrupt count as expected, 272,937 register probe reads, no hang. 11,177 records timed at 11,151 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
+| Randomized stress with tracking on the release 1.2 RTL, 40 seeds with random tracking registers rewritten against grants, a slowly moving direction for each tag with outliers and jumps, and runs of good packets of a few tags | all 40 passed: 6,098 records equal to the model, track fields included, 63 dropped. Of 2,688 `OK` records, 432 started a track, 1,199 updated one, 157 coasted and 681 restarted one (after misses, resets, commits, aborts, timeouts and evictions), and 219 had tracking disabled. 4,014 timed at 10,941 cycles at most | every record equal, no hang, latency 14,000 | `make stress SEEDS=40 TRACK=1` |
 | Randomized stress on the release 1.2 RTL (tracking off), the first 40 of those seeds | all 40 passed: 3,647 records equal to the model, 53 dropped, 2,331 timed at 10,893 cycles at most. The 200-seed run was not repeated | every record equal, no hang, latency 14,000 | `make stress SEEDS=40` |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model; with tracking on, the two jobs of 0xFFFF updated their tracks and the epoch 0 packets started new ones (29 minutes, on the RTL before the last change to the track filter's comments and checkers) | the interface specification's wrap order | `make epoch-wrap`, `make epoch-wrap TRACK=1` |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC (release 1.0 run; single-bank packets of four snapshots take the unchanged path) | 90% | `make use-case-4` |
@@ -168,9 +170,9 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | CI on 8 cores, fresh clone, empty HOME, 325 cases, on the development host while two layouts and a two-core CI run used it (load average 12 to 14) | 31.5 minutes, 437 passed, 0 failed (coverage 31.2, formal 24.0, mutants 19.2 minutes), over the limit on the loaded host. An earlier run of the same cases, one RTL line and some documents before, took 15.0 minutes beside a gate-level build and two long top-level runs. Not timed on idle cores (known issues) | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps, least slack 747.8 ps (drift); track 26,281 cells (filter 7,702, store 5,446, multiplier 5,175, CORDIC 1,987), 6,266 um^2, slack 1,204.5 ps | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Unit runs of release 1.2) |
-| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,945 cells, 251,916 um^2, worst slack 949.2 ps (rvt), no failing path; with the resynthesized cov 1,689,177 cells and the same worst slack | 2,500 ps | `make -C syn unit-<unit>` for each unit, then `make -C syn synth-join` |
-| Release 1.2 gate-level netlists of `make -C syn synth-join` (1,689,945 cells, before cov's ready took drift's valid): top single_packet on the joined netlist in Verilator, built unit by unit | passes, the record and the context write-back equal to the model, latency 5,573 cycles as in the RTL run (45.2 minutes, no step over 2.9 GB) | every record equal to the model | `make gls-top GLS_JOBS=2` |
-| Release 1.2 unit netlists and glue started from an unknown state in Icarus, with known and with unknown payload inputs | twelve units and the glue pass; the cov netlist failed the run with unknown payloads (`cov_drift_ready` unknown while no beat was offered), and after the RTL change the resynthesized cov netlist (255,871 cells) passes both runs (905 s). The full target was not run again after the change | every control output known in each of the 40 cycles after reset | `make gls-reset GLS_JOBS=2`, then `python3 dv/gls/run_reset.py --synth build/synth --build <folder> --units cov --no-glue` |
+| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,177 cells, 251,815 um^2, worst slack 949.2 ps (rvt), no failing path, every unit passed (21.1 minutes, at most 4.8 GB, with the unit netlists up to date) | 2,500 ps | `make synth` |
+| Release 1.2 gate-level netlists (1,689,177 cells joined, with the resynthesized cov): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, as one command with no layout beside it | passed in 43.7 minutes, no process over 3.2 GB: reset 14 passed, 0 failed (16.8 minutes); single_packet wrote the record and the context write-back equal to the model with a latency of 5,573 cycles as in the RTL run (27.0 minutes) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls GLS_JOBS=6 GLS_MEMORY=16` |
+| Release 1.2 unit netlists before cov's ready took drift's valid | the cov netlist failed the reset run with unknown payloads (`cov_drift_ready` unknown while no beat was offered), which led to the change; the other units and the glue passed | every control output known after reset | `make gls-reset GLS_JOBS=2` |
 | Top single_packet with the resynthesized cov netlist (255,871 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,573 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS=cov GLS_JOBS=2` |
 | Release 1.0 gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor and the dual-polarized arrays): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
 | Top single_packet with the netlists of ingest, drift, cov, sched, cfg and wr (the units that changed with the dual-polarized arrays, 402,950 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (33 minutes, at most 2.9 GB). On the 1,661,274-cell netlist `make gls-top` did not complete: its Verilator step passed (37.9 minutes, 11.4 GB) and its C++ compile was killed by the out-of-memory handler while a layout held 12 GB, and `make gls-reset` was not run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov sched cfg wr" GLS_JOBS=2` |
