@@ -1259,7 +1259,7 @@ Angle tracking on the unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``single_packet`` leaves tracking disabled at reset, so ``make gls-top`` does
-not reach the tracking path. The 24 top-level tracking cases of
+not reach the tracking path. The 26 top-level tracking cases of
 ``dv/tests.list`` were therefore run with ``make gls-units`` on the release
 1.2 netlists of the five units that tracking touches: ctx (the slot index in
 its lookup event), track, sched, cfg and wr, 189,538 cells in all (126,969,
@@ -1278,7 +1278,9 @@ the same netlists by the same target with ``GLS_CASE`` set to
 ``single_packet`` and the eleven cases. ``single_packet`` passed again at
 5,573 cycles as the control. The target was stopped after
 ``track_registers``, and the other ten cases ran on its binary with
-``dv/gls/run_gls.py``, two at a time.
+``dv/gls/run_gls.py``, two at a time. The two ``track_stress_moving`` cases
+came last. Neither the testbench nor the RTL had changed since the second
+build, so they ran on its binary with ``dv/gls/run_gls.py``, both at once.
 
 The cell models of the five units took 2.3 minutes, including the generator's
 self-test, and were reused by the second build. Verilator took 2.3 and 2.2
@@ -1473,15 +1475,29 @@ simulation held 22 to 23 MB.
      - 330
      - 15
      - passed, replay passed
+   * - ``track_stress_moving`` coasting_walk
+     - 160
+     - not printed
+     - 425
+     - 407
+     - 34
+     - passed, replay passed
+   * - ``track_stress_moving`` turning_walk
+     - 148
+     - not printed
+     - 485
+     - 461
+     - 36
+     - passed, replay passed
 
 The case times include the vectors and the replay, and the simulation time
 is that of the binary alone. The testbench prints no latency for a replayed
 case. The latencies of ``track_abort``, ``track_epoch``,
 ``track_capture_held`` and ``track_abort_table`` are taken from their event
 logs, as the cycle of record N less the TLAST of packet N, and are equal in
-the RTL run. The event logs of ``track_stress`` and ``track_reset`` do not
-pair records with packets across the resets of the session, so no latency
-is given for them.
+the RTL run. The event logs of ``track_stress``, ``track_stress_moving`` and
+``track_reset`` do not pair records with packets across the resets of the
+session, so no latency is given for them.
 
 To look for values that depend on the random initial state of the flops and
 macro words, ``single_packet``, ``track_basic``, ``track_walk_rtl`` and
