@@ -173,6 +173,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,177 cells, 251,815 um^2, worst slack 949.2 ps (rvt), no failing path, every unit passed (21.1 minutes, at most 4.8 GB, with the unit netlists up to date) | 2,500 ps | `make synth` |
 | Release 1.2 gate-level netlists (1,689,177 cells joined, with the resynthesized cov): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, as one command with no layout beside it | passed in 43.7 minutes, no process over 3.2 GB: reset 14 passed, 0 failed (16.8 minutes); single_packet wrote the record and the context write-back equal to the model with a latency of 5,573 cycles as in the RTL run (27.0 minutes) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls GLS_JOBS=6 GLS_MEMORY=16` |
 | Release 1.2 unit netlists before cov's ready took drift's valid | the cov netlist failed the reset run with unknown payloads (`cov_drift_ready` unknown while no beat was offered), which led to the change; the other units and the glue passed | every control output known after reset | `make gls-reset GLS_JOBS=2` |
+| Angle tracking at gate level: the 26 top-level tracking cases of `dv/tests.list` and single_packet with the release 1.2 netlists of ctx, track, sched, cfg and wr (the units that tracking touches) in the RTL of the other units, in Verilator | all 27 passed, every output file byte for byte that of the RTL run of the same case, latencies as in RTL (track_basic 11,203, track_walk_rtl 11,186 cycles max); four of the cases passed again from three other random initial states | every record equal to the model | `make gls-units GLS_UNITS="ctx track sched cfg wr" GLS_CASE="<cases>"`, then `python3 dv/gls/run_gls.py --build <gls-units build> --case <case>` on the same binary |
 | Top single_packet with the resynthesized cov netlist (255,871 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,573 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS=cov GLS_JOBS=2` |
 | Release 1.0 gate-level netlists of `make synth` (1,653,750 cells, before the zoom 1 elevation factor and the dual-polarized arrays): reset from an unknown state of every unit netlist and of the glue in Icarus, then top single_packet on the joined netlist in Verilator | reset: all twelve units and the glue pass, with known and with unknown payload inputs, every output known in each of the 40 cycles after reset apart from the listed payloads (15.3 minutes, at most 3.1 GB); single_packet: passes, the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (46 minutes, at most 11.4 GB) | every record equal to the model, every control output known after reset | `make gls-reset` and `make gls-top` with `GLS_JOBS=2`, run separately (`make gls` runs both) |
 | Top single_packet with the netlists of ingest, drift, cov, sched, cfg and wr (the units that changed with the dual-polarized arrays, 402,950 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run (33 minutes, at most 2.9 GB). On the 1,661,274-cell netlist `make gls-top` did not complete: its Verilator step passed (37.9 minutes, 11.4 GB) and its C++ compile was killed by the out-of-memory handler while a layout held 12 GB, and `make gls-reset` was not run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov sched cfg wr" GLS_JOBS=2` |
