@@ -78,6 +78,11 @@ Angle tracking
   read (``a_write_read_slot``) has no simulation copy in the track checker,
   and the proof cuts the filter's values, so the values of the store word
   and the record fields rest on simulation against the model alone.
+- At gate level the tracking cases ran with the netlists of ctx, track,
+  sched, cfg and wr inside the RTL of the other units, not on the whole
+  joined netlist, where ``make gls-top`` runs ``single_packet`` with
+  tracking off. Verilator draws random values for unknown ones, so these
+  runs check no X propagation, and no bound checker is built at gate level.
 - search's output ports keep their names ``search_wr_valid``,
   ``wr_search_ready`` and ``search_wr_result``, and the top connects them to
   the nets ``search_track_*``. Renaming them means synthesizing search again.
