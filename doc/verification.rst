@@ -4185,7 +4185,9 @@ Gate-level results
 The gate-level results below are those of the release 1.0 netlists, and no
 gate-level run of release 1.1 is recorded here. The runs on the netlists of
 release 1.2 are in :doc:`implementation` (Gate-level simulation, Results of
-release 1.2). The reset checks are from
+release 1.2, Final run of release 1.2, and Angle tracking on the unit
+netlists, where the 26 top-level tracking cases run on the netlists of ctx,
+track, sched, cfg and wr). The reset checks are from
 one ``make gls-reset GLS_JOBS=2`` on the netlists of the last ``make
 synth``, on the shared machine at a load of 13
 to 17. It took 15.3 minutes, and its largest step, the compile of jac,
