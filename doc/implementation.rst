@@ -1176,8 +1176,8 @@ one block with ``make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2``. Keep a
 block under about 25,000 cells, because 60,000 cells need 18 GB of the
 24 GB machine and the blocks are laid out two at a time beside other work.
 The detailed router took 6.9 GB for ``ctx_lookup`` (19,664 cells after
-layout, two threads) and 10.4 GB for cfg (28,585 cells with its hold
-buffers, three threads).
+layout, two threads) and 12.2 GB for cfg (29,494 cells with its hold
+buffers, four threads).
 
 Blocks
 ~~~~~~
@@ -1200,7 +1200,7 @@ Jacobi array at N = 8 is laid out as its three PE types and its controller.
      - Cells after synthesis
    * - ``ingest``, ``sched``, ``wr``, ``cfg``
      - the units whole
-     - 2,390, 7,129, 5,849, 19,641
+     - 2,390, 7,129, 5,849, 20,874
    * - ``track``
      - ``sdw_track`` whole with its defaults (``TICK_CYCLES`` 400,
        ``SWEEP_LOG2`` 30), with the track store macro
@@ -1248,8 +1248,8 @@ off-diagonal PE, the block takes 4'hF because it halves all four exchanged
 entries. The vector PE block is an off-diagonal one, as 12 of the 16 are.
 The cell counts of the submodule blocks come from their own synthesis
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
-SDW_BLOCK=<block> synth``), and the cfg figure is that of the unit after the
-registered IQ port stage.
+SDW_BLOCK=<block> synth``), and the cfg figure is that of the unit on the
+release 1.2 RTL.
 
 The submodule of each large unit was chosen from the synthesis of its
 candidates alone, as listed below. Most of the cells of every one of these
@@ -1307,9 +1307,10 @@ perimeter of 224.8 um and the pins need 225.4 um. ``config.mk`` therefore
 gives sched a utilization of 40%, which gives its die a perimeter of about
 238 um.
 
-cfg has more port bits (3,850), but its two calibration macros bring it to
-about 5,900 um^2, so its die at 45% has a perimeter of about 460 um and it
-keeps the common utilization. A layout at 20% was tried first and stopped
+cfg has more port bits (4,036 with tracking, counted in the netlist with
+the clock and reset), but its four calibration macros bring it to 8,993.5
+um^2, so its die at 45% is 143.4 um square, with a perimeter of 573 um, and
+it keeps the common utilization. A layout at 20% was tried first and stopped
 in the hold repair after clock tree synthesis, at the buffer limit of the
 resizer (5,375 hold buffers) with 3.1 ps of hold still failing. On the larger
 die its worst hold slack before repair was -208.1 ps, against -135.5 ps at
@@ -1365,8 +1366,8 @@ with a hold repair margin of 20 ps, the others with 35 ps. ``order_count`` and `
 out at their own figures of 190 and 245 ps, and every other block at
 150 ps. cfg was laid out at its own figure of
 430 ps, with the four calibration macros of the dual banks. ingest,
-``drift_pick``, cfg, sched and wr were laid out again on the RTL of release
-1.1 with the 35 ps margin.
+``drift_pick``, sched and wr were laid out again on the RTL of release
+1.1 with the 35 ps margin, and cfg on that of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1537,36 +1538,28 @@ out at their own figures of 190 and 245 ps, and every other block at
      - 117.5 to 139.5
      - ``make -C syn pnr PNR_BLOCKS=ctx_lookup NUM_CORES=2``
    * - cfg
-     - 29,022
-     - 29,588
+     - 29,494
+     - 30,044
      - 0
-     - 829.6
-     - 48.5
-     - 1,209.3
-     - 12.0
-     - 279.3 to 325.8
-     - 164.4 to 190.9
-     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=5``
+     - 843.0
+     - 55.4
+     - 1,256.6
+     - 7.4
+     - 269.9 to 309.8
+     - 161.0 to 186.5
+     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``
 
 Every block in the table routes without a violation and meets setup and
 hold at both corners against its budget. All but ``order_count``,
 ``ctx_lookup`` and cfg keep their own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.8 ps at WC. The trees of
-``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (267.3 ps
-before the dual banks) are longer and have figures of their own (see Clock
-trees over the budget). The layout of cfg before the dual banks was placed
-and globally routed with ``NUM_CORES=1`` and detail routed with
-``NUM_CORES=3``, because its detailed routing was stopped twice to keep the
-runs inside their memory budget and then resumed from the global route.
+``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (309.8 ps)
+are longer and have figures of their own (see Clock trees over the budget).
 
-ingest, ``drift_pick``, cfg, sched and wr changed with the dual-polarized
+ingest, ``drift_pick``, sched and wr changed with the dual-polarized
 arrays and the grant rule, and their rows are from layouts of the release
-1.1 RTL. The cfg layout was placed and globally routed with
-``NUM_CORES=4`` and detail routed with ``NUM_CORES=5``, because its first
-detailed routing was killed by the kernel's out-of-memory handler at
-7.6 GB on the shared machine and was resumed from the global route. Its
-run took 1 h 9 min up to that point and 1 h 24 min from it, at most 12.5 GB.
-The detailed routing of sched was stopped after 15 minutes in its second
+1.1 RTL. The cfg row is from its layout on the release 1.2 RTL (see Layout
+of cfg on the release 1.2 RTL). The detailed routing of sched was stopped after 15 minutes in its second
 pass with two threads and resumed from the global route with
 ``NUM_CORES=6``, which finished it in 17 minutes.
 
@@ -1586,19 +1579,20 @@ PE, ``ctrl_ope_shift[3]`` to ``ope_all_val_q[121]`` in the off-diagonal PE,
 ``cfg_wr_ring[68]`` to ``drops_q[15]`` in wr, ``in_value[4]`` to
 ``norm_mant_q[9]`` in ``order_log2``, ``phase[19]`` to
 ``table_sin_factor_q[18]`` in ``steer_sine`` and ``count_code[1]`` to
-``prod_t_q[39]`` in ``order_count``). In ``rvt_root2``, ``ctx_lookup`` and
-cfg it ends at an output port with the 500 ps output delay
-(``red_carry_q[31]`` to ``value[23]``, ``set_q[1]`` to ``lookup_solve`` and
-the read register of a calibration macro to ``cfg_drift_cal_coef[1]``), and
+``prod_t_q[39]`` in ``order_count``, and ``sched_cfg_stat[5]`` to
+``cfg_sched_ctrl[66]`` in cfg). In ``rvt_root2`` and ``ctx_lookup``
+it ends at an output port with the 500 ps output delay
+(``red_carry_q[31]`` to ``value[23]`` and ``set_q[1]`` to ``lookup_solve``), and
 in ``drift_pick`` it runs between two flops (``weight_q[3]`` to ``g_term_s5[34]``). ingest has less
 setup slack after routing than after synthesis (449.1 ps against 1,167.1 ps
 on the release 1.1 RTL), because its ports are spread over a die made large
 for its pins. The worst paths named in this paragraph were read from the
-release 1.0 layouts and were not read again from the layouts of release 1.1. Hold at
+release 1.0 layouts and were not read again from the layouts of release 1.1,
+apart from those of cfg, which are from its layout on the release 1.2 RTL. Hold at
 the fast corner is the tightest figure of every block. The worst hold path
 at BC runs from a flop to an output port in every block but ``ctx_lookup``
 and cfg, where it ends at an input of a memory macro (the chip enable of a
-tag macro and the address of a calibration macro, see Hold repair).
+tag macro and the write data of a calibration macro, see Hold repair).
 
 ingest was laid out before the constraints learned to skip a missing reset
 port. That change leaves the constraints of a block with ``rst_n`` as they
@@ -1678,11 +1672,11 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 6.9 GB
    * - cfg
      - 430
-     - 279.3 to 325.8
-     - 164.4 to 190.9
-     - 4,094, 254
-     - 2 h 33 min
-     - 12.5 GB
+     - 269.9 to 309.8
+     - 161.0 to 186.5
+     - 3,804, 110
+     - 2 h 2 min
+     - 12.2 GB
 
 ``order_count`` passes every check at 190 ps. Its tree came out at 180.6 ps
 (184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
@@ -1710,8 +1704,9 @@ to 190.9 ps at BC, inside its figure, and the block passes every check of
 slack at BC, with every net routed and no routing violation. The routed
 tree is 22% under the 417.7 ps that the placement estimate gave for the
 first layout, in line with the 20% found in ``order_count`` and
-``ctx_lookup``. The figure of 430 ps now exceeds the tree by 104 ps, which
-the top-level tree must give the flops of cfg.
+``ctx_lookup``. The row of cfg in the table above is from its layout on the
+release 1.2 RTL, where the figure of 430 ps exceeds the routed tree by
+120.2 ps, which the top-level tree must give the flops of cfg.
 
 Layout of track
 ~~~~~~~~~~~~~~~
@@ -1802,6 +1797,78 @@ optimistic by up to the 24.6 ps that its tree exceeds the budget. sched has
 no figure of its own in ``config.mk``, and the block was not laid out again
 with one.
 
+Layout of cfg on the release 1.2 RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cfg gained the six tracking registers in release 1.2 and was laid out again
+on that RTL after ``make gls``, with the configuration of release 1.1 (45%
+utilization, its own figure of 430 ps and the hold reference flop
+``abort_q``). The command was ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``,
+and a layout of track with three threads ran beside it. Synthesis gave the
+same 20,874 cells as the unit run (see Unit runs of release 1.2), with the
+four calibration macros and 4,036 port bits. The block passes every
+check of ``syn/pnr_report.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Routed nets
+     - Routing violations
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Insertion WC
+     - Insertion BC
+     - Result
+   * - cfg
+     - 29,494
+     - 30,044
+     - 0
+     - 843.0
+     - 55.4
+     - 1,256.6
+     - 7.4
+     - 269.9 to 309.8
+     - 161.0 to 186.5
+     - passes at its 430 ps figure
+
+The run took 2 hours 2 minutes with four threads in every step, and no step
+was stopped or resumed. Synthesis, placement, clock tree synthesis and
+global routing took 32 minutes (global routing alone 18.5 minutes, with no
+overflow left after 17 extra iterations), the detailed routing 1 hour 27
+minutes and the fill, the final report and the timing of the routed block
+about 4 minutes. The detailed router went from 5,568 violations after its
+first pass to 440, 206, 7 and none after the fifth. It held at most 12.2 GB
+(12,447 MB in its own report), which was the peak of the run, while the
+layout of track held about 10 GB, so the machine had 1.3 to 2.5 GB
+available in the second half of the routing.
+
+Hold repair after clock tree synthesis met the 35 ps margin with 3,804
+buffers on 3,738 endpoints, and global routing added 110 more on 108
+endpoints, against 4,094 and 254 in release 1.1. Clock tree synthesis
+estimated the tree at up to 401.0 ps at WC (``u_load/beat_data[19]``) and
+global routing at 343.4 ps, and the routed tree came out at 309.8 ps, 23%
+under the first estimate. The latest flop at WC is ``pkt_count_q[13]``, and
+the earliest clock pin at WC is that of a calibration macro.
+
+The worst setup path at WC now runs from the input ``sched_cfg_stat[5]``, with
+the 500 ps input delay, to ``cfg_sched_ctrl[66]``. The worst hold path at BC
+runs from ``u_tab/gather_q[13]`` to the write data of the calibration macro
+``g_cal[3]`` with 7.4 ps, 4.6 ps less than the 12.0 ps of release 1.1. It
+lies inside the block, so it does not depend on the hold reference. Its
+capturing macro clock pin is the latest at BC (186.5 ps). The path met the
+35 ps margin on the parasitics of the global route and lost at least 27.6 ps
+after extraction, more than the 11 to 15 ps of the other blocks (see Hold
+repair).
+
+The release 1.1 layout of cfg, at the same configuration, took 2 hours 33
+minutes and at most 12.5 GB. Its first detailed routing was killed by the
+kernel's out-of-memory handler at 7.6 GB on the shared machine and was
+resumed from the global route with five threads.
+
 Open checks
 ~~~~~~~~~~~
 
@@ -1815,5 +1882,6 @@ ingest, sched, wr, cfg and ``drift_pick`` were laid out on the RTL of
 release 1.1, and the ten other blocks, whose RTL did not change, on that of
 release 1.0. sched, wr and cfg changed again with tracking. sched was laid
 out on the RTL of release 1.2 and fails the tree budget (see Layout of sched
-on the release 1.2 RTL), and wr and cfg have not been laid out on it. The RTL
-of ``ctx_lookup`` did not change in release 1.2.
+on the release 1.2 RTL). cfg was laid out on it and passes every check at
+its own figure (see Layout of cfg on the release 1.2 RTL), and wr has not
+been laid out on it. The RTL of ``ctx_lookup`` did not change in release 1.2.
