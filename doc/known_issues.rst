@@ -852,15 +852,18 @@ Implementation
   blocks, whose RTL did not change, on that of release 1.0. No layout was
   made of cov, and most of the cells of order, drift, rvt, ctx, steer and
   search lie outside their laid-out submodules (see below).
-- cfg with the dual banks has 20,283 cells after synthesis, four
-  calibration macros and 29,022 cells after layout, with 4,094 hold buffers
-  after clock tree synthesis and 254 after global routing, at the common
-  utilization of 45%. Its first detailed routing was killed by the kernel's
-  out-of-memory handler on the shared machine and was resumed from the
-  global route, so the routing ran with 5 threads after a placement with 4.
-  A layout at 20%, tried before the dual banks for its 3,850 port bits,
-  stopped in the hold repair after clock tree synthesis at the buffer limit
-  of the resizer, with 3.1 ps of hold still failing.
+- cfg on the release 1.2 RTL has 20,874 cells after synthesis, four
+  calibration macros and 29,494 cells after layout, with 3,804 hold buffers
+  after clock tree synthesis and 110 after global routing, at the common
+  utilization of 45% (``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``, 2 h 2
+  min, 12.2 GB). Its hold slack at BC is 7.4 ps, 4.6 ps less than in
+  release 1.1. The worst hold path (``u_tab/gather_q[13]`` to the write data
+  of the calibration macro ``g_cal[3]``) met the 35 ps margin on the
+  parasitics of global routing and lost 27.6 ps or more after extraction,
+  about twice what other blocks lose. A layout at 20%, tried before the dual
+  banks for its port bits, stopped in the hold repair after clock tree
+  synthesis at the buffer limit of the resizer, with 3.1 ps of hold still
+  failing.
 - The Jacobi array at N = 8 (``sdw_jac8_top``, 184,650 cells with the
   earlier adder map) is too large to lay out whole, so it is laid out as its
   PE types and its controller, which are all routed. Only one of the four
