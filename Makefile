@@ -14,7 +14,7 @@ SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multip
 
 .PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr gls gls-reset gls-top gls-units clean ci \
 	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl use-case-dual use-case-dual-rtl \
-	epoch-wrap stress track-stationary track-walk track-walk-pairs
+	epoch-wrap stress track-fuzz track-stationary track-walk track-walk-pairs
 
 all: lint test elab
 
@@ -176,13 +176,42 @@ epoch-wrap:
 	$(PYTHON) dv/accuracy/replay_records.py $(BUILD)/epoch_wrap/vec | tee $(BUILD)/epoch_wrap/replay.log
 	grep -q "REPLAY PASSED" $(BUILD)/epoch_wrap/replay.log
 
-# Randomized top-level stress over SEEDS named seeds, at most two at once (outside CI)
+# Randomized top-level stress over SEEDS named seeds, at most two at once (outside CI), then the totals.
+# TRACK=1 runs the tracked session of each seed (case track_stress_moving): random tracking registers,
+# rewritten like the parameters, tag directions that move, and runs of good packets of a few tags.
 SEEDS ?= 50
 STRESS_JOBS ?= 2
+STRESS_CASE = $(if $(filter 1,$(TRACK)),track_stress_moving,stress)
 stress:
 	@mkdir -p $(BUILD)/stress
-	@for n in $$(seq 1 $(SEEDS)); do printf "top stress stress_walk_%03d\n" $$n; done > $(BUILD)/stress/stress.list
-	$(PYTHON) dv/run_tests.py --list $(BUILD)/stress/stress.list --build $(BUILD)/stress --jobs $(STRESS_JOBS)
+	@for n in $$(seq 1 $(SEEDS)); do printf "top $(STRESS_CASE) stress_walk_%03d\n" $$n; done \
+	  > $(BUILD)/stress/$(STRESS_CASE).list
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --list $(BUILD)/stress/$(STRESS_CASE).list --build $(BUILD)/stress \
+	  --jobs $(STRESS_JOBS) || status=1; \
+	$(PYTHON) dv/accuracy/stress_summary.py --list $(BUILD)/stress/$(STRESS_CASE).list \
+	  --build $(BUILD)/stress || status=1; \
+	exit $$status
+
+# Random track unit cases against the model over SEEDS named seeds (outside CI): random_registers,
+# random_clears and sweep_in_traffic, each with the seeds FUZZ_BASE_001 to FUZZ_BASE_<SEEDS>, two at a time.
+# The expected records of every run are then replayed through the independent track reference.
+FUZZ_BASE ?= fuzz_walk
+FUZZ_JOBS ?= 2
+TRACK_FUZZ_CASES := random_registers random_clears sweep_in_traffic
+track-fuzz:
+	@rm -rf $(BUILD)/track_fuzz/vec
+	@mkdir -p $(BUILD)/track_fuzz
+	@for n in $$(seq 1 $(SEEDS)); do for c in $(TRACK_FUZZ_CASES); do \
+	  printf "track %s %s_%03d\n" $$c $(FUZZ_BASE) $$n; done; done > $(BUILD)/track_fuzz/track_fuzz.list
+	@echo "track-fuzz: $(words $(TRACK_FUZZ_CASES)) cases, seeds $(FUZZ_BASE)_001 to $(FUZZ_BASE)_$$(printf %03d $(SEEDS)), logs in $(BUILD)/track_fuzz/log"
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --list $(BUILD)/track_fuzz/track_fuzz.list --build $(BUILD)/track_fuzz \
+	  --jobs $(FUZZ_JOBS) || status=1; \
+	echo "track-fuzz: expected records against the independent reference, log in $(BUILD)/track_fuzz/reference.log"; \
+	$(PYTHON) dv/model/track_reference_check.py $(BUILD)/track_fuzz/vec/track/* > $(BUILD)/track_fuzz/reference.log || status=1; \
+	tail -n 1 $(BUILD)/track_fuzz/reference.log; \
+	exit $$status
 
 synth:
 	$(MAKE) -C syn synth BUILD=$(BUILD)/synth
@@ -248,13 +277,16 @@ gls-top:
 	  --top-vflags=-DSDW_CTX_NETLIST --make-flags="$(GLS_CFLAGS)" || { echo "gls: build FAILED"; status=1; }; \
 	if [ -x $(GLS_BUILD)/obj/top/Vtb_top ]; then \
 	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_BUILD) --case single_packet --seed-name nominal \
-	    --timeout $(GLS_TIMEOUT) || status=1; \
+	    --timeout $(GLS_TIMEOUT) --memory $(GLS_MEMORY) || status=1; \
 	else echo "GLS FAILED top single_packet: no testbench binary"; status=1; fi; \
 	exit $$status
 
-# single_packet with the netlists of the units in GLS_UNITS inside the RTL of
-# the rest, a smaller build than the whole netlist (outside CI)
+# Top-level cases with the netlists of the units in GLS_UNITS inside the RTL of
+# the rest, a smaller build than the whole netlist (outside CI). Every case of
+# GLS_CASE runs on the one build with the seed named GLS_SEED.
 GLS_UNITS ?= ingest ctx
+GLS_CASE ?= single_packet
+GLS_SEED ?= nominal
 GLS_UNITS_BUILD := $(BUILD)/gls_units
 GLS_RTL := $(filter-out $(addprefix rtl/units/sdw_,$(addsuffix .sv,$(GLS_UNITS))), \
 	$(shell grep -v -e '^\s*$$' -e '^-' rtl/sdw.f))
@@ -271,19 +303,23 @@ gls-units:
 	@status=0; \
 	echo "gls: building the top-level testbench with the netlists of $(GLS_UNITS) in the RTL, log in $(GLS_UNITS_BUILD)/build.log"; \
 	rm -f $(GLS_UNITS_BUILD)/obj/top/Vtb_top; mkdir -p $(GLS_UNITS_BUILD)/obj/top; \
-	{ $(TIME) verilator $(GLS_VFLAGS) -j $(GLS_JOBS) $(if $(filter ctx,$(GLS_UNITS)),-DSDW_CTX_NETLIST) \
+	limit="timeout $(GLS_TIMEOUT) prlimit --as=$$(( $(GLS_MEMORY) * 1024 * 1024 * 1024 ))"; \
+	{ $(TIME) $$limit verilator $(GLS_VFLAGS) -j $(GLS_JOBS) $(if $(filter ctx,$(GLS_UNITS)),-DSDW_CTX_NETLIST) \
 	  $(GLS_RTL) dv/gls/sdw_gls_macros.sv $(addprefix $(GLS_UNITS_BUILD)/sdw_,$(addsuffix _cells.v,$(GLS_UNITS))) \
 	  dv/tb/sdw_tb_axi_mem.sv dv/tb/sdw_tb_ctx_monitor.sv dv/tb/tb_top.sv --top-module tb_top \
 	  --Mdir $(GLS_UNITS_BUILD)/obj/top \
-	  && $(TIME) make -s -C $(GLS_UNITS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
+	  && $(TIME) $$limit make -s -C $(GLS_UNITS_BUILD)/obj/top -f Vtb_top.mk -j $(GLS_JOBS) $(GLS_CFLAGS); } \
 	  > $(GLS_UNITS_BUILD)/build.log 2>&1 || { echo "gls: build FAILED"; status=1; }; \
 	awk '/Elapsed|Maximum resident/ { step = (++n <= 2) ? "verilator" : "C++ compile"; sub(/^[ \t]*/, ""); \
 	  print "gls: " step " " $$0 }' $(GLS_UNITS_BUILD)/build.log; \
-	if [ -x $(GLS_UNITS_BUILD)/obj/top/Vtb_top ]; then \
-	  $(PYTHON) dv/gls/run_gls.py --build $(GLS_UNITS_BUILD) --case single_packet --seed-name nominal \
-	    --design "the netlists of $(GLS_UNITS) in the RTL of sdw_top" || status=1; \
-	else echo "GLS FAILED top single_packet: no testbench binary"; status=1; fi; \
-	if [ $$status = 0 ]; then echo "gls-units: passed with the netlists of $(GLS_UNITS)"; \
+	for case in $(GLS_CASE); do \
+	  if [ -x $(GLS_UNITS_BUILD)/obj/top/Vtb_top ]; then \
+	    $(PYTHON) dv/gls/run_gls.py --build $(GLS_UNITS_BUILD) --case $$case --seed-name $(GLS_SEED) \
+	      --timeout $(GLS_TIMEOUT) --memory $(GLS_MEMORY) \
+	      --design "the netlists of $(GLS_UNITS) in the RTL of sdw_top" || status=1; \
+	  else echo "GLS FAILED top $$case $(GLS_SEED): no testbench binary"; status=1; fi; \
+	done; \
+	if [ $$status = 0 ]; then echo "gls-units: $(GLS_CASE) passed with the netlists of $(GLS_UNITS)"; \
 	else echo "gls-units: FAILED with the netlists of $(GLS_UNITS)"; fi; \
 	exit $$status
 

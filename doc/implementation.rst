@@ -38,8 +38,9 @@ each tool run.
        gls-top`` (``single_packet`` on the joined netlist), see Gate-level
        simulation
    * - ``make gls-units GLS_UNITS="<units>"``
-     - Runs the top-level case ``single_packet`` with the netlists of the
-       named units inside the RTL of the rest
+     - Runs top-level cases (``GLS_CASE``, ``single_packet`` by default) with
+       the netlists of the named units inside the RTL of the rest, see Unit
+       netlists in the RTL
 
 A unit is built from the common blocks and its own files
 (``rtl/units/sdw_<unit>*.sv``). ``SDW_BLOCK=jac8`` takes ``rtl/sdw_jac8.f``.
@@ -493,6 +494,15 @@ figures of release 1.1 from the table above.
 Every unit of release 1.2 meets the 2.5 ns clock at the slow corner before
 placement. The lookup of ctx (``sdw_ctx_lookup``) did not change, and in
 this run it takes 17,557 of the 126,969 cells of ctx.
+
+``make synth`` then ran as one command on the final release 1.2 sources
+(21.1 minutes, at most 4.8 GB). It found every unit netlist up to date with
+its sources, so it synthesized no unit again, and it read each unit's timing
+summary, built the glue, joined the thirteen netlists and timed the whole.
+The joined netlist has 1,689,177 cells (1,689,172 in the units), 251,814.9
+um^2 of unit area and a worst slack of 949.2 ps (``u_rvt/e1_op_s1[189]`` to
+``u_rvt/g_part[14].g_used.value_q[23]``), and is the same file, byte for
+byte, as the one that ``make gls`` ran on.
 
 Every synthesis run also writes the cells and area of its block by
 submodule (``syn/unit_cells.py`` on the Yosys statistics of the flow) to
@@ -983,6 +993,73 @@ of ingest, order, sched, cfg and wr as five libraries, cfg with its
 calibration macros. These builds were run by hand with the commands of the
 script and ``dv/gls/run_gls.py``.
 
+Unit netlists in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-units`` builds the top-level testbench with the netlists of the
+units in ``GLS_UNITS`` inside the RTL of the rest of ``sdw_top`` and runs
+every case of ``GLS_CASE`` on that one build. Use it to check the netlists
+of a few units with any top-level case. It is a smaller build than the whole
+netlist, and it is not a substitute for ``make gls``. For example, the
+tracking cases below ran with::
+
+   make gls-units GLS_UNITS="ctx track sched cfg wr" GLS_JOBS=2 \
+     GLS_CASE="single_packet track_basic track_abort track_epoch track_walk_rtl"
+
+The target writes the cell models of each unit to
+``build/gls_units/sdw_<unit>_cells.v`` and builds the testbench in one
+Verilator step into ``build/gls_units/obj/top``. Each case then runs as in
+``make gls-top``: ``dv/gls/run_gls.py`` writes the model's vectors, runs
+the binary with the seed of the case and replays the records of a replayed
+case, as ``dv/run_tests.py`` does for the RTL. It prints the latency line
+of the testbench, when the case has one, and the time and peak memory of
+the simulation. The target fails if the build or any case fails. The
+bound checkers are not built, as in ``make gls-top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+     - Meaning
+   * - ``GLS_UNITS``
+     - ``ingest ctx``
+     - Units whose netlists replace their RTL
+   * - ``GLS_CASE``
+     - ``single_packet``
+     - Top-level cases of ``dv/tests.list`` to run, in order
+   * - ``GLS_SEED``
+     - ``nominal``
+     - Seed name of every case in ``GLS_CASE``
+   * - ``GLS_JOBS``
+     - 2
+     - Jobs of the Verilator step and of the C++ compile
+   * - ``GLS_MEMORY``
+     - 14
+     - Address space limit in GB of each build step and of each simulation
+   * - ``GLS_TIMEOUT``
+     - 7,200
+     - Wall-clock limit in seconds of each build step and of each
+       simulation
+   * - ``BUILD``
+     - ``build``
+     - Folder whose ``synth`` results are read and under which
+       ``gls_units`` is written
+
+A case listed with another seed name (``track_stress mixed_walk``) needs a
+target run of its own. To avoid the rebuild, you can run it on the binary
+that is already built::
+
+   python3 dv/gls/run_gls.py --build build/gls_units --case track_stress --seed-name mixed_walk
+
+The target reads only ``<unit>.status`` and
+``<unit>/results/asap7/sdw_<unit>/base/1_2_yosys.v`` of each unit under
+``BUILD/synth``. To use the netlists of another work folder without writing
+into it, give a ``BUILD`` of your own whose ``synth`` folder holds copies of
+these files. A symbolic link to the folder or hard links (``cp -al``) also
+work, but then a ``make synth`` or an edit in that ``BUILD`` can reach the
+original files.
+
 Results of release 1.2
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1008,8 +1085,9 @@ slack), and its reset check passed both runs (``python3 dv/gls/run_reset.py
 it has 1,689,177 cells and the same worst slack, 949.2 ps in rvt (``make -C
 syn synth-join``). With that cov netlist in the RTL of the other units,
 ``single_packet`` passes at 5,573 cycles (``make gls-units GLS_UNITS=cov``).
-``make gls-top`` was not run again on the new joined netlist. The other rows
-below are those of the run on the earlier netlists.
+The other rows below are those of the run on the earlier netlists, and the
+final run on the new joined netlist is described below (Final run of
+release 1.2).
 
 .. list-table::
    :header-rows: 1
@@ -1168,10 +1246,282 @@ a quarter of the memory. Each compile ran with one job at 0.3 to 0.5 GB, so
 the build fits on the shared machine beside the simulation builds of other
 work. It was not run beside a layout.
 
-``make gls-units GLS_UNITS="<units>"`` runs the same top-level case with the
-netlists of the named units inside the RTL of the rest of ``sdw_top``. It is
-a smaller build than the whole netlist for checking one unit's netlist, and
-it is not a substitute for ``make gls``.
+Final run of release 1.2
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls GLS_JOBS=6 GLS_MEMORY=16`` then ran as one command on the joined
+netlist with the resynthesized cov (1,689,177 cells), alone on the machine
+apart from the model and simulation work of other changes. No layout ran
+beside it. It passed in 43.7 minutes, and no process held more than
+3.2 GB. ``make gls-reset`` took 16.8 minutes: all thirteen unit netlists and
+the glue passed both runs (14 passed, 0 failed), and jac (1,005 s, 3.09 GB
+in its compile) and cov (642 s, 1.80 GB) took longest. ``make gls-top``
+took 27.0 minutes. It wrote the cell models in 2.4 minutes and built the
+testbench with the twelve unit libraries in 21.6 minutes, since
+six steps ran at once and the build is bounded by the compiles of search
+(13.2 minutes) and jac (12.6 minutes). ``single_packet`` then wrote the
+model's record and context write-back with a latency of 5,573 cycles, as in
+the RTL run, in 167 s.
+
+Angle tracking on the unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``single_packet`` leaves tracking disabled at reset, so ``make gls-top`` does
+not reach the tracking path. The 26 top-level tracking cases of
+``dv/tests.list`` were therefore run with ``make gls-units`` on the release
+1.2 netlists of the five units that tracking touches: ctx (the slot index in
+its lookup event), track, sched, cfg and wr, 189,538 cells in all (126,969,
+26,281, 9,012, 20,874 and 6,402). The other units stayed RTL.
+
+The first thirteen cases of the table ran on one build. The first five ran
+with the command of Unit netlists in the RTL, and the other eight ran on the
+same binary with ``dv/gls/run_gls.py``, one at a time::
+
+   python3 dv/gls/run_gls.py --build build/gls_units --case <case> --seed-name <seed> \
+     --design "the netlists of ctx track sched cfg wr in the RTL of sdw_top"
+
+The eleven cases from ``track_registers`` on were added to the list later,
+some with testbench commands of their own, so the testbench was built again on
+the same netlists by the same target with ``GLS_CASE`` set to
+``single_packet`` and the eleven cases. ``single_packet`` passed again at
+5,573 cycles as the control. The target was stopped after
+``track_registers``, and the other ten cases ran on its binary with
+``dv/gls/run_gls.py``, two at a time. The two ``track_stress_moving`` cases
+came last. Neither the testbench nor the RTL had changed since the second
+build, so they ran on its binary with ``dv/gls/run_gls.py``, both at once.
+
+The cell models of the five units took 2.3 minutes, including the generator's
+self-test, and were reused by the second build. Verilator took 2.3 and 2.2
+minutes at 1.48 GB, and the C++ compile 2.0 and 2.1 minutes at 1.16 GB (two
+jobs). The machine was running other simulations and a gate-level build at
+the same time, so the times are those of a loaded machine.
+
+Every case passed, with every record and context write-back equal to the
+model's. The same cases were run in RTL on the commit of each build with
+``python3 dv/run_tests.py --jobs 1 --unit top --case <case>``, with the
+bound checkers. They passed as well. The records of every gate-level run,
+and the context write-backs and event logs of the replayed cases, were equal
+to those of the RTL run byte for byte (``cmp``), so in the replayed cases
+every grant, TLAST, abort, reset and record fell in the same cycle. Every
+simulation held 22 to 23 MB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case and seed
+     - Records
+     - Latency, max and mean (cycles)
+     - Gate-level case (s)
+     - Simulation (s)
+     - RTL case (s)
+     - Result
+   * - ``single_packet`` nominal
+     - 1
+     - 5,573, 5,573
+     - 10
+     - 8
+     - 2
+     - passed
+   * - ``track_basic`` nominal
+     - 43
+     - 11,203, 9,930
+     - 166
+     - 152
+     - 12
+     - passed
+   * - ``track_abort`` nominal
+     - 81
+     - 10,793, 5,089
+     - 494
+     - 480
+     - 24
+     - passed, replay passed
+   * - ``track_epoch`` nominal
+     - 36
+     - 10,572, 9,883
+     - 151
+     - 144
+     - 11
+     - passed, replay passed
+   * - ``track_walk_rtl`` nominal
+     - 20
+     - 11,186, 10,710
+     - 94
+     - 89
+     - 6
+     - passed
+   * - ``track_eviction`` nominal
+     - 15
+     - 11,139, 8,751
+     - 57
+     - 50
+     - 5
+     - passed
+   * - ``track_drop_mode`` nominal
+     - 10, of which 4 dropped
+     - 11,038, 5,009
+     - 52
+     - 50
+     - 4
+     - passed
+   * - ``track_write_error`` nominal
+     - 5
+     - 11,021, 7,330
+     - 33
+     - 31
+     - 3
+     - passed
+   * - ``track_latency`` nominal
+     - 8
+     - 11,105, 9,048
+     - 57
+     - 54
+     - 4
+     - passed
+   * - ``track_use_case_3`` sustained_walk
+     - 96
+     - 11,973, 11,665
+     - 417
+     - 396
+     - 27
+     - passed
+   * - ``track_stress`` mixed_walk
+     - 85
+     - not printed
+     - 267
+     - 254
+     - 13
+     - passed, replay passed
+   * - ``track_stress`` stress_walk_010
+     - 92
+     - not printed
+     - 275
+     - 262
+     - 13
+     - passed, replay passed
+   * - ``track_stress`` stress_walk_047
+     - 93
+     - not printed
+     - 193
+     - 179
+     - 13
+     - passed, replay passed
+   * - ``track_registers`` nominal
+     - 71
+     - 11,145, 6,810
+     - 667
+     - 641
+     - 39
+     - passed
+   * - ``track_gain_edges`` nominal
+     - 75
+     - 11,246, 10,462
+     - 586
+     - 564
+     - 25
+     - passed
+   * - ``track_gate_edges`` nominal
+     - 54
+     - 11,130, 9,864
+     - 368
+     - 350
+     - 25
+     - passed
+   * - ``track_capture_in_flight`` nominal
+     - 36
+     - 11,194, 10,856
+     - 199
+     - 174
+     - 19
+     - passed
+   * - ``track_capture_held`` nominal
+     - 24
+     - 10,983, 7,610
+     - 140
+     - 132
+     - 8
+     - passed, replay passed
+   * - ``track_enable_toggle`` nominal
+     - 27
+     - 11,182, 9,564
+     - 87
+     - 81
+     - 11
+     - passed
+   * - ``track_modes`` nominal
+     - 59
+     - 11,323, 7,460
+     - 239
+     - 229
+     - 19
+     - passed
+   * - ``track_angle_corners`` nominal
+     - 29
+     - 11,204, 10,555
+     - 150
+     - 131
+     - 26
+     - passed
+   * - ``track_updates_saturate`` nominal
+     - 260
+     - 11,347, 11,128
+     - 1,480
+     - 1,416
+     - 97
+     - passed
+   * - ``track_reset`` nominal
+     - 21
+     - not printed
+     - 87
+     - 80
+     - 11
+     - passed, replay passed
+   * - ``track_abort_table`` nominal
+     - 64
+     - 10,899, 7,722
+     - 342
+     - 330
+     - 15
+     - passed, replay passed
+   * - ``track_stress_moving`` coasting_walk
+     - 160
+     - not printed
+     - 425
+     - 407
+     - 34
+     - passed, replay passed
+   * - ``track_stress_moving`` turning_walk
+     - 148
+     - not printed
+     - 485
+     - 461
+     - 36
+     - passed, replay passed
+
+The case times include the vectors and the replay, and the simulation time
+is that of the binary alone. The testbench prints no latency for a replayed
+case. The latencies of ``track_abort``, ``track_epoch``,
+``track_capture_held`` and ``track_abort_table`` are taken from their event
+logs, as the cycle of record N less the TLAST of packet N, and are equal in
+the RTL run. The event logs of ``track_stress``, ``track_stress_moving`` and
+``track_reset`` do not pair records with packets across the resets of the
+session, so no latency is given for them.
+
+To look for values that depend on the random initial state of the flops and
+macro words, ``single_packet``, ``track_basic``, ``track_walk_rtl`` and
+``track_epoch`` ran three more times on the same vectors with other
+initial-state seeds (``+verilator+seed+11``, 22 and 33 in place of the
+case's own seed, the rest of the command as in ``dv/run_tests.py``). All 12
+runs passed with the latencies above, and the replays of ``track_epoch``
+passed. Verilator has no unknown value, so an unknown value after reset
+shows up only when one of these draws changes a record. ``make gls-reset``
+checks the outputs of every unit netlist after a reset from unknown values,
+in Icarus.
+
+These runs do not replace a tracking case on the joined netlist. ``make
+gls-top`` runs ``single_packet`` only, and no tracking case has run on the
+netlists of all thirteen units together. The bound checkers, the track
+checker among them, are not built at gate level.
 
 Place and route
 ---------------
@@ -1184,8 +1534,8 @@ one block with ``make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2``. Keep a
 block under about 25,000 cells, because 60,000 cells need 18 GB of the
 24 GB machine and the blocks are laid out two at a time beside other work.
 The detailed router took 6.9 GB for ``ctx_lookup`` (19,664 cells after
-layout, two threads) and 10.4 GB for cfg (28,585 cells with its hold
-buffers, three threads).
+layout, two threads) and 12.2 GB for cfg (29,494 cells with its hold
+buffers, four threads).
 
 Blocks
 ~~~~~~
@@ -1208,7 +1558,7 @@ Jacobi array at N = 8 is laid out as its three PE types and its controller.
      - Cells after synthesis
    * - ``ingest``, ``sched``, ``wr``, ``cfg``
      - the units whole
-     - 2,390, 7,129, 5,849, 19,641
+     - 2,390, 7,129, 5,849, 20,874
    * - ``track``
      - ``sdw_track`` whole with its defaults (``TICK_CYCLES`` 400,
        ``SWEEP_LOG2`` 30), with the track store macro
@@ -1256,8 +1606,8 @@ off-diagonal PE, the block takes 4'hF because it halves all four exchanged
 entries. The vector PE block is an off-diagonal one, as 12 of the 16 are.
 The cell counts of the submodule blocks come from their own synthesis
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
-SDW_BLOCK=<block> synth``), and the cfg figure is that of the unit after the
-registered IQ port stage.
+SDW_BLOCK=<block> synth``), and the cfg figure is that of the unit on the
+release 1.2 RTL.
 
 The submodule of each large unit was chosen from the synthesis of its
 candidates alone, as listed below. Most of the cells of every one of these
@@ -1315,9 +1665,10 @@ perimeter of 224.8 um and the pins need 225.4 um. ``config.mk`` therefore
 gives sched a utilization of 40%, which gives its die a perimeter of about
 238 um.
 
-cfg has more port bits (3,850), but its two calibration macros bring it to
-about 5,900 um^2, so its die at 45% has a perimeter of about 460 um and it
-keeps the common utilization. A layout at 20% was tried first and stopped
+cfg has more port bits (4,036 with tracking, counted in the netlist with
+the clock and reset), but its four calibration macros bring it to 8,993.5
+um^2, so its die at 45% is 143.4 um square, with a perimeter of 573 um, and
+it keeps the common utilization. A layout at 20% was tried first and stopped
 in the hold repair after clock tree synthesis, at the buffer limit of the
 resizer (5,375 hold buffers) with 3.1 ps of hold still failing. On the larger
 die its worst hold slack before repair was -208.1 ps, against -135.5 ps at
@@ -1373,9 +1724,9 @@ parentheses. The Jacobi controller and the vector and diagonal PEs were laid
 out with a hold repair margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
-track at 310 ps, and every other block at 150 ps. ingest, ``drift_pick``,
-cfg and sched were laid out again on the RTL of release 1.1 with the 35 ps
-margin, and track and wr on the RTL of release 1.2.
+track at 310 ps, and every other block at 150 ps. ingest, ``drift_pick``
+and sched were laid out again on the RTL of release 1.1 with the 35 ps
+margin, and cfg, track and wr on the RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1546,16 +1897,16 @@ margin, and track and wr on the RTL of release 1.2.
      - 117.5 to 139.5
      - ``make -C syn pnr PNR_BLOCKS=ctx_lookup NUM_CORES=2``
    * - cfg
-     - 29,022
-     - 29,588
+     - 29,494 (20,874)
+     - 30,044
      - 0
-     - 829.6
-     - 48.5
-     - 1,209.3
-     - 12.0
-     - 279.3 to 325.8
-     - 164.4 to 190.9
-     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=5``
+     - 843.0
+     - 55.4
+     - 1,256.6
+     - 7.4
+     - 269.9 to 309.8
+     - 161.0 to 186.5
+     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``
    * - track
      - 31,745 (26,281)
      - 32,960
@@ -1574,22 +1925,14 @@ hold at BC by up to 6.7 ps on eight of its output ports (see Layout of
 track). All but ``order_count``, ``ctx_lookup``, cfg and track keep their
 own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.8 ps at WC. The trees of
-``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (267.3 ps
-before the dual banks) are longer and have figures of their own (see Clock
-trees over the budget). The layout of cfg before the dual banks was placed
-and globally routed with ``NUM_CORES=1`` and detail routed with
-``NUM_CORES=3``, because its detailed routing was stopped twice to keep the
-runs inside their memory budget and then resumed from the global route.
+``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (309.8 ps)
+are longer and have figures of their own (see Clock trees over the budget).
 
-ingest, ``drift_pick``, cfg and sched changed with the dual-polarized
-arrays and the grant rule, and their rows are from layouts of the release
-1.1 RTL. The rows of wr and track are from layouts of the release 1.2 RTL
-(see Layout of wr on the release 1.2 RTL and Layout of track). The cfg layout was placed and globally routed with
-``NUM_CORES=4`` and detail routed with ``NUM_CORES=5``, because its first
-detailed routing was killed by the kernel's out-of-memory handler at
-7.6 GB on the shared machine and was resumed from the global route. Its
-run took 1 h 9 min up to that point and 1 h 24 min from it, at most 12.5 GB.
-The detailed routing of sched was stopped after 15 minutes in its second
+ingest, ``drift_pick`` and sched changed with the dual-polarized arrays and
+the grant rule, and their rows are from layouts of the release 1.1 RTL. The
+rows of cfg, wr and track are from layouts of the release 1.2 RTL (see
+Layout of cfg on the release 1.2 RTL, Layout of wr on the release 1.2 RTL
+and Layout of track). The detailed routing of sched was stopped after 15 minutes in its second
 pass with two threads and resumed from the global route with
 ``NUM_CORES=6``, which finished it in 17 minutes.
 
@@ -1609,19 +1952,20 @@ PE, ``ctrl_ope_shift[3]`` to ``ope_all_val_q[121]`` in the off-diagonal PE,
 ``cfg_wr_ring[68]`` to ``drops_q[15]`` in wr, ``in_value[4]`` to
 ``norm_mant_q[9]`` in ``order_log2``, ``phase[19]`` to
 ``table_sin_factor_q[18]`` in ``steer_sine`` and ``count_code[1]`` to
-``prod_t_q[39]`` in ``order_count``). In ``rvt_root2``, ``ctx_lookup`` and
-cfg it ends at an output port with the 500 ps output delay
-(``red_carry_q[31]`` to ``value[23]``, ``set_q[1]`` to ``lookup_solve`` and
-the read register of a calibration macro to ``cfg_drift_cal_coef[1]``), and
+``prod_t_q[39]`` in ``order_count``, and ``sched_cfg_stat[5]`` to
+``cfg_sched_ctrl[66]`` in cfg). In ``rvt_root2`` and ``ctx_lookup``
+it ends at an output port with the 500 ps output delay
+(``red_carry_q[31]`` to ``value[23]`` and ``set_q[1]`` to ``lookup_solve``), and
 in ``drift_pick`` it runs between two flops (``weight_q[3]`` to ``g_term_s5[34]``). ingest has less
 setup slack after routing than after synthesis (449.1 ps against 1,167.1 ps
 on the release 1.1 RTL), because its ports are spread over a die made large
 for its pins. The worst paths named in this paragraph were read from the
-release 1.0 layouts and were not read again from the layouts of release 1.1. Hold at
+release 1.0 layouts and were not read again from the layouts of release 1.1,
+apart from those of cfg, which are from its layout on the release 1.2 RTL. Hold at
 the fast corner is the tightest figure of every block. The worst hold path
 at BC runs from a flop to an output port in every block but ``ctx_lookup``
 and cfg, where it ends at an input of a memory macro (the chip enable of a
-tag macro and the address of a calibration macro, see Hold repair).
+tag macro and the write data of a calibration macro, see Hold repair).
 
 ingest was laid out before the constraints learned to skip a missing reset
 port. That change leaves the constraints of a block with ``rst_n`` as they
@@ -1703,11 +2047,11 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 6.9 GB
    * - cfg
      - 430
-     - 279.3 to 325.8
-     - 164.4 to 190.9
-     - 4,094, 254
-     - 2 h 33 min
-     - 12.5 GB
+     - 269.9 to 309.8
+     - 161.0 to 186.5
+     - 3,804, 110
+     - 2 h 2 min
+     - 12.2 GB
    * - track
      - 310
      - 220.1 to 270.1
@@ -1749,8 +2093,9 @@ to 190.9 ps at BC, inside its figure, and the block passes every check of
 slack at BC, with every net routed and no routing violation. The routed
 tree is 22% under the 417.7 ps that the placement estimate gave for the
 first layout, in line with the 20% found in ``order_count`` and
-``ctx_lookup``. The figure of 430 ps now exceeds the tree by 104 ps, which
-the top-level tree must give the flops of cfg.
+``ctx_lookup``. The row of cfg in the table above is from its layout on the
+release 1.2 RTL, where the figure of 430 ps exceeds the routed tree by
+120.2 ps, which the top-level tree must give the flops of cfg.
 
 The routed tree of track, 270.1 ps at WC, is inside its figure of 310 ps and
 17% under the 327.0 ps estimated after clock tree synthesis of the same
@@ -1839,7 +2184,8 @@ than 10 ps of hold slack at BC are output ports. Hold at WC has 83.6 ps
 The failing paths are those that hold repair after global routing had
 brought to 35 ps on the estimated parasitics, so the extracted layout has
 up to 41.7 ps less hold slack on them than the estimate, against the 11 to
-15 ps of the blocks in Hold repair. The cause of the larger gap was not
+15 ps of the blocks in Hold repair and the 27.6 ps or more of cfg on the
+release 1.2 RTL. The cause of the larger gap was not
 examined. Each output path needs about 85 ps of delay after its flop at BC,
 because ``io_clock`` keeps the 310 ps of the slow corner there while the
 launching flop is clocked at 145 ps. On ``track_wr_result[190]`` this delay
@@ -1911,6 +2257,78 @@ route, so the tree at 180 ps was not measured. The layout was not repeated,
 so sched has no layout on the release 1.2 RTL that passes
 ``syn/pnr_report.py``. Its best figures are those of the first layout above.
 
+Layout of cfg on the release 1.2 RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cfg gained the six tracking registers in release 1.2 and was laid out again
+on that RTL after ``make gls``, with the configuration of release 1.1 (45%
+utilization, its own figure of 430 ps and the hold reference flop
+``abort_q``). The command was ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``,
+and a layout of track with three threads ran beside it. Synthesis gave the
+same 20,874 cells as the unit run (see Unit runs of release 1.2), with the
+four calibration macros and 4,036 port bits. The block passes every
+check of ``syn/pnr_report.py``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Routed nets
+     - Routing violations
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Insertion WC
+     - Insertion BC
+     - Result
+   * - cfg
+     - 29,494
+     - 30,044
+     - 0
+     - 843.0
+     - 55.4
+     - 1,256.6
+     - 7.4
+     - 269.9 to 309.8
+     - 161.0 to 186.5
+     - passes at its 430 ps figure
+
+The run took 2 hours 2 minutes with four threads in every step, and no step
+was stopped or resumed. Synthesis, placement, clock tree synthesis and
+global routing took 32 minutes (global routing alone 18.5 minutes, with no
+overflow left after 17 extra iterations), the detailed routing 1 hour 27
+minutes and the fill, the final report and the timing of the routed block
+about 4 minutes. The detailed router went from 5,568 violations after its
+first pass to 440, 206, 7 and none after the fifth. It held at most 12.2 GB
+(12,447 MB in its own report), which was the peak of the run, while the
+layout of track held about 10 GB, so the machine had 1.3 to 2.5 GB
+available in the second half of the routing.
+
+Hold repair after clock tree synthesis met the 35 ps margin with 3,804
+buffers on 3,738 endpoints, and global routing added 110 more on 108
+endpoints, against 4,094 and 254 in release 1.1. Clock tree synthesis
+estimated the tree at up to 401.0 ps at WC (``u_load/beat_data[19]``) and
+global routing at 343.4 ps, and the routed tree came out at 309.8 ps, 23%
+under the first estimate. The latest flop at WC is ``pkt_count_q[13]``, and
+the earliest clock pin at WC is that of a calibration macro.
+
+The worst setup path at WC now runs from the input ``sched_cfg_stat[5]``, with
+the 500 ps input delay, to ``cfg_sched_ctrl[66]``. The worst hold path at BC
+runs from ``u_tab/gather_q[13]`` to the write data of the calibration macro
+``g_cal[3]`` with 7.4 ps, 4.6 ps less than the 12.0 ps of release 1.1. It
+lies inside the block, so it does not depend on the hold reference. Its
+capturing macro clock pin is the latest at BC (186.5 ps). The path met the
+35 ps margin on the parasitics of the global route and lost at least 27.6 ps
+after extraction, more than the 11 to 15 ps of the other blocks (see Hold
+repair).
+
+The release 1.1 layout of cfg, at the same configuration, took 2 hours 33
+minutes and at most 12.5 GB. Its first detailed routing was killed by the
+kernel's out-of-memory handler at 7.6 GB on the shared machine and was
+resumed from the global route with five threads.
+
 Layout of wr on the release 1.2 RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1944,8 +2362,8 @@ and cov is the only unit with no block, because no submodule of cov fits
 (see Blocks). ``make pnr`` has not been run over the whole list in one pass.
 Every block of release 1.1 passes ``syn/pnr_report.py`` in its last layout
 on that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
-The rows of ingest, sched, cfg and ``drift_pick`` in Results are from the
-RTL of release 1.1, and those of the ten blocks whose RTL has not changed
+The rows of ingest, sched and ``drift_pick`` in Results are from the RTL of
+release 1.1, and those of the ten blocks whose RTL has not changed
 since release 1.0 from that release. The RTL of
 ``ctx_lookup`` did not change in release 1.2.
 
@@ -1971,5 +2389,5 @@ release 1.2 RTL the blocks stand as follows:
      - at 150 ps
      - passes (see Layout of wr on the release 1.2 RTL)
    * - cfg
-     - none
-     - not laid out on the release 1.2 RTL
+     - at its own figure of 430 ps
+     - passes (see Layout of cfg on the release 1.2 RTL)

@@ -45,14 +45,21 @@ Angle tracking
 - A direction exactly at the zenith (u = v = 0) reports azimuth 999, the
   value that the vectoring gives with no azimuth to find (track unit
   specification, section Angles of the estimate).
-- No case lets a sweep of the track store fall inside traffic, so a track
-  kept by its used bit across one sweep is not observed. The unit cases
-  check the invalidation after two sweep periods only, and the model refuses
-  an idle of one period as timing-dependent. The 2^30 microsecond sweep of
-  the product is never reached at the top level.
+- ``track sweep_in_traffic`` places sweeps of the track store among records
+  and checks tracks kept by their used bit and tracks invalidated across one
+  sweep. The used bit of a write made near a sweep is never checked, because
+  the vectors cannot know on which side of the sweep the write fell, so a
+  write in the same cycle as a sweep that loses its used bit would not be
+  found. The sweep's cycle is the testbench's count from reset, and the
+  leads that aim at the store write rest on the 80 cycles that a new track
+  took from offer to output in this testbench. The store write itself is not
+  visible at the ports, so a write in exactly the sweep's cycle is likely
+  (the first record of a window left at every offset from 8 cycles before
+  the sweep to 8 after in 50 seeds) but not shown. The 2^30 microsecond
+  sweep of the product is never reached at the top level.
 - The unit testbench drives ``sched_track_clear`` exactly one cycle after the
-  abort. Clears at other times, and a clear or sweep in the same cycle as a
-  store write, are not tested at unit level.
+  abort. Clears at other times, and a clear in the same cycle as a store
+  write, are not tested at unit level.
 - The track checker checks a restart at the miss limit only against the
   stored miss count, not the association, and reads the job's slot from the
   unit's own work register.
@@ -71,6 +78,11 @@ Angle tracking
   read (``a_write_read_slot``) has no simulation copy in the track checker,
   and the proof cuts the filter's values, so the values of the store word
   and the record fields rest on simulation against the model alone.
+- At gate level the tracking cases ran with the netlists of ctx, track,
+  sched, cfg and wr inside the RTL of the other units, not on the whole
+  joined netlist, where ``make gls-top`` runs ``single_packet`` with
+  tracking off. Verilator draws random values for unknown ones, so these
+  runs check no X propagation, and no bound checker is built at gate level.
 - search's output ports keep their names ``search_wr_valid``,
   ``wr_search_ready`` and ``search_wr_result``, and the top connects them to
   the nets ``search_track_*``. Renaming them means synthesizing search again.
@@ -651,10 +663,12 @@ Implementation
   150 ps budget, so it fails ``syn/pnr_report.py``, and its output hold at
   BC is optimistic by up to 24.6 ps (``make -C syn pnr PNR_BLOCKS=sched
   NUM_CORES=2``). Tracking is therefore on main but not yet a release.
-- ``make synth`` and ``make gls`` were not run as single commands. The units
-  were synthesized with ``make -C syn unit-<unit>`` and joined with ``make
-  -C syn synth-join``, which is what ``make synth`` runs, and ``make
-  gls-reset`` and ``make gls-top`` ran separately.
+- ``make synth`` on the final release 1.2 sources found every unit netlist
+  up to date and only joined and timed them. The unit netlists come from
+  ``make -C syn unit-<unit>`` runs on the same sources. ``make gls`` ran with
+  ``GLS_JOBS=6`` alone on the machine. With six steps at once its memory is
+  within 3.2 GB per process, but the two-job setting of the target was not
+  timed on the final netlist.
 - sdw_steer synthesizes alone with 1,166 ps of setup slack at the slow
   corner before placement, but at 190,505 cells (21,699 um^2) it is
   still over the size at which units are laid out whole.
@@ -838,15 +852,18 @@ Implementation
   blocks, whose RTL did not change, on that of release 1.0. No layout was
   made of cov, and most of the cells of order, drift, rvt, ctx, steer and
   search lie outside their laid-out submodules (see below).
-- cfg with the dual banks has 20,283 cells after synthesis, four
-  calibration macros and 29,022 cells after layout, with 4,094 hold buffers
-  after clock tree synthesis and 254 after global routing, at the common
-  utilization of 45%. Its first detailed routing was killed by the kernel's
-  out-of-memory handler on the shared machine and was resumed from the
-  global route, so the routing ran with 5 threads after a placement with 4.
-  A layout at 20%, tried before the dual banks for its 3,850 port bits,
-  stopped in the hold repair after clock tree synthesis at the buffer limit
-  of the resizer, with 3.1 ps of hold still failing.
+- cfg on the release 1.2 RTL has 20,874 cells after synthesis, four
+  calibration macros and 29,494 cells after layout, with 3,804 hold buffers
+  after clock tree synthesis and 110 after global routing, at the common
+  utilization of 45% (``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``, 2 h 2
+  min, 12.2 GB). Its hold slack at BC is 7.4 ps, 4.6 ps less than in
+  release 1.1. The worst hold path (``u_tab/gather_q[13]`` to the write data
+  of the calibration macro ``g_cal[3]``) met the 35 ps margin on the
+  parasitics of global routing and lost 27.6 ps or more after extraction,
+  about twice what other blocks lose. A layout at 20%, tried before the dual
+  banks for its port bits, stopped in the hold repair after clock tree
+  synthesis at the buffer limit of the resizer, with 3.1 ps of hold still
+  failing.
 - The Jacobi array at N = 8 (``sdw_jac8_top``, 184,650 cells with the
   earlier adder map) is too large to lay out whole, so it is laid out as its
   PE types and its controller, which are all routed. Only one of the four
