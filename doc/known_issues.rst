@@ -646,23 +646,31 @@ Verification
 Implementation
 --------------
 
-- track has not been routed. Its first layout (``make -C syn pnr
-  PNR_BLOCKS=track NUM_CORES=2``) reached global routing with 651.3 ps of
-  setup slack at WC and was stopped in detailed routing (5,915 violations
-  after the first pass, 9.7 GB) so that ``make gls-top`` could run with no
-  layout beside it. Its clock tree was estimated at 246.7 to 299.6 ps
-  against the 150 ps budget, so, like ``ctx_lookup`` and cfg, it will need a
-  figure of its own in ``syn/config.mk`` and a second layout. The layout can
-  be resumed from its global route.
-- cfg and wr, which tracking changed, have not been routed on the release
-  1.2 RTL, and their last layouts are those of release 1.1. A layout of
-  sched at 45% utilization failed pin placement with the pins that tracking
-  added, and ``syn/config.mk`` now gives it 40%. At 40% sched routes with no
-  violation and meets setup and hold at both corners (848.8 ps setup at WC,
-  23.3 ps hold at BC), but its routed tree reaches 174.6 ps at WC, over the
-  150 ps budget, so it fails ``syn/pnr_report.py``, and its output hold at
-  BC is optimistic by up to 24.6 ps (``make -C syn pnr PNR_BLOCKS=sched
-  NUM_CORES=2``). Tracking is therefore on main but not yet a release.
+- track misses hold at BC in its layout. Its second layout, at its own
+  tree figure of 310 ps (``SDW_TREE_LATENCY_track``, set over the 300 ps
+  estimate after clock tree synthesis of the first layout, which was stopped
+  in detailed routing), routes with no violation and meets setup at both
+  corners (735.2 ps at WC, 1,356.6 ps at BC) and hold at WC (83.6 ps), but
+  hold at BC fails by 6.7 ps on output ports (``make -C syn pnr
+  PNR_BLOCKS=track NUM_CORES=3``, 1 h 56 min, 10.3 GB). The hold repair met
+  its 35 ps margin on estimated parasitics, and the extracted layout lost
+  more than 40 ps. The routed tree is 220.1 to 270.1 ps at WC, 40 ps under
+  the figure against which the output hold is checked, which makes that
+  check pessimistic by about the difference, but the layout was not timed
+  again at a figure taken from its own tree. This was the second attempt at
+  the block, and the miss stands with these figures.
+- sched misses its tree budget. Its first layout on the release 1.2 RTL, at
+  40% utilization for the pins that tracking added, routes with no violation
+  and meets setup and hold at both corners (848.8 ps setup at WC, 23.3 ps
+  hold at BC), but its routed tree reaches 174.6 ps at WC, over the 150 ps
+  budget, so it fails ``syn/pnr_report.py``, and its output hold at BC is
+  optimistic by up to 24.6 ps. Its second layout, at its own figure of 180 ps
+  (``SDW_TREE_LATENCY_sched``, kept in ``syn/config.mk``), stopped in the
+  hold repair after clock tree synthesis: the resizer reached its buffer
+  limit after 2,712 hold buffers with the output ``sched_all_desc[256]``
+  still short of its 35 ps margin (``make -C syn pnr PNR_BLOCKS=sched
+  NUM_CORES=2``). The last layout that routed is therefore the first, and
+  the miss stands with its figures.
 - ``make synth`` on the final release 1.2 sources found every unit netlist
   up to date and only joined and timed them. The unit netlists come from
   ``make -C syn unit-<unit>`` runs on the same sources. ``make gls`` ran with

@@ -7,10 +7,10 @@ transform, solves it with a Brent-Luk Jacobi array, counts the sources by MDL
 and searches azimuth and elevation. Every packet gives one 64-byte record in a
 ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
 ASAP7 as the reference flow. Release 1.1 added dual-polarized arrays and
-the offset refinement over the trailing sweep to release 1.0. Per-tag angle
-tracking (the unit sdw_track between search and wr, reported in record beat
-7) is on main and is not yet part of a release. Misses and unfinished runs
-are listed in Known issues.
+the offset refinement over the trailing sweep to release 1.0, and release
+1.2 adds per-tag angle tracking (the unit sdw_track between search and wr,
+reported in record beat 7). Misses and unfinished runs are listed in Known
+issues.
 
 ```
  IQ (AXI4-Stream)
@@ -181,8 +181,8 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Release 1.0: top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Release 1.0: top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, sched, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 15 blocks in their last layouts. ingest, sched, wr, cfg and the whole-turn choice of drift were laid out on the release 1.1 RTL: ingest 449.1 ps setup at WC and 23.3 ps hold at BC, sched 912.6 and 12.1 ps, wr 964.7 and 13.5 ps, the whole-turn choice 901.9 and 22.8 ps, and cfg with the four calibration macros of the dual banks at its own 430 ps tree figure (tree 279.3 to 325.8 ps, setup 829.6 ps at WC, hold 12.0 ps at BC). The source count of order passes at its own 190 ps (tree 180.6 ps) and the tag lookup of ctx at its own 245 ps (tree 234.0 ps). `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
-| Layout of track (26,280 cells, the new block of release 1.2, laid out whole with its store macro) | not routed: the first layout reached global routing (setup 651.3 ps at WC, tree estimated at 246.7 to 299.6 ps against the 150 ps budget) and was stopped in detailed routing (5,915 violations after its first pass, 9.7 GB) so that `make gls-top` could run alone. sched on the release 1.2 RTL (at 40% utilization for its new pins) routes with no violation, 848.8 ps setup at WC and 23.3 ps hold at BC, but its tree of 174.6 ps is over the 150 ps budget, so it fails `syn/pnr_report.py`. cfg and wr are not yet routed on the release 1.2 RTL (see known issues) | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=2`, `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2` |
+| Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 14 blocks in their last layouts. cfg and wr were laid out on the release 1.2 RTL: cfg with its four calibration macros at its own 430 ps tree figure (tree 269.9 to 309.8 ps, setup 843.0 ps at WC, hold 7.4 ps at BC), wr at 150 ps (setup 983.0 ps at WC, hold 14.3 ps at BC). ingest and the whole-turn choice of drift, which tracking did not change, are from the release 1.1 RTL: ingest 449.1 ps setup at WC and 23.3 ps hold at BC, the whole-turn choice 901.9 and 22.8 ps. The source count of order passes at its own 190 ps (tree 180.6 ps) and the tag lookup of ctx at its own 245 ps (tree 234.0 ps). `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block, cfg with `NUM_CORES=4` (Implementation, section Place and route) |
+| Layout of track (26,281 cells, the new block of release 1.2, laid out whole with its store macro) and of sched on the release 1.2 RTL | missed. track, laid out a second time at its own 310 ps tree figure, routes with no violation (31,745 cells, tree 220.1 to 270.1 ps at WC), setup 735.2 ps at WC and 1,356.6 ps at BC, hold 83.6 ps at WC, but hold at BC fails by 6.7 ps on output ports. sched: its first layout on the release 1.2 RTL (40% utilization for its new pins) routes with no violation, 848.8 ps setup at WC and 23.3 ps hold at BC, but its tree of 174.6 ps is over the 150 ps budget; its second, at its own 180 ps figure, stopped in the hold repair after clock tree synthesis at the buffer limit of the resizer. Both misses are listed in Known issues | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3`, `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2` |
 
 The 8-core CI figure of the current design was taken on a loaded development host,
 and the 2-core one, from release 1.0, on two of its cores with the others
@@ -190,7 +190,7 @@ idle. The misses and their causes are
 listed in Known issues, the figures of the synthesis runs in
 Implementation and those of the gate-level checks in Verification.
 
-`make pnr` lays out each unit of up to 40,000 cells whole (ingest, sched,
+`make pnr` lays out each unit of up to 40,000 cells whole (ingest, sched, track,
 wr, cfg). The Jacobi array at N = 8 (about 185,000 cells) and the larger
 units are laid out as their largest submodules instead, each under about
 25,000 cells, because a layout of 60,000 cells already needs 18 GB of the
@@ -201,9 +201,9 @@ whole-turn choice of drift, the sqrt 2 lane of rvt, the tag lookup of ctx, the s
 lookup of steer and the zoom of search, each with the parameters its unit
 gives it. cov has no submodule that fits, because its CMAC array holds
 nearly all of it. Every block of the list has been routed. The source
-count of order, the tag lookup of ctx and cfg have clock trees longer than
-150 ps, so `syn/config.mk` gives each its own figure, against which its
-ports are timed and its tree is checked. Each block passes at its figure
-in its last layout, cfg with the two calibration macros that the dual banks
-added. `make pnr` has not been run over the whole list in one pass. Known
+count of order, the tag lookup of ctx, cfg, track and sched have clock trees
+longer than 150 ps, so `syn/config.mk` gives each its own figure, against
+which its ports are timed and its tree is checked. Each block but track and
+sched passes at its figure in its last layout, cfg with its four calibration
+macros. `make pnr` has not been run over the whole list in one pass. Known
 issues gives the details.
