@@ -652,13 +652,17 @@ Implementation
   in detailed routing), routes with no violation and meets setup at both
   corners (735.2 ps at WC, 1,356.6 ps at BC) and hold at WC (83.6 ps), but
   hold at BC fails by 6.7 ps on output ports (``make -C syn pnr
-  PNR_BLOCKS=track NUM_CORES=3``, 1 h 56 min, 10.3 GB). The hold repair met
-  its 35 ps margin on estimated parasitics, and the extracted layout lost
-  more than 40 ps. The routed tree is 220.1 to 270.1 ps at WC, 40 ps under
-  the figure against which the output hold is checked, which makes that
-  check pessimistic by about the difference, but the layout was not timed
-  again at a figure taken from its own tree. This was the second attempt at
-  the block, and the miss stands with these figures.
+  PNR_BLOCKS=track NUM_CORES=3``, 1 h 56 min, 10.3 GB). Eight outputs fail
+  (seven bits of ``track_wr_result`` and ``track_search_ready``, the worst
+  from the flop of ``track_wr_result[190]``). The hold repair brought them
+  to its 35 ps margin on estimated parasitics, and the extracted layout lost
+  up to 41.7 ps, against 11 to 15 ps in other blocks, for a reason not yet
+  found. The ports are timed against the 310 ps figure at BC too, where the
+  tree is 128.8 to 160.5 ps, so each output needs about 85 ps after its
+  flop. Timing the hold side of the ports against one of the block's own
+  flops, as is done for cfg, would take the slow-corner figure out of this
+  check, and was not tried. This was the second attempt at the block, and
+  the miss stands with these figures.
 - sched misses its tree budget. Its first layout on the release 1.2 RTL, at
   40% utilization for the pins that tracking added, routes with no violation
   and meets setup and hold at both corners (848.8 ps setup at WC, 23.3 ps
@@ -669,8 +673,12 @@ Implementation
   hold repair after clock tree synthesis: the resizer reached its buffer
   limit after 2,712 hold buffers with the output ``sched_all_desc[256]``
   still short of its 35 ps margin (``make -C syn pnr PNR_BLOCKS=sched
-  NUM_CORES=2``). The last layout that routed is therefore the first, and
-  the miss stands with its figures.
+  NUM_CORES=2``). With 180 ps, 2,195 endpoints, mostly outputs of ``sched_all_desc`` and
+  ``sched_track_job``, were under the margin before repair, against 1,278
+  at 150 ps, although every hold path already met by 13.2 ps or more. The
+  hold reference of cfg could serve here too and was not tried. The last
+  layout that routed is therefore the first, and the miss stands with its
+  figures.
 - ``make synth`` on the final release 1.2 sources found every unit netlist
   up to date and only joined and timed them. The unit netlists come from
   ``make -C syn unit-<unit>`` runs on the same sources. ``make gls`` ran with
