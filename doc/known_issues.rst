@@ -281,15 +281,16 @@ Verification
   stress plans built on it place images 16 KB apart, as
   ``vectors_top.Script`` does.
 
-- ``.ci/run`` took 31.5 minutes on 8 cores of the development host while two
-  layouts and a two-core CI run held its cores (load average 12 to 14), over
-  the 30-minute limit, and 15.0 minutes in an earlier run beside a
-  gate-level build. It was not timed on idle cores with the 325 cases and 56
-  mutant rows of the current design. The two-core run (``taskset -c 6,7
-  bash .ci/run``) passed in 75.0 minutes on the same loaded host, inside the
-  90-minute limit with little margin, because ``make coverage`` ran on one
-  core for 74.9 minutes while layouts and the 8-core run shared the host. Release 1.0 took 4.3 and 13.7
-  minutes on the idle host with 230 cases and 30 rows.
+- The two-core CI time of the current design was not measured. ``.ci/run``
+  took 12.9 minutes on the 8 idle cores of the development host with the 344
+  cases of release 1.2 (456 passed, 0 failed), but its two-core run
+  (``taskset -c 6,7 bash .ci/run``) was last timed with 325 cases, at 75.0
+  minutes on the loaded host, inside the 90-minute limit with little margin,
+  because ``make coverage`` ran on one core for 74.9 minutes. By the times of
+  their own runs the 19 cases added since then need about 8 more minutes of
+  one core, so a two-core run on a loaded host could come close to the
+  limit. Release 1.0
+  took 4.3 and 13.7 minutes on the idle host with 230 cases and 30 rows.
 
 - No search case reaches the 591 zoom points of the worst case in the
   search specification. In ``walk_worst`` and ``walk_worst_smooth`` every

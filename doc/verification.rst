@@ -2155,12 +2155,10 @@ stage takes on a job.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below are from ``make coverage JOBS=4`` on the release 1.2
-design, over the 325 cases of ``dv/tests.list``, all of which passed, before
-the unit testbenches of jac, cov, ctx and rvt had their backpressure draw
-fixed (Output backpressure, above). It took about 20 minutes on a host loaded by a
-layout and gate-level builds. CI repeats the run over every row of the
-list.
+The figures below are from the coverage run of ``.ci/run`` (``make
+coverage`` on 4 of 8 cores) on the release 1.2 design, over the 344 cases
+of ``dv/tests.list``, all of which passed. It took 12.7 minutes on the idle
+development host.
 
 .. list-table::
    :header-rows: 1
@@ -2172,7 +2170,7 @@ list.
      - 1,876 of 1,944 (96.5%)
      - 90%
    * - Branch points of ``rtl/``
-     - 1,921 of 2,006 (95.8%)
+     - 1,922 of 2,006 (95.8%)
      - 90%
    * - Cover points
      - 104 of 104 hit

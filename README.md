@@ -6,7 +6,7 @@ covariance, averages it per tag over 256 tags, makes it real with the unitary
 transform, solves it with a Brent-Luk Jacobi array, counts the sources by MDL
 and searches azimuth and elevation. Every packet gives one 64-byte record in a
 ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
-ASAP7 as the reference flow. Release 1.1 added dual-polarized arrays and
+ASAP7 as the reference flow. This is release 1.2. Release 1.1 added dual-polarized arrays and
 the offset refinement over the trailing sweep to release 1.0, and release
 1.2 adds per-tag angle tracking (the unit sdw_track between search and wr,
 reported in record beat 7). Misses and unfinished runs are listed in Known
@@ -163,12 +163,12 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max (release 1.1; not run again with the track unit) | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
-| Coverage of `rtl/` over the 325 cases of `dv/tests.list` | lines 96.5% (1,876 of 1,944), branches 95.8% (1,921 of 2,006), all 104 cover points of the checkers hit, the 20 of the track unit and the abort of a dual job in drift or cov included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Coverage of `rtl/` over the 344 cases of `dv/tests.list` | lines 96.5% (1,876 of 1,944), branches 95.8% (1,922 of 2,006), all 104 cover points of the checkers hit, the 20 of the track unit and the abort of a dual job in drift or cov included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 56 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added and 13 on the lines that tracking added | 50 killed, 6 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, four waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, 325 cases, on the development host while two layouts and a two-core CI run used it (load average 12 to 14) | 31.5 minutes, 437 passed, 0 failed (coverage 31.2, formal 24.0, mutants 19.2 minutes), over the limit on the loaded host. An earlier run of the same cases, one RTL line and some documents before, took 15.0 minutes beside a gate-level build and two long top-level runs. Not timed on idle cores (known issues) | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 344 cases, on the idle development host | 12.9 minutes, 456 passed, 0 failed (coverage 12.7, formal 8.0, mutants 6.0 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes). Not measured again with the 19 cases added since (known issues); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps, least slack 747.8 ps (drift); track 26,281 cells (filter 7,702, store 5,446, multiplier 5,175, CORDIC 1,987), 6,266 um^2, slack 1,204.5 ps | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Unit runs of release 1.2) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,177 cells, 251,815 um^2, worst slack 949.2 ps (rvt), no failing path, every unit passed (21.1 minutes, at most 4.8 GB, with the unit netlists up to date) | 2,500 ps | `make synth` |
 | Release 1.2 gate-level netlists (1,689,177 cells joined, with the resynthesized cov): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, as one command with no layout beside it | passed in 43.7 minutes, no process over 3.2 GB: reset 14 passed, 0 failed (16.8 minutes); single_packet wrote the record and the context write-back equal to the model with a latency of 5,573 cycles as in the RTL run (27.0 minutes) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls GLS_JOBS=6 GLS_MEMORY=16` |
@@ -184,9 +184,9 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 14 blocks in their last layouts. cfg and wr were laid out on the release 1.2 RTL: cfg with its four calibration macros at its own 430 ps tree figure (tree 269.9 to 309.8 ps, setup 843.0 ps at WC, hold 7.4 ps at BC), wr at 150 ps (setup 983.0 ps at WC, hold 14.3 ps at BC). ingest and the whole-turn choice of drift, which tracking did not change, are from the release 1.1 RTL: ingest 449.1 ps setup at WC and 23.3 ps hold at BC, the whole-turn choice 901.9 and 22.8 ps. The source count of order passes at its own 190 ps (tree 180.6 ps) and the tag lookup of ctx at its own 245 ps (tree 234.0 ps). `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block, cfg with `NUM_CORES=4` (Implementation, section Place and route) |
 | Layout of track (26,281 cells, the new block of release 1.2, laid out whole with its store macro) and of sched on the release 1.2 RTL | missed. track, laid out a second time at its own 310 ps tree figure, routes with no violation (31,745 cells, tree 220.1 to 270.1 ps at WC), setup 735.2 ps at WC and 1,356.6 ps at BC, hold 83.6 ps at WC, but hold at BC fails by 6.7 ps on output ports. sched: its first layout on the release 1.2 RTL (40% utilization for its new pins) routes with no violation, 848.8 ps setup at WC and 23.3 ps hold at BC, but its tree of 174.6 ps is over the 150 ps budget; its second, at its own 180 ps figure, stopped in the hold repair after clock tree synthesis at the buffer limit of the resizer. Both misses are listed in Known issues | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3`, `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2` |
 
-The 8-core CI figure of the current design was taken on a loaded development host,
-and the 2-core one, from release 1.0, on two of its cores with the others
-idle. The misses and their causes are
+The 8-core CI figure was taken on the idle development host, and the 2-core
+one on two of its cores while layouts ran on the others, before the last 19
+cases were added. The misses and their causes are
 listed in Known issues, the figures of the synthesis runs in
 Implementation and those of the gate-level checks in Verification.
 
