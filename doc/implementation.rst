@@ -580,12 +580,13 @@ the timing run.
 Run again on the sources that connect track in ``sdw_top``, where only
 signal names of ``sdw_track_filter`` changed for its checker, the unit gave
 26,281 cells (one more, in the own logic of ``u_filter``), 6,266.4 um^2 and
-the same slack and worst path. The layout below was made from the first run's
-sources.
+the same slack and worst path. The first layout of track was made from the
+first run's sources, and the second, whose figures are in the layout table,
+from the final sources (26,281 cells after synthesis).
 
 The unit is sized to one record per Jacobi solve (2,917 cycles), with one
 iterative CORDIC and one multiplier shared by every step of the filter, as
-the track specification asks. At 26,280 cells it is under the 40,000 cells
+the track specification asks. At 26,281 cells it is under the 40,000 cells
 of a unit laid out whole, so ``PNR_BLOCKS`` holds ``track`` as the whole
 unit with its store macro.
 
