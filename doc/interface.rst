@@ -619,6 +619,12 @@ write.
      - RW
      - 0x8000
      - Smallest coherence ratio (16 fraction bits) in 15:0
+   * - 0x07C
+     - ``SPREAD_GAIN``
+     - RW
+     - 0x01A0
+     - Gain of the spread limit of the source count, log2 with 8 fraction
+       bits, in 15:0
    * - 0x080
      - ``PKT_COUNT``
      - RO
@@ -666,8 +672,12 @@ write.
      - Longest prediction in microseconds, in 23:0
 
 ``POWER_MIN``, ``OFFSET_MAX`` and ``COHERENCE_MIN`` are compared as the drift
-unit specification describes, and ``THRESHOLD`` as the order unit
-specification describes. ``FORCE_ACC`` makes every job accumulate-only, and
+unit specification describes, and ``THRESHOLD`` and ``SPREAD_GAIN`` as the
+order unit specification describes. The reset value of ``SPREAD_GAIN`` is
+log2(pi^2 / 4 * 1.25), which fits the 4x4 grid at half-wavelength spacing.
+For another geometry, set it to log2(pi^2 / 4 * g), where g is the largest
+eigenvalue of the mean of ``p p^T`` over the element positions p in
+half-wavelengths. ``FORCE_ACC`` makes every job accumulate-only, and
 ``THRESH_MODE`` selects the threshold source count instead of MDL.
 
 .. list-table:: STATUS
@@ -765,7 +775,7 @@ write, whether it is performed or refused.
 Parameters
 ~~~~~~~~~~
 
-``FORGET_SHIFT`` to ``COHERENCE_MIN``, ``FORCE_ACC``, ``THRESH_MODE`` and the
+``FORGET_SHIFT`` to ``SPREAD_GAIN``, ``FORCE_ACC``, ``THRESH_MODE`` and the
 six tracking registers ``TRACK_CTRL`` to ``TRACK_HORIZON`` are captured into the job table at the edge that ends a packet's grant, so every
 job uses one value of each for its whole life. A write performed at that
 same edge gives the granted job the old value and every later job the new
@@ -1078,6 +1088,14 @@ A merge forms a * C + P with a = 1 - 2^-``FORGET_SHIFT``, and the count
 becomes min(a * count + 256 * N_SNAP, 65535) in units of 1/256. A restart
 takes P and 256 * N_SNAP. The exact arithmetic is given in the context
 store's microarchitecture document.
+
+A tag's packets arrive on hopping channels, and a context merges them all.
+The search steers with the context's trace-weighted wavelength scale, and the
+source count discounts the eigenvalue that the range of the context's channel
+scales can add beside one source (``SPREAD_GAIN``). A context that spans
+channels 0 to 39 therefore counts a second source only when its eigenvalue
+is within about 22 dB of the first one's, as the order unit specification
+gives exactly.
 
 An abort finishes a context write-back that has started. Every context whose
 lookup was made and whose write-back had not started is invalidated, so the

@@ -58,6 +58,10 @@ bits 128 * (w mod 2) and up.
      - entry 10g + i, 24-bit signed (entries past 135 are 0)
    * - 187:144 (group 13 only)
      - ``zsum``, scale sum, 44-bit unsigned
+   * - 207:192 (group 13 only)
+     - ``smin``, lowest channel scale of the context, Q2.14
+   * - 223:208 (group 13 only)
+     - ``smax``, highest channel scale of the context, Q2.14
    * - 247:240 (group 13 only)
      - exponent, 8-bit signed
 
@@ -280,8 +284,14 @@ that is zsum' / trace_m rounded half up. One restoring divider produces the
 quotient of 2^17 or more saturates. Every job runs the divider, which takes
 19 cycles.
 
-Steer uses this scale in place of the job's channel scale, because a context
-mixes packets from several channels. For a source at 60 degrees elevation, a
+The context also keeps the range of the channel scales it holds. A restart
+sets ``smin' = smax' = s``, and a merge sets ``smin' = min(smin_C, s)`` and
+``smax' = max(smax_C, s)``. A job carries ``spread = smax' - smin'``
+(unsigned, Q2.14) to order, which limits the source count with it (see the
+source count of the order unit specification).
+
+Steer uses the merged scale in place of the job's channel scale, because a
+context mixes packets from several channels. For a source at 60 degrees elevation, a
 context settled at 2402 MHz and one packet at 2480 MHz merged with
 ``FORGET_SHIFT`` = 3, a noise-free MUSIC search over the merged matrix finds
 60.0 degrees with the merged scale and 57.4 degrees with the scale of
@@ -292,7 +302,7 @@ Output beats and events
 
 Beat b of a solve job carries entries m(8b) to m(8b+7) in lanes 0 to 7 and
 the job's tag, ``beat = b``, ``last = (b == 16)``, ``exponent = E'``,
-``count = count'`` and ``scale``. ``ctx_jac_valid`` stays high with a stable
+``count = count'``, ``scale`` and ``spread``. ``ctx_jac_valid`` stays high with a stable
 beat until jac takes it.
 
 The written event follows the last write-back beat. It carries

@@ -140,7 +140,8 @@ N = 8, 2 at N = 4). Lanes past the last entry are ignored. Entry (i, j)
 loads ``A(i, j) = v * 2^G_F`` with v the signed 24-bit lane value. The
 ``beat`` and ``last`` fields of the payload are checked by the bound checker
 but not used, and the ``exponent`` is dropped, because the output beat has no
-field for it. ``tag``, ``count`` and ``scale`` are taken from the last beat.
+field for it. ``tag``, ``count``, ``scale`` and ``spread`` are taken from the
+last beat.
 
 The sweep count is ``s = cfg_all_tab[sched_all_desc[tag.slot].bank].sweeps``
 sampled with the last beat, limited to 4 when smaller and to 8 when larger.
@@ -324,7 +325,7 @@ order:
      - 0
    * - ``sweeps``
      - s, after the limits of the Load section
-   * - ``tag``, ``count``, ``scale``
+   * - ``tag``, ``count``, ``scale``, ``spread``
      - as loaded
 
 The eigenvalues are in position order, not sorted. They carry the input's

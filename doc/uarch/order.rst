@@ -45,9 +45,10 @@ width is given.
 Input capture
 -------------
 
-``tag``, ``count``, ``sweeps``, ``scale`` and ``smooth`` are taken from the
-first beat of the job. The mode bit and ``THRESHOLD`` are read from
-``sched_all_desc[tag.slot].param`` in the same cycle. Beats are numbered 0 to
+``tag``, ``count``, ``sweeps``, ``scale``, ``spread`` and ``smooth`` are
+taken from the first beat of the job. The mode bit, ``THRESHOLD`` and
+``SPREAD_GAIN`` are read from ``sched_all_desc[tag.slot].param`` in the same
+cycle. Beats are numbered 0 to
 15 in arrival order, and ``col`` is not used for ordering.
 
 Every eigenvalue is clamped before it is sorted: ``lam = eigval`` when
@@ -150,7 +151,31 @@ or more equal signals the mean after the first one is raised by the others,
 and that test can fail although every signal is strong. ``M(k)``
 always exists because k <= Kmax <= N - 1.
 
-In both modes D <= Kmax, so D is at most 3 and at most N - 1.
+Spread limit. A context that holds packets of several channels sees one
+direction through steering vectors of several wavelengths. To first order
+this adds an eigenvalue of at most ``rho * lam(0)`` beside the source, with
+``rho = K * spread^2``, where ``spread`` is the range of the context's channel
+scales and K is pi^2 / 4 times the largest eigenvalue of the mean of
+``p p^T`` over the element positions p in half-wavelengths (1.25 for the 4x4
+grid at half-wavelength spacing). Such an eigenvalue stands above the noise
+of a large merged count, and MDL or the threshold test would count it as a
+second source. When ``spread`` is 0 the count is D as above. Otherwise, with
+``SPREAD_GAIN`` the unsigned log2 of K with 8 fraction bits:
+
+- ``R = 2 * L(spread) - 28 * 2^12 + 16 * SPREAD_GAIN`` (signed);
+- ``F = max(Lam(0) + R, Lam(N-1)) + 2^12``, twice the larger of the spread
+  term and the smallest eigenvalue taken into the count, as a log2;
+- ``m`` is the number of i in 1 to Kmax with ``Lam(i) > F``;
+- the count is ``min(D, 1 + m)``.
+
+Since the eigenvalues are sorted, the i that pass are 1 to m. A second
+source whose eigenvalue lies below ``F`` is not counted in such a context.
+With the reset value of ``SPREAD_GAIN`` and contexts that span channels 0
+to 39 (a ``spread`` of 0.0315 at the 2480 MHz reference), F lies about
+22 dB below ``lam(0)``.
+
+In both modes D <= Kmax, so D is at most 3 and at most N - 1, and the spread
+limit keeps it so.
 
 Sample size in the smoothing mode
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
