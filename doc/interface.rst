@@ -219,11 +219,14 @@ ports. The switched beats are taken in sweeps of P consecutive beats:
 A packet holds W = floor(N_sw / P) whole sweeps and gives N_SNAP snapshots,
 W in a single bank and 2W in a dual bank. Each snapshot is a 16-element
 vector of one polarization. The order of the ports within a sweep is free in
-both modes, and it can change from one sweep to the next. The N_sw - P * W
-beats after the last whole sweep form the trailing partial sweep. It is
-checked like a whole sweep (every beat mapped, no port repeated), and its
-samples are never accumulated. A packet with N_sw below P is rejected with
-``ST_ERR_LENGTH``.
+both modes, and it can change from one sweep to the next. The offset
+refinement pairs a port's samples at the same position of consecutive sweeps,
+so the accuracy of the use cases needs one port order repeated in every
+sweep. An order that changes loses part of it (see :doc:`known_issues`). The
+N_sw - P * W beats after the last whole sweep form the trailing partial
+sweep. It is checked like a whole sweep (every beat mapped, no port
+repeated), and its samples are never accumulated. A packet with N_sw below P
+is rejected with ``ST_ERR_LENGTH``.
 
 .. list-table::
    :header-rows: 1
@@ -905,16 +908,16 @@ fail the coherence check with ``ST_ERR_COHERE``. You should wire the
 reference antenna index to the feed that matches the usual polarization of
 your tags.
 
-The refinement pairs beats of one port one sweep apart, 2 * P * slot_us
-microseconds (64 us with 1 us slots and 128 us with 2 us slots in a dual
-bank), and the whole turn rests on the bridge from the reference period to
-the reference port's switched beats. How well the bridge tells neighbouring
-turns apart depends on the position p0 (0 to P - 1) of the reference port in
-the first sweep. The drift unit specification (section Working bands) gives
-the bands of p0 that work for each mode and slot length, and these replace
-the release 1.0 advice to switch the reference antenna early. You should
-place the reference port inside a working band. ``REF_OUTSIDE`` in the
-record marks a packet whose p0 lies outside them.
+The refinement pairs beats of one port at the same position of consecutive
+sweeps, 2 * P * slot_us microseconds apart (64 us with 1 us slots and 128 us
+with 2 us slots in a dual bank), and the whole turn rests on the bridge from
+the reference period to the reference port's switched beats. How well the
+bridge tells neighbouring turns apart depends on the position p0 (0 to P - 1)
+of the reference port in the first sweep. The drift unit specification
+(section Working bands) gives the bands of p0 that work for each mode and slot
+length, and these replace the release 1.0 advice to switch the reference
+antenna early. You should place the reference port inside a working band.
+``REF_OUTSIDE`` in the record marks a packet whose p0 lies outside them.
 
 The order of the other ports matters as well. The refined step keeps a small
 error, and it adds to every sample a phase in proportion to the sample's time.

@@ -170,6 +170,22 @@ Accuracy
   run is an elevation error at 60 to 90 degrees from the zenith, where a
   residual offset step of about 1e-4 turn/us moves the direction cosine
   most.
+- A port order that changes from one sweep to the next is legal but misses
+  the use case 1 target. The refinement pairs only the samples of a port at
+  the same position of consecutive sweeps, and the bridge takes only the
+  reference port's samples at its position in the first sweep, so only the
+  ports that keep their position refine the step, and none when no port
+  does. On use case 1 packets (160 us CTEs, 1 us slots, one source at 10 to
+  30 dB, random carrier offset, calibrated element errors, reference port
+  inside its band) with a new random order in every sweep, 179 of 192
+  (93.2%) are within 0.25 degree of MUSIC, and one run of 48 of them gives
+  83.3%. The misses are 0.27 to 1.18 degrees off, mostly in elevation, and
+  one is a no-source record. The same packets with one order repeated in
+  every sweep give 191 of 192 (99.5%). At 40 dB the rms error of
+  ``OFFSET_STEP`` is 2.0 to 5.3 LSB in single banks and 7.3 to 14.5 LSB in
+  dual banks with a new order every sweep, against 0.3 to 0.5 and 0.5 to 0.7
+  LSB with one order a packet. These figures come from the bit-true model on
+  samples of 192 packets.
 - One source in a smoothing bank was measured only on 120 use case 1 packets
   of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the zoom
   1 factor limited to D of 2 or more, 118 are within 0.25 degree of

@@ -2338,7 +2338,8 @@ exp(+j psi(k)).
        to 1, and port (element, polarization) receives the element's sample
        times that feed's component. Gain, phase and delay errors are drawn
        per port and calibrated per port. A sweep visits the ports in element
-       blocks, with alternating feeds or in a random order. The SNR counts
+       blocks, with alternating feeds or in a random order, and a packet
+       repeats its order in every sweep. The SNR counts
        the whole source power against the noise of one port
 
 Use-case measurements

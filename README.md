@@ -29,9 +29,10 @@ issues.
   combinational path to `s_axis_tready` or `pready`), with header parse,
   antenna-switching map, snapshot checks and malformed-packet records.
 - Carrier-offset removal: CORDIC estimate from the reference period, refined
-  from same-port samples one sweep apart (into the trailing partial sweep in
-  packets of one whole sweep), then per-channel, per-port calibration. The
-  record flags a reference port outside the working bands of its mode.
+  from the samples of a port at the same position of consecutive sweeps (into
+  the trailing partial sweep in packets of one whole sweep), then
+  per-channel, per-port calibration. The record flags a reference port
+  outside the working bands of its mode.
 - Dual-polarized arrays, selected per bank: two feeds on each of the 16
   elements, reached as 32 ports, sweeps of 32 beats in any port order, two
   snapshots a sweep accumulated into one covariance, and a second calibration
@@ -147,7 +148,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Tracking through the RTL: 20 packets of the walk, aborts before, inside and after track, eviction, commits with jobs in flight, drop mode, a write error, three stress sessions and two with moving tags, an epoch wrap with two jobs of epoch 0xFFFF in flight, every tracking register at its edges, tracking registers and `ENABLE` rewritten with jobs in flight, smoothing, batched and dual banks, the zenith, azimuth 0 and the horizon, 260 updates, resets and aborts of four tracked jobs | every record, track fields included, equal to the model | every record equal | `make coverage` (top track_* cases), `make epoch-wrap TRACK=1` |
 | Jacobi job at 16 elements and 8 sweeps, which sets the solve rate | 2,917 cycles | 2,920 budget, one solve per 8,000 | `make ci` (jac cases) |
 | Search, longest job of the unit cases (three candidates, full field of view, re-centred windows) | 2,477 cycles in `walk_worst_smooth` (547 zoom points), every candidate at both re-centring bounds. The specification counts 2,578 for the worst case of 591 zoom points | 2,600, the search specification's share of the 14,000-cycle latency | `make ci` (search cases) |
-| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
+| Use case 1, bit-true model, 2,000 single-source 160 us CTEs at 10 to 30 dB, one port order a packet repeated in every sweep | 98.05% (1,961) within 0.25 degree of MUSIC, whose truth is the lowest local minimum of its spectrum, measured in release 1.0 and not run again: its packets of four snapshots take the path that the current design keeps bit for bit. MUSIC itself within 1 degree of the true direction in 1,728 (for information) | 98% | `make use-case-1` |
 | Use case 1 through the RTL, 2,000 packets | every record equal to the model, latency 11,119 cycles max on the release 1.2 RTL (built before cov's ready took drift's valid, a change that moves no transfer). The score was not taken again (98.05% in release 1.0 on the same packets) | 98%, 14,000 | `make use-case-1-rtl COUNT=2000` |
 | Use case 1 with mixed CTE lengths (1 to 4 snapshots), 300 packets, bit-true model | 91.67% (275), missed. Packets of one snapshot now refine the offset with the trailing pairs (59.0% in release 1.0, with the older MUSIC truth) | 98% | `make use-case-1 CTE=mixed COUNT=300 SEED_NAME=mixed_length_walk` (see known issues) |
 | Use case 2 through the RTL, 50 commits at random moments under traffic, plain, smoothing and dual banks | every record equal to the model under its epoch, on two seeds, a smoothing variant and two seeds that alternate single and dual banks, where each first packet of a tag after a commit restarts its context | every record equal | `make ci` (top epoch_commits, epoch_commits_smooth, epoch_commits_dual) |
@@ -162,7 +163,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | The same model run outside the working bands, 200 packets each: 2 us slots; the reference port at position 13 and at 29 with 1 us slots | 98.14% (158 of 161), 90.06% (145 of 161) and 89.73% (131 of 146) of the counted packets within 0.25 degree of MUSIC, `REF_OUTSIDE` in every record | none, measured and listed | `make use-case-dual SLOT=2 COUNT=200`, `make use-case-dual REF_POSITION=13 COUNT=200`, `make use-case-dual REF_POSITION=29 COUNT=200` |
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max (release 1.1; not run again with the track unit) | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
-| Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
+| Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams. Angles not judged (an order that changes every sweep loses accuracy, known issues) | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
 | Coverage of `rtl/` over the 344 cases of `dv/tests.list` | lines 96.5% (1,876 of 1,944), branches 95.8% (1,922 of 2,006), all 104 cover points of the checkers hit, the 20 of the track unit and the abort of a dual job in drift or cov included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 56 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added and 13 on the lines that tracking added | 50 killed, 6 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, four waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
