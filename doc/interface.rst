@@ -565,7 +565,7 @@ write.
      - ``RING_WATERMARK``
      - RW
      - 0
-     - Occupancy that raises ``WATERMARK``, 0 to disable it
+     - Occupancy in 31:0 that raises ``WATERMARK``, 0 to disable it
    * - 0x048
      - ``RING_FULL_EVENTS``
      - RO
