@@ -748,8 +748,8 @@ half-wavelengths. ``FORCE_ACC`` makes every job accumulate-only, and
      - The bank being or last loaded
    * - 15:14
      - ``LOAD_CAUSE``
-     - Cause of the last ``LOAD_ERR``: 0 none, 1 refused, 2 bus error, 3
-       bad control word
+     - Cause of the last ``LOAD_ERR`` since the last accepted start: 0 none,
+       1 refused, 2 bus error, 3 bad control word
 
 Accesses
 ~~~~~~~~
