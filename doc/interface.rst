@@ -1438,11 +1438,12 @@ the occupancy, so TAIL never passes HEAD and never moves back.
 When the ring is full and ``DROP_MODE`` is 0, the writer waits, and so the
 whole engine stalls back to ``s_axis_tready`` once the job table is full.
 ``RING_FULL_EVENTS`` counts each record that waited on the full ring, and
-``RING_STALL_CYCLES`` each cycle it waited. A dropped record counts in
-neither. With ``DROP_MODE`` set, a record
+``RING_STALL_CYCLES`` each cycle it waited. With ``DROP_MODE`` set, a record
 that finds the ring full is dropped, its job retires, ``RING_DROPS`` counts
-it and ``DROP`` is set. A dropped record still counts in ``REC_COUNT`` and,
-with an error status, in ``ERR_COUNT``.
+it and ``DROP`` is set, and it counts in neither of the two. A record that
+waits on the full ring when ``DROP_MODE`` is set is dropped at once and keeps
+the counts it has. A dropped record still counts in ``REC_COUNT`` and, with
+an error status, in ``ERR_COUNT``.
 
 A write response other than OKAY sets ``WRITE_ERR`` in ``STATUS`` and
 ``IRQ_STATUS``, and HEAD stays. The writer is halted, with the job still at
