@@ -870,7 +870,8 @@ them, so a release 1.0 image still loads, into a single bank. With ``DUAL``
 set it reads 1,056 words. A sweep count outside 4 to 8 or a field of view
 outside 1 to 30 in the control word fails the load with cause 3. Any read
 response other than OKAY fails the load with cause 2, after every burst
-already issued has returned its data.
+already issued has returned its data. A read error on the control word gives
+cause 2, whatever the word holds.
 
 Dual-polarized banks
 ~~~~~~~~~~~~~~~~~~~~
