@@ -289,16 +289,16 @@ is rejected with ``ST_ERR_LENGTH``.
 The shortest dual packet is thus a CTE of length 10 with 1 us slots (N_sw =
 34) or 18 with 2 us slots (N_sw = 33).
 
-Drift refines the offset step from beats of one port one sweep apart. In a
-packet of two or more whole sweeps these pairs lie inside the whole sweeps,
-and drift does not read the trailing beats. A single-bank packet of two or
-more snapshots therefore gets the record that release 1.0 gave it (bit 62 of
-beat 0 aside, see Records and the ring). In a packet of exactly one whole
-sweep, drift pairs the whole sweep with the trailing beats, so the trailing
-beats also take part in drift's saturation check. This holds for single banks
-too. A single-bank packet of one snapshot therefore has a refined
-``OFFSET_STEP``, where release 1.0 kept the estimate of the reference beats,
-and its record differs from the release 1.0 record.
+Drift refines the offset step from beats of one port at the same position of
+consecutive sweeps. In a packet of two or more whole sweeps these pairs lie
+inside the whole sweeps, and drift does not read the trailing beats. A
+single-bank packet of two or more snapshots therefore gets the record that
+release 1.0 gave it (bit 62 of beat 0 aside, see Records and the ring). In a
+packet of exactly one whole sweep, drift pairs the whole sweep with the
+trailing beats, so the trailing beats also take part in drift's saturation
+check. This holds for single banks too. A single-bank packet of one snapshot
+therefore has a refined ``OFFSET_STEP``, where release 1.0 kept the estimate
+of the reference beats, and its record differs from the release 1.0 record.
 
 Flow control and the grant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -3,9 +3,9 @@ sdw_drift
 
 Drift removes the carrier offset of a packet and applies the calibration of
 each port. It stores the whole packet (8 reference samples and up to 64
-switched samples), estimates the phase step per microsecond from the
-reference samples, refines it from same-port samples one sweep apart,
-de-rotates every switched sample of the whole sweeps by its slot time,
+switched samples), estimates the phase step per microsecond from the reference
+samples, refines it from samples of a port at the same position of consecutive
+sweeps, de-rotates every switched sample of the whole sweeps by its slot time,
 multiplies it by the calibration coefficient of its port and channel, and
 rounds it to 16-bit I and Q. A packet that is saturated, too weak, incoherent
 or offset beyond the limit is reduced to its end-of-packet marker with the
