@@ -11,7 +11,9 @@ its receiver always takes it in the cycle it is valid.
 Every unit has ``clk``, ``rst_n`` (the synchronized active-low reset) and
 ``sched_all_abort`` (a one-cycle pulse). On the abort pulse a unit drops the
 job it holds and clears its buffers, except where the unit's own section says
-otherwise (ctx finishes a write-back that has started).
+otherwise (ctx finishes a write-back that has started). Every ready is low
+while ``rst_n`` is low and in the first cycle after it rises, so a unit never
+takes a payload while it is in reset.
 
 Signal names read source, destination, meaning. ``all`` as a destination marks
 a broadcast.

@@ -1,5 +1,6 @@
 rtl/check/sdw_stream_chk.sv
 rtl/check/sdw_fifo_chk.sv
+rtl/check/sdw_skid_chk.sv
 rtl/check/sdw_cfg_chk.sv
 rtl/check/sdw_cov_chk.sv
 rtl/check/sdw_ctx_chk.sv

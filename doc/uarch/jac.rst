@@ -531,3 +531,8 @@ buffer, and the abort input of the controller is tied off.
      - out
      - position, limited sweep count, eigenvalue and eight eigenvector
        entries
+
+The layout top has no reset synchronizer and leaves reset at the first
+rising edge of ``clk`` after ``rst_n`` rises. ``in_ready`` and ``out_valid``
+are low while ``rst_n`` is low and up to that edge, and the first input beat
+can be taken at the edge after it.

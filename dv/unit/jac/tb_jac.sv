@@ -485,8 +485,19 @@ module tb_jac;
     layout_done     = 1'b0;
     layout_state    = (seed * 104729) | 1;
     #0 layout_rst_n = 1'b0;
-    repeat (4) @(negedge clk);
+    // Offer a beat all through reset, which the top must refuse until it has left reset
+    layout_lanes    = '1;
+    layout_sweeps   = SWEEP_W'(6);
+    layout_in_valid = 1'b1;
+    repeat (4) begin
+      @(negedge clk);
+      if (layout_in_ready) fail("layout top input ready during reset");
+    end
     layout_rst_n = 1'b1;
+    @(posedge clk);
+    if (layout_in_ready) fail("layout top input ready at the edge that leaves reset");
+    @(negedge clk);
+    layout_in_valid = 1'b0;
     if (size == SMALL_N) begin
       for (int unsigned line = 0; line < in_lines.size(); line++) begin
         gap = next_rand(layout_state) % 4;
