@@ -135,7 +135,8 @@ random track fields, zero when the result has no peak. Both are drawn from a
 random stream of their own, so the traffic of every case is the same as
 before tracking. In every cycle the testbench compares ``sched_track_job`` of
 each job in the table with the tracking parameters at its grant and the
-index of its lookup, and it expects a track clear in the cycle after each
+index of its lookup, and the ``param`` field of ``sched_all_desc`` with the
+job parameters at its grant, and it expects a track clear in the cycle after each
 abort for exactly the jobs the abort turns into ABORTED records after their
 lookup. ``ctrl record_flags`` (3 clears with its CI seed) and ``ctrl
 abort_clears`` (6 clears and 15 ABORTED records) are the cases with such
@@ -145,9 +146,21 @@ record or no clear. The expected record carries the track fields in beat 7
 of a solve record and zero elsewhere. ``ctrl reset_traffic`` checks the
 reset values of the six tracking registers, the bits a write keeps and a
 refused partial write, and ``ctrl random_mix`` writes random tracking values
-in every round. ``ctrl track_reset`` sets every tracking bit, resets the
-block with jobs in flight and then makes the same checks as
-``reset_traffic``, so a tracking field that a reset does not clear shows.
+in every round. ``ctrl track_reset`` sets every tracking bit and every bit of
+``SPREAD_GAIN``, resets the block with jobs in flight and then makes the same
+checks as ``reset_traffic``, and the same for ``SPREAD_GAIN`` (reset value
+0x01A0, 16 bits kept, a partial write refused), so a field that a reset does
+not clear shows. ``ctrl random_mix`` also writes a random ``SPREAD_GAIN`` in
+every round.
+
+``ctrl commit_refused`` polls ``BANK_STATUS`` back to back through loads of
+bank A, alternately good and with a bad control word, and fails on a read
+that shows ``LOAD_BUSY`` 0 with the bank LOADING or on a wrong state or cause
+after the load. It repeats the loads, up to 64, until one read has been
+sampled in the cycle of the loader's done pulse and one in that of its fail
+pulse, and fails if either is never reached (4 loads with its CI seed). The
+cfg checker asserts the same rule in every cycle of every simulation
+(``a_load_busy_reported``).
 
 These unit cases set up orderings that random traffic reaches rarely:
 
@@ -1441,7 +1454,10 @@ specification and the software header ``sw/sdw_regs.h``, which is written by
 hand, not generated. It requires the document, the header and the model to
 agree on the offsets, fields, reset values and access of the six tracking
 registers, on ``ID`` and ``VERSION`` and on the fields of beat 7 and the codes
-of ``TRK_STATE``. The header gives no access types, so access is checked
+of ``TRK_STATE``. For the eight parameter registers ``FORGET_SHIFT`` to
+``SPREAD_GAIN`` it requires the document, the header and the model's reset
+values to agree on offset and reset value, every one to be RW, and each
+register's bits to match the width of its field of ``sdw_job_param_t``. The header gives no access types, so access is checked
 between the document and the model only. A table row or header line that the
 test cannot parse fails it. The test also compiles the header with the C
 compiler of the machine and compares the values that C computes with the

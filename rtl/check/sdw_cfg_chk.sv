@@ -38,16 +38,19 @@ module sdw_cfg_chk
     input logic                             abort_q,
     input logic                             commit_pending_q,
     input logic                             commit_bank_q,
+    input logic            [APB_DATA_W-1:0] bank_status,
     input logic                             ctrl_enable
 );
 
   localparam int unsigned PAGE_BYTES = 4096;
   localparam int unsigned BEAT_BYTES = AXI_DATA_W / 8;
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int unsigned STATUS_LOAD_BUSY = 12;
 
   logic banks_ok;
   logic busy_ok;
   logic commit_ok;
+  logic load_busy_ok;
   logic [12:0] burst_end;
   int unsigned r_beats_q;
   int unsigned burst_lens_q[$];
@@ -73,12 +76,19 @@ module sdw_cfg_chk
         bank_state_q[commit_bank_q] == BANK_READY || bank_state_q[commit_bank_q] == BANK_LOADING;
   end
 
+  // Compare LOAD_BUSY with the bank states of the same read
+  assign load_busy_ok = bank_status[STATUS_LOAD_BUSY] ||
+      !(bank_status[2:0] == 3'(BANK_LOADING) || bank_status[6:4] == 3'(BANK_LOADING));
+
 `ifdef FORMAL
   // No job reads two epochs
   always @(posedge clk) if (rst_n) assert (busy_ok);
   always @(posedge clk) if (rst_n) assert (banks_ok);
   always @(posedge clk) if (rst_n) assert (commit_ok);
   always @(posedge clk) if (rst_n) assert (!hold_q || !sched_cfg_stat.granted);
+
+  // Show the loader busy while a bank is LOADING
+  always @(posedge clk) if (rst_n) assert (load_busy_ok);
 `else
   // No job reads two epochs
   a_busy_bank :
@@ -92,6 +102,11 @@ module sdw_cfg_chk
   a_commit_bank :
   assert property (@(posedge clk) disable iff (!rst_n) commit_ok)
   else $error("pending commit of a bank that is neither LOADING nor READY");
+
+  // Show the loader busy while a bank is LOADING
+  a_load_busy_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) load_busy_ok)
+  else $error("BANK_STATUS shows LOAD_BUSY 0 with a bank LOADING");
 
   a_hold_blocks :
   assert property (@(posedge clk) disable iff (!rst_n) hold_q |-> !sched_cfg_stat.granted)
@@ -339,5 +354,6 @@ bind sdw_cfg sdw_cfg_chk #(
     .abort_q            (abort_q),
     .commit_pending_q   (commit_pending_q),
     .commit_bank_q      (commit_bank_q),
+    .bank_status        (bank_status),
     .ctrl_enable        (ctrl_q[0])
 );

@@ -71,6 +71,7 @@ module sdw_cfg
   localparam logic [COUNT_W-1:0] MIN_COUNT_RESET = 16'h0100;
   localparam logic [AGE_W-1:0] AGE_RESET = 30'h000F_4240;
   localparam logic [LOG2_W-1:0] THRESHOLD_RESET = 16'h0352;
+  localparam logic [LOG2_W-1:0] SPREAD_GAIN_RESET = 16'h01A0;
   localparam logic [POWER_W-1:0] POWER_MIN_RESET = 32'h0000_0100;
   localparam logic [PHASE_W-1:0] OFFSET_MAX_RESET = 16'h2666;
   localparam logic [RATIO_W-1:0] COHERENCE_RESET = 16'h8000;
@@ -162,6 +163,7 @@ module sdw_cfg
   logic                                      addr_ok;
   logic                                      read_only;
   logic            [         APB_DATA_W-1:0] read_data;
+  logic            [         APB_DATA_W-1:0] bank_status;
   logic                                      refuse;
   logic                                      ring_idle;
   logic                                      ring_full;
@@ -181,6 +183,7 @@ module sdw_cfg
 
   // Loader
   logic                                      load_busy;
+  logic                                      load_running;
   logic                                      load_done;
   logic                                      load_fail;
   logic            [                    1:0] load_cause;
@@ -293,16 +296,8 @@ module sdw_cfg
         read_data = wr_cfg_stat.drops;
       end
       REG_BANK_STATUS: begin
-        read_only        = 1'b1;
-        read_data[2:0]   = bank_state_q[0];
-        read_data[6:4]   = bank_state_q[1];
-        read_data[8]     = active_valid_q;
-        read_data[9]     = active_bank_q;
-        read_data[10]    = commit_pending_q;
-        read_data[11]    = commit_bank_q;
-        read_data[12]    = load_busy;
-        read_data[13]    = load_bank_q;
-        read_data[15:14] = load_cause_q;
+        read_only = 1'b1;
+        read_data = bank_status;
       end
       REG_FORGET_SHIFT:   read_data = APB_DATA_W'(param_q.forget_shift);
       REG_MIN_COUNT:      read_data = APB_DATA_W'(param_q.min_count);
@@ -311,6 +306,7 @@ module sdw_cfg
       REG_POWER_MIN:      read_data = APB_DATA_W'(param_q.power_min);
       REG_OFFSET_MAX:     read_data = APB_DATA_W'(param_q.offset_max);
       REG_COHERENCE_MIN:  read_data = APB_DATA_W'(param_q.coherence_min);
+      REG_SPREAD_GAIN:    read_data = APB_DATA_W'(param_q.spread_gain);
       REG_TRACK_CTRL: begin
         read_data[TRACK_CTRL_ENABLE_BIT] = track_q.enable;
         read_data[TRACK_CTRL_ALPHA_LSB+:TRACK_COEF_W] = track_q.alpha;
@@ -337,12 +333,30 @@ module sdw_cfg
     endcase
   end
 
+  // LOAD_BUSY and the start refusal count the loader's done or fail cycle as running, because the
+  // bank leaves LOADING only at the edge after the loader's busy falls.
+  assign load_running = load_busy || load_done || load_fail;
+
+  // Gather the bank status
+  always_comb begin
+    bank_status        = '0;
+    bank_status[2:0]   = bank_state_q[0];
+    bank_status[6:4]   = bank_state_q[1];
+    bank_status[8]     = active_valid_q;
+    bank_status[9]     = active_bank_q;
+    bank_status[10]    = commit_pending_q;
+    bank_status[11]    = commit_bank_q;
+    bank_status[12]    = load_running;
+    bank_status[13]    = load_bank_q;
+    bank_status[15:14] = load_cause_q;
+  end
+
   // Check commands against the bank states
   assign ring_size = RING_W'(1) << ring_size_q;
   assign ring_full = occupancy_q >= ring_size;
   assign ring_idle = !ctrl_q[CTRL_ENABLE] && sched_cfg_stat.jobs == '0 && occupancy_q == '0;
 
-  assign load_refused = load_busy ||
+  assign load_refused = load_running ||
       !(bank_state_q[req_data_q[0]] inside {BANK_FREE, BANK_READY}) ||
       (commit_pending_q && commit_bank_q == req_data_q[0]);
   assign commit_refused = commit_pending_q ||
@@ -404,6 +418,7 @@ module sdw_cfg
       param_q.min_count     <= MIN_COUNT_RESET;
       param_q.age_limit     <= AGE_RESET;
       param_q.threshold     <= THRESHOLD_RESET;
+      param_q.spread_gain   <= SPREAD_GAIN_RESET;
       param_q.power_min     <= POWER_MIN_RESET;
       param_q.offset_max    <= OFFSET_MAX_RESET;
       param_q.coherence_min <= COHERENCE_RESET;
@@ -443,6 +458,7 @@ module sdw_cfg
           REG_POWER_MIN: param_q.power_min <= req_data_q[POWER_W-1:0];
           REG_OFFSET_MAX: param_q.offset_max <= req_data_q[PHASE_W-1:0];
           REG_COHERENCE_MIN: param_q.coherence_min <= req_data_q[RATIO_W-1:0];
+          REG_SPREAD_GAIN: param_q.spread_gain <= req_data_q[LOG2_W-1:0];
           REG_TRACK_CTRL: begin
             track_q.enable <= req_data_q[TRACK_CTRL_ENABLE_BIT];
             track_q.alpha  <= req_data_q[TRACK_CTRL_ALPHA_LSB+:TRACK_COEF_W];

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Tracking registers and record beat 7 against the specification"""
+"""Tracking and parameter registers and record beat 7 against the specification"""
 
 import os
 import re
@@ -17,6 +17,8 @@ SPEC_PATH = os.path.join(ROOT, "doc", "interface.rst")
 HEADER_PATH = os.path.join(ROOT, "sw", "sdw_regs.h")
 
 TRACK_REGISTERS = ["TRACK_CTRL", "TRACK_GATE", "TRACK_MISSES", "TRACK_TIMEOUT", "TRACK_DT_MIN", "TRACK_HORIZON"]
+PARAM_REGISTERS = ["FORGET_SHIFT", "MIN_COUNT", "AGE_LIMIT", "THRESHOLD", "POWER_MIN", "OFFSET_MAX", "COHERENCE_MIN",
+                   "SPREAD_GAIN"]
 TRACK_CTRL_FIELDS = {"ENABLE": "enable", "ALPHA": "alpha", "BETA": "beta"}
 BEAT7_FIELDS = {"TRK_AZ": "az", "TRK_EL": "el", "TRK_STATE": "state", "TRK_PEAK": "peak", "TRK_UPDATES": "updates",
                 "TRK_RESIDUAL": "residual"}
@@ -366,6 +368,31 @@ def test_reset_values():
         assert model_read[name] == spec, name
 
 
+def test_parameter_registers():
+    """Offsets, access, reset values and widths of the job parameter registers."""
+    registers = register_map()
+    defines, _, _ = parse_header()
+    in_map = [name for name in registers if registers[name][0] >= registers["FORGET_SHIFT"][0]
+              and registers[name][0] <= registers["SPREAD_GAIN"][0]]
+    assert in_map == PARAM_REGISTERS, "parameter registers in the map: %s" % in_map
+    widths = {field[0]: field[1] for field in pack.STRUCTS["sdw_job_param_t"]}
+    for name in PARAM_REGISTERS:
+        offset, access, reset, contents = registers[name]
+        field = name.lower()
+        fields = map_fields(contents) or {None: (31, 0)}
+        assert list(fields) == [None], "%s names fields %s" % (name, fields)
+        high, low = fields[None]
+        print("%-14s 0x%03x %s reset spec 0x%08x header 0x%08x model 0x%08x, bits %d:%d, package %d bits"
+              % (name, offset, access, reset, defines["SDW_%s_RESET" % name], control.RESET_PARAM[field], high, low,
+                 widths[field]))
+        assert access == "RW", name
+        assert defines["SDW_REG_%s" % name] == offset, name
+        assert defines["SDW_%s_RESET" % name] == reset, name
+        assert control.RESET_PARAM[field] == reset, name
+        assert low == 0 and high + 1 == widths[field], name
+        assert reset >> widths[field] == 0, "%s reset sets reserved bits" % name
+
+
 def test_field_layout():
     spec = spec_tracking_fields()
     defines, _, _ = parse_header()
@@ -440,6 +467,7 @@ def test_header_compiles():
     assert compiler, "no C compiler to build the header check"
     defines, macros, _ = parse_header()
     names = ["SDW_REG_%s" % name for name in TRACK_REGISTERS] + ["SDW_%s_RESET" % name for name in TRACK_REGISTERS]
+    names += ["SDW_REG_%s" % name for name in PARAM_REGISTERS] + ["SDW_%s_RESET" % name for name in PARAM_REGISTERS]
     names += ["SDW_VERSION_VALUE", "SDW_TRACK_CTRL_ENABLE", "SDW_TRACK_CTRL_ALPHA_MASK", "SDW_TRACK_CTRL_BETA_MASK",
               "SDW_TRACK_GATE_MASK", "SDW_TRACK_MISSES_MASK", "SDW_TRACK_DT_MIN_MASK", "SDW_TRACK_HORIZON_MASK"]
     word = 0x0123456789ABCDEF

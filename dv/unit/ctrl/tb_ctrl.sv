@@ -639,6 +639,7 @@ module tb_ctrl;
     logic                     closed;
     logic                     lookup;
     sdw_track_param_t         track_param;
+    sdw_job_param_t           param;
     logic [TRACK_INDEX_W-1:0] index;
     longint unsigned          grant_cycle;
   } job_t;
@@ -831,6 +832,7 @@ module tb_ctrl;
             j.closed = 1'b0;
             j.lookup = 1'b0;
             j.track_param = cfg_sched_ctrl.track;
+            j.param = cfg_sched_ctrl.param;
             j.index = '0;
             j.grant_cycle = cycle;
             j.slot = int'(sched_ingest_alloc_slot);
@@ -1071,6 +1073,8 @@ module tb_ctrl;
       if (j.grant_cycle != cycle) begin
         if (sched_track_job[j.slot].param != j.track_param)
           fail($sformatf("track parameters of job %0d differ from those at its grant", order_q[i]));
+        if (sched_all_desc[j.slot].param != j.param)
+          fail($sformatf("job parameters of job %0d differ from those at its grant", order_q[i]));
         if (j.lookup && sched_track_job[j.slot].index != j.index)
           fail($sformatf(
                "job %0d shows context slot %0d, its lookup chose %0d",
@@ -1342,6 +1346,56 @@ module tb_ctrl;
     $display("tb_ctrl: [%0d] bank %0d loaded with image %0d", cycle, b, k);
   endtask
 
+  // Count BANK_STATUS reads sampled in the cycle in which the loader reports its end
+  int load_done_reads;
+  int load_fail_reads;
+
+  always @(posedge clk) begin
+    if (psel && penable && !pready && !pwrite && paddr == REG_BANK_STATUS) begin
+      if (u_cfg.load_done) load_done_reads++;
+      if (u_cfg.load_fail) load_fail_reads++;
+    end
+  end
+
+  // Poll BANK_STATUS through good and bad loads until reads land in the loader's last cycle
+  task automatic load_status_edges(input int b, input int k);
+    logic [31:0] st;
+    int attempt;
+    load_done_reads = 0;
+    load_fail_reads = 0;
+    attempt = 0;
+    while ((load_done_reads == 0 || load_fail_reads == 0) && attempt < 64) begin
+      bit bad;
+      int polls;
+      bad = attempt % 2 == 1;
+      make_image(k, bad);
+      wait_cycles(urand(4));
+      start_load(b, k);
+      polls = 0;
+      do begin
+        reg_read(REG_BANK_STATUS, st);
+        polls++;
+        if (st[4*b+:3] == BANK_LOADING && !st[12])
+          fail($sformatf("BANK_STATUS %h: LOAD_BUSY 0 while bank %0d is LOADING", st, b));
+      end while (st[4*b+:3] == BANK_LOADING && polls < 5000);
+
+      // Check the end of the load
+      if (st[4*b+:3] != (bad ? BANK_FREE : BANK_READY) || st[12] || st[15:14] != (bad ? 2'd3 : 2'd0))
+        fail($sformatf("BANK_STATUS %h after a %s load of bank %0d", st, bad ? "bad" : "good", b));
+      wait_irq_bit(bad ? IRQ_LOAD_ERR : IRQ_LOAD_DONE, 10);
+      if (!bad) begin
+        bank_image[b] = k;
+        check_tables(b, k);
+      end
+      attempt++;
+    end
+    $display(
+        "tb_ctrl: [%0d] %0d loads polled, %0d reads in a LOAD_DONE cycle, %0d in a LOAD_ERR cycle",
+        cycle, attempt, load_done_reads, load_fail_reads);
+    if (load_done_reads == 0 || load_fail_reads == 0)
+      fail("no BANK_STATUS read landed in the loader's last cycle of a good and of a bad load");
+  endtask
+
   task automatic commit(input int b, input bit wait_done = 1);
     commits_accepted++;
     bank_of_epoch[commits_accepted] = b;
@@ -1458,6 +1512,34 @@ module tb_ctrl;
     $display("tb_ctrl: [%0d] tracking registers checked", cycle);
   endtask
 
+  // SPREAD_GAIN, written and read back, and its copy in the control word
+  localparam logic [15:0] SPREAD_GAIN_RESET = 16'h01A0;
+
+  task automatic write_spread_gain(input logic [31:0] value);
+    reg_write(REG_SPREAD_GAIN, value);
+    expect_spread_gain(value[15:0]);
+  endtask
+
+  task automatic expect_spread_gain(input logic [15:0] value);
+    expect_reg(REG_SPREAD_GAIN, 32'(value));
+    if (cfg_sched_ctrl.param.spread_gain != value)
+      fail($sformatf(
+           "SPREAD_GAIN to the job table %h, expected %h", cfg_sched_ctrl.param.spread_gain, value
+           ));
+  endtask
+
+  task automatic check_spread_gain();
+    logic [31:0] rd;
+    bit err;
+    expect_spread_gain(SPREAD_GAIN_RESET);
+    write_spread_gain(32'hFFFF_FFFF);
+    apb(1'b1, REG_SPREAD_GAIN, 32'h0, rd, err, 4'h3);
+    if (!err) fail("partial write of SPREAD_GAIN accepted");
+    expect_spread_gain(16'hFFFF);
+    write_spread_gain({16'(urand(32'h1_0000)), 16'(urand(32'h1_0000))});
+    $display("tb_ctrl: [%0d] SPREAD_GAIN checked", cycle);
+  endtask
+
   // Cases
   task automatic case_load_commit_epoch();
     int image;
@@ -1520,6 +1602,8 @@ module tb_ctrl;
     wait_irq_bit(IRQ_LOAD_ERR, 5000);
     expect_reg(REG_BANK_STATUS, 32'h0000_8000, 32'h0000_C007);
     u_mem.read_errors_to_inject = 0;
+    // LOAD_BUSY through the last cycle of good and bad loads
+    load_status_edges(0, 6);
     reg_write(REG_CTRL, 32'h1);
     send(6);
     run_until_quiet(3000);
@@ -1797,6 +1881,7 @@ module tb_ctrl;
   task automatic case_track_reset();
     bring_up(3);
     write_track_registers({6{32'hFFFF_FFFF}});
+    write_spread_gain(32'hFFFF_FFFF);
     send(8);
     wait_cycles(600 + urand(600));
     @(negedge clk);
@@ -1807,6 +1892,7 @@ module tb_ctrl;
     rst_n = 1'b1;
     while (!rst_sync_n) @(negedge clk);
     check_track_registers();
+    check_spread_gain();
     bring_up(3);
     send(8);
     run_until_quiet(3000);
@@ -1820,6 +1906,7 @@ module tb_ctrl;
     for (int round = 0; round < 8; round++) begin
       send(2 + urand(6));
       random_track_registers();
+      write_spread_gain({16'(urand(32'h1_0000)), 16'(urand(32'h1_0000))});
       wait_cycles(urand(600));
       consume();
       if (urand(2) == 1) begin
@@ -2165,8 +2252,9 @@ module tb_ctrl;
     if (order_q.size() != 0) fail($sformatf("%0d jobs never retired", order_q.size()));
     $display("tb_ctrl: %0d records checked, %0d dropped, %0d cycles", records_seen, drops_seen,
              cycle);
-    $display("tb_ctrl: %0d track clears checked, %0d job cycles of track parameters checked",
-             track_clears_checked, track_jobs_checked);
+    $display(
+        "tb_ctrl: %0d track clears checked, %0d job cycles of track and job parameters checked",
+        track_clears_checked, track_jobs_checked);
     if (errors != 0) begin
       $display("TEST FAILED ctrl %s: %0d mismatches", case_name, errors);
       $fatal(1, "mismatches");
