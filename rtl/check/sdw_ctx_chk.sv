@@ -53,6 +53,7 @@ module sdw_ctx_chk
   logic [N_JOBS-1:0] looked_up_q;
   logic [$clog2(FINISH_MAX + 2)-1:0] finish_count_q;
   logic finishing_q;
+  logic [SCALE_W-1:0] job_spread_q;
 
   assign in_fire = rvt_ctx_valid && ctx_rvt_ready;
 
@@ -156,6 +157,19 @@ module sdw_ctx_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_start && merge_merge && read_stale_q |=> merge_forward)
   else $error("merge used a context read before the last write-back of that context");
+
+  // Keep the spread of a job on every beat
+  always_ff @(posedge clk) begin
+    if (ctx_jac_valid && jac_ctx_ready) begin
+      job_spread_q <= ctx_jac_beat.spread;
+    end
+  end
+
+  a_spread_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_jac_valid && jac_ctx_ready && (ctx_jac_beat.beat != '0) |->
+          ctx_jac_beat.spread == job_spread_q)
+  else $error("spread changed within a job");
 
   a_merge_after_writeback :
   assert property (@(posedge clk) disable iff (!rst_n) merge_start |-> !back_busy)

@@ -47,6 +47,8 @@ module sdw_ctx_merge
   localparam int unsigned SUM_W = MANT_W + CTX_GUARD + 2;
   localparam int unsigned ZLANE_W = CTX_ZSUM_W + 1;
   localparam int unsigned ZSUM_LSB = (ENTRIES - (GROUPS - 1) * CTX_GROUP_ENTRIES) * MANT_W;
+  localparam int unsigned SMIN_LSB = 192;
+  localparam int unsigned SMAX_LSB = SMIN_LSB + SCALE_W;
   localparam int unsigned EXP_LSB = 240;
   localparam int unsigned DIAG_ISSUE = (N_DIAG + MAT_LANES - 1) / MAT_LANES;
   localparam int unsigned SUM_LAT = 4;
@@ -125,6 +127,8 @@ module sdw_ctx_merge
   logic [BEATS-1:0][MAT_LANES-1:0][MANT_W-1:0] wbuf_q;
   logic signed [EXP_W-1:0] wbuf_exponent_q;
   logic [CTX_ZSUM_W-1:0] wbuf_zsum_q;
+  logic [SCALE_W-1:0] wbuf_smin_q;
+  logic [SCALE_W-1:0] wbuf_smax_q;
   logic wbuf_valid_q;
 
   // Trace tree and divider
@@ -135,6 +139,7 @@ module sdw_ctx_merge
   logic scale_saturate_q;
   logic scale_keep_q;
   logic [SCALE_W-1:0] scale_q;
+  logic [SCALE_W-1:0] spread_q;
 
   // Write-back stream
   logic no_jac_q;
@@ -152,6 +157,8 @@ module sdw_ctx_merge
   logic [BEAT_W-1:0] issue_beat;
   logic signed [EXP_W-1:0] ram_exponent;
   logic [CTX_ZSUM_W-1:0] ram_zsum;
+  logic [SCALE_W-1:0] ram_smin;
+  logic [SCALE_W-1:0] ram_smax;
 
   // Lanes
   logic lane_issue;
@@ -168,6 +175,8 @@ module sdw_ctx_merge
   // Start-of-merge values
   logic signed [EXP_W-1:0] context_exponent;
   logic [CTX_ZSUM_W-1:0] context_zsum;
+  logic [SCALE_W-1:0] context_smin;
+  logic [SCALE_W-1:0] context_smax;
   logic signed [EXP_W:0] larger_exponent;
   logic [EXP_W:0] context_gap;
   logic [EXP_W:0] packet_gap;
@@ -266,6 +275,8 @@ module sdw_ctx_merge
   // the RAM wrapper holding read data until the next read.
   assign context_exponent = forward_q ? wbuf_exponent_q : ram_exponent;
   assign context_zsum = forward_q ? wbuf_zsum_q : ram_zsum;
+  assign context_smin = forward_q ? wbuf_smin_q : ram_smin;
+  assign context_smax = forward_q ? wbuf_smax_q : ram_smax;
   assign larger_exponent = (merge_q && (context_exponent > packet_exponent_q)) ?
       (EXP_W + 1)'(context_exponent) : (EXP_W + 1)'(packet_exponent_q);
   assign context_gap = larger_exponent - (EXP_W + 1)'(context_exponent);
@@ -425,6 +436,17 @@ module sdw_ctx_merge
     end
   end
 
+  // Widen the scale range by the job's channel scale
+  always_ff @(posedge clk) begin
+    if (state_q == M_PREP && step_q == '0) begin
+      wbuf_smin_q <= (merge_q && context_smin < scale_in_q) ? context_smin : scale_in_q;
+      wbuf_smax_q <= (merge_q && context_smax > scale_in_q) ? context_smax : scale_in_q;
+    end
+    if (state_q == M_PREP && step_q == STEP_W'(1)) begin
+      spread_q <= wbuf_smax_q - wbuf_smin_q;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wbuf_valid_q <= 1'b0;
@@ -514,6 +536,7 @@ module sdw_ctx_merge
     ctx_jac_beat.exponent = wbuf_exponent_q;
     ctx_jac_beat.count    = count_q;
     ctx_jac_beat.scale    = scale_q;
+    ctx_jac_beat.spread   = spread_q;
     ctx_jac_beat.val      = wbuf_q[BEAT_W'(step_q)];
   end
 
@@ -536,7 +559,10 @@ module sdw_ctx_merge
       assign ram_wdata[group][RAM_W-1:ZSUM_LSB] = {
         {(RAM_W - EXP_LSB - EXP_W) {1'b0}},
         wbuf_exponent_q,
-        {(EXP_LSB - ZSUM_LSB - CTX_ZSUM_W) {1'b0}},
+        {(EXP_LSB - SMAX_LSB - SCALE_W) {1'b0}},
+        wbuf_smax_q,
+        wbuf_smin_q,
+        {(SMIN_LSB - ZSUM_LSB - CTX_ZSUM_W) {1'b0}},
         wbuf_zsum_q
       };
     end else begin : g_spare
@@ -570,5 +596,7 @@ module sdw_ctx_merge
   assign ram_beat = ram_entry;
   assign ram_exponent = ram_rdata[GROUPS-1][EXP_LSB+:EXP_W];
   assign ram_zsum = ram_rdata[GROUPS-1][ZSUM_LSB+:CTX_ZSUM_W];
+  assign ram_smin = ram_rdata[GROUPS-1][SMIN_LSB+:SCALE_W];
+  assign ram_smax = ram_rdata[GROUPS-1][SMAX_LSB+:SCALE_W];
 
 endmodule

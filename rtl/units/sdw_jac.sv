@@ -28,6 +28,7 @@ module sdw_jac
   sdw_job_tag_t                                tag_q;
   logic         [   COUNT_W-1:0]               count_q;
   logic         [   SCALE_W-1:0]               scale_q;
+  logic         [   SCALE_W-1:0]               spread_q;
   logic                                        smooth_q;
 
   logic                                        array_load;
@@ -59,6 +60,7 @@ module sdw_jac
       tag_q <= ctx_jac_beat.tag;
       count_q <= ctx_jac_beat.count;
       scale_q <= ctx_jac_beat.scale;
+      spread_q <= ctx_jac_beat.spread;
       smooth_q <= cfg_all_tab[sched_all_desc[ctx_jac_beat.tag.slot].bank].smooth;
     end
   end
@@ -129,6 +131,7 @@ module sdw_jac
       out_beat_q.count  <= count_q;
       out_beat_q.smooth <= smooth_q;
       out_beat_q.scale  <= scale_q;
+      out_beat_q.spread <= spread_q;
       out_beat_q.eigval <= array_eigval;
       out_beat_q.vec    <= '0;
       for (int e = 0; e < int'(N); e++) begin
