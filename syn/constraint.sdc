@@ -55,11 +55,16 @@ if { [info exists ::env(SDW_HOLD_REFERENCE)] && $::env(SDW_HOLD_REFERENCE) eq "1
   set_output_delay -min $output_min -clock io_clock [all_outputs]
 }
 
-# The reset input asserts asynchronously and is released through sdw_rst_sync,
-# so only its path into the synchronizer is left untimed. The datapath
-# submodules laid out alone have no reset port.
+# Time rst_n as the synchronous input it is in every block but sdw_top, so
+# the release into the clears of its flops is held by recovery and removal
+# checks. Only the path into the two flops of sdw_rst_sync is left untimed,
+# because rst_n asserts asynchronously there and the synchronizer releases it.
+# The datapath submodules laid out alone have no reset port.
 if { [llength $reset_port] > 0 } {
   set_input_delay -max $input_max -clock io_clock $reset_port
   set_input_delay -min $input_min -clock io_clock $reset_port
-  set_false_path -from $reset_port
+  set reset_sync [get_cells -quiet {u_rst_sync/* u_rst_sync.*}]
+  if { [llength $reset_sync] > 0 } {
+    set_false_path -from $reset_port -to $reset_sync
+  }
 }

@@ -8,7 +8,9 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 
-SLACK_RE = re.compile(r"^corner (\S+) setup (\S+) hold (\S+)$")
+CHECKS = ("setup", "hold", "recovery", "removal")
+SLACK_RE = re.compile(r"^corner (\S+) setup (\S+) hold (\S+) recovery (\S+) removal (\S+)$")
+RESET_RE = re.compile(r"^reset port (\S+)$")
 NETS_RE = re.compile(r"^nets routed (\d+) unrouted (\d+)$")
 CELLS_RE = re.compile(r"^instances (\d+) cells (\d+)$")
 ROUTE_VIOLATIONS_RE = re.compile(r"Number of violations = (\d+)")
@@ -44,15 +46,18 @@ def parse_number(text, what):
 
 def read_summary(reports):
     path = reports / "route_summary.rpt"
-    figures = {"setup": {}, "hold": {}}
+    figures = {check: {} for check in CHECKS}
+    slack_text = {}
     for line in read_text(path).splitlines():
         if not line.strip():
             continue
+        match = RESET_RE.match(line)
+        if match:
+            figures["reset"] = match.group(1)
+            continue
         match = SLACK_RE.match(line)
         if match:
-            corner = match.group(1)
-            figures["setup"][corner] = parse_number(match.group(2), f"setup slack at {corner}")
-            figures["hold"][corner] = parse_number(match.group(3), f"hold slack at {corner}")
+            slack_text[match.group(1)] = match.groups()[1:]
             continue
         match = NETS_RE.match(line)
         if match:
@@ -65,12 +70,22 @@ def read_summary(reports):
             figures["cells"] = int(match.group(2))
             continue
         raise BlockError(f"unparsed line in {path}: {line}")
-    for corner in CORNERS:
-        if corner not in figures["setup"]:
-            raise BlockError(f"no slack at {corner} in {path}")
-    for key in ("routed", "cells"):
+    for key in ("reset", "routed", "cells"):
         if key not in figures:
             raise BlockError(f"no {key} line in {path}")
+
+    # Take every check at both corners. Recovery and removal may be absent only
+    # in a block without a reset port, and are then shown as a dash.
+    for corner in CORNERS:
+        if corner not in slack_text:
+            raise BlockError(f"no slack at {corner} in {path}")
+        for check, text in zip(CHECKS, slack_text[corner]):
+            if text == "none" and check in ("recovery", "removal") and figures["reset"] == "none":
+                figures[check][corner] = None
+                continue
+            if text == "none":
+                raise BlockError(f"no {check} check at {corner} in {path}")
+            figures[check][corner] = parse_number(text, f"{check} slack at {corner}")
     return figures
 
 
@@ -198,9 +213,9 @@ def check_block(build, block, budget):
         failures.append("no routed net")
     if figures["drc"]:
         failures.append(f"{figures['drc']} routing violations")
-    for kind in ("setup", "hold"):
+    for kind in CHECKS:
         for corner in CORNERS:
-            if figures[kind][corner] < 0:
+            if figures[kind][corner] is not None and figures[kind][corner] < 0:
                 failures.append(f"{kind} slack {figures[kind][corner]:.1f} ps at {corner}")
     late = max(figures["latency"][corner][1] for corner in CORNERS)
     if late > budget:
@@ -225,8 +240,10 @@ def main():
     except BlockError as error:
         sys.exit(f"pnr_report: {error}")
 
-    header = ("block", "cells", "routed", "drc", "setup WC", "hold WC", "setup BC", "hold BC",
-              "insertion WC", "insertion BC", "budget", "result")
+    slack_columns = [(check, corner) for corner in CORNERS for check in CHECKS]
+    header = (("block", "cells", "routed", "drc")
+              + tuple(f"{check} {corner}" for check, corner in slack_columns)
+              + ("insertion WC", "insertion BC", "budget", "result"))
     rows = []
     failed = []
     for block in args.blocks:
@@ -235,19 +252,17 @@ def main():
         try:
             figures, failures = check_block(args.build, block, budget)
         except BlockError as error:
-            rows.append((block,) + ("-",) * 9 + (f"{budget:.0f}", "FAIL"))
+            rows.append((block,) + ("-",) * (len(header) - 3) + (f"{budget:.0f}", "FAIL"))
             failed.append((block, [str(error)]))
             continue
         latency = figures["latency"]
+        slacks = [figures[check][corner] for check, corner in slack_columns]
         rows.append((
             block,
             str(figures["cells"]),
             str(figures["routed"]),
             str(figures["drc"]),
-            f"{figures['setup']['WC']:.1f}",
-            f"{figures['hold']['WC']:.1f}",
-            f"{figures['setup']['BC']:.1f}",
-            f"{figures['hold']['BC']:.1f}",
+            *("-" if slack is None else f"{slack:.1f}" for slack in slacks),
             f"{latency['WC'][0]:.1f}/{latency['WC'][1]:.1f}",
             f"{latency['BC'][0]:.1f}/{latency['BC'][1]:.1f}",
             f"{budget:.0f}",
@@ -261,6 +276,7 @@ def main():
     for row in [header] + rows:
         print("  ".join(text.rjust(width) for text, width in zip(row, widths)))
     print(f"pnr_report: insertion delay budget {default_budget:.0f} ps unless the budget column differs")
+    print("pnr_report: a dash under recovery and removal marks a block without a reset port")
     for block, failures in failed:
         for failure in failures:
             print(f"pnr_report: {block} FAILED: {failure}")

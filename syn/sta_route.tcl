@@ -15,13 +15,37 @@ proc summary_line { channel text } {
   puts $channel $text
 }
 
-# Report setup and hold at every corner
+# Return the worst slack of the path groups at one corner, or none
+proc worst_slack_of { corner delay groups } {
+  set paths [find_timing_paths -corner $corner -path_delay $delay -path_group $groups \
+    -group_path_count 1 -sort_by_slack]
+  if { [llength $paths] == 0 } {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
+# Name the reset port, or none for a datapath submodule
+set reset_port [get_ports -quiet rst_n]
+if { [llength $reset_port] > 0 } {
+  summary_line $summary "reset port rst_n"
+} else {
+  summary_line $summary "reset port none"
+}
+
+# Report setup, hold, recovery and removal at every corner
+set clock_groups {}
+foreach clock [all_clocks] {
+  lappend clock_groups [get_name $clock]
+}
 foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -group_path_count 5 -digits 1 >> $report
   report_checks -corner $corner -path_delay min -group_path_count 5 -digits 1 >> $report
-  set setup [format %.1f [worst_slack -corner $corner -max]]
-  set hold [format %.1f [worst_slack -corner $corner -min]]
-  summary_line $summary "corner $corner setup $setup hold $hold"
+  set setup [worst_slack_of $corner max $clock_groups]
+  set hold [worst_slack_of $corner min $clock_groups]
+  set recovery [worst_slack_of $corner max asynchronous]
+  set removal [worst_slack_of $corner min asynchronous]
+  summary_line $summary "corner $corner setup $setup hold $hold recovery $recovery removal $removal"
 }
 
 # Report the insertion delay from the clock port to the flops

@@ -3,8 +3,11 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_2_yosys.v 1_synth.sdc
 
-# Skip recovery and removal checks, because the reset tree is only buffered at placement
-set sta_recovery_removal_checks_enabled 0
+# Time recovery and removal from rst_n as well. Before placement the port has
+# an ideal driver and its net no wire, as every data input has, so the check
+# holds the port budget and any logic ahead of the clears and leaves the
+# buffer tree to the routed timing.
+set sta_recovery_removal_checks_enabled 1
 
 set report $::env(REPORTS_DIR)/synth_timing.rpt
 set corner $::env(CORNER)
