@@ -16,7 +16,10 @@ export TMPDIR := /tmp
 
 .PHONY: synth synth-join synth-block synth-units gls-cells pnr
 
-# Synthesize every unit, join the netlists under the top and time the whole
+# Synthesize every unit, join the netlists under the top and time the whole.
+# It fails on a unit that did not build, on a worst slack of a unit run that
+# is negative or can't be read, and on a failed join or top timing, which
+# includes a negative worst slack of the joined top.
 synth: $(addprefix unit-,$(TOP_UNITS))
 	@failed=""; for u in $(TOP_UNITS); do \
 	  grep -q pass $(BUILD)/$$u.status 2>/dev/null || failed="$$failed $$u"; \
@@ -24,9 +27,12 @@ synth: $(addprefix unit-,$(TOP_UNITS))
 	$(MAKE) --no-print-directory synth-join SDW_FAILED="$$failed" || failed="$$failed top"; \
 	for u in $(TOP_UNITS); do \
 	  grep -h "^summary:" $(BUILD)/$$u.sta.log 2>/dev/null || echo "summary: sdw_$$u none"; \
-	done | awk '$$3 == "cells" { cells += $$4; area += $$6; if (n++ == 0 || $$8 < wns) wns = $$8 } \
-	  $$3 != "cells" { print "synth: no summary for " $$2 } \
-	  END { printf "synth: units %d cells, %.1f um^2, least unit slack %.1f ps\n", cells, area, wns }'; \
+	done | awk '$$3 == "cells" && $$8 ~ /^-?[0-9]+(\.[0-9]+)?$$/ { \
+	    cells += $$4; area += $$6; if (n++ == 0 || $$8 < wns) wns = $$8; \
+	    if ($$8 < 0) { print "synth: " $$2 " worst slack " $$8 " ps"; bad = 1 }; next } \
+	  { print "synth: no slack for " $$2; bad = 1 } \
+	  END { printf "synth: units %d cells, %.1f um^2, least unit slack %.1f ps\n", cells, area, wns; exit bad }' \
+	  || failed="$$failed unit-slack"; \
 	if [ -n "$$failed" ]; then echo "synth: FAILED:$$failed"; exit 1; fi; \
 	echo "synth: sdw_top and every unit passed"
 
@@ -63,7 +69,7 @@ synth-join:
 	  SDW_REPORTS=$(JOINED)/reports sta -no_splash -exit $(ROOT)/syn/sta_top.tcl \
 	  > $(BUILD)/top.sta.log 2>&1 || { tail -30 $(BUILD)/top.sta.log; echo "synth: top timing FAILED"; exit 1; }
 	@grep "^summary:" $(BUILD)/top.sta.log || { echo "synth: top no timing summary"; exit 1; }
-	@python3 $(ROOT)/syn/unit_slack.py $(JOINED)/reports/synth_endpoints.rpt
+	@python3 $(ROOT)/syn/unit_slack.py $(JOINED)/reports/synth_endpoints.rpt --summary $(BUILD)/top.sta.log
 
 # Check the cell generator on a few cells, then write the netlist with every
 # cell replaced by its function from the slow-corner Liberty files
@@ -89,7 +95,7 @@ synth-block:
 	@$(FLOW) SDW_BLOCK=$(SDW_BLOCK) WORK_HOME=$(BUILD)/$(SDW_BLOCK) synth > $(BUILD)/$(SDW_BLOCK).synth.log 2>&1 \
 	  || { tail -30 $(BUILD)/$(SDW_BLOCK).synth.log; echo "synth: $(SDW_BLOCK) FAILED"; exit 1; }
 	@log=$(BUILD)/$(SDW_BLOCK).sta.log; netlist=$(BUILD)/$(SDW_BLOCK)/$(call BASE,$(SDW_BLOCK))/1_2_yosys.v; \
-	if [ $$log -nt $$netlist ] && [ $$log -nt $(ROOT)/syn/constraint.sdc ] && grep -q "^summary:" $$log; then \
+	if [ $$log -nt $$netlist ] && [ $$log -nt $(ROOT)/syn/constraint.sdc ] && [ $$log -nt $(ROOT)/syn/sta_synth.tcl ] && grep -q "^summary:" $$log; then \
 	  echo "synth: $(SDW_BLOCK) timing is up to date"; \
 	else \
 	  $(FLOW) SDW_BLOCK=$(SDW_BLOCK) WORK_HOME=$(BUILD)/$(SDW_BLOCK) run RUN_SCRIPT=$(ROOT)/syn/sta_synth.tcl \

@@ -23,7 +23,7 @@ report_design_area >> $report
 # Print one summary line for the results table
 set cells [llength [get_cells -hierarchical *]]
 set area [sta::format_area [rsz::design_area] 1]
-set ends [find_timing_paths -corner $corner -path_delay max -group_path_count 1]
+set ends [find_timing_paths -corner $corner -path_delay max -group_path_count 1 -sort_by_slack]
 if { [llength $ends] == 0 } {
   puts "summary: $::env(DESIGN_NAME) cells $cells area $area wns none (no constrained path)"
 } else {

@@ -32,7 +32,7 @@ foreach inst [get_cells u_*] {
     continue
   }
   set pins [get_pins -of_objects $inst -filter "direction == input"]
-  set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1]
+  set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1 -sort_by_slack]
   if { [llength $paths] == 0 } {
     puts "unit_input: $name none"
     continue
@@ -43,7 +43,7 @@ foreach inst [get_cells u_*] {
 }
 
 # Print one summary line
-set ends [find_timing_paths -path_delay max -group_path_count 1]
+set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
 if { [llength $ends] == 0 } {
   puts "summary: sdw_top wns none (no constrained path)"
   exit 1
