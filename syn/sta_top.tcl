@@ -10,10 +10,10 @@ link_design sdw_top
 read_sdc $::env(SDW_SDC)
 
 # Leave recovery and removal untimed, because the synchronizer output drives
-# about 5,680 clears in the units on one unbuffered net, and one inverter driving
-# that load takes about 13 ns in the slow-corner tables. Each unit times the
-# release from its own rst_n port after routing, and the reset tree of sdw_top
-# is built only by a layout of the top.
+# the clears of every unit on one unbuffered net, and an inverter driving
+# 5,680 clear pins takes about 13 ns in the slow-corner tables. Each unit
+# times the release from its own rst_n port after routing, and the reset
+# tree of sdw_top is built only by a layout of the top.
 set sta_recovery_removal_checks_enabled 0
 
 # Report the worst paths and every endpoint in order of slack
