@@ -45,9 +45,9 @@ each tool run.
 A unit is built from the common blocks and its own files
 (``rtl/units/sdw_<unit>*.sv``). ``SDW_BLOCK=jac8`` takes ``rtl/sdw_jac8.f``.
 Every timing step prints one line that starts with ``summary:`` and gives the
-cells, the area, the worst setup slack and the two ends of the worst path. The
-full reports are written to ``reports/asap7/sdw_<block>/base`` in the work
-folder (``synth_timing.rpt`` for the worst paths, ``synth_endpoints.rpt`` for
+cells, the area, the worst slack (setup, and recovery in the unit runs) and
+the two ends of the worst path. The full reports are written to
+``reports/asap7/sdw_<block>/base`` in the work folder (``synth_timing.rpt`` for the worst paths, ``synth_endpoints.rpt`` for
 the slack of every endpoint).
 
 Full design
@@ -75,6 +75,17 @@ flattened jac (461,426 cells) took on a shared machine.
 The joined netlist is read by OpenSTA directly, because linking it into the
 flow's database flattens it, which took 15 minutes for one unit and its
 empty neighbours.
+
+``make synth`` fails when a unit fails to synthesize, when the worst slack
+of a unit run is negative or its summary line can't be read, and when the
+worst slack of the joined top is negative, can't be read or differs from the
+worst endpoint of its report (``syn/unit_slack.py``). The joined timing does
+not check recovery and removal. The synchronizer output of ``sdw_top``
+reaches the clears of every unit, several thousand of them, on one net,
+which has no buffers before a layout of the top. An inverter driving 5,680
+clear pins takes about 13 ns in the slow-corner tables. The reset tree of
+the top is therefore not timed, and only the budget that the units are laid
+out against (see Constraints) stands for it.
 
 When a unit fails to synthesize, ``make synth`` still joins the others, with
 an empty module in its place (``syn/unit_stub.py``), and times the rest. It
@@ -122,8 +133,11 @@ Flow settings
      - 4,096 (flow default)
      - No array larger than this may be built from flops
 
-Recovery and removal checks are left out of the synthesis timing, because the
-reset tree is only buffered at placement.
+The synthesis runs of the units time recovery and removal on the clears of
+the flops. Before placement ``rst_n`` of a unit has an ideal driver and no
+wire, as every data input has, so these checks hold the port budget and any
+logic ahead of the clears. The buffer tree of ``rst_n`` is built at
+placement and timed after routing.
 
 Constraints
 -----------
@@ -151,9 +165,18 @@ Constraints
      - 500 and 50
    * - Output delay against ``io_clock``, max and min
      - 500 and 50
-   * - ``rst_n``
-     - false path, because it asserts asynchronously and is released through
-       ``sdw_rst_sync``
+   * - Input delay of ``rst_n`` against ``io_clock``, max and min
+     - 500 and 50
+   * - False path in ``sdw_top``
+     - from ``rst_n`` to the two flops of ``sdw_rst_sync`` only, because
+       ``rst_n`` asserts asynchronously there
+
+The interface specification has the block leave reset on the second rising
+edge after ``rst_n`` rises, which holds only when every flop leaves reset on
+that edge. In every unit ``rst_n`` is the synchronizer output of the top,
+wired to the clears of its flops, and is timed as a synchronous input. Its
+input delays are the budget of the reset tree of the top, and the recovery
+and removal checks at the clears hold the release to the clock edge.
 
 Blocks laid out alone
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1530,7 +1553,12 @@ Place and route
 ``make pnr`` takes every block of ``PNR_BLOCKS`` through the flow to a
 finished layout with the configuration and constraints above, times the
 routed block at both corners with ``syn/sta_route.tcl`` and ends with the
-table of ``syn/pnr_report.py``. It fails when any block fails a check. Run
+table of ``syn/pnr_report.py``. The routed timing gives setup and hold of
+the two clocks and recovery and removal of the clears at WC and BC. It fails
+when any block fails a check, and a block with ``rst_n`` whose recovery or
+removal check is missing fails too. The datapath submodules (``jac_dpe``,
+``jac_ope``, ``jac_vpe``, ``rvt_root2``, ``steer_sine``) have no reset
+port, and their table shows a dash for these checks. Run
 one block with ``make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2``. Keep a
 block under about 25,000 cells, because 60,000 cells need 18 GB of the
 24 GB machine and the blocks are laid out two at a time beside other work.
@@ -1705,7 +1733,7 @@ block to 20 ps. In wr the clock reached ``full_events_q[22]`` after 80.0 ps
 with the estimate and 65.4 ps extracted, and its path to ``wr_cfg_stat[87]``
 was another 6 ps faster, so repair to 35 ps ended at 13.1 ps (the earlier
 layout of wr with a margin of 20 ps ended at 4 ps). ``order_log2`` ended at
-20.4 ps, ``jac_ope`` at 20.6 ps, ``search_zoom`` at 19.5 ps (20.7 ps before the zoom 1 elevation factor), ``drift_pick``
+20.4 ps, ``jac_ope`` at 20.6 ps, ``search_zoom`` at 20.9 ps, ``jac_ctrl`` at 27.8 ps, ``drift_pick``
 at 20.6 ps, ``steer_sine`` at 22.8 ps, ``rvt_root2`` at 27.4 ps and cfg
 (before the dual banks) at 16.3 ps. ``order_count`` and ``ctx_lookup`` ended
 at 27.9 and 25.4 ps against 150 ps, and at 13.3 and 11.2 ps against their own
@@ -1721,8 +1749,8 @@ each with the command in the last column. Slack and insertion delay are in
 ps, and the insertion delay is given as minimum and maximum over the flops of
 the rising clock edge. Cells are the instances without fillers and well
 taps, and for the blocks of release 1.2 the cells after synthesis follow in
-parentheses. The Jacobi controller and the vector and diagonal PEs were laid
-out with a hold repair margin of 20 ps, the others with 35 ps.
+parentheses. The vector and diagonal PEs were laid out with a hold repair
+margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
 track at 310 ps, and every other block at 150 ps. ingest, ``drift_pick``
@@ -1766,16 +1794,16 @@ margin, and cfg, track and wr on the RTL of release 1.2.
      - 64.7 to 77.0
      - ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2``
    * - jac_ctrl
-     - 761
-     - 764
+     - 866
+     - 868
      - 0
-     - 1,296.7
-     - 65.6
-     - 1,392.0
-     - 13.2
-     - 85.6 to 94.7
-     - 42.6 to 47.0
-     - ``make -C syn pnr PNR_BLOCKS=jac_ctrl NUM_CORES=3``
+     - 1,270.6
+     - 95.7
+     - 1,379.6
+     - 27.8
+     - 84.9 to 94.4
+     - 42.3 to 46.9
+     - ``make -C syn pnr PNR_BLOCKS=jac_ctrl NUM_CORES=2``
    * - jac_vpe
      - 3,886
      - 4,042
@@ -1832,15 +1860,15 @@ margin, and cfg, track and wr on the RTL of release 1.2.
      - 51.0 to 61.4
      - ``make -C syn pnr PNR_BLOCKS=jac_ope NUM_CORES=2``
    * - search_zoom
-     - 6,809
-     - 7,002
+     - 6,810
+     - 7,001
      - 0
-     - 817.5
-     - 63.8
-     - 1,371.1
-     - 19.5
-     - 127.3 to 147.8
-     - 63.5 to 76.1
+     - 812.9
+     - 62.1
+     - 1,372.7
+     - 20.9
+     - 127.4 to 147.6
+     - 63.7 to 76.5
      - ``make -C syn pnr PNR_BLOCKS=search_zoom NUM_CORES=2``
    * - rvt_root2
      - 2,803
@@ -1925,7 +1953,7 @@ track meets setup and hold at both corners against its budget. track fails
 hold at BC by up to 6.7 ps on eight of its output ports (see Layout of
 track). All but ``order_count``, ``ctx_lookup``, cfg and track keep their
 own clock tree inside 150 ps, and
-``search_zoom`` comes closest with 147.8 ps at WC. The trees of
+``search_zoom`` comes closest with 147.6 ps at WC. The trees of
 ``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (309.8 ps)
 are longer and have figures of their own (see Clock trees over the budget).
 
@@ -1975,6 +2003,57 @@ constraints file is newer than its netlist. Its figures above were taken by
 running ``syn/sta_route.tcl`` on the routed block again
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SDW_BLOCK=ingest
 run RUN_SCRIPT=syn/sta_route.tcl``) after the cell count was added to it.
+
+Recovery and removal
+~~~~~~~~~~~~~~~~~~~~
+
+The blocks below were laid out with ``rst_n`` timed as an input, one or two
+at a time with ``NUM_CORES=2``, and their recovery and removal slack is in
+ps. Run time and peak memory are from ``/usr/bin/time -v`` around the
+command of Results, which also gives the other figures of each block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Recovery WC
+     - Removal WC
+     - Recovery BC
+     - Removal BC
+     - Run time
+     - Peak memory
+   * - ``order_log2``
+     - 1,901.1
+     - 52.9
+     - 1,845.4
+     - 118.6
+     - 7.2 minutes
+     - 3.0 GB
+   * - ``jac_ctrl``
+     - 1,697.0
+     - 108.5
+     - 1,762.3
+     - 142.0
+     - 3.5 minutes
+     - 1.2 GB
+   * - ``search_zoom``
+     - 1,787.9
+     - 58.3
+     - 1,803.2
+     - 113.7
+     - 10.7 minutes
+     - 2.4 GB
+
+Removal is tighter than recovery, and it is tightest at WC. There the clock
+tree and the library removal time are longest (117.9 ps and 37.0 ps at the
+worst flop of ``order_log2``), while ``rst_n`` arrives 50 ps after the edge
+of ``io_clock`` at both corners.
+
+Every other block of Results was laid out while ``rst_n`` was a false path,
+so its release was not timed, and it has no recovery or removal figure.
+``syn/pnr_report.py`` fails such a layout, because its summary has no line
+for these checks, and a new ``make pnr`` lays it out again from synthesis,
+because the constraints are newer than its netlist.
 
 Clock trees over the budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2361,12 +2440,19 @@ Open checks
 Every block of ``PNR_BLOCKS`` of release 1.1 has been routed at least once,
 and cov is the only unit with no block, because no submodule of cov fits
 (see Blocks). ``make pnr`` has not been run over the whole list in one pass.
-Every block of release 1.1 passes ``syn/pnr_report.py`` in its last layout
-on that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
+Every block of release 1.1 passed the checks of ``syn/pnr_report.py`` of
+that time, before recovery and removal were added, in its last layout on
+that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
 The rows of ingest, sched and ``drift_pick`` in Results are from the RTL of
 release 1.1, and those of the ten blocks whose RTL has not changed
 since release 1.0 from that release. The RTL of
 ``ctx_lookup`` did not change in release 1.2.
+
+Recovery and removal are timed in the layouts of ``order_log2``,
+``jac_ctrl`` and ``search_zoom`` only (see Recovery and removal). The other
+blocks with ``rst_n`` have not been laid out since the false path on it was
+removed, so the release of their flops is not timed after routing, and the
+reset tree of ``sdw_top`` is not timed in any run.
 
 sched, wr and cfg changed again with tracking, and track is new. On the
 release 1.2 RTL the blocks stand as follows:

@@ -647,6 +647,20 @@ Verification
 Implementation
 --------------
 
+- The release of reset is timed only in part. Recovery and removal are met
+  in the layouts of ``order_log2``, ``jac_ctrl`` and ``search_zoom`` at both
+  corners (52.9 ps of removal slack at WC is the least). The other blocks
+  with ``rst_n`` were laid out while the constraints made it a false path and
+  have not been laid out again, so their release into the clears is not
+  timed after routing, and their last layouts fail ``syn/pnr_report.py``,
+  which finds no recovery or removal line in them. The joined timing of
+  ``make synth`` leaves recovery and removal out, because the synchronizer
+  output reaches every unit on one net with no buffers before a layout of
+  the top, and no layout of the top is made. The reset tree of the top is
+  therefore not timed, and the units rely on the budget of their ``rst_n``
+  port (50 to 500 ps after the edge of ``io_clock``). Units and parts of
+  units with no layout (cov and most of order, drift, rvt, ctx, steer and
+  search) have their release timed only before placement.
 - track misses hold at BC in its layout. Its second layout, at its own
   tree figure of 310 ps (``SDW_TREE_LATENCY_track``, set over the 300 ps
   estimate after clock tree synthesis of the first layout, which was stopped
@@ -862,9 +876,11 @@ Implementation
 
 - ``make pnr`` has not been run over the whole list in one pass. Each block
   of the list was laid out alone with ``make -C syn pnr PNR_BLOCKS=<block>``,
-  and each passes every check of ``syn/pnr_report.py`` in its last layout:
-  every net routed, no routing violation, no negative setup or hold slack at
-  WC and BC, and its tree inside its budget. ingest, sched, wr, cfg and
+  and each passed the checks of ``syn/pnr_report.py`` of that time in its
+  last layout: every net routed, no routing violation, no negative setup or
+  hold slack at WC and BC, and its tree inside its budget. Recovery and
+  removal are checked only in the layouts made since (see the first item of
+  this section). ingest, sched, wr, cfg and
   ``drift_pick`` were laid out on the RTL of release 1.1, and the other
   blocks, whose RTL did not change, on that of release 1.0. No layout was
   made of cov, and most of the cells of order, drift, rvt, ctx, steer and
