@@ -1753,9 +1753,9 @@ parentheses. The vector and diagonal PEs were laid out with a hold repair
 margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
-track at 310 ps, and every other block at 150 ps. ingest, ``drift_pick``
-and sched were laid out again on the RTL of release 1.1 with the 35 ps
-margin, and cfg, track and wr on the RTL of release 1.2.
+track at 310 ps, and every other block at 150 ps. ingest and sched were
+laid out again on the RTL of release 1.1 with the 35 ps margin, and cfg,
+track, wr and ``drift_pick`` on the RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1957,9 +1957,9 @@ own clock tree inside 150 ps, and
 ``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (309.8 ps)
 are longer and have figures of their own (see Clock trees over the budget).
 
-ingest, ``drift_pick`` and sched changed with the dual-polarized arrays and
-the grant rule, and their rows are from layouts of the release 1.1 RTL. The
-rows of cfg, wr and track are from layouts of the release 1.2 RTL (see
+ingest and sched changed with the dual-polarized arrays and the grant rule,
+and their rows are from layouts of the release 1.1 RTL. The rows of cfg, wr,
+track and ``drift_pick`` are from layouts of the release 1.2 RTL (see
 Layout of cfg on the release 1.2 RTL, Layout of wr on the release 1.2 RTL
 and Layout of track). The detailed routing of sched was stopped after 15 minutes in its second
 pass with two threads and resumed from the global route with
@@ -2043,6 +2043,13 @@ command of Results, which also gives the other figures of each block.
      - 113.7
      - 10.7 minutes
      - 2.4 GB
+   * - ``drift_pick``
+     - 1,836.6
+     - 60.2
+     - 1,828.0
+     - 108.1
+     - 12.5 minutes
+     - 3.3 GB
 
 Removal is tighter than recovery, and it is tightest at WC. There the clock
 tree and the library removal time are longest (117.9 ps and 37.0 ps at the
@@ -2443,16 +2450,17 @@ and cov is the only unit with no block, because no submodule of cov fits
 Every block of release 1.1 passed the checks of ``syn/pnr_report.py`` of
 that time, before recovery and removal were added, in its last layout on
 that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
-The rows of ingest, sched and ``drift_pick`` in Results are from the RTL of
-release 1.1, and those of the ten blocks whose RTL has not changed
-since release 1.0 from that release. The RTL of
-``ctx_lookup`` did not change in release 1.2.
+The rows of ingest and sched in Results are from the RTL of release 1.1.
+Those of cfg, wr, track, ``drift_pick``, ``order_log2``, ``jac_ctrl`` and
+``search_zoom`` are from the RTL of release 1.2, and those of the other
+blocks, whose RTL has not changed since release 1.0, from that release. The
+RTL of ``ctx_lookup`` did not change in release 1.2.
 
 Recovery and removal are timed in the layouts of ``order_log2``,
-``jac_ctrl`` and ``search_zoom`` only (see Recovery and removal). The other
-blocks with ``rst_n`` have not been laid out since the false path on it was
-removed, so the release of their flops is not timed after routing, and the
-reset tree of ``sdw_top`` is not timed in any run.
+``jac_ctrl``, ``search_zoom`` and ``drift_pick`` only (see Recovery and
+removal). The other blocks with ``rst_n`` have not been laid out since the
+false path on it was removed, so the release of their flops is not timed
+after routing, and the reset tree of ``sdw_top`` is not timed in any run.
 
 sched, wr and cfg changed again with tracking, and track is new. On the
 release 1.2 RTL the blocks stand as follows:

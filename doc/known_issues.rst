@@ -648,8 +648,8 @@ Implementation
 --------------
 
 - The release of reset is timed only in part. Recovery and removal are met
-  in the layouts of ``order_log2``, ``jac_ctrl`` and ``search_zoom`` at both
-  corners (52.9 ps of removal slack at WC is the least). The other blocks
+  in the layouts of ``order_log2``, ``jac_ctrl``, ``search_zoom`` and
+  ``drift_pick`` at both corners (52.9 ps of removal slack at WC is the least). The other blocks
   with ``rst_n`` were laid out while the constraints made it a false path and
   have not been laid out again, so their release into the clears is not
   timed after routing, and their last layouts fail ``syn/pnr_report.py``,
