@@ -17,9 +17,9 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 344 cases: 86 top-level cases and 258 unit
-cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
-5, search 43, track 33 and the control plane 19). Cases listed in
+exits cleanly. The list holds 348 cases: 89 top-level cases and 259 unit
+cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, the jac layout
+top 1, order 11, steer 5, search 43, track 33 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
 :doc:`known_issues`. CI runs the same cases through ``make coverage``
@@ -1228,6 +1228,31 @@ with tracking off, and its records have beat 7 zero.
        gate at the distance updates and one below coasts, the timeout at
        the gap updates and one below restarts, and with two misses allowed
        the third far packet restarts
+   * - ``spread_gain_register``
+     - ``SPREAD_GAIN`` read after reset, written with each partial strobe,
+       with four patterns, two random words and a walking one, then written
+       and reset with a read placed two cycles after the release
+     - Reset value 0x01A0, partial strobes refused without a change, every
+       read-back equal to bits 15:0 of the write with bits 31:16 zero, and
+       the reset value after the reset
+   * - ``spread_gain_at_grant``
+     - One tag with two sources 6 dB apart, its packets alternating between
+       channels 0 and 39 so that its context has a spread. ``SPREAD_GAIN``
+       0xFFFF and 0x01A0 written with ``write_at_grant`` at offsets 0, 1,
+       -1 and 2, each placed packet followed by one more
+     - Records equal the model's. The writer fails unless every packet
+       granted under 0xFFFF counts one source and every packet under
+       0x01A0 two or more, so each record shows which value its job took
+   * - ``load_busy_edges``
+     - Loads of a single-bank image into bank A and bank B with the memory
+       always ready, completed and failed by an error on the last burst,
+       and one failed on burst 5. ``BANK_STATUS`` is read back to back from
+       eight beats before the end, starting 0 to 5 cycles late, so that a
+       read has its first access cycle on every cycle from 3 before to 8
+       after the last read beat
+     - No read shows ``LOAD_BUSY`` 0 with a bank LOADING. The reads end on
+       READY (``LOAD_DONE`` set) or FREE with ``LOAD_CAUSE`` 2 (``LOAD_ERR``
+       set), and stay there
    * - ``track_gain_edges``
      - Sections of a few walking tags, each packet restarting its context,
        with ``ALPHA`` and ``BETA`` both 0, both 0xFF (with ``TRACK_DT_MIN`` 0,
@@ -3066,6 +3091,18 @@ count, a pass that starts only on 16 distinct elements, and others).
        the control word returns, then a held dual image with an invalid
        control word. No beat past the first half may be requested before the
        control word is in
+   * - ``jac8 layout_reset``
+     - The N = 8 layout top in its own testbench (``dv/unit/jac8``), eight
+       8 x 8 jobs at 6 sweeps. Resets at power-up, with a job in the array,
+       with eigenpairs held on the output and ``out_ready`` high through the
+       reset, inside a job's input, and for a single cycle. The next job's
+       first beat is offered through each reset, except once where it is
+       first offered in the cycle after the edge that leaves reset.
+       ``in_ready`` must be low in every cycle with ``rst_n`` low and until
+       the second rising edge after ``rst_n`` rises, no output beat may be
+       taken then, the offered beat must be taken within eight edges of the
+       release, and every job sent after a reset must give the model's
+       eigenpairs
 
 The unit runs below are those of the final design (``python3
 dv/run_tests.py --build build/test --jobs 2 --unit <unit>``). Every case of

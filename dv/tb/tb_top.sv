@@ -1426,6 +1426,116 @@ module tb_top;
     end
   endtask
 
+  // Read BANK_STATUS back to back across the end of a load: start the load, wait until the loader
+  // has taken lead_beats read beats and then delay cycles, and read until the bank has ended
+  // READY (or FREE) and three reads more. No read may show LOAD_BUSY 0 with a bank LOADING.
+  longint unsigned last_read_beat_cycle = 0;
+  int unsigned     load_offset_hits[int];
+
+  always @(negedge clk) begin
+    if (tb_ready && m_axi_rvalid && m_axi_rready) last_read_beat_cycle = cycle;
+  end
+
+  task automatic load_watch(input logic bank, input longint unsigned lead_beats, input int unsigned delay,
+                            input logic failing);
+    logic [APB_DATA_W-1:0] data;
+    logic [2:0]            state;
+    logic [2:0]            final_state;
+    longint unsigned       base;
+    longint unsigned       start;
+    longint unsigned       access_cycle[$];
+    logic [APB_DATA_W-1:0] access_data[$];
+    int unsigned           after_final;
+    longint                offset;
+    string                 outcome;
+    final_state = failing ? 3'd0 : 3'd2;
+    base = read_beats;
+    apb_write(REG_LOAD_CTRL, {30'd0, 1'b1, bank}, 1'b0);
+    start = cycle;
+    while (read_beats - base < lead_beats) begin
+      @(posedge clk);
+      if (cycle - start > 100000) begin
+        $display("TEST FAILED top %s: the load took %0d of %0d beats", vec_dir, read_beats - base, lead_beats);
+        $fatal(1);
+      end
+    end
+
+    // Reads with no idle cycle between them, each setup phase right after the last access cycle
+    apb_lock.get();
+    repeat (delay) @(posedge clk);
+    after_final = 0;
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= REG_BANK_STATUS;
+    pwdata  <= '0;
+    pstrb   <= 4'h0;
+    pprot   <= 3'b000;
+    forever begin
+      @(posedge clk);
+      penable <= 1'b1;
+      @(negedge clk);
+      access_cycle.push_back(cycle);
+      while (!pready) @(negedge clk);
+      data = prdata;
+      access_data.push_back(data);
+      if (pslverr) begin
+        $display("TEST FAILED top %s: BANK_STATUS read gave pslverr", vec_dir);
+        $fatal(1);
+      end
+      if (!data[12] && (data[2:0] == 3'd1 || data[6:4] == 3'd1)) begin
+        $display("TEST FAILED top %s: BANK_STATUS reads %h in the read whose first access cycle is %0d, LOAD_BUSY 0 with a bank LOADING (the loader's latest read beat was taken in cycle %0d)",
+                 vec_dir, data, access_cycle[$], last_read_beat_cycle);
+        $fatal(1);
+      end
+      state = bank ? data[6:4] : data[2:0];
+      if (after_final != 0 && (state != final_state || data[12])) begin
+        $display("TEST FAILED top %s: BANK_STATUS reads %h in cycle %0d, after it had shown the end of the load",
+                 vec_dir, data, access_cycle[$]);
+        $fatal(1);
+      end
+      if (state == final_state && !data[12]) after_final++;
+      if (after_final == 4) break;
+      if (access_cycle.size() > 4000) begin
+        $display("TEST FAILED top %s: bank %0d did not end the load, BANK_STATUS %h", vec_dir, bank, data);
+        $fatal(1);
+      end
+      @(posedge clk);
+      penable <= 1'b0;
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+
+    // Place every read against the last read beat of the load
+    if (failing) outcome = "failed";
+    else outcome = "completed";
+    $display("top: load of bank %0d %s, %0d read beats, the last in cycle %0d, %0d reads of BANK_STATUS",
+             bank, outcome, read_beats - base, last_read_beat_cycle, access_cycle.size());
+    foreach (access_cycle[index]) begin
+      offset = longint'(access_cycle[index]) - longint'(last_read_beat_cycle);
+      if (offset >= -3 && offset <= 8)
+        $display("top: BANK_STATUS %h, first access cycle %0d after the last read beat", access_data[index],
+                 offset);
+      if (offset >= -50 && offset <= 50) load_offset_hits[int'(failing) * 1000 + int'(offset)]++;
+    end
+  endtask
+
+  // Require a read at every offset from low to high over the loads of one kind so far
+  task automatic load_offsets_check(input int low, input int high, input logic failing);
+    for (int offset = low; offset <= high; offset++) begin
+      if (!load_offset_hits.exists(int'(failing) * 1000 + offset)) begin
+        $display("TEST FAILED top %s: no BANK_STATUS read had its first access cycle %0d cycles after the last read beat of a load (failed loads %0d)",
+                 vec_dir, offset, failing);
+        $fatal(1);
+      end
+    end
+    $display("top: BANK_STATUS was read at every offset from %0d to %0d of the end of a load (failed loads %0d)", low,
+             high, failing);
+  endtask
+
   // Allow refusals inside a packet only in the drift hold window after the packet before it, and
   // a wait for the grant only from packet grant_free + 1 of the group on
   task automatic hold_check(input longint unsigned beats, input longint unsigned window,
@@ -1758,6 +1868,16 @@ module tb_top;
         "reset_ports": begin
           void'($fscanf(fd, "%d %d %h %h", count, offset, addr, value));
           reset_ports(int'(count), offset != 0, APB_ADDR_W'(addr), value);
+        end
+        "load_watch": begin
+          if ($fscanf(fd, "%d %d %d %d", value, count, offset, mask) != 4)
+            $fatal(1, "TEST FAILED top: load_watch on line %0d needs bank, beats, delay and outcome", line_no);
+          load_watch(value[0], count, int'(offset), mask[0]);
+        end
+        "load_offsets_check": begin
+          if ($fscanf(fd, "%d %d %d", offset, window, mask) != 3)
+            $fatal(1, "TEST FAILED top: load_offsets_check on line %0d needs two offsets and the outcome", line_no);
+          load_offsets_check(offset, int'(window), mask[0]);
         end
         "commit_loop": begin
           void'($fscanf(fd, "%d", count));

@@ -1,9 +1,9 @@
-"""Tracking register cases of the top level"""
+"""Register cases of the top level"""
 
 import copy
 
-from . import control, pack, track
-from .vectors_top import REG
+from . import control, pack, rng, track
+from .vectors_top import IMAGE_BASE, IMAGE_STRIDE, REG, Bank, Script
 from .vectors_top_epochs import tag_pool
 from .vectors_top_track import BASIC_AGE_LIMIT, ROUND_US, WALK_CTRL, TrackScript, beat7
 
@@ -11,6 +11,12 @@ CASES = {
     "track_registers": "tracking register reset values, read-back with reserved bits, refused accesses beside them, "
                        "VERSION, writes placed against grants and made with jobs in flight, the top bit of every "
                        "field, exact thresholds, and reset values after a reset",
+    "spread_gain_register": "SPREAD_GAIN reset value, read-back with reserved bits, partial strobes refused, "
+                            "and its value after a reset",
+    "spread_gain_at_grant": "SPREAD_GAIN writes placed on both sides of the grants of a tag whose context spans "
+                            "channels, each packet's source count telling which value it took",
+    "load_busy_edges": "BANK_STATUS read back to back across the end of completed and failed loads of both banks, "
+                       "a read placed on every cycle around the last read beat",
 }
 
 TRACK_REGISTERS = list(control.TRACK_FIELD)
@@ -394,7 +400,199 @@ def track_registers(script):
     reset_after_traffic(script)
 
 
+# Loads watched across their end
+
+SINGLE_WORDS = 544
+BURST_WORDS = 16
+# Reads start this many beats before the last one, and their first access cycles must cover these
+# offsets from the cycle of the last read beat
+LOAD_LEAD = 8
+LOAD_OFFSETS = (-3, 8)
+LOAD_DELAYS = range(6)
+BANK_LOAD_BUSY = 1 << 12
+BANK_LOAD_BANK = 1 << 13
+BANK_CAUSE_LSB = 14
+CAUSE_BUS_ERROR = 2
+IRQ_LOAD_DONE = 1 << 1
+IRQ_LOAD_ERR = 1 << 2
+
+
+def watched_load(script, bank_index, address, delay, error_burst=None, lead=LOAD_LEAD):
+    """One load of the image at ``address`` with BANK_STATUS read back to back across its end."""
+    failing = error_burst is not None
+    script.write("LOAD_ADDR_LO", address & 0xFFFFFFF8)
+    script.write("LOAD_ADDR_HI", address >> 32)
+    if failing:
+        script.cmds.append("read_error_after %d" % error_burst)
+    start = SINGLE_WORDS - lead if lead else 0
+    script.cmds.append("load_watch %d %d %d %d" % (bank_index, start, delay, int(failing)))
+
+    # The bank's state, the loader's bank and the cause, then the interrupt source
+    shift = 4 * bank_index
+    fields = (7 << shift) | BANK_LOAD_BUSY | BANK_LOAD_BANK
+    if failing:
+        want = (bank_index * BANK_LOAD_BANK) | (CAUSE_BUS_ERROR << BANK_CAUSE_LSB)
+        script.cmds.append("read %03x %x %x" % (REG["BANK_STATUS"], want, fields | (3 << BANK_CAUSE_LSB)))
+        script.cmds.append("read %03x %x %x" % (REG["IRQ_STATUS"], IRQ_LOAD_ERR, IRQ_LOAD_DONE | IRQ_LOAD_ERR))
+    else:
+        want = (2 << shift) | (bank_index * BANK_LOAD_BANK)
+        script.cmds.append("read %03x %x %x" % (REG["BANK_STATUS"], want, fields))
+        script.cmds.append("read %03x %x %x" % (REG["IRQ_STATUS"], IRQ_LOAD_DONE, IRQ_LOAD_DONE | IRQ_LOAD_ERR))
+    script.write("IRQ_STATUS", IRQ_LOAD_DONE | IRQ_LOAD_ERR)
+
+
+def load_busy_edges(script):
+    images = []
+    for bank_index in range(2):
+        bank = Bank(script.name, bank_index)
+        address = IMAGE_BASE + IMAGE_STRIDE * bank_index
+        if len(bank.image) != 8 * SINGLE_WORDS:
+            raise RuntimeError("the image of bank %d has %d bytes" % (bank_index, len(bank.image)))
+        for offset in range(0, len(bank.image), 8):
+            script.mem[address + offset] = int.from_bytes(bank.image[offset:offset + 8], "little")
+        images.append(address)
+
+    # Every beat back to back, so the last burst's beats come one a cycle
+    script.cmds.append("mem_ready 100")
+    last_burst = SINGLE_WORDS // BURST_WORDS - 1
+    for delay in LOAD_DELAYS:
+        script.cmds.append("note  bank A loads, reads %d cycles after beat %d" % (delay, SINGLE_WORDS - LOAD_LEAD))
+        watched_load(script, 0, images[0], delay)
+        watched_load(script, 0, images[0], delay, error_burst=last_burst)
+    for delay in LOAD_DELAYS[:3]:
+        script.cmds.append("note  bank B loads, reads %d cycles after beat %d" % (delay, SINGLE_WORDS - LOAD_LEAD))
+        watched_load(script, 1, images[1], delay)
+        watched_load(script, 1, images[1], delay, error_burst=last_burst)
+    script.cmds.append("load_offsets_check %d %d 0" % LOAD_OFFSETS)
+    script.cmds.append("load_offsets_check %d %d 1" % LOAD_OFFSETS)
+
+    # An error in an early burst, with the bursts issued after it still returning
+    script.cmds.append("note  bank A fails on burst 5, read from the start")
+    watched_load(script, 0, images[0], 0, error_burst=5, lead=0)
+    script.cmds.append("note  bank A loads again after the failure")
+    watched_load(script, 0, images[0], 1)
+
+
+# SPREAD_GAIN
+
+SPREAD_GAIN_RESET = 0x01A0
+SPREAD_GAIN_MASK = 0xFFFF
+# Above 28 * 2^12 / 16 the spread term of a context with any spread exceeds the largest eigenvalue
+SPREAD_GAIN_ONE = 0xFFFF
+SPREAD_CHANNELS = (0, 39)
+SPREAD_SOURCES = ((35.0, 60.0, 1.0), (50.0, 200.0, 0.25))
+
+
+def spread_gain_register(script):
+    script.cmds.append("note  SPREAD_GAIN reset value")
+    script.cmds.append("read %03x %x ffffffff" % (REG["SPREAD_GAIN"], SPREAD_GAIN_RESET))
+
+    # Write zero with each partial strobe, so any byte taken would show
+    script.cmds.append("note  SPREAD_GAIN writes with partial strobes are refused")
+    for strobe in STROBES:
+        script.cmds.append("write_strobe %03x 0 %x" % (REG["SPREAD_GAIN"], strobe))
+    script.cmds.append("read %03x %x ffffffff" % (REG["SPREAD_GAIN"], SPREAD_GAIN_RESET))
+
+    script.cmds.append("note  SPREAD_GAIN patterns and a walking one, bits 31:16 read as zero")
+    values = PATTERNS + [int(script.generator.integers(1 << 32)) for _ in range(2)]
+    values += [1 << bit for bit in range(32)]
+    for value in values:
+        script.write("SPREAD_GAIN", value)
+        script.cmds.append("read %03x %x ffffffff" % (REG["SPREAD_GAIN"], value & SPREAD_GAIN_MASK))
+
+    # Its neighbours keep their values
+    script.cmds.append("read %03x %x ffffffff" % (REG["COHERENCE_MIN"], control.RESET_PARAM["coherence_min"]))
+    script.cmds.append("read %03x 0 ffffffff" % REG["PKT_COUNT"])
+
+    script.cmds.append("note  reset with SPREAD_GAIN written, then its reset value")
+    script.write("SPREAD_GAIN", 0xC3C3)
+    script.cmds.append("reset 4 2 %03x %x" % (REG["SPREAD_GAIN"], SPREAD_GAIN_RESET))
+    script.cmds.append("read %03x %x ffffffff" % (REG["SPREAD_GAIN"], SPREAD_GAIN_RESET))
+
+
+def spread_gain_at_grant(script):
+    """Placed writes as in param_at_grant, on packets whose source count depends on SPREAD_GAIN."""
+    if "spread_gain" not in control.RESET_PARAM:
+        raise RuntimeError("the model has no SPREAD_GAIN parameter")
+    scenario = control.scenario_module()
+    sources = [scenario.Source(el, az, amplitude) for el, az, amplitude in SPREAD_SOURCES]
+    tag = script.tags[0]
+    script.start()
+
+    # Spread the tag's context over two channels
+    script.cmds.append("note  a context spread over channels %d and %d" % SPREAD_CHANNELS)
+    placed = []
+
+    def packet(number, value):
+        options = dict(sources=sources, coherent=False, snr_db=25.0,
+                       channel=SPREAD_CHANNELS[number % 2])
+        placed.append((len(script.entries), value))
+        return options
+
+    for number in range(2):
+        script.tag_packet(tag, **packet(number, SPREAD_GAIN_RESET))
+    script.send()
+    script.wait_records()
+
+    # Writes at offsets 0 and -1 are seen by the placed packet, at 1 and 2 they are not
+    number = 2
+    for offset, value, other in ((0, SPREAD_GAIN_ONE, SPREAD_GAIN_RESET), (1, SPREAD_GAIN_RESET, SPREAD_GAIN_ONE),
+                                 (-1, SPREAD_GAIN_ONE, SPREAD_GAIN_RESET), (2, SPREAD_GAIN_RESET, SPREAD_GAIN_ONE)):
+        script.cmds.append("note  SPREAD_GAIN 0x%x written %d cycles after the first beat is taken" % (value, offset))
+        seen = value if offset <= 0 else other
+        options = packet(number, seen)
+        if offset <= 0:
+            script.engine.set_param(spread_gain=value)
+        script.tag_packet(tag, **options)
+        if offset > 0:
+            script.engine.set_param(spread_gain=value)
+        script.cmds.append("write_at_grant %03x %x %d %d" % (REG["SPREAD_GAIN"], value, offset, len(script.entries)))
+        script.wait_records()
+        number += 1
+
+        # The packet after it takes the new value
+        script.tag_packet(tag, **packet(number, value))
+        script.send()
+        script.wait_records()
+        number += 1
+    script.cmds.append("read %03x %x ffffffff" % (REG["SPREAD_GAIN"], SPREAD_GAIN_RESET))
+    return placed
+
+
+def check_source_counts(script, placed):
+    """Fail unless every packet under SPREAD_GAIN_ONE counts one source and every other counts two or more."""
+    for number, value in placed:
+        record = script.records[number]
+        n_src = (record[0] >> 24) & 3
+        status = (record[0] >> 16) & 0xFF
+        wanted = (1,) if value == SPREAD_GAIN_ONE else (2, 3)
+        if status != pack.STATUS["ST_OK"] or n_src not in wanted:
+            raise RuntimeError("%s: packet %d under SPREAD_GAIN 0x%x has status 0x%02x and %d peaks in the model, "
+                               "%s wanted, so the case cannot tell the two values" % (
+                                   script.name, number, value, status, n_src, " or ".join(map(str, wanted))))
+    print("%s: %d packets, each with the source count of the SPREAD_GAIN it was granted with" % (
+        script.name, len(placed)), flush=True)
+
+
 def write(case, out_dir, seed):
+    if case == "spread_gain_register":
+        script = Script(case + "_" + str(seed))
+        script.generator = rng("top_registers", case, seed)
+        spread_gain_register(script)
+        script.files(out_dir)
+        return
+    if case == "spread_gain_at_grant":
+        from .vectors_top_ports import PortScript
+        script = PortScript(case + "_" + str(seed))
+        placed = spread_gain_at_grant(script)
+        script.files(out_dir)
+        check_source_counts(script, placed)
+        return
+    if case == "load_busy_edges":
+        script = Script(case + "_" + str(seed))
+        load_busy_edges(script)
+        script.files(out_dir)
+        return
     if case != "track_registers":
         raise KeyError(case)
     script = RegisterScript(case + "_" + str(seed))
