@@ -3116,7 +3116,8 @@ count, a pass that starts only on 16 distinct elements, and others).
        first beat is offered through each reset, except once where it is
        first offered in the cycle after the edge that leaves reset.
        ``in_ready`` must be low in every cycle with ``rst_n`` low and until
-       the second rising edge after ``rst_n`` rises, no output beat may be
+       the first rising edge after ``rst_n`` rises, at which the layout top
+       leaves reset (it has no synchronizer), no output beat may be
        taken then, the offered beat must be taken within eight edges of the
        release, and every job sent after a reset must give the model's
        eigenpairs

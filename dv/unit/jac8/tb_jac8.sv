@@ -5,8 +5,8 @@ module tb_jac8;
 
   localparam int unsigned N = 8;
   localparam int unsigned BEATS = (N * (N + 1) / 2 + MAT_LANES - 1) / MAT_LANES;
-  // The block leaves reset on the second rising edge after rst_n rises
-  localparam int unsigned LEAVE_EDGE = 2;
+  // The layout top has no synchronizer and leaves reset on the first rising edge after rst_n rises
+  localparam int unsigned LEAVE_EDGE = 1;
   // A beat offered across the end of reset must be taken within this many edges of the release
   localparam int unsigned ACCEPT_EDGES = 8;
   localparam int unsigned WAIT_LIMIT = 20000;
