@@ -35,6 +35,7 @@
 #define SDW_REG_POWER_MIN         0x070u
 #define SDW_REG_OFFSET_MAX        0x074u
 #define SDW_REG_COHERENCE_MIN     0x078u
+#define SDW_REG_SPREAD_GAIN       0x07Cu
 #define SDW_REG_PKT_COUNT         0x080u
 #define SDW_REG_REC_COUNT         0x084u
 #define SDW_REG_ERR_COUNT         0x088u
@@ -136,6 +137,7 @@ enum sdw_load_cause {
 #define SDW_POWER_MIN_RESET      0x00000100u
 #define SDW_OFFSET_MAX_RESET     0x2666u
 #define SDW_COHERENCE_MIN_RESET  0x8000u
+#define SDW_SPREAD_GAIN_RESET    0x01A0u
 #define SDW_TRACK_CTRL_RESET     0x00104000u
 #define SDW_TRACK_GATE_RESET     0x1000u
 #define SDW_TRACK_MISSES_RESET   3u

@@ -213,7 +213,7 @@ def read_writebacks(path):
 
 def check_writebacks(number, seen, engine, lost, log):
     """The write-backs of a segment equal the model's in order; a reset may leave those of lost jobs after them."""
-    want = [(index, matrix_words(entries, exponent, zsum)) for index, entries, exponent, zsum in engine.writebacks]
+    want = [(index, matrix_words(*context)) for index, *context in engine.writebacks]
     for position, (index, words) in enumerate(want):
         if position >= len(seen):
             raise Failure("segment %d: %d context write-backs seen, the model makes %d"

@@ -103,8 +103,10 @@ def subspace_peaks(engine, smooth):
     """Double-precision MUSIC peaks of the engine's own selected eigenvectors for its last solve job."""
     job = engine.trace[-1]
     solved = jac.solve(job["merged"], job["tab"]["sweeps"])
-    beats = jac.output_payloads(solved, 16, {"slot": 0, "seq": 0}, job["count"], job["scale"], int(smooth))
-    sub, _ = order.run(beats, job["desc"]["param"]["src_threshold"], job["desc"]["param"]["threshold"])
+    beats = jac.output_payloads(solved, 16, {"slot": 0, "seq": 0}, job["count"], job["scale"], int(smooth),
+                                job["spread"])
+    sub, _ = order.run(beats, job["desc"]["param"]["src_threshold"], job["desc"]["param"]["threshold"],
+                       spread_gain=job["desc"]["param"]["spread_gain"])
     lanes = order.SMOOTH_LANES if smooth else list(range(16))
     vectors = [[sub["vec"][d][lane] / 65536.0 for lane in lanes] for d in range(sub["n_src"])]
     projector = sum(np.outer(vector, vector) for vector in vectors)

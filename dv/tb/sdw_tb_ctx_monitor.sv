@@ -15,6 +15,8 @@ module sdw_tb_ctx_monitor
 );
 
   localparam int unsigned ZSUM_LSB = 144;
+  localparam int unsigned SMIN_LSB = 192;
+  localparam int unsigned SMAX_LSB = 208;
   localparam int unsigned EXPONENT_LSB = 240;
 
   logic        [CTX_INDEX_W-1:0] want_index      [         $];
@@ -106,6 +108,8 @@ module sdw_tb_ctx_monitor
     end
     if (group == CTX_GROUPS - 1) begin
       $display("  zsum %h, model %h", got[ZSUM_LSB+:CTX_ZSUM_W], want[ZSUM_LSB+:CTX_ZSUM_W]);
+      $display("  smin %h, model %h", got[SMIN_LSB+:SCALE_W], want[SMIN_LSB+:SCALE_W]);
+      $display("  smax %h, model %h", got[SMAX_LSB+:SCALE_W], want[SMAX_LSB+:SCALE_W]);
       $display("  exponent %0d, model %0d", $signed(got[EXPONENT_LSB+:EXP_W]),
                $signed(want[EXPONENT_LSB+:EXP_W]));
     end

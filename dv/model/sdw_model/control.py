@@ -18,6 +18,7 @@ RESET_PARAM = {
     "force_acc": 0,
     "src_threshold": 0,
     "threshold": 0x0352,
+    "spread_gain": 0x01A0,
     "power_min": 0x100,
     "offset_max": 0x2666,
     "coherence_min": 0x8000,

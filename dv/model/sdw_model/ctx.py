@@ -147,14 +147,15 @@ class Store:
     # Merge and write-back
 
     def merge_job(self, decision, p_entries, e_p, scale, k):
-        """Merge into the context and write it back; returns (entries, exponent, scale sent)."""
+        """Merge into the context and write it back; returns (entries, exponent, scale sent, spread)."""
         old = self.matrix.get(decision["ctx"])
         if decision["h"] and old is None:
             raise RuntimeError("merge with a context never written")
-        c_entries, e_c, zsum_c = old if decision["h"] else ([0] * len(p_entries), 0, 0)
+        c_entries, e_c, zsum_c, smin_c, smax_c = old if decision["h"] else ([0] * len(p_entries), 0, 0, scale, scale)
         entries, exponent, zsum, sent = merge(p_entries, e_p, c_entries, e_c, zsum_c, scale, decision["h"], k)
-        self.matrix[decision["ctx"]] = (entries, exponent, zsum)
-        return entries, exponent, sent
+        smin, smax = min(smin_c, scale), max(smax_c, scale)
+        self.matrix[decision["ctx"]] = (entries, exponent, zsum, smin, smax)
+        return entries, exponent, sent, smax - smin
 
     # Store-wide events
 
@@ -188,9 +189,10 @@ def lookup_event(slot, decision, kind):
             "count": decision["count"], "index": index}
 
 
-def jac_beats(tag, entries, exponent, count, scale):
+def jac_beats(tag, entries, exponent, count, scale, spread=0):
     out = []
     for beat in range(cov.BEATS):
         out.append({"tag": dict(tag), "beat": beat, "last": int(beat == cov.BEATS - 1), "exponent": exponent,
-                    "count": count, "scale": scale, "val": entries[beat * cov.LANES:(beat + 1) * cov.LANES]})
+                    "count": count, "scale": scale, "spread": spread,
+                    "val": entries[beat * cov.LANES:(beat + 1) * cov.LANES]})
     return out

@@ -317,7 +317,7 @@ def solve_batch(uppers, sweeps, n=16):
     return results
 
 
-def input_payloads(upper, n, tag, count, scale, exponent=0):
+def input_payloads(upper, n, tag, count, scale, exponent=0, spread=0):
     """sdw_jac_in_t beats of one job (as dicts for pack.py)."""
     beats = []
     total = input_beats(n)
@@ -327,18 +327,18 @@ def input_payloads(upper, n, tag, count, scale, exponent=0):
             index = 8 * beat + lane
             lanes.append(int(upper[index]) if index < len(upper) else 0)
         beats.append({"tag": dict(tag), "beat": beat, "last": int(beat == total - 1), "exponent": exponent,
-                      "count": count, "scale": scale, "val": lanes})
+                      "count": count, "scale": scale, "spread": spread, "val": lanes})
     return beats
 
 
-def output_payloads(result, n, tag, count, scale, smooth=0):
+def output_payloads(result, n, tag, count, scale, smooth=0, spread=0):
     """sdw_eig_beat_t beats of one job (16 vector lanes, zero past N)."""
     sweeps, eigvals, vecs = result
     beats = []
     for p in range(n):
         vec = list(vecs[p]) + [0] * (16 - n)
         beats.append({"tag": dict(tag), "col": p, "last": int(p == n - 1), "sweeps": sweeps, "smooth": smooth,
-                      "count": count, "scale": scale, "eigval": eigvals[p], "vec": vec})
+                      "count": count, "scale": scale, "spread": spread, "eigval": eigvals[p], "vec": vec})
     return beats
 
 

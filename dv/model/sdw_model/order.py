@@ -1,10 +1,10 @@
 """Eigenvalue order and source count, bit-true
 
 Models sdw_order as the order specification states it (sections Input
-capture, Sort, Effective size, Fixed-point log2, Source count, Quality
-metrics, Signal eigenvectors).  The log2 tables and the inverse gains are
-computed here from their definitions and checked against the values the
-specification lists.
+capture, Sort, Effective size, Fixed-point log2, Source count with its
+spread limit, Quality metrics, Signal eigenvectors).  The log2 tables and the
+inverse gains are computed here from their definitions and checked against
+the values the specification lists.
 """
 
 import math
@@ -92,10 +92,25 @@ def sample_log2(smooth=0, override=None):
     return SMOOTH_SAMPLE_LOG2 if smooth else SAMPLE_LOG2
 
 
-def source_count(eigvals, count, threshold_mode, threshold, smooth=0, sample=None):
+SPREAD_GAIN_RESET = 0x01A0
+
+
+def spread_limit(log_lam, size, kmax, spread, spread_gain):
+    """1 + m of the spread limit, or None when the context holds one channel scale."""
+    if spread == 0:
+        return None
+    term = 2 * log2_fixed(spread) - 28 * (1 << 12) + 16 * spread_gain
+    floor = max(log_lam[0] + term, log_lam[size - 1]) + (1 << 12)
+    return 1 + sum(1 for i in range(1, kmax + 1) if log_lam[i] > floor)
+
+
+def source_count(eigvals, count, threshold_mode, threshold, smooth=0, sample=None, spread=0,
+                 spread_gain=SPREAD_GAIN_RESET):
     """Return a dict with the sort, D, the metrics and the MDL values.
 
-    ``sample`` overrides the log2 sample-size factor of the mode, for the sample-size study only.
+    ``d_test`` is the count of MDL or the threshold test before the spread
+    limit, ``d`` the count after it.  ``sample`` overrides the log2
+    sample-size factor of the mode, for the sample-size study only.
     """
     # Clamp and sort, ties in arrival order
     lam = [value if value >= 1 else 1 for value in eigvals]
@@ -121,6 +136,12 @@ def source_count(eigvals, count, threshold_mode, threshold, smooth=0, sample=Non
         d = max(passing) if passing else 0
     else:
         d = min(range(kmax + 1), key=lambda k: (mdl[k], k))
+    d_test = d
+
+    # Limit the count by the spread of channel scales
+    limit = spread_limit(log_lam, size, kmax, spread, spread_gain)
+    if limit is not None:
+        d = min(d, limit)
 
     # Form the quality metrics
     margin = min(mdl[k] - mdl[d] for k in range(kmax + 1) if k != d)
@@ -130,8 +151,8 @@ def source_count(eigvals, count, threshold_mode, threshold, smooth=0, sample=Non
         "log2_noise": sat(to_eight_fraction(mean_log[d]), LOG2_W),
         "mdl_margin": sat((margin + (1 << 11)) >> 12, LOG2_W),
     }
-    return {"order": order, "lam": lam_sorted, "size": size, "kmax": kmax, "d": d, "mdl": mdl,
-            "quality": quality}
+    return {"order": order, "lam": lam_sorted, "size": size, "kmax": kmax, "d": d, "d_test": d_test,
+            "limit": limit, "mdl": mdl, "quality": quality}
 
 
 SMOOTH_LANES = [0, 1, 2, 3, 4, 8, 9, 10, 11]
@@ -163,7 +184,7 @@ def signal_vectors(vectors, order, d, sweeps, smooth=0):
     return out
 
 
-def run(beats, threshold_mode, threshold, smooth=None):
+def run(beats, threshold_mode, threshold, smooth=None, spread_gain=SPREAD_GAIN_RESET):
     """One job: 16 sdw_eig_beat_t dicts in arrival order -> sdw_subspace_t dict and details.
 
     The mode is the ``smooth`` bit of the first beat unless ``smooth`` is given.
@@ -173,7 +194,8 @@ def run(beats, threshold_mode, threshold, smooth=None):
         smooth = first.get("smooth", 0)
     eigvals = [beat["eigval"] for beat in beats]
     vectors = [beat["vec"] for beat in beats]
-    detail = source_count(eigvals, first["count"], threshold_mode, threshold, smooth)
+    detail = source_count(eigvals, first["count"], threshold_mode, threshold, smooth,
+                          spread=first["spread"], spread_gain=spread_gain)
     vec = signal_vectors(vectors, detail["order"], detail["d"], first["sweeps"], smooth)
     payload = {"tag": dict(first["tag"]), "n_src": detail["d"], "smooth": int(smooth),
                "scale": first["scale"],

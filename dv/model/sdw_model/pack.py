@@ -135,7 +135,8 @@ STRUCTS = {
         _f("slot_2us", 1), _f("timestamp", P["TS_W"])],
     "sdw_job_param_t": [
         _f("forget_shift", P["FORGET_W"]), _f("min_count", P["COUNT_W"]), _f("age_limit", P["AGE_W"]),
-        _f("force_acc", 1), _f("src_threshold", 1), _f("threshold", P["LOG2_W"]), _f("power_min", P["POWER_W"]),
+        _f("force_acc", 1), _f("src_threshold", 1), _f("threshold", P["LOG2_W"]),
+        _f("spread_gain", P["LOG2_W"]), _f("power_min", P["POWER_W"]),
         _f("offset_max", P["PHASE_W"]), _f("coherence_min", P["RATIO_W"])],
     "sdw_job_desc_t": [
         _f("seq", P["SEQ_W"]), _f("bank", 1), _f("epoch", P["EPOCH_W"]), _f("param", "sdw_job_param_t"),
@@ -169,10 +170,11 @@ STRUCTS = {
     "sdw_jac_in_t": [
         _f("tag", "sdw_job_tag_t"), _f("beat", P["MAT_BEAT_W"]), _f("last", 1),
         _f("exponent", P["EXP_W"], signed=True), _f("count", P["COUNT_W"]), _f("scale", P["SCALE_W"]),
-        _f("val", P["MANT_W"], [P["MAT_LANES"]], True)],
+        _f("spread", P["SCALE_W"]), _f("val", P["MANT_W"], [P["MAT_LANES"]], True)],
     "sdw_eig_beat_t": [
         _f("tag", "sdw_job_tag_t"), _f("col", P["ELEM_W"]), _f("last", 1), _f("sweeps", P["SWEEP_W"]),
-        _f("smooth", 1), _f("count", P["COUNT_W"]), _f("scale", P["SCALE_W"]), _f("eigval", P["EIGVAL_W"], signed=True),
+        _f("smooth", 1), _f("count", P["COUNT_W"]), _f("scale", P["SCALE_W"]),
+        _f("spread", P["SCALE_W"]), _f("eigval", P["EIGVAL_W"], signed=True),
         _f("vec", P["EIGVEC_W"], [P["N_ELEM"]], True)],
     "sdw_quality_t": [
         _f("log2_lmax", P["LOG2_W"], signed=True), _f("log2_lnext", P["LOG2_W"], signed=True),

@@ -129,8 +129,8 @@ class Engine:
                    "epoch": desc["epoch"], "n_snap": end["n_snap"], **desc["param"]}
         decision = self.store.lookup(request)
         scale = tab["scale"][desc["hdr"]["channel"]]
-        merged, merged_exponent, sent = self.store.merge_job(decision, entries, exponent, scale,
-                                                             desc["param"]["forget_shift"])
+        merged, merged_exponent, sent, spread = self.store.merge_job(decision, entries, exponent, scale,
+                                                                     desc["param"]["forget_shift"])
         self.writebacks.append((decision["ctx"],) + self.store.matrix[decision["ctx"]])
         stat.update(ctx_restart=int(not decision["h"]), ctx_written=1, ctx_lookup=1,
                     count=decision["count"])
@@ -141,7 +141,7 @@ class Engine:
 
         # Eigen solve, source count and search
         job = {"desc": desc, "stat": stat, "merged": merged, "exponent": merged_exponent, "tab": tab,
-               "count": decision["count"], "scale": sent,
+               "count": decision["count"], "scale": sent, "spread": spread,
                "track_job": {"param": track_param, "index": decision["ctx"]}}
         self.trace.append(job)
         if self.defer:
@@ -204,8 +204,10 @@ class Engine:
     def _finish(self, job, solved):
         desc, stat, tab = job["desc"], job["stat"], job["tab"]
         tag = control.job_tag(desc["seq"])
-        eig_beats = jac.output_payloads(solved, P("N_ELEM"), tag, job["count"], job["scale"], tab["smooth"])
-        subspace, _ = order.run(eig_beats, desc["param"]["src_threshold"], desc["param"]["threshold"])
+        eig_beats = jac.output_payloads(solved, P("N_ELEM"), tag, job["count"], job["scale"], tab["smooth"],
+                                        job["spread"])
+        subspace, _ = order.run(eig_beats, desc["param"]["src_threshold"], desc["param"]["threshold"],
+                                spread_gain=desc["param"]["spread_gain"])
         result, _ = search.run(subspace, tab["el_steps"], tab["pos_x"], tab["pos_y"], sub_x=tab["sub_x"],
                                sub_y=tab["sub_y"])
         stat["status"] = ST["ST_OK"] if result["n_src"] else ST["ST_NO_SOURCE"]

@@ -714,10 +714,10 @@ def emit(c, out_dir):
                 continue
             bank = desc["bank"]
             scale = c.tabs[bank]["scale"][desc["hdr"]["channel"]]
-            entries, exponent, sent = store.merge_job(decision, job["entries"], job["exponent"], scale,
-                                                      desc["param"]["forget_shift"])
+            entries, exponent, sent, spread = store.merge_job(decision, job["entries"], job["exponent"], scale,
+                                                              desc["param"]["forget_shift"])
             if decision["solve"]:
-                jac.extend(ctx.jac_beats(tag, entries, exponent, decision["count"], sent))
+                jac.extend(ctx.jac_beats(tag, entries, exponent, decision["count"], sent, spread))
             if fate[number] != "writeback":
                 written.append(ctx.lookup_event(tag["slot"], decision, KIND["written"]))
                 writebacks.append((decision["ctx"],) + store.matrix[decision["ctx"]])
@@ -750,8 +750,8 @@ def emit(c, out_dir):
     if writebacks and not any(op[0] in ("abort", "abort_commit", "abort_event", "reset") for op in c.ops):
         script.insert(0, ("ctx_writes", len(writebacks)))
         with open(os.path.join(out_dir, "ctx_writes.hex"), "w") as handle:
-            for index, entries, exponent, zsum in writebacks:
-                words = matrix_words(entries, exponent, zsum)
+            for index, *context in writebacks:
+                words = matrix_words(*context)
                 handle.write("%02x %s\n" % (index, " ".join("%064x" % word for word in words)))
     pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", [job["desc"] for job in c.jobs])
     pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", c.tabs)

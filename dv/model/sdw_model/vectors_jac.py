@@ -46,7 +46,7 @@ CASES = {
     "full_scale": "largest diagonal exactly 2^22 and a rank-one matrix at the bound",
     "random_psd_n8": "random PSD 8 x 8 matrices, 8 and 4 sweeps",
     "single_source_n8": "rank-one 8 x 8 matrices and a zero matrix",
-    "last_beat_fields": "count, scale and exponent differ on every beat but the last, which sets them",
+    "last_beat_fields": "count, scale, spread and exponent differ on every beat but the last, which sets them",
     "padded_smooth": "smoothed 9x9 matrices padded to 16x16 (rows 9 to 15 zero), coherent paths and random PSD",
 }
 
@@ -55,7 +55,7 @@ CASES = {
 
 def default_param(threshold_mode=0, threshold=0x352):
     return {"forget_shift": 3, "min_count": 0x100, "age_limit": 0xF4240, "force_acc": 0,
-            "src_threshold": threshold_mode, "threshold": threshold, "power_min": 0x100,
+            "src_threshold": threshold_mode, "threshold": threshold, "spread_gain": 0x01A0, "power_min": 0x100,
             "offset_max": 0x800, "coherence_min": 0x8000}
 
 
@@ -205,18 +205,20 @@ def write(case, out_dir, seed="nominal"):
         tag = {"slot": slot, "seq": number % 16}
         count = 0x100 * (1 + number % 4)
         scale = 16384 + number
+        spread = (515 * number) % (1 << 16)
         upper = jac.upper_entries(np.asarray(matrix, dtype=np.int64))
         result = jac.solve(upper, banks[descs[slot]["bank"]]["sweeps"], n=size)
-        beats = jac.input_payloads(upper, size, tag, count, scale)
+        beats = jac.input_payloads(upper, size, tag, count, scale, spread=spread)
         if case == "last_beat_fields":
             for beat in beats[:-1]:
                 beat["count"] = int(generator.integers(1 << 16))
                 beat["scale"] = int(generator.integers(1 << 16))
+                beat["spread"] = int(generator.integers(1 << 16))
                 beat["exponent"] = int(generator.integers(-128, 128))
         in_lines += [pack.hex_line("sdw_jac_in_t", beat) for beat in beats]
         out_lines += [pack.hex_line("sdw_eig_beat_t", beat)
                       for beat in jac.output_payloads(result, size, tag, count, scale,
-                                                      banks[descs[slot]["bank"]]["smooth"])]
+                                                      banks[descs[slot]["bank"]]["smooth"], spread)]
     pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", descs)
     pack.write_hex(os.path.join(out_dir, "tab.hex"), "sdw_bank_tab_t", banks)
     with open(os.path.join(out_dir, "jac_in.hex"), "w") as handle:

@@ -40,7 +40,7 @@ SETUP_PARAM = {"OFFSET_MAX": 0x2666, "MIN_COUNT": 0x0100, "POWER_MIN": 0x100, "C
                "FORGET_SHIFT": 3, "AGE_LIMIT": 0x000F4240, "THRESHOLD": 0x0352}
 PARAM_FIELD = {"OFFSET_MAX": "offset_max", "MIN_COUNT": "min_count", "POWER_MIN": "power_min",
                "COHERENCE_MIN": "coherence_min", "FORGET_SHIFT": "forget_shift", "AGE_LIMIT": "age_limit",
-               "THRESHOLD": "threshold"}
+               "THRESHOLD": "threshold", "SPREAD_GAIN": "spread_gain"}
 REGISTER_FIELD = dict(PARAM_FIELD, **control.TRACK_FIELD)
 
 
@@ -148,8 +148,8 @@ class Script:
                 handle.write("ctx_writes %d\n" % len(self.engine.writebacks))
         if self.ctx_monitor:
             with open(os.path.join(out_dir, "ctx_writes.hex"), "w") as handle:
-                for index, entries, exponent, zsum in self.engine.writebacks:
-                    words = matrix_words(entries, exponent, zsum)
+                for index, *context in self.engine.writebacks:
+                    words = matrix_words(*context)
                     handle.write("%02x %s\n" % (index, " ".join("%064x" % word for word in words)))
         with open(os.path.join(out_dir, "cmd.txt"), "w") as handle:
             handle.write("\n".join(self.cmds) + "\n")
@@ -184,10 +184,12 @@ def malformed(beats, kind):
 GROUPS = pack.param("CTX_GROUPS")
 GROUP_ENTRIES = pack.param("CTX_GROUP_ENTRIES")
 ZSUM_LSB = 144
+SMIN_LSB = 192
+SMAX_LSB = 208
 EXPONENT_LSB = 240
 
 
-def matrix_words(entries, exponent, zsum):
+def matrix_words(entries, exponent, zsum, smin, smax):
     """The matrix RAM words of one context, group 0 first."""
     words = []
     for group in range(GROUPS):
@@ -198,6 +200,8 @@ def matrix_words(entries, exponent, zsum):
                 word |= (entries[number] & ((1 << pack.param("MANT_W")) - 1)) << (pack.param("MANT_W") * lane)
         if group == GROUPS - 1:
             word |= (zsum & ((1 << ctx.ZSUM_W) - 1)) << ZSUM_LSB
+            word |= smin << SMIN_LSB
+            word |= smax << SMAX_LSB
             word |= (exponent & ((1 << pack.param("EXP_W")) - 1)) << EXPONENT_LSB
         words.append(word)
     return words
