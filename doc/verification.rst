@@ -17,7 +17,7 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 344 cases: 86 top-level cases and 258 unit
+exits cleanly. The list holds 347 cases: 89 top-level cases and 258 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
 5, search 43, track 33 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
@@ -966,6 +966,45 @@ of the requirements.
        second set A comes as a same-tag pair first. A then returns and
        restarts.
      - Latency
+
+The cases of ``vectors_top_spread.py`` below send still tags whose contexts
+merge packets of channels with different wavelength scales, which the source
+count's spread limit (order unit specification, section Source count) must
+not count as a second source. Each bank has its own scale table, and the
+packets are drawn with those scales. ``AGE_LIMIT`` is 0x3FFF_FFFF, the
+other parameters are at reset unless given, and each case runs three tags
+one after another. Each case first reads ``SPREAD_GAIN`` for its reset value
+0x01A0. The vector writer fails unless every checked model record is a
+solved merge with ``N_SRC`` 1 and peak 0 within 0.25 degree of the source,
+so a design that counts the spread as a source differs from the expected
+records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Records checked for one source
+   * - ``spread_settled_hop``
+     - Scales (2402 + 2c) / 2480. A source at 60 degrees elevation and a
+       random azimuth at 40 dB, CTE length 20 with 1 us slots, packets 5 ms
+       apart, eight on channel 0 and the ninth on channel 39
+     - Packets 2 to 9
+   * - ``spread_alternating``
+     - Scales (2402 + 2c) / 2440. A source at 45 to 65 degrees elevation at
+       30 dB, eight packets 1 ms apart alternating between channels 0 and
+       39, the three tags at ``FORGET_SHIFT`` 1, 2 and 3
+     - Packets 2 to 8
+   * - ``spread_random_hops``
+     - Scales (2404 + 2c) / 2440. A source at 20 to 60 degrees elevation at
+       25 to 35 dB, 12 packets 20 ms apart, each on a random one of channels
+       0 to 36
+     - Packets 4 to 12
+
+The model self-test ``dv/model/tests/test_spread.py`` runs the same three
+inputs with its own seed and also checks the context's scale range over
+restarts and merges and the floor of the spread limit against its
+definition.
 
 The cases of ``vectors_top_ports.py`` below check the interface rules at
 the ports, with expected records from the model.

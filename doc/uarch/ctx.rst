@@ -324,8 +324,9 @@ and the store may lag it until write-back ends. Two rules keep the data
 right:
 
 - Forwarding. A merging job whose context equals ``wbuf_ctx`` while
-  ``wbuf_valid`` is set reads the old context (entries, exponent and scale
-  sum) from the merge buffer instead of the RAM read data. The merge
+  ``wbuf_valid`` is set reads the old context (entries, exponent, scale
+  sum, ``smin`` and ``smax``) from the merge buffer instead of the RAM read
+  data. The merge
   updates the buffer in place, reading every entry before it is written.
 - Pinning. A context is pinned from its lookup commit until its write-back
   completes, and a lookup never commits on a pinned way that it does not

@@ -24,7 +24,8 @@ Ports
    * - ``sched_all_desc``
      - in
      - ``sdw_job_desc_t [N_JOBS]``
-     - ``param.src_threshold`` and ``param.threshold`` of the job
+     - ``param.src_threshold``, ``param.threshold`` and
+       ``param.spread_gain`` of the job
    * - ``order_search_valid``, ``search_order_ready``, ``order_search_sub``
      - out, in, out
      - ``sdw_subspace_t``
@@ -166,9 +167,10 @@ second source. When ``spread`` is 0 the count is D as above. Otherwise, with
 - ``F = max(Lam(0) + R, Lam(N-1)) + 2^12``, twice the larger of the spread
   term and the smallest eigenvalue taken into the count, as a log2;
 - ``m`` is the number of i in 1 to Kmax with ``Lam(i) > F``;
-- the count is ``min(D, 1 + m)``.
+- D becomes ``min(D, 1 + m)``.
 
-Since the eigenvalues are sorted, the i that pass are 1 to m. A second
+The payload, the quality metrics and the signal eigenvectors below use this
+limited D. Since the eigenvalues are sorted, the i that pass are 1 to m. A second
 source whose eigenvalue lies below ``F`` is not counted in such a context.
 With the reset value of ``SPREAD_GAIN`` and contexts that span channels 0
 to 39 (a ``spread`` of 0.0315 at the 2480 MHz reference), F lies about

@@ -218,13 +218,16 @@ def scale_words():
 
 def make_cte(generator, sources, channel=None, cte_len=20, slot_us=1, snr_db=20.0,
              step=None, offset_range=0.1, amplitude=8000.0, coherent=False, error=None,
-             switching=None, dev_addr=None, timestamp=None, noiseless=False, pattern=None, path_phases=None):
+             switching=None, dev_addr=None, timestamp=None, noiseless=False, pattern=None, path_phases=None,
+             scale=None):
     """Draw one packet.
 
     ``sources`` is a list of Source.  Unset fields are drawn from
     ``generator``: the channel (0 to 39), the offset step (tone plus a uniform
     carrier offset within +-offset_range turns per us), the element errors
-    and the switching map.
+    and the switching map.  ``scale`` replaces the channel's wavelength scale
+    in the steering vectors, for a bank whose scale table differs from
+    ``scale_words``.
     """
     if channel is None:
         channel = int(generator.integers(40))
@@ -243,7 +246,8 @@ def make_cte(generator, sources, channel=None, cte_len=20, slot_us=1, snr_db=20.
         pattern = generator.permutation(N_ELEM)
     pattern = np.asarray(pattern, dtype=np.int64)
     phase0 = generator.uniform(0.0, 2.0 * math.pi)
-    scale = channel_scale(channel)
+    if scale is None:
+        scale = channel_scale(channel)
     n_sw = switched_count(cte_len, slot_us)
 
     # Source amplitudes and per-snapshot phases
@@ -640,12 +644,13 @@ def sub_geometry_words():
 
 
 def bank_image(cte=None, sweeps=8, fov_steps=30, ant_of_elem=None, ref_ant=None, cal_words=None,
-               pos_x=None, pos_y=None, smooth=False, ant_of_port=None, cal_words_pol1=None):
+               pos_x=None, pos_y=None, smooth=False, ant_of_port=None, cal_words_pol1=None, scales=None):
     """Bank image bytes for the table loader: 4,352, or 8,448 for a dual bank.
 
     Layout of the bank image table in the port specification: control word,
     geometry of elements 0 to 7 in Q4.12, 64 channel scales in Q2.14, the
-    switching map and the Q2.14 calibration of 64 channels x 16 elements.  A
+    switching map and the Q2.14 calibration of 64 channels x 16 elements.
+    ``scales`` gives the 64 scale words in place of ``scale_words``.  A
     dual bank (``ant_of_port`` given, or a dual ``cte``) sets DUAL, puts the
     polarization in bit 4 of the map bytes and appends the polarization 1
     table.
@@ -670,7 +675,7 @@ def bank_image(cte=None, sweeps=8, fov_steps=30, ant_of_elem=None, ref_ant=None,
     for m in range(4):
         word = (sub_x[m] & 0xFFFF) | ((sub_y[m] & 0xFFFF) << 16)
         image[0x028 + 4 * m:0x02C + 4 * m] = word.to_bytes(4, "little")
-    for channel, word in enumerate(scale_words()):
+    for channel, word in enumerate(scale_words() if scales is None else scales):
         image[0x040 + 2 * channel:0x042 + 2 * channel] = word.to_bytes(2, "little")
     if dual:
         for port, antenna in enumerate(ant_of_port):

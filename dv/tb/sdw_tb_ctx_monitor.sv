@@ -18,6 +18,7 @@ module sdw_tb_ctx_monitor
   localparam int unsigned SMIN_LSB = 192;
   localparam int unsigned SMAX_LSB = 208;
   localparam int unsigned EXPONENT_LSB = 240;
+  localparam int unsigned ENTRIES = N_ELEM * (N_ELEM + 1) / 2;
 
   logic        [CTX_INDEX_W-1:0] want_index      [         $];
   logic        [      RAM_W-1:0] want_word       [         $];
@@ -101,7 +102,8 @@ module sdw_tb_ctx_monitor
   function automatic void report_word(input int unsigned group, input logic [RAM_W-1:0] got,
                                       input logic [RAM_W-1:0] want);
     for (int lane = 0; lane < CTX_GROUP_ENTRIES; lane++) begin
-      if (got[lane*MANT_W+:MANT_W] != want[lane*MANT_W+:MANT_W]) begin
+      if (group * CTX_GROUP_ENTRIES + lane < ENTRIES &&
+          got[lane*MANT_W+:MANT_W] != want[lane*MANT_W+:MANT_W]) begin
         $display("  entry %0d is %h, model %h", group * CTX_GROUP_ENTRIES + lane,
                  got[lane*MANT_W+:MANT_W], want[lane*MANT_W+:MANT_W]);
       end

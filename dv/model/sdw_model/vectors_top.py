@@ -463,6 +463,7 @@ from . import vectors_top_stress  # noqa: E402
 from . import vectors_top_track  # noqa: E402
 from . import vectors_top_registers  # noqa: E402
 from . import vectors_top_track_edges  # noqa: E402
+from . import vectors_top_spread  # noqa: E402
 
 CASES.update(vectors_top_epochs.CASES)
 CASES.update(vectors_top_ports.CASES)
@@ -471,6 +472,7 @@ CASES.update(vectors_top_stress.CASES)
 CASES.update(vectors_top_track.CASES)
 CASES.update(vectors_top_registers.CASES)
 CASES.update(vectors_top_track_edges.CASES)
+CASES.update(vectors_top_spread.CASES)
 write_script_case = write
 
 
@@ -489,5 +491,7 @@ def write(case, out_dir, seed):
         vectors_top_registers.write(case, out_dir, seed)
     elif case in vectors_top_track_edges.CASES:
         vectors_top_track_edges.write(case, out_dir, seed)
+    elif case in vectors_top_spread.CASES:
+        vectors_top_spread.write(case, out_dir, seed)
     else:
         write_script_case(case, out_dir, seed)
