@@ -15,7 +15,10 @@ module sdw_tb_ctx_monitor
 );
 
   localparam int unsigned ZSUM_LSB = 144;
+  localparam int unsigned SMIN_LSB = 192;
+  localparam int unsigned SMAX_LSB = 208;
   localparam int unsigned EXPONENT_LSB = 240;
+  localparam int unsigned ENTRIES = N_ELEM * (N_ELEM + 1) / 2;
 
   logic        [CTX_INDEX_W-1:0] want_index      [         $];
   logic        [      RAM_W-1:0] want_word       [         $];
@@ -99,13 +102,16 @@ module sdw_tb_ctx_monitor
   function automatic void report_word(input int unsigned group, input logic [RAM_W-1:0] got,
                                       input logic [RAM_W-1:0] want);
     for (int lane = 0; lane < CTX_GROUP_ENTRIES; lane++) begin
-      if (got[lane*MANT_W+:MANT_W] != want[lane*MANT_W+:MANT_W]) begin
+      if (group * CTX_GROUP_ENTRIES + lane < ENTRIES &&
+          got[lane*MANT_W+:MANT_W] != want[lane*MANT_W+:MANT_W]) begin
         $display("  entry %0d is %h, model %h", group * CTX_GROUP_ENTRIES + lane,
                  got[lane*MANT_W+:MANT_W], want[lane*MANT_W+:MANT_W]);
       end
     end
     if (group == CTX_GROUPS - 1) begin
       $display("  zsum %h, model %h", got[ZSUM_LSB+:CTX_ZSUM_W], want[ZSUM_LSB+:CTX_ZSUM_W]);
+      $display("  smin %h, model %h", got[SMIN_LSB+:SCALE_W], want[SMIN_LSB+:SCALE_W]);
+      $display("  smax %h, model %h", got[SMAX_LSB+:SCALE_W], want[SMAX_LSB+:SCALE_W]);
       $display("  exponent %0d, model %0d", $signed(got[EXPONENT_LSB+:EXP_W]),
                $signed(want[EXPONENT_LSB+:EXP_W]));
     end
