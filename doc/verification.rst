@@ -2077,7 +2077,7 @@ Cover points
 
 The cover points are SVA cover properties in ``rtl/check``, bound like the
 assertion checkers and listed in ``rtl/sdw_check.f``. The report counts the
-cover properties of every checker file there, 84 in nine files: the five
+cover properties of every checker file there, 85 in nine files: the five
 cover checkers and the checkers of cfg, ingest, drift and cov, whose points
 are those of the dual mode (Cover points of the dual mode, below). A point is
 named by its checker and its label (``sdw_wr_cover.c_ring_drop``), because
@@ -2134,6 +2134,9 @@ stage takes on a job.
    * - ``c_sources_<n>_plain``, ``c_sources_<n>_smooth``
      - A subspace of n sources (0 to 3) leaves order, without or with
        smoothing (``sdw_order_cover``)
+   * - ``c_spread_lowered``
+     - The spread limit makes the count of a job smaller than D
+       (``sdw_order_cover``)
    * - ``c_lookup_waits_pinned``
      - A lookup waits on a victim pinned by a write-back
    * - ``c_evict_merge_in_flight``

@@ -24,7 +24,8 @@ Ports
    * - ``sched_all_desc``
      - in
      - ``sdw_job_desc_t [N_JOBS]``
-     - ``param.src_threshold`` and ``param.threshold`` of the job
+     - ``param.src_threshold``, ``param.threshold`` and
+       ``param.spread_gain`` of the job
    * - ``order_search_valid``, ``search_order_ready``, ``order_search_sub``
      - out, in, out
      - ``sdw_subspace_t``
@@ -301,9 +302,11 @@ The metrics are signed log2 values with 8 fraction bits (``LOG2_W`` = 16).
        saturated to -32768 .. 32767
 
 The margin is computed the same way in both modes, so in threshold mode it
-can be negative. Kmax is at least 1, so the minimum always has a term. The
-values are log2 of the eigenvalue codes as jac delivers them, which carry the
-jac's residual gain and not the matrix exponent.
+can be negative. D in these formulas is the count before the spread limit,
+so the metrics of a job do not depend on ``spread``. Kmax is at least 1, so
+the minimum always has a term. The values are log2 of the eigenvalue codes as
+jac delivers them, which carry the jac's residual gain and not the matrix
+exponent.
 
 Signal eigenvectors
 -------------------
@@ -331,13 +334,13 @@ it from the exact step product at N = 16:
    * - 8 or more
      - 0x640882
 
-For d < D and k = 0 to 15:
+For d below the count after the spread limit and k = 0 to 15:
 
 ``vec[d][k] = sat((v(d, k) * INV_GAIN[sweeps] + 2^28) >>> 29)``,
 
 where ``v(d, k)`` is entry k of the eigenvector of sorted position d and
 ``sat`` clamps to the signed ``SUBVEC_W`` = 18 bit range. The entries
-therefore have 16 fraction bits. ``vec[d]`` is all zero for d >= D, which
+therefore have 16 fraction bits. Every other ``vec[d]`` is all zero, which
 search relies on.
 
 In the smoothing mode the entries are placed in steering lane order after the
@@ -349,7 +352,8 @@ Payload
 -------
 
 ``order_search_sub`` holds ``tag``, ``scale`` and ``smooth`` of the job,
-``n_src = D``, the quality metrics and ``vec``. When D is 0 the payload still goes to search,
+``n_src``, the count after the spread limit (D when ``spread`` is 0), the
+quality metrics and ``vec``. When D is 0 the payload still goes to search,
 which returns the no-source result.
 
 Cycle behaviour
@@ -368,6 +372,15 @@ cycle, so the count takes three cycles more than with a lane per term. The
 signal eigenvectors are scaled by two shared multipliers, two entries a cycle
 over 24 cycles from the last beat, which ends before the source count does.
 Both serve the 100-cycle budget with a quarter of the multipliers or less.
+
+The spread limit adds no cycle. The log2 pipeline takes 22 feeds a job:
+the sixteen eigenvalues, the tail sums ``S(0)`` to ``S(3)``, ``spread`` and
+c. The floor F is formed and compared with ``Lam(1)`` to ``Lam(3)`` in the
+first four cycles after the last log2 result, beside the MDL lane, and
+``min(D, 1 + m)`` is registered in the cycle that picks the metrics of D. The
+unit testbench measures 41 cycles in both modes, with and without spread. The
+bound checker asserts that the count after the limit is never above D, and
+that it equals D when ``spread`` is 0.
 
 ``sched_all_abort`` empties the output buffer and drops the job being
 collected or computed. Order accepts the first beat of a new job in the
@@ -415,20 +428,21 @@ without the ones below it.
    * - Module
      - Cells
    * - ``sdw_order`` (capture, sort, gain removal, payload)
-     - 29,217
-   * - ``sdw_order_count``
-     - 17,564
+     - 29,652
+   * - ``sdw_order_count`` (source count and spread limit)
+     - 18,688
    * - ``sdw_order_log2``
      - 2,538
    * - ``sdw_fifo`` (two payloads for search)
      - 9,245
    * - Whole unit
-     - 58,564
+     - 60,123
 
-The worst setup slack is 811 ps, on the path from ``jac_order_beat`` into
+The worst setup slack is 895 ps, on the path from ``jac_order_beat`` into
 the sorted list. The multiply stage of the MDL lane (``prod_t_q``) has
-1,160 ps of slack, and ``mdl_q`` with the mode shift in front of its adder
-is not among the 2,000 worst endpoints, which all have 1,347 ps or less.
+1,084 ps of slack. Neither ``mdl_q`` with the mode shift in front of its
+adder nor any register of the spread limit is among the 2,000 worst
+endpoints of the clock, which all have 1,415 ps or less.
 
 Test vectors
 ------------

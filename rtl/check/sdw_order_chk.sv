@@ -18,7 +18,11 @@ module sdw_order_chk
     input logic                         push_valid_q,
     input logic                         push_ready,
     input logic          [         1:0] out_count,
-    input logic                         smooth_q
+    input logic                         smooth_q,
+    input logic          [ SCALE_W-1:0] spread_q,
+    input logic                         count_done,
+    input logic          [   SRC_W-1:0] count_d,
+    input logic          [   SRC_W-1:0] count_n_src
 );
 
   localparam int unsigned BUDGET = 100;
@@ -105,6 +109,15 @@ module sdw_order_chk
   a_smooth_held :
   assert property (@(posedge clk) disable iff (!rst_n) !order_jac_ready |=> $stable(smooth_q));
 
+  // Spread limit never raises the count
+  a_spread_lowers :
+  assert property (@(posedge clk) disable iff (!rst_n) count_done |-> count_n_src <= count_d);
+
+  // No limit without spread
+  a_spread_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_done && spread_q == '0 |-> count_n_src == count_d);
+
   // Output buffer never past two payloads
   a_buffer_depth :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd2);
@@ -131,5 +144,9 @@ bind sdw_order sdw_order_chk u_order_chk (
     .push_valid_q      (push_valid_q),
     .push_ready        (push_ready),
     .out_count         (out_count),
-    .smooth_q          (smooth_q)
+    .smooth_q          (smooth_q),
+    .spread_q          (spread_q),
+    .count_done        (count_done),
+    .count_d           (u_count.d_q),
+    .count_n_src       (count_n_src)
 );

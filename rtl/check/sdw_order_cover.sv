@@ -3,11 +3,14 @@
 module sdw_order_cover
   import sdw_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          order_search_valid,
-    input logic          search_order_ready,
-    input sdw_subspace_t order_search_sub
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      order_search_valid,
+    input logic                      search_order_ready,
+    input sdw_subspace_t             order_search_sub,
+    input logic                      count_done,
+    input logic          [SRC_W-1:0] count_d,
+    input logic          [SRC_W-1:0] count_n_src
 );
 
   logic             handoff;
@@ -43,6 +46,10 @@ module sdw_order_cover
   c_sources_3_smooth :
   cover property (@(posedge clk) disable iff (!rst_n) handoff && n_src == 2'd3 && smooth);
 
+  // Spread limit lowered a count
+  c_spread_lowered :
+  cover property (@(posedge clk) disable iff (!rst_n) count_done && count_n_src < count_d);
+
 endmodule
 
 bind sdw_order sdw_order_cover u_sdw_order_cover (
@@ -50,5 +57,8 @@ bind sdw_order sdw_order_cover u_sdw_order_cover (
     .rst_n             (rst_n),
     .order_search_valid(order_search_valid),
     .search_order_ready(search_order_ready),
-    .order_search_sub  (order_search_sub)
+    .order_search_sub  (order_search_sub),
+    .count_done        (count_done),
+    .count_d           (u_count.d_q),
+    .count_n_src       (count_n_src)
 );

@@ -56,9 +56,11 @@ module sdw_order
   logic          [   COUNT_W-1:0]               count_q;
   logic          [   SWEEP_W-1:0]               sweeps_q;
   logic          [   SCALE_W-1:0]               scale_q;
+  logic          [   SCALE_W-1:0]               spread_q;
   logic                                         smooth_q;
   logic                                         mode_threshold_q;
   logic          [    LOG2_W-1:0]               threshold_q;
+  logic          [    LOG2_W-1:0]               spread_gain_q;
 
   logic          [     LAM_W-1:0]               lam_new;
   logic          [     LAM_W-1:0]               lam_q            [   N_ELEM];
@@ -148,9 +150,11 @@ module sdw_order
       count_q          <= jac_order_beat.count;
       sweeps_q         <= jac_order_beat.sweeps;
       scale_q          <= jac_order_beat.scale;
+      spread_q         <= jac_order_beat.spread;
       smooth_q         <= jac_order_beat.smooth;
       mode_threshold_q <= sched_all_desc[jac_order_beat.tag.slot].param.src_threshold;
       threshold_q      <= sched_all_desc[jac_order_beat.tag.slot].param.threshold;
+      spread_gain_q    <= sched_all_desc[jac_order_beat.tag.slot].param.spread_gain;
     end
   end
 
@@ -219,6 +223,8 @@ module sdw_order
       .smooth        (smooth_q),
       .mode_threshold(mode_threshold_q),
       .threshold     (threshold_q),
+      .spread        (spread_q),
+      .spread_gain   (spread_gain_q),
       .done          (count_done),
       .n_src         (count_n_src),
       .quality       (count_quality)

@@ -17,6 +17,8 @@ module sdw_order_count
     input  logic                       smooth,
     input  logic                       mode_threshold,
     input  logic         [ LOG2_W-1:0] threshold,
+    input  logic         [SCALE_W-1:0] spread,
+    input  logic         [ LOG2_W-1:0] spread_gain,
     output logic                       done,
     output logic         [  SRC_W-1:0] n_src,
     output sdw_quality_t               quality
@@ -26,10 +28,11 @@ module sdw_order_count
   localparam int unsigned LOG_W = 18;
   localparam int unsigned LOG_FRAC = 12;
   localparam int unsigned TAG_W = 5;
-  localparam int unsigned FEEDS = N_ELEM + MAX_SRC + 3;
-  localparam int unsigned TAG_SUM0 = N_ELEM;
-  localparam int unsigned TAG_COUNT = N_ELEM + MAX_SRC + 2;
   localparam int unsigned KS = MAX_SRC + 1;
+  localparam int unsigned FEEDS = N_ELEM + KS + 2;
+  localparam int unsigned TAG_SUM0 = N_ELEM;
+  localparam int unsigned TAG_SPREAD = N_ELEM + KS;
+  localparam int unsigned TAG_COUNT = N_ELEM + KS + 1;
   localparam int unsigned SL_W = 22;
   localparam int unsigned LSN_W = LOG_W + NEFF_W;
   localparam int unsigned PEN_K_W = 7;
@@ -44,6 +47,11 @@ module sdw_order_count
   localparam int unsigned Q_SHIFT = 4;
   localparam int unsigned MARGIN_SHIFT = 12;
   localparam int unsigned PHASES = 13;
+  localparam int unsigned FLOOR_W = LOG_W + 4;
+  localparam int unsigned CAP_W = SRC_W + 1;
+  // 2^12 of the floor folded into the constant of the spread term
+  localparam int unsigned SPREAD_OFFSET = (28 - 1) << LOG_FRAC;
+  localparam int unsigned FLOOR_STEP = 1 << LOG_FRAC;
 
   // Phase numbers after the last log2 result. The four MDL terms share one
   // lane, so term k passes stage PH_PROD to PH_MDL k phases after term 0.
@@ -112,7 +120,7 @@ module sdw_order_count
 
   logic         [  LOG_W-1:0] lam_log_q     [     KS];
   logic         [   SL_W-1:0] lam_log_sum_q;
-  logic         [  LOG_W-1:0] sum_log_q     [ KS + 1];
+  logic         [  LOG_W-1:0] sum_log_q     [     KS];
   logic         [  LOG_W-1:0] count_log_q;
   logic         [ PHASES-1:0] phase_q;
 
@@ -144,6 +152,16 @@ module sdw_order_count
   sdw_quality_t               quality_q;
   logic                       done_q;
 
+  logic                       spread_on;
+  logic signed  [FLOOR_W-1:0] spread_bias_q;
+  logic signed  [FLOOR_W-1:0] spread_term_q;
+  logic         [    LOG_W:0] last_floor_q;
+  logic signed  [FLOOR_W-1:0] head_floor_q;
+  logic signed  [FLOOR_W-1:0] floor_q;
+  logic         [MAX_SRC-1:0] above_q;
+  logic         [  CAP_W-1:0] cap_q;
+  logic         [  SRC_W-1:0] n_src_q;
+
   // Number the MDL term in a stage window
   function automatic logic [SRC_W-1:0] lane_of(input logic [KS-1:0] window);
     logic [SRC_W-1:0] lane;
@@ -161,7 +179,7 @@ module sdw_order_count
     return LOG2_W'((value + (LOG_W + 2)'(1 << (Q_SHIFT - 1))) >>> Q_SHIFT);
   endfunction
 
-  // Feed eigenvalues, tail sums and the count to log2
+  // Feed eigenvalues, tail sums, the spread and the count to log2
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feeding_q <= 1'b0;
@@ -191,7 +209,7 @@ module sdw_order_count
   always_ff @(posedge clk) begin
     if (feeding_q && feed_q == TAG_W'(TAG_SUM0)) begin
       sum_tail_q <= sum_all_q - SUM_W'(lam[0]);
-    end else if (feeding_q && feed_q > TAG_W'(TAG_SUM0) && feed_q < TAG_W'(TAG_SUM0 + KS)) begin
+    end else if (feeding_q && feed_q > TAG_W'(TAG_SUM0) && feed_q < TAG_W'(TAG_SUM0 + MAX_SRC)) begin
       sum_tail_q <= sum_tail_q - SUM_W'(lam[ELEM_W'(feed_q-TAG_W'(TAG_SUM0))]);
     end
   end
@@ -201,6 +219,8 @@ module sdw_order_count
       log_in = SUM_W'(lam[feed_q[ELEM_W-1:0]]);
     end else if (feed_q == TAG_W'(TAG_SUM0)) begin
       log_in = sum_all_q;
+    end else if (feed_q == TAG_W'(TAG_SPREAD)) begin
+      log_in = SUM_W'(spread);
     end else if (feed_q == TAG_W'(TAG_COUNT)) begin
       log_in = SUM_W'(count_code);
     end else begin
@@ -245,8 +265,8 @@ module sdw_order_count
     if (log_valid && log_tag < TAG_W'(KS)) begin
       lam_log_q[log_tag[SRC_W-1:0]] <= log_out;
     end
-    if (log_valid && log_tag >= TAG_W'(TAG_SUM0) && log_tag < TAG_W'(TAG_COUNT)) begin
-      sum_log_q[3'(log_tag-TAG_W'(TAG_SUM0))] <= log_out;
+    if (log_valid && log_tag >= TAG_W'(TAG_SUM0) && log_tag < TAG_W'(TAG_SPREAD)) begin
+      sum_log_q[SRC_W'(log_tag-TAG_W'(TAG_SUM0))] <= log_out;
     end
     if (log_valid && log_tag == TAG_W'(TAG_COUNT)) begin
       count_log_q <= log_out;
@@ -289,7 +309,7 @@ module sdw_order_count
 
   always_ff @(posedge clk) begin
     if (|phase_q[PH_PROD+:KS]) begin
-      lsn_q <= LSN_W'(size_q[prod_lane]) * LSN_W'(sum_log_q[3'(prod_lane)]);
+      lsn_q <= LSN_W'(size_q[prod_lane]) * LSN_W'(sum_log_q[prod_lane]);
       pen_q <= $signed({1'b0, pen_k_q[prod_lane]}) * log_t_q;
       tail_log_s2_q <= tail_log_q[prod_lane];
       nln_q <= N_LOG_N[ELEM_W'(size_q[prod_lane]-NEFF_W'(1))];
@@ -364,6 +384,56 @@ module sdw_order_count
     end
   end
 
+  // Form the spread term of the floor
+  assign spread_on = spread != '0;
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      spread_bias_q <= FLOOR_W'({spread_gain, 4'b0}) - FLOOR_W'(SPREAD_OFFSET);
+    end
+    if (log_valid && log_tag == TAG_W'(TAG_SPREAD)) begin
+      spread_term_q <= FLOOR_W'({log_out, 1'b0}) + spread_bias_q;
+    end
+    if (log_valid && log_tag == TAG_W'(n_eff - 1'b1)) begin
+      last_floor_q <= (LOG_W + 1)'(log_out) + (LOG_W + 1)'(FLOOR_STEP);
+    end
+  end
+
+  // Take the larger floor
+  always_ff @(posedge clk) begin
+    if (phase_q[PH_PREP]) begin
+      head_floor_q <= FLOOR_W'(lam_log_q[0]) + spread_term_q;
+    end
+    if (phase_q[PH_PROD]) begin
+      floor_q <= (head_floor_q > $signed(FLOOR_W'(last_floor_q))) ? head_floor_q :
+          $signed(FLOOR_W'(last_floor_q));
+    end
+  end
+
+  // Count the eigenvalues above the floor
+  always_ff @(posedge clk) begin
+    if (phase_q[PH_A]) begin
+      for (int j = 0; j < MAX_SRC; j++) begin
+        above_q[j] <= (SRC_W'(j + 1) <= k_max) && ($signed(FLOOR_W'(lam_log_q[j+1])) > floor_q);
+      end
+    end
+    if (phase_q[PH_T]) begin
+      logic [CAP_W-1:0] cap;
+      cap = CAP_W'(1);
+      for (int j = 0; j < MAX_SRC; j++) begin
+        cap = cap + CAP_W'(above_q[j]);
+      end
+      cap_q <= spread_on ? cap : CAP_W'(MAX_SRC);
+    end
+  end
+
+  // Limit the count by the spread
+  always_ff @(posedge clk) begin
+    if (phase_q[PH_PICK]) begin
+      n_src_q <= (cap_q < CAP_W'(d_q)) ? SRC_W'(cap_q) : d_q;
+    end
+  end
+
   // Pick the metrics of D
   always_ff @(posedge clk) begin
     if (phase_q[PH_PICK]) begin
@@ -429,7 +499,7 @@ module sdw_order_count
   end
 
   assign done    = done_q;
-  assign n_src   = d_q;
+  assign n_src   = n_src_q;
   assign quality = quality_q;
 
 endmodule
