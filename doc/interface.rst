@@ -219,11 +219,14 @@ ports. The switched beats are taken in sweeps of P consecutive beats:
 A packet holds W = floor(N_sw / P) whole sweeps and gives N_SNAP snapshots,
 W in a single bank and 2W in a dual bank. Each snapshot is a 16-element
 vector of one polarization. The order of the ports within a sweep is free in
-both modes, and it can change from one sweep to the next. The N_sw - P * W
-beats after the last whole sweep form the trailing partial sweep. It is
-checked like a whole sweep (every beat mapped, no port repeated), and its
-samples are never accumulated. A packet with N_sw below P is rejected with
-``ST_ERR_LENGTH``.
+both modes, and it can change from one sweep to the next. The offset
+refinement pairs a port's samples at the same position of consecutive sweeps,
+so the accuracy of the use cases needs one port order repeated in every
+sweep. An order that changes loses part of it (see :doc:`known_issues`). The
+N_sw - P * W beats after the last whole sweep form the trailing partial
+sweep. It is checked like a whole sweep (every beat mapped, no port
+repeated), and its samples are never accumulated. A packet with N_sw below P
+is rejected with ``ST_ERR_LENGTH``.
 
 .. list-table::
    :header-rows: 1
@@ -286,16 +289,16 @@ samples are never accumulated. A packet with N_sw below P is rejected with
 The shortest dual packet is thus a CTE of length 10 with 1 us slots (N_sw =
 34) or 18 with 2 us slots (N_sw = 33).
 
-Drift refines the offset step from beats of one port one sweep apart. In a
-packet of two or more whole sweeps these pairs lie inside the whole sweeps,
-and drift does not read the trailing beats. A single-bank packet of two or
-more snapshots therefore gets the record that release 1.0 gave it (bit 62 of
-beat 0 aside, see Records and the ring). In a packet of exactly one whole
-sweep, drift pairs the whole sweep with the trailing beats, so the trailing
-beats also take part in drift's saturation check. This holds for single banks
-too. A single-bank packet of one snapshot therefore has a refined
-``OFFSET_STEP``, where release 1.0 kept the estimate of the reference beats,
-and its record differs from the release 1.0 record.
+Drift refines the offset step from beats of one port at the same position of
+consecutive sweeps. In a packet of two or more whole sweeps these pairs lie
+inside the whole sweeps, and drift does not read the trailing beats. A
+single-bank packet of two or more snapshots therefore gets the record that
+release 1.0 gave it (bit 62 of beat 0 aside, see Records and the ring). In a
+packet of exactly one whole sweep, drift pairs the whole sweep with the
+trailing beats, so the trailing beats also take part in drift's saturation
+check. This holds for single banks too. A single-bank packet of one snapshot
+therefore has a refined ``OFFSET_STEP``, where release 1.0 kept the estimate
+of the reference beats, and its record differs from the release 1.0 record.
 
 Flow control and the grant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -562,7 +565,7 @@ write.
      - ``RING_WATERMARK``
      - RW
      - 0
-     - Occupancy that raises ``WATERMARK``, 0 to disable it
+     - Occupancy in 31:0 that raises ``WATERMARK``, 0 to disable it
    * - 0x048
      - ``RING_FULL_EVENTS``
      - RO
@@ -745,8 +748,8 @@ half-wavelengths. ``FORCE_ACC`` makes every job accumulate-only, and
      - The bank being or last loaded
    * - 15:14
      - ``LOAD_CAUSE``
-     - Cause of the last ``LOAD_ERR``: 0 none, 1 refused, 2 bus error, 3
-       bad control word
+     - Cause of the last ``LOAD_ERR`` since the last accepted start: 0 none,
+       1 refused, 2 bus error, 3 bad control word
 
 Accesses
 ~~~~~~~~
@@ -867,7 +870,8 @@ them, so a release 1.0 image still loads, into a single bank. With ``DUAL``
 set it reads 1,056 words. A sweep count outside 4 to 8 or a field of view
 outside 1 to 30 in the control word fails the load with cause 3. Any read
 response other than OKAY fails the load with cause 2, after every burst
-already issued has returned its data.
+already issued has returned its data. A read error on the control word gives
+cause 2, whatever the word holds.
 
 Dual-polarized banks
 ~~~~~~~~~~~~~~~~~~~~
@@ -905,16 +909,16 @@ fail the coherence check with ``ST_ERR_COHERE``. You should wire the
 reference antenna index to the feed that matches the usual polarization of
 your tags.
 
-The refinement pairs beats of one port one sweep apart, 2 * P * slot_us
-microseconds (64 us with 1 us slots and 128 us with 2 us slots in a dual
-bank), and the whole turn rests on the bridge from the reference period to
-the reference port's switched beats. How well the bridge tells neighbouring
-turns apart depends on the position p0 (0 to P - 1) of the reference port in
-the first sweep. The drift unit specification (section Working bands) gives
-the bands of p0 that work for each mode and slot length, and these replace
-the release 1.0 advice to switch the reference antenna early. You should
-place the reference port inside a working band. ``REF_OUTSIDE`` in the
-record marks a packet whose p0 lies outside them.
+The refinement pairs beats of one port at the same position of consecutive
+sweeps, 2 * P * slot_us microseconds apart (64 us with 1 us slots and 128 us
+with 2 us slots in a dual bank), and the whole turn rests on the bridge from
+the reference period to the reference port's switched beats. How well the
+bridge tells neighbouring turns apart depends on the position p0 (0 to P - 1)
+of the reference port in the first sweep. The drift unit specification
+(section Working bands) gives the bands of p0 that work for each mode and slot
+length, and these replace the release 1.0 advice to switch the reference
+antenna early. You should place the reference port inside a working band.
+``REF_OUTSIDE`` in the record marks a packet whose p0 lies outside them.
 
 The order of the other ports matters as well. The refined step keeps a small
 error, and it adds to every sample a phase in proportion to the sample's time.
@@ -1435,11 +1439,12 @@ the occupancy, so TAIL never passes HEAD and never moves back.
 When the ring is full and ``DROP_MODE`` is 0, the writer waits, and so the
 whole engine stalls back to ``s_axis_tready`` once the job table is full.
 ``RING_FULL_EVENTS`` counts each record that waited on the full ring, and
-``RING_STALL_CYCLES`` each cycle it waited. A dropped record counts in
-neither. With ``DROP_MODE`` set, a record
+``RING_STALL_CYCLES`` each cycle it waited. With ``DROP_MODE`` set, a record
 that finds the ring full is dropped, its job retires, ``RING_DROPS`` counts
-it and ``DROP`` is set. A dropped record still counts in ``REC_COUNT`` and,
-with an error status, in ``ERR_COUNT``.
+it and ``DROP`` is set, and it counts in neither of the two. A record that
+waits on the full ring when ``DROP_MODE`` is set is dropped at once and keeps
+the counts it has. A dropped record still counts in ``REC_COUNT`` and, with
+an error status, in ``ERR_COUNT``.
 
 A write response other than OKAY sets ``WRITE_ERR`` in ``STATUS`` and
 ``IRQ_STATUS``, and HEAD stays. The writer is halted, with the job still at

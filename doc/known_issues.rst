@@ -170,6 +170,22 @@ Accuracy
   run is an elevation error at 60 to 90 degrees from the zenith, where a
   residual offset step of about 1e-4 turn/us moves the direction cosine
   most.
+- A port order that changes from one sweep to the next is legal but misses
+  the use case 1 target. The refinement pairs only the samples of a port at
+  the same position of consecutive sweeps, and the bridge takes only the
+  reference port's samples at its position in the first sweep, so only the
+  ports that keep their position refine the step, and none when no port
+  does. On use case 1 packets (160 us CTEs, 1 us slots, one source at 10 to
+  30 dB, random carrier offset, calibrated element errors, reference port
+  inside its band) with a new random order in every sweep, 179 of 192
+  (93.2%) are within 0.25 degree of MUSIC, and one run of 48 of them gives
+  83.3%. The misses are 0.27 to 1.18 degrees off, mostly in elevation, and
+  one is a no-source record. The same packets with one order repeated in
+  every sweep give 191 of 192 (99.5%). At 40 dB the rms error of
+  ``OFFSET_STEP`` is 2.0 to 5.3 LSB in single banks and 7.3 to 14.5 LSB in
+  dual banks with a new order every sweep, against 0.3 to 0.5 and 0.5 to 0.7
+  LSB with one order a packet. These figures come from the bit-true model on
+  samples of 192 packets.
 - One source in a smoothing bank was measured only on 120 use case 1 packets
   of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the zoom
   1 factor limited to D of 2 or more, 118 are within 0.25 degree of
@@ -653,6 +669,20 @@ Verification
 Implementation
 --------------
 
+- The release of reset is timed only in part. Recovery and removal are met
+  in the layouts of ``order_log2``, ``jac_ctrl``, ``search_zoom`` and
+  ``drift_pick`` at both corners (52.9 ps of removal slack at WC is the least). The other blocks
+  with ``rst_n`` were laid out while the constraints made it a false path and
+  have not been laid out again, so their release into the clears is not
+  timed after routing, and their last layouts fail ``syn/pnr_report.py``,
+  which finds no recovery or removal line in them. The joined timing of
+  ``make synth`` leaves recovery and removal out, because the synchronizer
+  output reaches every unit on one net with no buffers before a layout of
+  the top, and no layout of the top is made. The reset tree of the top is
+  therefore not timed, and the units rely on the budget of their ``rst_n``
+  port (50 to 500 ps after the edge of ``io_clock``). Units and parts of
+  units with no layout (cov and most of order, drift, rvt, ctx, steer and
+  search) have their release timed only before placement.
 - track misses hold at BC in its layout. Its second layout, at its own
   tree figure of 310 ps (``SDW_TREE_LATENCY_track``, set over the 300 ps
   estimate after clock tree synthesis of the first layout, which was stopped
@@ -868,9 +898,11 @@ Implementation
 
 - ``make pnr`` has not been run over the whole list in one pass. Each block
   of the list was laid out alone with ``make -C syn pnr PNR_BLOCKS=<block>``,
-  and each passes every check of ``syn/pnr_report.py`` in its last layout:
-  every net routed, no routing violation, no negative setup or hold slack at
-  WC and BC, and its tree inside its budget. ingest, sched, wr, cfg and
+  and each passed the checks of ``syn/pnr_report.py`` of that time in its
+  last layout: every net routed, no routing violation, no negative setup or
+  hold slack at WC and BC, and its tree inside its budget. Recovery and
+  removal are checked only in the layouts made since (see the first item of
+  this section). ingest, sched, wr, cfg and
   ``drift_pick`` were laid out on the RTL of release 1.1, and the other
   blocks, whose RTL did not change, on that of release 1.0. No layout was
   made of cov, and most of the cells of order, drift, rvt, ctx, steer and

@@ -9,7 +9,11 @@ read_verilog $::env(SDW_NETLIST)
 link_design sdw_top
 read_sdc $::env(SDW_SDC)
 
-# Skip recovery and removal checks, because the reset tree is only buffered at placement
+# Leave recovery and removal untimed, because the synchronizer output drives
+# the clears of every unit on one unbuffered net, and an inverter driving
+# 5,680 clear pins takes about 13 ns in the slow-corner tables. Each unit
+# times the release from its own rst_n port after routing, and the reset
+# tree of sdw_top is built only by a layout of the top.
 set sta_recovery_removal_checks_enabled 0
 
 # Report the worst paths and every endpoint in order of slack
@@ -28,7 +32,7 @@ foreach inst [get_cells u_*] {
     continue
   }
   set pins [get_pins -of_objects $inst -filter "direction == input"]
-  set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1]
+  set paths [find_timing_paths -through $pins -path_delay max -group_path_count 1 -sort_by_slack]
   if { [llength $paths] == 0 } {
     puts "unit_input: $name none"
     continue
@@ -39,7 +43,7 @@ foreach inst [get_cells u_*] {
 }
 
 # Print one summary line
-set ends [find_timing_paths -path_delay max -group_path_count 1]
+set ends [find_timing_paths -path_delay max -group_path_count 1 -sort_by_slack]
 if { [llength $ends] == 0 } {
   puts "summary: sdw_top wns none (no constrained path)"
   exit 1
