@@ -644,7 +644,8 @@ In order the 16 multipliers of 24x25 bits that removed the residual gain
 from all sixteen entries of a vector at once dominated. The budget of 100
 cycles a job leaves room to do them two at a time, and the same holds for the
 four MDL terms. Every existing cov and order case still passes bit for bit,
-and the order job now takes 41 cycles.
+and the order job stays well inside its budget (the order unit
+specification, section Cycle behaviour, gives the cycles it takes).
 
 Area of steer and search
 ~~~~~~~~~~~~~~~~~~~~~~~~

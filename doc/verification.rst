@@ -17,8 +17,8 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 347 cases: 89 top-level cases and 258 unit
-cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 11, steer
+exits cleanly. The list holds 348 cases: 89 top-level cases and 259 unit
+cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, order 12, steer
 5, search 43, track 33 and the control plane 19). Cases listed in
 ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in

@@ -302,10 +302,11 @@ The metrics are signed log2 values with 8 fraction bits (``LOG2_W`` = 16).
      - ``(min over k != D, k <= Kmax, of MDL(k) - MDL(D) + 2^11) >>> 12``,
        saturated to -32768 .. 32767
 
-The margin is computed the same way in both modes, so in threshold mode it
-can be negative. D in these formulas is the count before the spread limit,
-so the metrics of a job do not depend on ``spread``. Kmax is at least 1, so
-the minimum always has a term. The values are log2 of the eigenvalue codes as
+D in these formulas is the reported count, after the spread limit. The
+margin is computed the same way in every case, so it is zero or negative
+when the reported count is not the one MDL picks, which can happen in
+threshold mode and when the spread limit lowers the count. Kmax is at least 1, so the
+minimum always has a term. The values are log2 of the eigenvalue codes as
 jac delivers them, which carry the jac's residual gain and not the matrix
 exponent.
 
@@ -365,7 +366,7 @@ and low from the cycle after the beat with ``last`` until the payload has
 entered the output buffer. The output buffer holds two payloads (a two-entry
 ``sdw_fifo``), so order can finish a job while search still holds the
 previous one. The payload is valid at most 100 cycles after the last beat is
-accepted, when the output buffer has room. The unit testbench measures 41
+accepted, when the output buffer has room. The unit testbench measures 42
 cycles.
 
 The four MDL terms (k = 0 to 3) share one multiply lane and pass it one a
@@ -374,14 +375,15 @@ signal eigenvectors are scaled by two shared multipliers, two entries a cycle
 over 24 cycles from the last beat, which ends before the source count does.
 Both serve the 100-cycle budget with a quarter of the multipliers or less.
 
-The spread limit adds no cycle. The log2 pipeline takes 22 feeds a job:
+The spread limit adds one cycle. The log2 pipeline takes 22 feeds a job:
 the sixteen eigenvalues, the tail sums ``S(0)`` to ``S(3)``, ``spread`` and
 c. The floor F is formed and compared with ``Lam(1)`` to ``Lam(3)`` in the
-first four cycles after the last log2 result, beside the MDL lane, and
-``min(D, 1 + m)`` is registered in the cycle that picks the metrics of D. The
-unit testbench measures 41 cycles in both modes, with and without spread. The
-bound checker asserts that the count after the limit is never above D, and
-that it equals D when ``spread`` is 0.
+first four cycles after the last log2 result, beside the MDL lane.
+``min(D, 1 + m)`` is registered in the cycle after D is decided, and the
+metrics are picked with it in the next cycle, because they belong to the
+reported count. The unit testbench measures 42 cycles in both modes, with
+and without spread. The bound checker asserts that the count after the limit
+is never above D, and that it equals D when ``spread`` is 0.
 
 ``sched_all_abort`` empties the output buffer and drops the job being
 collected or computed. Order accepts the first beat of a new job in the
@@ -392,7 +394,7 @@ Smoothing mode implementation
 -----------------------------
 
 The mode changes three things in the unit, and the cycle count of a job
-stays the same (41 cycles in the unit testbench, in both modes).
+stays the same (42 cycles in the unit testbench, in both modes).
 
 - ``n_eff`` is 8 when ``count >> 8`` is 0 or 1, and 9 from two snapshots
   on. Kmax follows from it as in the normal mode.
@@ -429,21 +431,22 @@ without the ones below it.
    * - Module
      - Cells
    * - ``sdw_order`` (capture, sort, gain removal, payload)
-     - 29,652
+     - 29,670
    * - ``sdw_order_count`` (source count and spread limit)
-     - 18,688
+     - 18,652
    * - ``sdw_order_log2``
      - 2,538
    * - ``sdw_fifo`` (two payloads for search)
-     - 9,245
+     - 8,512
    * - Whole unit
-     - 60,123
+     - 59,372
 
 The worst setup slack is 895 ps, on the path from ``jac_order_beat`` into
 the sorted list. The multiply stage of the MDL lane (``prod_t_q``) has
-1,084 ps of slack. Neither ``mdl_q`` with the mode shift in front of its
-adder nor any register of the spread limit is among the 2,000 worst
-endpoints of the clock, which all have 1,415 ps or less.
+1,084 ps of slack. The 2,000 worst endpoints of the clock all have 1,407 ps
+or less. Of the spread limit only ``spread_bias_q`` is among them, with
+1,380 ps. The metrics pick (``diff_q``) has 1,405 ps, and ``mdl_q`` with the
+mode shift in front of its adder is not among them.
 
 Test vectors
 ------------
@@ -470,6 +473,16 @@ of packets with one, two and three coherent paths at one to four snapshots.
 ``smooth_size`` runs two spectra at counts from 0 to 255.99, across the
 change from N = 8 to N = 9 at count 2, and ``smooth_lanes`` gives three
 sources with every eigenvector entry non-zero.
+
+``spread_limit`` gives every job a ``spread`` on its first beat and random
+values on the later beats. Slots 1 and 3 set ``SPREAD_GAIN`` to 0xFFFF and 0,
+and slots 0 and 2 keep its reset value. The spectra are random around the
+floor F, and some jobs have a zero ``spread``. The vector writer fails
+unless the jobs include one with a zero ``spread``, one whose count the limit
+lowers and one whose count of two or more it keeps, and unless each slot with
+an extreme gain has a job of the last two kinds. The first job is
+the MDL case with count 0x4000, ``spread`` 516 and eigenvalues 2^28, 2^20
+and fourteen of 2^12, whose count of 1 gives a ``mdl_margin`` of -32768.
 
 The testbench cuts every fourth job with an abort or a reset at a random
 cycle and sends it again in full, so the expected files need no entries for

@@ -46,7 +46,7 @@ module sdw_order_count
   localparam int unsigned SMOOTH_LOG_T_OFFSET = (COUNT_FRAC - SMOOTH_SAMPLE_LOG2) << LOG_FRAC;
   localparam int unsigned Q_SHIFT = 4;
   localparam int unsigned MARGIN_SHIFT = 12;
-  localparam int unsigned PHASES = 13;
+  localparam int unsigned PHASES = 14;
   localparam int unsigned FLOOR_W = LOG_W + 4;
   localparam int unsigned CAP_W = SRC_W + 1;
   // 2^12 of the floor folded into the constant of the spread term
@@ -61,10 +61,11 @@ module sdw_order_count
   localparam int unsigned PH_T = 3;
   localparam int unsigned PH_MDL = 4;
   localparam int unsigned PH_DECIDE = PH_MDL + KS;
-  localparam int unsigned PH_PICK = PH_DECIDE + 1;
-  localparam int unsigned PH_PAIR = PH_DECIDE + 2;
-  localparam int unsigned PH_MIN = PH_DECIDE + 3;
-  localparam int unsigned PH_ROUND = PH_DECIDE + 4;
+  localparam int unsigned PH_LIMIT = PH_DECIDE + 1;
+  localparam int unsigned PH_PICK = PH_DECIDE + 2;
+  localparam int unsigned PH_PAIR = PH_DECIDE + 3;
+  localparam int unsigned PH_MIN = PH_DECIDE + 4;
+  localparam int unsigned PH_ROUND = PH_DECIDE + 5;
 
   // round(2^12 log2 n) and round(2^12 n log2 n), n = 1 to 16
   localparam logic [LOG_W-1:0] LOG_N[N_ELEM] = '{
@@ -429,20 +430,20 @@ module sdw_order_count
 
   // Limit the count by the spread
   always_ff @(posedge clk) begin
-    if (phase_q[PH_PICK]) begin
+    if (phase_q[PH_LIMIT]) begin
       n_src_q <= (cap_q < CAP_W'(d_q)) ? SRC_W'(cap_q) : d_q;
     end
   end
 
-  // Pick the metrics of D
+  // Pick the metrics of the reported count
   always_ff @(posedge clk) begin
     if (phase_q[PH_PICK]) begin
       for (int k = 0; k < KS; k++) begin
-        diff_q[k] <= mdl_q[k] - mdl_q[d_q];
-        diff_valid_q[k] <= (SRC_W'(k) != d_q) && (SRC_W'(k) <= k_max);
+        diff_q[k] <= mdl_q[k] - mdl_q[n_src_q];
+        diff_valid_q[k] <= (SRC_W'(k) != n_src_q) && (SRC_W'(k) <= k_max);
       end
-      lnext_q <= (LOG_W + 2)'(lam_log_q[d_q]);
-      noise_q <= mean_log_q[d_q];
+      lnext_q <= (LOG_W + 2)'(lam_log_q[n_src_q]);
+      noise_q <= mean_log_q[n_src_q];
     end
   end
 

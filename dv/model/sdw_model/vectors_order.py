@@ -7,7 +7,9 @@ Files written to the vector folder, as the order specification lists them:
     order_out.hex  sdw_subspace_t, one line a job
 
 Slots 0 and 1 select MDL, slot 2 the threshold mode with the reset THRESHOLD
-(0x352) and slot 3 the threshold mode with THRESHOLD 0x100.  Realistic jobs
+(0x352) and slot 3 the threshold mode with THRESHOLD 0x100.  In the
+``spread_limit`` case slot 1 sets SPREAD_GAIN to 0xFFFF and slot 3 to 0, and
+slots 0 and 2 keep its reset value.  Realistic jobs
 run a scenario covariance through the bit-true Jacobi array; synthetic jobs
 set eigenvalues and vectors directly to reach the corners.  The smoothing
 cases set the ``smooth`` bit of every input beat and take their realistic jobs
@@ -36,19 +38,25 @@ CASES = {
     "smooth_coherent": "smoothing mode, two and three coherent paths at 1 to 4 snapshots through the Jacobi model",
     "smooth_size": "smoothing mode, counts 0 to 255.99 (N = 8 below two snapshots, 9 from two) on two spectra",
     "smooth_lanes": "smoothing mode, three sources with every eigenvector entry non-zero, for the lane remap",
+    "spread_limit": "random spreads and spectra that lower, keep and leave alone the count, SPREAD_GAIN 0 and 0xFFFF",
 }
 
 # Cases whose jobs are all in smoothing mode
 SMOOTH_CASES = ("smooth_coherent", "smooth_size", "smooth_lanes")
 
+# SPREAD_GAIN by slot in the spread case
+SPREAD_GAINS = (0x01A0, 0xFFFF, 0x01A0, 0x0000)
 
-def descs():
+
+def descs(case=None):
     table = []
     for slot in range(N_JOBS):
         if slot in MDL_SLOTS:
             param = default_param()
         else:
             param = default_param(threshold_mode=1, threshold=0x352 if slot == 2 else 0x100)
+        if case == "spread_limit":
+            param["spread_gain"] = SPREAD_GAINS[slot]
         table.append(default_desc(slot, 0, param))
     return table
 
@@ -79,9 +87,36 @@ def smooth_job(generator, n_paths, n_snap, sweeps=8):
     return result, 0x100 * n_snap, int(round(cte.scale * (1 << 14)))
 
 
-def _jobs(case, generator):
-    """List of (slot, jac result, count, scale)."""
+def _spread_jobs(generator):
+    """List of (slot, jac result, count, scale, spread) around the floor of the spread limit."""
     jobs = []
+
+    # Second source 2^-8 of the first at a merged count of 64, reset gain
+    eigvals = [1 << 28, 1 << 20] + [1 << 12] * 14
+    jobs.append((0, synthetic_job(generator.permutation(eigvals), generator), 0x4000, 16384, 516))
+
+    # Random spectra, spreads from zero to full scale
+    for _ in range(39):
+        n_signal = int(generator.integers(1, 4))
+        noise = 2.0 ** generator.uniform(0, 16)
+        values = noise * generator.uniform(0.5, 1.5, 16)
+        values[0] *= 2.0 ** generator.uniform(8, 15)
+        values[1:n_signal] = values[0] * 2.0 ** -generator.uniform(0, 14, n_signal - 1)
+        values = np.minimum(np.round(values), (1 << 31) - 1).astype(np.int64)
+        spread = int(generator.choice([0, int(generator.integers(1, 64)), int(generator.integers(200, 2000)),
+                                       int(generator.integers(1, 1 << 16))]))
+        count = int(generator.choice([generator.integers(0x100, 0x800), generator.integers(0x800, 0x10000)]))
+        jobs.append((int(generator.integers(4)), synthetic_job(generator.permutation(values), generator,
+                                                               sweeps=int(generator.integers(4, 9))),
+                     count, int(generator.integers(15800, 16400)), spread))
+    return jobs
+
+
+def _jobs(case, generator):
+    """List of (slot, jac result, count, scale), or with the spread as a fifth entry."""
+    jobs = []
+    if case == "spread_limit":
+        return _spread_jobs(generator)
     if case == "smooth_coherent":
         plan = [(2, 4), (3, 4), (2, 2), (3, 2), (2, 1), (3, 1), (1, 4), (3, 3)]
         for index, (n_paths, n_snap) in enumerate(plan):
@@ -161,20 +196,41 @@ def _jobs(case, generator):
 
 def write(case, out_dir, seed="nominal"):
     generator = rng("order", case, seed)
-    table = descs()
+    table = descs(case)
     in_lines, out_lines = [], []
-    for number, (slot, result, count, scale) in enumerate(_jobs(case, generator)):
+    effects = set()
+    for number, (slot, result, count, scale, *spread) in enumerate(_jobs(case, generator)):
+        spread = spread[0] if spread else 0
         tag = {"slot": slot, "seq": number % 16}
-        beats = jac.output_payloads(result, 16, tag, count, scale, int(case in SMOOTH_CASES))
+        beats = jac.output_payloads(result, 16, tag, count, scale, int(case in SMOOTH_CASES), spread)
         param = table[slot]["param"]
-        payload, _ = order.run(beats, param["src_threshold"], param["threshold"])
+        payload, detail = order.run(beats, param["src_threshold"], param["threshold"],
+                                    spread_gain=param["spread_gain"])
         if case == "first_beat_fields":
             for beat in beats[1:]:
                 beat["count"] = int(generator.integers(1 << 16))
                 beat["sweeps"] = int(generator.integers(16))
                 beat["scale"] = int(generator.integers(1 << 16))
+        if case == "spread_limit":
+            # Change the spread after the first beat, which alone sets it
+            for beat in beats[1:]:
+                beat["spread"] = int(generator.integers(1 << 16))
+            if spread == 0:
+                effects.add("untouched")
+            elif detail["d"] < detail["d_test"]:
+                effects.add("lowered")
+                effects.add("gain %#06x" % param["spread_gain"])
+            elif detail["d_test"] > 1:
+                effects.add("kept")
+                effects.add("gain %#06x" % param["spread_gain"])
+            print("order spread_limit: job %d slot %d spread %d count %d of %d" % (
+                number, slot, spread, detail["d"], detail["d_test"]))
         in_lines += [pack.hex_line("sdw_eig_beat_t", beat) for beat in beats]
         out_lines.append(pack.hex_line("sdw_subspace_t", payload))
+    if case == "spread_limit":
+        wanted = {"untouched", "lowered", "kept", "gain 0x0000", "gain 0xffff"}
+        if not wanted <= effects:
+            raise RuntimeError("spread_limit jobs miss %s" % sorted(wanted - effects))
     pack.write_hex(os.path.join(out_dir, "desc.hex"), "sdw_job_desc_t", table)
     with open(os.path.join(out_dir, "order_in.hex"), "w") as handle:
         handle.write("\n".join(in_lines) + "\n")
