@@ -17,9 +17,10 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 351 cases: 92 top-level cases and 259 unit
+exits cleanly. The list holds 352 cases: 92 top-level cases and 260 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, the jac layout
-top 1, order 11, steer 5, search 43, track 33 and the control plane 19). Cases listed in
+top 1, order 12, steer 5, search 43, track 33 and the control plane 19).
+Cases listed in
 ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
 :doc:`known_issues`. CI runs the same cases through ``make coverage``
@@ -2157,7 +2158,7 @@ Cover points
 
 The cover points are SVA cover properties in ``rtl/check``, bound like the
 assertion checkers and listed in ``rtl/sdw_check.f``. The report counts the
-cover properties of every checker file there, 84 in nine files: the five
+cover properties of every checker file there, 85 in nine files: the five
 cover checkers and the checkers of cfg, ingest, drift and cov, whose points
 are those of the dual mode (Cover points of the dual mode, below). A point is
 named by its checker and its label (``sdw_wr_cover.c_ring_drop``), because
@@ -2214,6 +2215,9 @@ stage takes on a job.
    * - ``c_sources_<n>_plain``, ``c_sources_<n>_smooth``
      - A subspace of n sources (0 to 3) leaves order, without or with
        smoothing (``sdw_order_cover``)
+   * - ``c_spread_lowered``
+     - The spread limit makes the count of a job smaller than D
+       (``sdw_order_cover``)
    * - ``c_lookup_waits_pinned``
      - A lookup waits on a victim pinned by a write-back
    * - ``c_evict_merge_in_flight``
