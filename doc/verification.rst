@@ -3243,7 +3243,9 @@ one.
        compares the model's records of the eight packets of two or more
        snapshots with the release 1.0 model's records of the same packets,
        stored in ``dv/tests/cases/single_image_release10.hex``, with
-       ``REF_OUTSIDE`` masked
+       ``REF_OUTSIDE`` masked. A record whose source count the spread limit
+       lowers is left out, because release 1.0 had no such limit (one of the
+       eight with the seed ``nominal``)
 
 Results of the top-level cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

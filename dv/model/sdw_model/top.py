@@ -206,8 +206,9 @@ class Engine:
         tag = control.job_tag(desc["seq"])
         eig_beats = jac.output_payloads(solved, P("N_ELEM"), tag, job["count"], job["scale"], tab["smooth"],
                                         job["spread"])
-        subspace, _ = order.run(eig_beats, desc["param"]["src_threshold"], desc["param"]["threshold"],
-                                spread_gain=desc["param"]["spread_gain"])
+        subspace, detail = order.run(eig_beats, desc["param"]["src_threshold"], desc["param"]["threshold"],
+                                     spread_gain=desc["param"]["spread_gain"])
+        job["spread_limited"] = detail["d"] != detail["d_test"]
         result, _ = search.run(subspace, tab["el_steps"], tab["pos_x"], tab["pos_y"], sub_x=tab["sub_x"],
                                sub_y=tab["sub_y"])
         stat["status"] = ST["ST_OK"] if result["n_src"] else ST["ST_NO_SOURCE"]

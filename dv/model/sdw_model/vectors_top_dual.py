@@ -754,9 +754,15 @@ def read_release10(seed):
 
 
 def check_release10(script, seed):
-    """Records of packets of two snapshots or more equal release 1.0's, apart from the new REF_OUTSIDE flag."""
+    """Records of packets of two snapshots or more equal release 1.0's, apart from the new REF_OUTSIDE flag.
+
+    A record whose source count the spread limit lowered differs from release
+    1.0 by design and is left out.
+    """
     golden = read_release10(seed)
-    numbers = release10_whole_sweeps(script)
+    limited = {job["desc"]["seq"] for job in script.engine.trace if job.get("spread_limited")}
+    whole = release10_whole_sweeps(script)
+    numbers = [number for number in whole if script.records[number][0] & 0xFFFF not in limited]
     for number in numbers:
         if number not in golden:
             raise RuntimeError("no release 1.0 record of packet %d" % number)
@@ -768,10 +774,12 @@ def check_release10(script, seed):
                     print("%s: packet %d beat %d is %016x, release 1.0 %016x" % (script.name, number, beat, new,
                                                                                  old))
             raise RuntimeError("packet %d of two snapshots or more differs from release 1.0" % number)
-    changed = [number for number in range(len(RELEASE10_SHAPES)) if number not in numbers
+    changed = [number for number in range(len(RELEASE10_SHAPES)) if number not in whole
                and number in golden and script.records[number] != golden[number]]
-    print("%s: %d records of two snapshots or more equal release 1.0; %d of the %d one-snapshot records changed"
-          % (script.name, len(numbers), len(changed), len(RELEASE10_SHAPES) - len(numbers)), flush=True)
+    print("%s: %d records of two snapshots or more equal release 1.0 and %d are left out for the spread limit; "
+          "%d of the %d one-snapshot records changed"
+          % (script.name, len(numbers), len(whole) - len(numbers), len(changed), len(RELEASE10_SHAPES) - len(whole)),
+          flush=True)
 
 
 def release10_lines(seed, out_dir):
