@@ -76,7 +76,11 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+# Give the four calibration macros of cfg a wider halo, because at 2 um the
+# macro placer left a 1.1 um channel on M2 that the power grid could not
+# repair (PDN-0179)
+SDW_MACRO_HALO_cfg = 3 3
+export MACRO_PLACE_HALO = $(or $(SDW_MACRO_HALO_$(SDW_BLOCK)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Give ingest a low utilization, because its 3,395 port bits need a die
