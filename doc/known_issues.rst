@@ -287,12 +287,6 @@ Accuracy
 Verification
 ------------
 
-- ``top spread_settled_hop``, ``top spread_alternating`` and ``top
-  spread_random_hops`` fail on the current RTL, which has neither the
-  ``SPREAD_GAIN`` register nor the context scale range and the spread limit
-  of the source count. They stop at the read of ``SPREAD_GAIN`` (PSLVERR).
-  Past it, the first context write-back differs in ``smin`` and ``smax``,
-  and the first differing record has ``N_SRC`` 2 where the model has 1.
 - The balanced sweep order of the dual accuracy run was chosen after the
   element-block run had missed, from its cause analysis. With one random
   port order per bank the same 2,000 packets give 97.32% (1,453 of 1,493),
