@@ -207,8 +207,10 @@ had only the requirements and the plan.
      - ``make use-case-1`` and ``make use-case-4`` print both.
    * - Contexts merge packets of several channels with one wavelength.
      - wrong result
-     - Already fixed by the merged wavelength scale (second review).
-     - ctx case channel_hop.
+     - Fixed by the merged wavelength scale (second review) for the
+       steering, and by the spread limit of the source count (review of
+       release 1.2) for the count.
+     - ctx case channel_hop; top ``spread_settled_hop``.
    * - Use case 4 was narrowed to coherent paths of one tag.
      - test gap
      - Kept as the acceptance population, because one CTE is one
@@ -628,3 +630,68 @@ assignment and track updates across evictions and a returning tag, drop mode
 and write retries updating a track once, the parameters captured at the
 grant, the latency of 13,602 plus 100 cycles, and the store word and its one
 port.
+
+Review of release 1.2
+---------------------
+
+One reviewer read the requirements, the specification and the release, and
+ran cases through the bit-true model, the RTL and the flow scripts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 30 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A still tag at 60 degrees elevation and 40 dB is settled by eight
+       packets on channel 0 and then takes one on channel 39. The merged
+       matrix carries a second eigenvalue about 29 dB below the first, MDL
+       counts two sources at the merged count, and peak 0 of the record is
+       up to 3.9 degrees off. Double-precision MDL of the same merge counts
+       two as well.
+     - wrong result
+     - Each context keeps the lowest and highest channel scale it holds, and
+       order lowers the count to one plus the eigenvalues that stand above
+       twice the larger of the spread term ``SPREAD_GAIN * spread^2 *
+       lam(0)`` and the smallest eigenvalue (order unit specification,
+       Source count). The merged scale still steers the search.
+     - top ``spread_settled_hop``, ``spread_alternating`` and
+       ``spread_random_hops`` against the model, which also checks
+       ``N_SRC`` 1 and peak 0 within 0.25 degree; model self-test
+       ``test_spread.py``; order unit case ``spread_limit``
+   * - ``BANK_STATUS`` read in the cycle after the loader's last edge
+       returns ``LOAD_BUSY`` 0 with the bank still LOADING, because the
+       loader clears its busy flag one edge before cfg moves the bank state.
+     - wrong status
+     - ``LOAD_BUSY`` reads busy, done or fail of the loader, so it falls at
+       the edge at which the bank leaves LOADING, and a load start is
+       refused on the same term.
+     - top ``load_busy_edges``; ctrl ``commit_refused``; checker
+       ``a_load_busy_reported``, also proved in ``formal/ctrl``
+   * - ``sdw_jac8_top`` held in reset takes all five beats of a matrix,
+       because the skid buffer's input ready is the inverse of a flop that
+       reset clears.
+     - lost transfer
+     - The input ready of ``sdw_skid`` and ``sdw_fifo`` is a flop of its
+       own, low in reset and until the first edge after the release.
+     - jac8 ``layout_reset``; checkers ``sdw_skid_chk`` and
+       ``sdw_fifo_chk``
+   * - The false path from ``rst_n`` covers every block laid out alone,
+       where ``rst_n`` drives the clears directly, and the synthesis and
+       joined timing turn recovery and removal off. The release into about
+       5,680 reset flops is timed in no run.
+     - untimed path
+     - The false path ends at the synchronizer of ``sdw_top``. A block's
+       ``rst_n`` is timed with its input delays, and the routed timing and
+       the synthesis runs check recovery and removal. The joined timing of
+       ``sdw_top`` leaves them off, with its reason in the script.
+     - ``make pnr`` (``syn/pnr_report.py`` fails a negative or missing
+       recovery or removal check); ``make synth``
+   * - ``make synth`` ends with "every unit passed" and exit status 0 with a
+       negative slack, because no step tests the sign of the slack.
+     - unchecked target
+     - A unit run or the joined timing with a negative or unreadable worst
+       slack fails ``make synth``.
+     - ``make synth``
