@@ -17,8 +17,8 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 352 cases: 92 top-level cases and 260 unit
-cases (ingest 30, drift 32, cov 15, rvt 18, ctx 39, jac 13, the jac layout
+exits cleanly. The list holds 359 cases: 92 top-level cases and 267 unit
+cases (ingest 30, drift 32, cov 15, rvt 18, ctx 46, jac 13, the jac layout
 top 1, order 12, steer 5, search 43, track 33 and the control plane 19).
 Cases listed in
 ``dv/known_failures.list`` still run. They are
@@ -123,11 +123,38 @@ Every case of the six testbenches passes with backpressure applied.
 
 The ctx testbench also carries the context write-back monitor of the top
 level (below), with its taps on the unit's matrix RAMs. Every ctx case
-without an abort or a reset starts its script with ``ctx_writes N``, and the
-monitor then compares each of the N write-backs, in order, with the model's
-sequential merge (``ctx_writes.hex``, in the format of the top level), so an
+without a reset starts its script with ``ctx_writes N``, and the monitor then
+compares each of the N write-backs, in order, with the model's sequential
+merge (``ctx_writes.hex``, in the format of the top level), so an
 accumulate-only job is checked as closely as a solve job. The test fails on
-a missing, extra or different write-back.
+a missing, extra or different write-back. A case with a reset is left out
+because a reset can cut a write-back between its groups.
+
+Five ctx cases build a context from packets of several channels and both
+banks, so its scale range is wide, and then make it restart. The spread of
+every jac beat and the ``smin`` and ``smax`` of every write-back are compared
+with the model, so a restart that keeps the old range or a merge that loses
+it fails. Most restarts follow a job of the same context back to back, with
+the merge buffer still marked valid for it.
+
+- ``ctx spread_abort`` aborts the context twice before its write-back starts,
+  once with a merged job held before its first jac beat and once just after
+  a lookup, and the tag's next packets restart it on other channels.
+- ``ctx spread_wrap`` wraps the epoch while a job of the last epoch is in
+  input, again while one is held before its first jac beat, and once with
+  nothing in flight, where the context restarts although its epoch matches.
+- ``ctx spread_age_out`` restarts the context one microsecond past its age
+  limit, right behind a merge at the limit and after idle gaps, and with an
+  age limit of 0.
+- ``ctx spread_evict`` evicts the context as the stale way of the next miss,
+  which waits on the pin of the job just ahead, and as the least recently
+  used way, and the tag then returns in another way.
+- ``ctx spread_forwarding`` runs same-tag jobs back to back whose channels
+  widen the range on alternate sides at every job, some of them
+  accumulate-only, and then two tags of one set in turn.
+
+``ctx spread_evict`` and ``ctx spread_forwarding`` also run with the seed
+``arrival_two``, which changes the beat gaps and the jac backpressure.
 
 The control-plane testbench also checks what the job table gives track and
 what wr writes in beat 7. Its stand-in for ctx gives every lookup event a

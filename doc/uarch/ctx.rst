@@ -429,7 +429,7 @@ A case directory holds:
      - ``sdw_ctx_evt_t`` of every lookup and written event, in order
    * - ``ctx_writes.hex``
      - every context write-back of the model in order, as the top-level
-       testbench reads it, in a case with no abort and no reset
+       testbench reads it, in a case with no reset
    * - ``script.txt``
      - the commands below, one a line
 

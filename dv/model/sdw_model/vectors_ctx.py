@@ -13,7 +13,7 @@ waits for such a lookup before then.  A job of epoch 0xFFFF after a
 epoch 0 active from the wrap on.  Such a job looks up in the store as it was
 wherever the wrap falls, so a ``wrap`` may also come while its lookup waits.
 
-A case with no abort and no reset also gets ctx_writes.hex, every context
+A case with no reset also gets ctx_writes.hex, every context
 write-back of the model's sequential merge in order (index and the fourteen
 matrix words, as for the top-level monitor), and its script starts with
 ``ctx_writes N``, which arms the testbench's write-back monitor.
@@ -60,10 +60,18 @@ CASES = {
     "wrap_then_commits": "a wrap that no lookup follows, later epochs, and a second wrap with the first pending",
     "wrap_abort_before_lookup": "jobs aborted before their lookup leave the wrap pending",
     "evict_job_ahead": "back to back, each miss evicts the stale, most recently used way of the job just ahead",
+    "spread_abort": "a context of several channels aborted before write-back, then restarted on other channels",
+    "spread_wrap": "a context of several channels across epoch wraps in input, held before jac and idle",
+    "spread_age_out": "a context of several channels past its age limit restarts, also back to back",
+    "spread_evict": "a context of several channels evicted as the stale and as the LRU way, then its tag returns",
+    "spread_forwarding": "same-tag jobs back to back whose channels widen the scale range at every job",
 }
 
 # Lookups of evict_job_ahead whose victim must be the job just ahead's context
 EVICT_AHEAD_MIN = 24
+
+# A context built on the lowest, highest and a middle channel of bank 0
+WIDE_HOPS = ((0, 0), (39, 0), (20, 0))
 
 
 def same_set_addresses(generator, count, target_set=None):
@@ -135,6 +143,12 @@ class Case:
     def op(self, *words):
         self.ops.append(tuple(words))
 
+    def hops(self, address, timestamp, channels, step=1, **param):
+        """Jobs of one tag on the given (channel, bank) pairs, solve unless told."""
+        param.setdefault("min_count", 0)
+        return [self.job(address, timestamp + step * n, channel=channel, bank=bank, **param)
+                for n, (channel, bank) in enumerate(channels)]
+
 
 def build(case, seed):
     generator = rng("ctx", case, seed)
@@ -192,8 +206,7 @@ def build(case, seed):
         c.job(a, 1000 + 2 * limit + 2, age_limit=0)
     elif case == "channel_hop":
         a = int(generator.integers(1 << 48))
-        for n, (channel, bank) in enumerate(((0, 0), (39, 0), (20, 0), (3, 1), (39, 1), (0, 0))):
-            c.job(a, 10 * n, channel=channel, bank=bank, min_count=0)
+        c.hops(a, 0, ((0, 0), (39, 0), (20, 0), (3, 1), (39, 1), (0, 0)), step=10)
     elif case == "timestamp_wrap":
         a = int(generator.integers(1 << 48))
         c.job(a, 0xFFFFFF00)
@@ -583,6 +596,109 @@ def build(case, seed):
             c.op("cycles", 200)
             c.op("jac_free")
             c.op("idle")
+    elif case == "spread_abort":
+        tags = same_set_addresses(generator, 2)
+        other = same_set_addresses(generator, 1, (ctx.set_index(tags[0]) + 1) % 64)[0]
+        c.hops(tags[0], 0, WIDE_HOPS)
+        c.job(tags[1], 5, channel=10, min_count=0)
+        c.op("idle")
+
+        # Cut a merge held before its first jac beat, then restart and merge back to back
+        c.op("jac_hold")
+        c.job(tags[0], 10, channel=4, bank=1, n_snap=4, min_count=0)
+        j = c.job(other, 11, channel=30, n_snap=4, min_count=0)
+        c.op("wait_lookup", j)
+        c.op("abort")
+        c.op("jac_free")
+        c.hops(tags[0], 20, ((12, 0), (25, 0), (17, 0)))
+        c.op("idle")
+
+        # Cut a job just after its lookup, then restart on another bank
+        j = c.job(tags[0], 30, channel=39, bank=1, min_count=0)
+        c.op("wait_lookup", j)
+        c.op("abort")
+        c.hops(tags[0], 40, ((7, 1), (8, 0), (35, 0)))
+        c.job(tags[1], 43, channel=22, min_count=0)
+    elif case == "spread_wrap":
+        tags = same_set_addresses(generator, 2)
+        other = same_set_addresses(generator, 1, (ctx.set_index(tags[0]) + 1) % 64)[0]
+        c.hops(tags[0], 0, WIDE_HOPS, epoch=LAST_EPOCH)
+        c.job(tags[1], 5, channel=10, epoch=LAST_EPOCH, min_count=0)
+        c.op("idle")
+
+        # Wrap while the tag's next job is in input, so the first job after the flip restarts
+        j = c.job(tags[0], 10, channel=4, bank=1, epoch=LAST_EPOCH, min_count=0)
+        c.op("wait_beats", j, 9)
+        c.op("wrap")
+        c.hops(tags[0], 11, ((30, 0),), epoch=LAST_EPOCH)
+        c.hops(tags[0], 20, ((14, 0), (16, 0), (2, 1)), epoch=0)
+        c.job(tags[1], 23, channel=22, epoch=0, min_count=0)
+        c.op("idle")
+
+        # Bring the tag back in the last epoch and hold it before jac across the next flip
+        c.hops(tags[0], 40, ((2, 0), (37, 0), (3, 1)), epoch=LAST_EPOCH)
+        c.op("idle")
+        c.op("jac_hold")
+        c.job(tags[0], 50, channel=39, epoch=LAST_EPOCH, n_snap=4, min_count=0)
+        j = c.job(other, 51, channel=6, epoch=LAST_EPOCH, min_count=0)
+        c.op("wait_lookup", j)
+        c.op("wrap")
+        c.op("cycles", 20)
+        c.op("jac_free")
+        c.hops(tags[0], 52, ((4, 1),), epoch=LAST_EPOCH)
+        c.hops(tags[0], 60, ((11, 0), (28, 0), (8, 1)), epoch=0)
+        c.op("idle")
+
+        # Wrap with nothing in flight, which clears the context although its epoch matches
+        c.op("wrap")
+        c.hops(tags[0], 70, ((13, 0), (15, 0), (9, 1)), epoch=0)
+        c.job(tags[1], 73, channel=26, epoch=0, min_count=0)
+    elif case == "spread_age_out":
+        a = int(generator.integers(1 << 48))
+        limit = 5000
+        c.hops(a, 1000, WIDE_HOPS, age_limit=limit)
+        c.hops(a, 1002 + limit, ((4, 1),), age_limit=limit)
+
+        # Restart one microsecond past the limit, right behind the merge at the limit
+        c.hops(a, 1003 + 2 * limit, ((18, 0), (22, 0), (3, 1)), step=0, age_limit=limit)
+        c.op("idle")
+        c.hops(a, 30000, ((0, 0), (39, 0)), step=0, age_limit=limit)
+        c.op("idle")
+        c.hops(a, 40000, ((25, 0), (27, 0)), step=0, age_limit=limit)
+
+        # Restart at every new microsecond with an age limit of 0, then merge twice within one
+        c.hops(a, 40001, ((6, 1), (24, 0), (36, 0), (1, 1)), age_limit=0)
+        c.hops(a, 40004, ((20, 0), (39, 0)), step=0, age_limit=0)
+    elif case == "spread_evict":
+        tags = same_set_addresses(generator, 6)
+        c.hops(tags[0], 0, WIDE_HOPS, age_limit=100000)
+        for n in range(1, 4):
+            c.job(tags[n], 10 + n, channel=5 * n, age_limit=100000, min_count=0)
+        c.op("idle")
+
+        # Take way 0 from the job just ahead with a miss that finds every way past an age limit of 0
+        c.hops(tags[0], 20, ((4, 1),), age_limit=100000)
+        c.hops(tags[4], 21, ((12, 0),), age_limit=0)
+        c.hops(tags[0], 22, ((25, 1), (17, 0)), age_limit=100000)
+        c.op("idle")
+
+        # Touch the other ways until the tag's way is least recently used, evict it and return
+        for n in (2, 3, 4):
+            c.job(tags[n], 30 + n, channel=7 * n, age_limit=100000, min_count=0)
+        c.hops(tags[5], 40, ((33, 0),), age_limit=100000)
+        c.hops(tags[0], 41, ((9, 0), (2, 1), (38, 0)), age_limit=100000)
+    elif case == "spread_forwarding":
+        a, b = same_set_addresses(generator, 2)
+
+        # Widen the range of the tag at every job, on alternate sides
+        widening = ((20, 0), (21, 0), (19, 0), (23, 0), (17, 0), (26, 0), (14, 0), (30, 0), (9, 0), (36, 0),
+                    (3, 1), (39, 0), (4, 1))
+        for n, (channel, bank) in enumerate(widening):
+            c.job(a, n, channel=channel, bank=bank, min_count=0, force_acc=int(n % 4 == 3))
+
+        # Alternate two tags of one set with a same-tag pair now and then
+        for n, tag in enumerate((b, a, b, b, a, a, b, a)):
+            c.hops(tag, 100 + n, (widening[(5 * n) % len(widening)],))
     else:
         raise KeyError(case)
     return c
@@ -746,8 +862,8 @@ def emit(c, out_dir):
             store.sweep()
             store.sweep()
 
-    # Arm the write-back monitor where the model knows every write-back
-    if writebacks and not any(op[0] in ("abort", "abort_commit", "abort_event", "reset") for op in c.ops):
+    # Arm the write-back monitor unless a reset can cut a write-back between its groups
+    if writebacks and not any(op[0] == "reset" for op in c.ops):
         script.insert(0, ("ctx_writes", len(writebacks)))
         with open(os.path.join(out_dir, "ctx_writes.hex"), "w") as handle:
             for index, *context in writebacks:
