@@ -111,6 +111,11 @@ export SDW_TREE_LATENCY ?= $(SDW_TREE_LATENCY_$(SDW_BLOCK))
 # tree grew from 267 to 418 ps at WC with the two calibration macros of the
 # dual banks, as estimated after clock tree synthesis.
 SDW_HOLD_REFERENCE_cfg = 1
+# sched and track too, because at their own tree figures the hold repair of
+# sched stopped at the buffer limit of the resizer and eight output ports of
+# track missed hold at BC, both against io_clock at the slow-corner latency
+SDW_HOLD_REFERENCE_sched = 1
+SDW_HOLD_REFERENCE_track = 1
 export SDW_HOLD_REFERENCE ?= $(SDW_HOLD_REFERENCE_$(SDW_BLOCK))
 
 # Repair hold to 35 ps, because repair works on estimated parasitics and the

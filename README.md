@@ -44,8 +44,9 @@ issues.
   count and steering vectors.
 - Per-tag context store: 256 contexts in 64 sets of 4 ways, forgetting-factor
   merge, same-tag forwarding, LRU eviction whose choice depends only on the
-  order of lookups, ageing, epoch restart and a merged wavelength scale
-  across channel hops.
+  order of lookups, ageing, epoch restart, and a merged wavelength scale
+  across channel hops with a source count that discounts the eigenvalue
+  that the spread of the context's channels adds (`SPREAD_GAIN`).
 - Brent-Luk Jacobi array of sign-broadcasting CORDIC PEs (8 diagonal, 28
   off-diagonal, 64 vector PEs), 4 to 8 sweeps, fixed shift schedule.
 - MDL or threshold source count, up to three sources, and a coarse 3-degree
