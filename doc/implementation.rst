@@ -1736,7 +1736,7 @@ layout of wr with a margin of 20 ps ended at 4 ps). ``order_log2`` ended at
 20.4 ps, ``jac_ope`` at 20.6 ps, ``search_zoom`` at 20.9 ps, ``jac_ctrl`` at 27.8 ps, ``drift_pick``
 at 20.6 ps, ``steer_sine`` at 22.8 ps, ``rvt_root2`` at 27.4 ps and cfg
 (before the dual banks) at 16.3 ps. ``order_count`` and ``ctx_lookup`` ended
-at 27.9 and 25.4 ps against 150 ps, and at 13.3 and 11.2 ps against their own
+at 27.9 and 25.4 ps against 150 ps, and at 13.3 and 8.2 ps against their own
 figures, where each output needs more hold delay at BC. The blocks routed before
 the change keep their figures with the margin of 20 ps and were not laid out
 again.
@@ -1915,15 +1915,15 @@ track, wr and ``drift_pick`` on the RTL of release 1.2.
      - 84.1 to 106.1
      - ``make -C syn pnr PNR_BLOCKS=order_count NUM_CORES=2``
    * - ctx_lookup
-     - 19,165
-     - 19,707
+     - 19,195
+     - 19,733
      - 0
-     - 231.6
-     - 86.6
-     - 911.8
-     - 11.2
-     - 191.9 to 234.0
-     - 117.5 to 139.5
+     - 204.0
+     - 87.9
+     - 894.1
+     - 8.2
+     - 191.4 to 228.4
+     - 117.0 to 135.3
      - ``make -C syn pnr PNR_BLOCKS=ctx_lookup NUM_CORES=2``
    * - cfg
      - 29,494 (20,874)
@@ -1954,7 +1954,7 @@ hold at BC by up to 6.7 ps on eight of its output ports (see Layout of
 track). All but ``order_count``, ``ctx_lookup``, cfg and track keep their
 own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.6 ps at WC. The trees of
-``order_count`` (180.6 ps), ``ctx_lookup`` (234.0 ps) and cfg (309.8 ps)
+``order_count`` (180.6 ps), ``ctx_lookup`` (228.4 ps) and cfg (309.8 ps)
 are longer and have figures of their own (see Clock trees over the budget).
 
 ingest and sched changed with the dual-polarized arrays and the grant rule,
@@ -2050,6 +2050,13 @@ command of Results, which also gives the other figures of each block.
      - 108.1
      - 12.5 minutes
      - 3.3 GB
+   * - ``ctx_lookup``
+     - 1,117.7
+     - 105.7
+     - 1,429.7
+     - 169.6
+     - 41 minutes
+     - 6.8 GB
 
 Removal is tighter than recovery, and it is tightest at WC. There the clock
 tree and the library removal time are longest (117.9 ps and 37.0 ps at the
@@ -2127,11 +2134,11 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 5.7 GB
    * - ctx_lookup
      - 245
-     - 191.9 to 234.0
-     - 117.5 to 139.5
-     - 1,337, 40
-     - 3 h 19 min
-     - 6.9 GB
+     - 191.4 to 228.4
+     - 117.0 to 135.3
+     - 1,348, 54
+     - 41 min
+     - 6.8 GB
    * - cfg
      - 430
      - 269.9 to 309.8
@@ -2158,14 +2165,13 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
 (184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
 its output port, now with 13.3 ps.
 
-``ctx_lookup`` passes every check at 245 ps. Its tree came out at
-234.0 ps (238.0 ps before). Its worst hold path at BC runs from
-``merged_count_q[49]`` to the output ``lookup_count[1]`` with 11.2 ps, and
-``force_acc_q`` to ``lookup_solve``, which failed by 10.7 ps before, now
-has 11.9 ps. Its worst setup path runs from the input ``cfg_ctx_epoch_zero``
-to the output ``lookup_solve`` with 231.6 ps at WC. Its detailed routing took
-2 h 51 min in five passes on the shared machine (4,609 violations after
-the first), against 1 h 19 min for ``order_count``.
+``ctx_lookup`` passes every check at 245 ps, recovery and removal
+included. Its tree came out at 228.4 ps. Its worst hold path at BC runs from
+``merged_count_q[49]`` to the output ``lookup_count[1]`` with 8.2 ps, and
+its worst setup path from the input ``cfg_ctx_epoch_zero`` to the output
+``lookup_solve`` with 204.0 ps at WC. Its detailed routing took five passes
+(4,305 violations after the first), against 1 h 19 min for
+``order_count``.
 
 cfg was laid out again with the dual banks, which give it four
 calibration macros (``fakeram_256x128``) and 4,576 flops. A first layout at
@@ -2451,14 +2457,14 @@ Every block of release 1.1 passed the checks of ``syn/pnr_report.py`` of
 that time, before recovery and removal were added, in its last layout on
 that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
 The rows of ingest and sched in Results are from the RTL of release 1.1.
-Those of cfg, wr, track, ``drift_pick``, ``order_log2``, ``jac_ctrl`` and
-``search_zoom`` are from the RTL of release 1.2, and those of the other
-blocks, whose RTL has not changed since release 1.0, from that release. The
-RTL of ``ctx_lookup`` did not change in release 1.2.
+Those of cfg, wr, track, ``drift_pick``, ``order_log2``, ``jac_ctrl``,
+``search_zoom`` and ``ctx_lookup`` are from the RTL of release 1.2, and
+those of the other blocks, whose RTL has not changed since release 1.0,
+from that release.
 
 Recovery and removal are timed in the layouts of ``order_log2``,
-``jac_ctrl``, ``search_zoom`` and ``drift_pick`` only (see Recovery and
-removal). The other blocks with ``rst_n`` have not been laid out since the
+``jac_ctrl``, ``search_zoom``, ``drift_pick`` and ``ctx_lookup`` only (see
+Recovery and removal). The other blocks with ``rst_n`` have not been laid out since the
 false path on it was removed, so the release of their flops is not timed
 after routing, and the reset tree of ``sdw_top`` is not timed in any run.
 

@@ -648,8 +648,8 @@ Implementation
 --------------
 
 - The release of reset is timed only in part. Recovery and removal are met
-  in the layouts of ``order_log2``, ``jac_ctrl``, ``search_zoom`` and
-  ``drift_pick`` at both corners (52.9 ps of removal slack at WC is the least). The other blocks
+  in the layouts of ``order_log2``, ``jac_ctrl``, ``search_zoom``,
+  ``drift_pick`` and ``ctx_lookup`` at both corners (52.9 ps of removal slack at WC is the least). The other blocks
   with ``rst_n`` were laid out while the constraints made it a false path and
   have not been laid out again, so their release into the clears is not
   timed after routing, and their last layouts fail ``syn/pnr_report.py``,
@@ -823,7 +823,7 @@ Implementation
   their outputs against their own tree. Laid out again with its budget,
   ``order_count`` passes every check (tree 180.6 ps at WC, 421.0 ps of setup
   slack at WC, 13.3 ps of hold slack at BC), and so does ``ctx_lookup``
-  (tree 234.0 ps at WC, 231.6 ps of setup slack at WC, 11.2 ps of hold slack
+  (tree 228.4 ps at WC, 204.0 ps of setup slack at WC, 8.2 ps of hold slack
   at BC, no routing violation). The release 1.1 cfg, with four calibration
   macros, was estimated at 340.1 to 417.7 ps at WC after clock tree
   synthesis in a first layout at 300 ps, which did not finish routing. Laid
@@ -835,14 +835,14 @@ Implementation
   40 sinks within 60 um and BUFx12f and BUFx8 clock buffers
   (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST``)
   brought its tree to 219.1 ps, still over 150 ps. Of the blocks inside the
-  common budget, ``search_zoom`` leaves only 2.2 ps (147.8 ps), sched and wr
+  common budget, ``search_zoom`` leaves only 2.4 ps (147.6 ps), sched and wr
   15 ps and the diagonal PE 19 ps. The top-level tree must then give each
   block the insertion delay of its own budget.
 - Routed hold slack at the fast corner is 23.3 ps (ingest), 12.1 ps (sched),
-  13.2 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
+  27.8 ps (Jacobi controller), 11.3 ps (vector PE), 6.9 ps (diagonal PE) and
   13.5 ps (wr), and 20.4 ps in ``order_log2``, 20.6 ps in the off-diagonal
-  PE, 19.5 ps in ``search_zoom``, 22.8 ps in ``drift_pick``, 22.8 ps in
-  ``steer_sine``, 11.2 ps in ``ctx_lookup`` (laid out again at its own 245 ps), 27.4 ps in ``rvt_root2``, 13.3
+  PE, 20.9 ps in ``search_zoom``, 22.8 ps in ``drift_pick``, 22.8 ps in
+  ``steer_sine``, 8.2 ps in ``ctx_lookup`` (laid out again at its own 245 ps), 27.4 ps in ``rvt_root2``, 13.3
   ps in ``order_count`` (laid out again at its own 190 ps), and 12.0 ps in
   cfg (at its own 430 ps). ingest, sched, wr, ``drift_pick`` and cfg were
   laid out again on the release 1.1 RTL with the 35 ps margin.

@@ -181,7 +181,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Release 1.0: top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Release 1.0: top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 14 blocks in their last layouts. cfg and wr were laid out on the release 1.2 RTL: cfg with its four calibration macros at its own 430 ps tree figure (tree 269.9 to 309.8 ps, setup 843.0 ps at WC, hold 7.4 ps at BC), wr at 150 ps (setup 983.0 ps at WC, hold 14.3 ps at BC). ingest and the whole-turn choice of drift, which tracking did not change, are from the release 1.1 RTL: ingest 449.1 ps setup at WC and 23.3 ps hold at BC, the whole-turn choice 901.9 and 22.8 ps. The source count of order passes at its own 190 ps (tree 180.6 ps) and the tag lookup of ctx at its own 245 ps (tree 234.0 ps). Recovery and removal of the reset are timed only in the layouts of the log2 of order, the Jacobi controller, the zoom of search and the whole-turn choice of drift (least slack 52.9 ps, removal at WC), the others were laid out with `rst_n` a false path. `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block, cfg with `NUM_CORES=4` (Implementation, section Place and route) |
+| Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 14 blocks in their last layouts. cfg and wr were laid out on the release 1.2 RTL: cfg with its four calibration macros at its own 430 ps tree figure (tree 269.9 to 309.8 ps, setup 843.0 ps at WC, hold 7.4 ps at BC), wr at 150 ps (setup 983.0 ps at WC, hold 14.3 ps at BC). ingest and the whole-turn choice of drift, which tracking did not change, are from the release 1.1 RTL: ingest 449.1 ps setup at WC and 23.3 ps hold at BC, the whole-turn choice 901.9 and 22.8 ps. The source count of order passes at its own 190 ps (tree 180.6 ps) and the tag lookup of ctx at its own 245 ps (tree 228.4 ps). Recovery and removal of the reset are timed only in the layouts of the log2 of order, the Jacobi controller, the zoom of search, the whole-turn choice of drift and the tag lookup of ctx (least slack 52.9 ps, removal at WC), the others were laid out with `rst_n` a false path. `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block, cfg with `NUM_CORES=4` (Implementation, section Place and route) |
 | Layout of track (26,281 cells, the new block of release 1.2, laid out whole with its store macro) and of sched on the release 1.2 RTL | missed. track, laid out a second time at its own 310 ps tree figure, routes with no violation (31,745 cells, tree 220.1 to 270.1 ps at WC), setup 735.2 ps at WC and 1,356.6 ps at BC, hold 83.6 ps at WC, but hold at BC fails by 6.7 ps on output ports. sched: its first layout on the release 1.2 RTL (40% utilization for its new pins) routes with no violation, 848.8 ps setup at WC and 23.3 ps hold at BC, but its tree of 174.6 ps is over the 150 ps budget; its second, at its own 180 ps figure, stopped in the hold repair after clock tree synthesis at the buffer limit of the resizer. Both misses are listed in Known issues | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3`, `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2` |
 
 The 8-core CI figure was taken on the idle development host, and the 2-core
@@ -207,7 +207,7 @@ which its ports are timed and its tree is checked. Each block but track and
 sched passed at its figure in its last layout, cfg with its four calibration
 macros. The release of reset (recovery and removal at the clears) is timed
 only in the layouts of the log2 of order, the Jacobi controller, the zoom
-of search and the whole-turn choice of drift, where it is met at both corners. The other blocks were laid out
+of search, the whole-turn choice of drift and the tag lookup of ctx, where it is met at both corners. The other blocks were laid out
 while `rst_n` was a false path and have not been laid out again, and the
 reset tree of the top is not timed in any run. `make pnr` has not been run
 over the whole list in one pass. Known
