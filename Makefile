@@ -13,7 +13,7 @@ LINT_WAIVERS := $(wildcard rtl/lint/*.vlt)
 SLANG_ERRORS := -Werror=unassigned-variable -Werror=undriven-port -Werror=multiple-always-assigns
 
 .PHONY: all lint test test-model test-sim coverage elab model formal mutants synth pnr gls gls-reset gls-top gls-units clean ci \
-	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl use-case-dual use-case-dual-rtl \
+	use-case-1 use-case-1-rtl use-case-1-ci use-case-3 use-case-4 use-case-4-rtl use-case-dual use-case-dual-rtl use-case-hop \
 	epoch-wrap stress track-fuzz track-stationary track-walk track-walk-pairs
 
 all: lint test elab
@@ -82,6 +82,11 @@ use-case-1:
 
 use-case-4:
 	$(PYTHON) dv/accuracy/use_case_4.py --count $(or $(COUNT),500) --jobs $(JOBS)
+
+# COUNT sets the tags of every population, SEED_NAME changes the draw
+use-case-hop:
+	$(PYTHON) dv/accuracy/hop_merge.py $(if $(COUNT),--count $(COUNT)) $(if $(SEED_NAME),--seed-name $(SEED_NAME)) \
+	  --jobs $(JOBS)
 
 # Use case 1 through the RTL: every record compared with the model, then scored
 # TB_OBJ names a folder with a top-level testbench already built, to skip the build

@@ -2502,6 +2502,22 @@ the whole circle for every packet and held for all its samples, so 0 and 180
 degrees occur. Every packet goes into a fresh context, and the source count
 and the ranked peaks are those of the bit-true model's record.
 
+``make use-case-hop`` runs ``dv/accuracy/hop_merge.py``, which measures the
+merged records of still tags that hop channels. Each tag keeps one device
+address, so its packets merge into one context, and the banks carry the
+channel scales of the spread cases. The records are judged against the true
+directions, and N_SRC must be 1 with peak 0 within 0.25 degree along the
+sphere in three populations. In A a tag settles on channel 0 and sends its
+ninth packet on channel 39, in B the packets alternate between channels 0
+and 39 at ``FORGET_SHIFT`` 1, 2 and 3, and in C they go on random data
+channels 20 ms apart with the power varied over 3 dB, judged from the fourth
+packet on. Population D, the two paths of use case 4 hopping as in C, has no
+target. For D the script prints how many records count two sources and how
+many have both within 1 degree, beside the same packets sent on one channel.
+``COUNT`` sets the tags of every population (by default 24, 16 at each
+``FORGET_SHIFT``, 16 and 40), and ``--music`` also searches every solved
+merged matrix with double-precision MUSIC, for information.
+
 To check the design itself, write a top-level vector folder of the same
 packets, run the top-level testbench on it and judge the records it wrote:
 

@@ -32,7 +32,7 @@ PLANS = {
 class SpreadBank:
     """A bank whose channel c has the wavelength scale (first + 2c) / reference."""
 
-    def __init__(self, name, first_mhz, reference_mhz):
+    def __init__(self, name, first_mhz, reference_mhz, smooth=False):
         scenario = control.scenario_module()
         generator = rng("top_spread_bank", name)
         self.switching = scenario.make_switching_map(generator)
@@ -42,7 +42,8 @@ class SpreadBank:
         words = [scenario.to_fixed(self.scale(channel), scenario.SCALE_FRAC, 16) for channel in range(64)]
         self.image = scenario.bank_image(sweeps=8, fov_steps=30, ant_of_elem=self.switching[0],
                                          ref_ant=self.switching[1],
-                                         cal_words=scenario.calibration_words(self.error), scales=words)
+                                         cal_words=scenario.calibration_words(self.error), smooth=smooth,
+                                         scales=words)
 
     def scale(self, channel):
         return (self.first_mhz + 2.0 * channel) / self.reference_mhz
