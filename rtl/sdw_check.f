@@ -1,4 +1,5 @@
 rtl/check/sdw_stream_chk.sv
+rtl/check/sdw_ready_reset_chk.sv
 rtl/check/sdw_fifo_chk.sv
 rtl/check/sdw_skid_chk.sv
 rtl/check/sdw_cfg_chk.sv

@@ -24,40 +24,20 @@ module sdw_fifo_chk #(
   logic pop;
   logic [PTR_W:0] ptr_wrap;
   logic [PTR_W:0] ptr_gap;
-  logic released_q;
-  logic started_q;
+  logic released;
 
   assign push = in_valid && in_ready;
   assign pop = out_valid && out_ready;
   assign ptr_wrap = (wr_ptr_q < rd_ptr_q) ? (PTR_W + 1)'(DEPTH) : '0;
   assign ptr_gap = {1'b0, wr_ptr_q} + ptr_wrap - {1'b0, rd_ptr_q};
 
-  // Skip the first edge of the simulation
-  // A reset that is low from time zero has no falling edge, so in simulation the flops take it
-  // only at the first clock edge and are random until then.
-  initial started_q = 1'b0;
-
-  always @(posedge clk) begin
-    started_q <= 1'b1;
-  end
-
-  // Mark the edges after the first one out of reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      released_q <= 1'b0;
-    end else begin
-      released_q <= 1'b1;
-    end
-  end
-
   // Refuse pushes in reset and at the edge that leaves it
-  a_ready_low_in_reset :
-  assert property (@(posedge clk) started_q && !rst_n |-> !in_ready)
-  else $error("fifo ready while in reset");
-
-  a_ready_low_at_release :
-  assert property (@(posedge clk) started_q && !released_q |-> !in_ready)
-  else $error("fifo ready at the edge that leaves reset");
+  sdw_ready_reset_chk u_ready_reset_chk (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_ready(in_ready),
+      .released(released)
+  );
 
   // Check handshakes for X
   a_ctrl_known :
@@ -80,7 +60,7 @@ module sdw_fifo_chk #(
   else $error("fifo valid while empty");
 
   a_ready_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) released_q |-> in_ready == (count != CNT_W'(DEPTH)))
+  assert property (@(posedge clk) disable iff (!rst_n) released |-> in_ready == (count != CNT_W'(DEPTH)))
   else $error("fifo ready disagrees with its count");
 
   a_count_range :

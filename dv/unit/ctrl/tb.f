@@ -7,6 +7,7 @@ rtl/units/sdw_cfg_load.sv
 rtl/units/sdw_cfg_tab.sv
 rtl/units/sdw_cfg.sv
 rtl/units/sdw_wr.sv
+rtl/check/sdw_ready_reset_chk.sv
 rtl/check/sdw_fifo_chk.sv
 rtl/check/sdw_sched_chk.sv
 rtl/check/sdw_cfg_chk.sv

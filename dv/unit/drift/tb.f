@@ -10,6 +10,7 @@ rtl/units/sdw_drift_pick.sv
 rtl/units/sdw_drift_cal.sv
 rtl/units/sdw_drift.sv
 rtl/check/sdw_stream_chk.sv
+rtl/check/sdw_ready_reset_chk.sv
 rtl/check/sdw_fifo_chk.sv
 rtl/check/sdw_drift_chk.sv
 dv/unit/drift/tb_drift.sv

@@ -9,6 +9,7 @@ rtl/units/sdw_jac_ctrl.sv
 rtl/units/sdw_jac.sv
 rtl/units/sdw_jac8_top.sv
 rtl/check/sdw_stream_chk.sv
+rtl/check/sdw_ready_reset_chk.sv
 rtl/check/sdw_skid_chk.sv
 rtl/check/sdw_jac_chk.sv
 dv/unit/jac/tb_jac.sv
