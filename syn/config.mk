@@ -76,10 +76,11 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# Give the four calibration macros of cfg a wider halo, because at 2 um the
-# macro placer left a 1.1 um channel on M2 that the power grid could not
-# repair (PDN-0179)
-SDW_MACRO_HALO_cfg = 3 3
+# Give the four calibration macros of cfg a wider halo. The macro placer sets
+# them against the core edge, and at 2 um the power grid could not repair the
+# 1.1 um channel left on M2 (PDN-0179), while at 3 um the end caps of the
+# rows beside a macro got no VSS strap.
+SDW_MACRO_HALO_cfg = 4 4
 export MACRO_PLACE_HALO = $(or $(SDW_MACRO_HALO_$(SDW_BLOCK)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
