@@ -134,15 +134,18 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| Latency, last IQ beat to record write response, one packet | 5,573 cycles | 14,000 | `make coverage` (top single_packet) |
-| Latency, four packets back to back from idle | 11,019 cycles max (13,602 in release 1.0, before the grant rule) | 14,000 | `make coverage` (top four_back_to_back) |
-| Latency, steady stream of 12 packets with repeated tags | 11,050 cycles max | 14,000 | `make coverage` (top steady_stream) |
-| Latency, bursts of four of the shortest dual packets from idle in a smoothing bank at 8 sweeps and the full field of view | 11,152 cycles max (14,054 before the grant rule). The interface specification bounds any arrival pattern at about 11,560 | 14,000 | `make coverage` (top dual_short_burst) |
-| Latency, one dual packet of 160 us | 5,592 cycles | 14,000 | `make coverage` (top dual_single_packet) |
-| Latency with tracking on: four packets back to back from idle at 8 sweeps, a walk of 20 packets, and 43 records of a few tags that update, coast and restart | 11,105, 11,186 and 11,203 cycles max | 14,000 | `make coverage` (top track_latency, track_walk_rtl, track_basic) |
+| Latency, last IQ beat to record write response, one packet | 5,580 cycles | 14,000 | `make coverage` (top single_packet) |
+| Latency, four packets back to back from idle | 11,010 cycles max (13,602 in release 1.0, before the grant rule) | 14,000 | `make coverage` (top four_back_to_back) |
+| Latency, steady stream of 12 packets with repeated tags | 11,046 cycles max | 14,000 | `make coverage` (top steady_stream) |
+| Latency, bursts of four of the shortest dual packets from idle in a smoothing bank at 8 sweeps and the full field of view | 11,153 cycles max (14,054 before the grant rule). The interface specification bounds any arrival pattern at about 11,560 | 14,000 | `make coverage` (top dual_short_burst) |
+| Latency, one dual packet of 160 us | 5,583 cycles | 14,000 | `make coverage` (top dual_single_packet) |
+| Latency with tracking on: four packets back to back from idle at 8 sweeps, a walk of 20 packets, and 43 records of a few tags that update, coast and restart | 11,125, 11,192 and 11,205 cycles max | 14,000 | `make coverage` (top track_latency, track_walk_rtl, track_basic) |
 | Track unit, cycles from a record's entry into work to its exit while wr is ready | 233 at most for a record on the update path (three peaks, rate update), 3 for any other, over the 27 unit cases; the track proof bounds the update path at 231 counted cycles | 400 and 4 | `make coverage` (track cases), `make formal` (track.sby) |
 | Use case 3, 2,000 packets of 256 tags back to back, one-record ring freed every 3,000 cycles, memory ready 40% of the time | every record and all 2,000 context write-backs equal to the model, solve interval 3,007 cycles mean, latency 11,986 cycles max, no record lost, as in release 1.1 (16.3 minutes) | one solve per 8,000 cycles, 14,000 | `make use-case-3` |
-| Use case 3 traffic, 96 packets of 256 tags, with tracking on and off on the same RTL and seed | every record equal to the model, solve interval 2,991 cycles mean with tracking and 2,992 without, latency 11,973 and 11,969 cycles max | one solve per 8,000 cycles, 14,000 | `make coverage` (top track_use_case_3, use_case_3) |
+| Use case 3 traffic, 96 packets of 256 tags, with tracking on and off on the same RTL and seed | every record equal to the model, solve interval 2,991 cycles mean with tracking and 2,992 without, latency 11,978 and 11,969 cycles max | one solve per 8,000 cycles, 14,000 | `make coverage` (top track_use_case_3, use_case_3) |
+| Still tags whose contexts merge packets of hopping channels, bit-true model: settled on channel 0 then one packet on channel 39 (24 tags, 40 dB), channels 0 and 39 alternating at `FORGET_SHIFT` 1, 2 and 3 (48 tags, 30 dB), 12 random data channels (16 tags, 25 to 35 dB) | `N_SRC` 1 and peak 0 within 0.25 degree of the truth in every merged record checked (24, 336 and 144 records), worst 0.037, 0.148 and 0.109 degree | `N_SRC` 1, 0.25 degree | `make use-case-hop` |
+| Two equal sources 25 degrees apart at 20 dB on 40 tags that hop over 12 random data channels (smoothing bank), against the same packets on one channel, bit-true model | 330 of 346 merged records count two sources both ways, both sources within 1 degree in 299 hopping and 309 on one channel | none, measured | `make use-case-hop` |
+| The same still-tag scenes through the RTL, three tags each | every record and context write-back equal to the model, `N_SRC` 1 and peak 0 within 0.25 degree in every merged record (worst 0.039, 0.084 and 0.128 degree) | every record equal | `make coverage` (top spread_settled_hop, spread_alternating, spread_random_hops) |
 | Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
 | Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
 | The same walk with packets in pairs 600 us apart, TRACK_DT_MIN 10 ms | 113 of 113 within 2 degrees (worst 0.649 degree), largest step 3.262 degrees against 3.412 for the truth | 95% within 2 degrees, no jump | `make track-walk-pairs` |
@@ -171,8 +174,8 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 344 cases, on the idle development host | 12.9 minutes, 456 passed, 0 failed (coverage 12.7, formal 8.0, mutants 6.0 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes). Not measured again with the 19 cases added since (known issues); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
-| Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps, least slack 747.8 ps (drift); track 26,281 cells (filter 7,702, store 5,446, multiplier 5,175, CORDIC 1,987), 6,266 um^2, slack 1,204.5 ps | 2,500 ps | `make -C syn unit-<unit>` for each unit (Implementation, section Unit runs of release 1.2) |
-| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,689,177 cells, 251,815 um^2, worst slack 949.2 ps (rvt), no failing path, every unit passed, recovery and removal not timed (21.1 minutes, at most 4.8 GB, with the unit netlists up to date) | 2,500 ps | `make synth` |
+| Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps with recovery and removal from `rst_n` timed, least slack 797.9 ps (search), then drift 868.5 ps and order 894.8 ps; track 26,281 cells, 6,267 um^2, slack 1,204.5 ps | 2,500 ps | `make synth` (each unit's run) |
+| Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,693,403 cells, 252,195 um^2, worst slack 963.3 ps (order), no failing path, every unit passed; recovery and removal are timed in the unit runs and not in the joined timing (36.4 minutes from no netlist, at most 4.9 GB, with layouts beside it) | 2,500 ps | `make synth` |
 | Release 1.2 gate-level netlists (1,689,177 cells joined, with the resynthesized cov): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, as one command with no layout beside it | passed in 43.7 minutes, no process over 3.2 GB: reset 14 passed, 0 failed (16.8 minutes); single_packet wrote the record and the context write-back equal to the model with a latency of 5,573 cycles as in the RTL run (27.0 minutes) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls GLS_JOBS=6 GLS_MEMORY=16` |
 | Release 1.2 unit netlists before cov's ready took drift's valid | the cov netlist failed the reset run with unknown payloads (`cov_drift_ready` unknown while no beat was offered), which led to the change; the other units and the glue passed | every control output known after reset | `make gls-reset GLS_JOBS=2` |
 | Angle tracking at gate level: the 26 top-level tracking cases of `dv/tests.list` and single_packet with the release 1.2 netlists of ctx, track, sched, cfg and wr (the units that tracking touches) in the RTL of the other units, in Verilator | all 27 passed, every output file byte for byte that of the RTL run of the same case, latencies as in RTL (track_basic 11,203, track_walk_rtl 11,186 cycles max); four of the cases passed again from three other random initial states | every record equal to the model | `make gls-units GLS_UNITS="ctx track sched cfg wr" GLS_CASE="<cases>"`, then `python3 dv/gls/run_gls.py --build <gls-units build> --case <case>` on the same binary |
