@@ -90,6 +90,28 @@ Angle tracking
 Accuracy
 --------
 
+- The spread limit of the source count takes the range of the channel
+  scales a context holds, which does not decay with the forgetting factor.
+  A context that took one packet on a far channel long ago keeps the full
+  range, and in a context that spans channels 0 to 39 an eigenvalue less
+  than about 22 dB below the first is not counted as a source. A weak
+  second path is therefore lost sooner on a hopping tag than on one
+  channel. The trace-weighted variance of the scales would follow the
+  merge exactly, and was not built.
+- ``SPREAD_GAIN`` depends on the element positions, and its reset value
+  fits only the 4x4 grid at half-wavelength spacing. Software that loads
+  another geometry must set it, and the block does not check it against the
+  bank.
+- Two equal sources 25 degrees apart at 20 dB on tags that hop over 12
+  random data channels keep their count, but both sources fall within
+  1 degree in 299 of 346 merged records, against 309 for the same packets on
+  one channel (``make use-case-hop``), because the merged scale steers each
+  source only to first order. No target is set for hopping tags of two
+  sources.
+- When the spread limit lowers a count, ``MDL_MARGIN`` of the record is 0 or
+  negative, as in threshold mode, since the quality metrics describe the
+  reported count.
+
 - Use case 4 meets its 90% target by 5 packets. With the zoom 1 elevation
   factor of smoothing jobs of two or more sources (search specification,
   section Zooms) 455 of 500 packets (91.0%) have both paths within 1 degree of
@@ -286,6 +308,19 @@ Accuracy
 
 Verification
 ------------
+
+- No mutant rows were drawn on the lines that the spread limit, the loader
+  status, the input ready in reset and the checkers added, so the mutant
+  table does not measure the tests of those lines. Each of the three RTL
+  mends was shown to be caught by reverting it in a copy: the bound checker
+  and the test of each failed.
+- The ctx cases that forward a context from the merge buffer do not show
+  that the forwarded merge happened, since ``sdw_ctx_cover`` has no cover
+  point for it, and reset cases of ctx do not compare the write-back words,
+  because a reset can cut a write-back.
+- A ``LOAD_CTRL`` start refused in the cycle in which a load fails sets
+  ``LOAD_CAUSE`` to 1 and loses the cause of the failure. ``LOAD_ERR`` is
+  set either way.
 
 - The balanced sweep order of the dual accuracy run was chosen after the
   element-block run had missed, from its cause analysis. With one random
