@@ -9,8 +9,13 @@ ring in system memory. The design is SystemVerilog on one 400 MHz clock, with
 ASAP7 as the reference flow. This is release 1.2. Release 1.1 added dual-polarized arrays and
 the offset refinement over the trailing sweep to release 1.0, and release
 1.2 adds per-tag angle tracking (the unit sdw_track between search and wr,
-reported in record beat 7). Misses and unfinished runs are listed in Known
-issues.
+reported in record beat 7). Main also holds repairs made after release 1.2:
+a source count that discounts the spread of the channel scales a context
+holds (`SPREAD_GAIN`), `LOAD_BUSY` held until the bank leaves LOADING, input
+readies low in reset, and the release of reset timed in synthesis and
+layout. Their layout and gate-level sign-off is not complete (Known issues),
+so main is not yet a new release. Misses and unfinished runs are listed in
+Known issues.
 
 ```
  IQ (AXI4-Stream)
