@@ -129,6 +129,11 @@ Flow settings
    * - Macros
      - ``fakeram7_64x256``, ``fakeram7_256x256``, ``fakeram_256x128``
      - The context store and the calibration banks
+   * - ``MACRO_PLACE_HALO``
+     - 2 um, and 4 um for cfg (``SDW_MACRO_HALO_cfg``)
+     - Leaves room for the power grid beside the calibration macros of cfg,
+       which the macro placer sets against the core edge (see Layout of cfg
+       on the release 1.2 RTL)
    * - ``SYNTH_MEMORY_MAX_BITS``
      - 4,096 (flow default)
      - No array larger than this may be built from flops
@@ -156,9 +161,9 @@ Constraints
      - period 2,500, source latency ``tree_latency``
    * - ``tree_latency``
      - 150, or the block's own figure from ``SDW_TREE_LATENCY``
-   * - Hold side of the ports of cfg
-     - input and output minimum delays against the clock pin of one of its
-       own flops (``SDW_HOLD_REFERENCE``)
+   * - Hold side of the ports of cfg, sched and track
+     - input and output minimum delays against the clock pin of one of the
+       block's own flops (``SDW_HOLD_REFERENCE``)
    * - Clock uncertainty
      - 50 for setup, 20 for hold
    * - Input delay against ``io_clock``, max and min
@@ -264,6 +269,13 @@ where the tree spans 340.1 to 417.7 ps after clock tree synthesis), so the
 port hold checks of cfg cover a far flop up to 20 ps later than ``abort_q``,
 the hold uncertainty, and not one at the latest depth of the tree.
 
+``config.mk`` sets ``SDW_HOLD_REFERENCE`` for sched and track as well. At
+their own figures, timed against ``io_clock`` at the slow-corner latency,
+the hold repair of sched stopped at the buffer limit of the resizer and
+eight output ports of track missed hold at BC (see Layout of sched on the
+release 1.2 RTL and Layout of track). Their reference is likewise the first
+of their flops in name order.
+
 The 50 ps minimum delays stand for the clock-to-output delay of the far flop.
 Hold uncertainty is 20 ps, because period jitter does not act on a hold check
 and only the skew between the trees of two blocks is left. Setup keeps 50 ps.
@@ -278,9 +290,9 @@ clock tree synthesis of wr found no hold violation at its 20 ps margin.
 Synthesis of the units
 ----------------------
 
-The figures below come from the unit runs of the last ``make synth``
-(``make -C syn unit-<unit>``), which synthesized every unit alone with the
-dual-polarized arrays and timed it at the slow corner. Area includes the
+The figures below come from the unit runs of release 1.1 (``make -C syn
+unit-<unit>``), which synthesized every unit alone with the dual-polarized
+arrays and timed it at the slow corner. Area includes the
 macros. Slack is the worst setup slack of any path in ps, against the
 2,500 ps clock with the setup uncertainty. The last column gives the cells of
 the run before the dual-polarized arrays.
@@ -389,78 +401,14 @@ figures (184,650 cells and 973 ps) were taken with the Kogge-Stone adder map.
 Unit runs of release 1.2
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Release 1.2 adds ``sdw_track`` between search and wr. ingest, drift, cov,
-rvt, jac, order, steer and search keep their RTL and ports, and the package
-gained types that none of their ports use. These eight were synthesized
-again on the release 1.2 sources, three at a time into the work folder of
-``make synth`` (``build/synth``), with ``make -C syn unit-<unit>
-NUM_CORES=2``. Each gave exactly the cells, area, slack and worst path of
-the table above, and their netlists are the ones joined for release 1.2.
-Run time and peak memory are those of the whole rule, synthesis and timing,
-from ``/usr/bin/time -v`` on the shared machine.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Area (um^2)
-     - Slack (ps)
-     - Run time (min)
-     - Peak memory (GB)
-   * - ingest
-     - 3,202
-     - 400.1
-     - 1,167.1
-     - 0.9
-     - 0.31
-   * - drift
-     - 110,111
-     - 13,339.2
-     - 747.8
-     - 3.5
-     - 0.83
-   * - cov
-     - 256,639
-     - 32,091.5
-     - 1,173.3
-     - 7.3
-     - 2.55
-   * - rvt
-     - 88,001
-     - 10,906.4
-     - 949.2
-     - 3.5
-     - 0.89
-   * - jac (N = 16)
-     - 461,426
-     - 49,059.5
-     - 1,354.5
-     - 14.5
-     - 4.71
-   * - order
-     - 58,564
-     - 7,546.0
-     - 811.3
-     - 2.8
-     - 0.57
-   * - steer
-     - 190,505
-     - 21,699.2
-     - 1,166.1
-     - 6.5
-     - 2.25
-   * - search
-     - 331,954
-     - 40,631.9
-     - 797.9
-     - 11.1
-     - 2.03
-
-ctx, sched, cfg and wr changed with tracking, and were synthesized on the
-release 1.2 sources in the same way once ``sdw_top`` instantiated the track
-unit, one after another beside a run of ctx. The last column gives the
-figures of release 1.1 from the table above.
+Release 1.2 adds ``sdw_track`` between search and wr. The figures below
+come from the unit runs of ``make synth`` on the current RTL, which ran as
+one command from no netlist, with layouts beside it on the shared machine,
+and passed. It took 36.4 minutes and at most 4.9 GB (``/usr/bin/time -v``).
+Every unit run times recovery and removal from ``rst_n`` as well as setup,
+and the slack below is that of its summary line, the worst of setup and
+recovery. The last column gives the figures of release 1.1 from the table
+above.
 
 .. list-table::
    :header-rows: 1
@@ -470,62 +418,90 @@ figures of release 1.1 from the table above.
      - Area (um^2)
      - Slack (ps)
      - Worst path
-     - Run time (min)
-     - Peak memory (GB)
      - Release 1.1
+   * - ingest
+     - 3,404
+     - 415.7
+     - 1,093.4
+     - ``sched_ingest_alloc_bank`` to ``u_skid.spare_data_q[0]``
+     - 3,202 cells, 1,167 ps
+   * - drift
+     - 110,875
+     - 13,364.4
+     - 868.5
+     - ``sched_all_desc[32]`` to ``u_pick/d1_q[30]``
+     - 110,111 cells, 748 ps
+   * - cov
+     - 255,880
+     - 31,991.4
+     - 1,151.4
+     - a flop of ``u_array`` to ``u_array/prod_ii_s2[1][122]``
+     - 256,639 cells, 1,173 ps
+   * - rvt
+     - 87,543
+     - 10,872.3
+     - 1,005.4
+     - ``e1_op_s1[621]`` to ``g_part[66].g_used.value_q[21]``
+     - 88,001 cells, 949 ps
    * - ctx
-     - 126,969
-     - 58,740.4
+     - 128,605
+     - 58,837.9
      - 1,035.3
      - ``cfg_ctx_epoch_zero`` to ``ctx_sched_evt[14]``
-     - 4.8
-     - 0.97
      - 127,869 cells, 1,035 ps
-   * - sched
-     - 9,012
-     - 1,321.7
-     - 1,544.7
-     - ``cfg_sched_ctrl[269]`` to ``sched_all_desc[10]``
-     - 0.9
-     - 0.34
-     - 7,139 cells, 1,572 ps
-   * - cfg
-     - 20,874
-     - 8,993.5
-     - 1,421.7
-     - ``sched_cfg_stat[1]`` to ``rec_count_q[14]``
-     - 1.1
-     - 0.40
-     - 20,283 cells, 1,418 ps
-   * - wr
-     - 6,402
-     - 920.5
-     - 1,275.2
-     - ``cfg_wr_ring[65]`` to ``drops_q[20]``
-     - 0.5
-     - 0.32
-     - 5,835 cells, 1,281 ps
+   * - jac (N = 16)
+     - 461,962
+     - 49,127.7
+     - 1,308.7
+     - ``ctx_jac_valid`` to ``u_ctrl.step_q[3]``
+     - 461,426 cells, 1,355 ps
+   * - order
+     - 59,372
+     - 7,641.7
+     - 894.8
+     - ``jac_order_beat[397]`` to ``lam_q[455]``
+     - 58,564 cells, 811 ps
+   * - steer
+     - 190,346
+     - 21,710.6
+     - 1,191.3
+     - ``gain_round_q[1]`` to ``load_prod_y_s2[1][128]``
+     - 190,505 cells, 1,166 ps
+   * - search
+     - 331,962
+     - 40,633.5
+     - 797.9
+     - ``steer_search_vec[248]`` to ``square_q[27]`` of the folded square of
+       lane 13 in the norm
+     - 331,954 cells, 798 ps
    * - track
      - 26,281
-     - 6,266.4
+     - 6,267.1
      - 1,204.5
      - ``u_filter/u_mul/state_q[3]`` to ``u_filter/u_mul/prod_q[28]``
-     - 1.5
-     - 0.42
      - new
+   * - sched
+     - 9,232
+     - 1,351.8
+     - 1,208.3
+     - ``cfg_sched_ctrl[285]`` to the output ``sched_cfg_stat[2]``
+     - 7,139 cells, 1,572 ps
+   * - cfg
+     - 21,448
+     - 9,044.3
+     - 1,419.1
+     - ``sched_cfg_stat[2]`` to ``pkt_count_q[14]``
+     - 20,283 cells, 1,418 ps
+   * - wr
+     - 6,488
+     - 937.0
+     - 1,288.5
+     - ``cfg_wr_ring[66]`` to ``stall_cycles_q[1]``
+     - 5,835 cells, 1,281 ps
 
-Every unit of release 1.2 meets the 2.5 ns clock at the slow corner before
-placement. The lookup of ctx (``sdw_ctx_lookup``) did not change, and in
-this run it takes 17,557 of the 126,969 cells of ctx.
-
-``make synth`` then ran as one command on the final release 1.2 sources
-(21.1 minutes, at most 4.8 GB). It found every unit netlist up to date with
-its sources, so it synthesized no unit again, and it read each unit's timing
-summary, built the glue, joined the thirteen netlists and timed the whole.
-The joined netlist has 1,689,177 cells (1,689,172 in the units), 251,814.9
-um^2 of unit area and a worst slack of 949.2 ps (``u_rvt/e1_op_s1[189]`` to
-``u_rvt/g_part[14].g_used.value_q[23]``), and is the same file, byte for
-byte, as the one that ``make gls`` ran on.
+Every unit meets the 2.5 ns clock at the slow corner before placement. The
+units hold 1,693,398 cells and 252,195.4 um^2 in all, and search has the
+least slack. The joined netlist is described in Release 1.2.
 
 Every synthesis run also writes the cells and area of its block by
 submodule (``syn/unit_cells.py`` on the Yosys statistics of the flow) to
@@ -743,8 +719,8 @@ logic 6,101.
 Full design
 -----------
 
-The full design was last synthesized with the dual-polarized arrays, with
-jac at N = 16. The units were synthesized one at a time by the unit rule of
+The full design of release 1.1 was synthesized with the dual-polarized
+arrays, with jac at N = 16. The units were synthesized one at a time by the unit rule of
 ``syn/Makefile`` (``make -C syn unit-<unit> NUM_CORES=2``) into one work
 folder, and ``make -C syn synth-join`` then joined the netlists and timed the
 whole at the slow corner. Area is the sum of the unit runs above.
@@ -831,10 +807,9 @@ No path fails 2,500 ps, so no unit has a path to pipeline.
 Release 1.2
 ~~~~~~~~~~~
 
-The joined netlist of release 1.2 holds the thirteen unit netlists of Unit
-runs of release 1.2 under the glue of the ``sdw_top`` that connects track.
-It was made with ``make -C syn synth-join BUILD=build/synth NUM_CORES=2``
-after the unit runs, beside a layout of track.
+The joined netlist holds the thirteen unit netlists of Unit runs of
+release 1.2 under the glue of the ``sdw_top`` that connects track. It was
+made by the ``make synth`` described there.
 
 .. list-table::
    :header-rows: 1
@@ -842,25 +817,29 @@ after the unit runs, beside a layout of track.
    * - Figure
      - Value
    * - Cells
-     - 1,689,945 in the joined netlist (1,689,940 in the thirteen units and
+     - 1,693,403 in the joined netlist (1,693,398 in the thirteen units and
        five cells of glue), 21 of them memory macros
    * - Area
-     - 251,916.3 um^2, the sum of the unit runs, macros included
+     - 252,195.4 um^2, the sum of the unit runs, macros included
    * - Worst setup slack
-     - 949.2 ps, inside rvt (``e1_op_s1[189]`` to
-       ``g_part[14].g_used.value_q[23]``), as in release 1.1
+     - 963.3 ps, inside order (``u_order/scale_src_q[0]`` to
+       ``u_order/vec_prod_q[0][42]``)
    * - Failing endpoints
      - none among the 20,194 worst endpoints of the report
    * - Run time
-     - 13.9 minutes for the glue, the join and the timing, 4.8 GB at most
+     - 36.4 minutes for the whole ``make synth`` from no netlist, 4.9 GB at
+       most
 
-The design grew by 28,671 cells and 6,764 um^2 against release 1.1, of
-which track brings 26,281 cells and 6,266 um^2. The worst path into track
-runs from the abort flop of sched to ``u_track/u_filter/axis_q[0]`` with
-1,115.7 ps, and the worst endpoint of every unit but ingest, sched and cfg is
-among those listed, none under 949.2 ps. The abort pulse of sched into
-search (972.4 ps) is now the longest path between units, ahead of the
-calibration read into drift (991.2 ps):
+The design is 32,129 cells and about 7,043 um^2 larger than in release 1.1,
+of which track brings 26,281 cells and 6,267 um^2. The worst endpoints of
+order (963.3 ps), jac (967.5 ps), search (974.0 ps), drift (992.2 ps), rvt
+(1,005.4 ps), track (1,093.9 ps), steer (1,138.3 ps), cov (1,151.4 ps) and
+ctx (1,196.3 ps) are among those listed, and those of ingest, sched, cfg and
+wr are not. The worst path of order in the joined netlist runs between two
+of its flops, where its unit run gives 894.8 ps on a path from an input port
+with the 500 ps input delay. The abort pulse of sched into jac (967.5 ps) is
+the longest path between units, ahead of that into search (974.0 ps) and the
+calibration read into drift (992.2 ps):
 
 .. list-table::
    :header-rows: 1
@@ -868,39 +847,39 @@ calibration read into drift (991.2 ps):
    * - Unit
      - Slack (ps)
      - Worst path through its inputs
+   * - jac, order
+     - 967.5
+     - ``u_sched/sched_all_abort`` to ``u_jac/u_ctrl.step_q[3]``
    * - search
-     - 972.4
+     - 974.0
      - ``u_sched/sched_all_abort`` to ``u_search/u_nms/col_base_q[5]``
    * - drift
-     - 991.2
+     - 992.2
      - ``u_cfg/u_tab/rd_macro_q[0]`` to ``u_drift/u_cal/xi_s1[30]``
-   * - jac, order
-     - 1,042.3
-     - ``u_sched/sched_all_abort`` to ``u_jac/u_ctrl.step_q[4]``
    * - track
-     - 1,115.7
+     - 1,093.9
      - ``u_sched/sched_all_abort`` to ``u_track/u_filter/axis_q[0]``
-   * - ctx
-     - 1,122.2
-     - ``u_sched/sched_all_abort`` to ``u_ctx/u_merge/step_q[4]``
    * - steer
-     - 1,136.8
+     - 1,138.3
      - ``u_sched/sched_all_abort`` to ``u_steer/load_pos_x_s1[0][62]``
    * - cov
-     - 1,229.7
-     - ``u_sched/sched_all_abort`` to ``u_cov/u_array/snap_i_q[0][50]``
+     - 1,186.6
+     - ``u_sched/sched_all_abort`` to ``u_cov/u_queue.in_ready``
+   * - ctx
+     - 1,196.3
+     - ``u_sched/sched_all_abort`` to ``u_ctx/u_merge/scale_in_q[10]``
    * - rvt
-     - 1,246.7
-     - ``u_sched/sched_all_abort`` to ``u_rvt/g_entry[78].re_q[10]``
+     - 1,212.5
+     - ``u_sched/sched_all_abort`` to ``u_rvt/g_entry[121].re_q[0]``
    * - wr
-     - 1,301.2
+     - 1,300.4
      - ``m_axi_bresp[0]`` to ``u_wr/head_q[20]``
-   * - cfg, sched
-     - 1,425.5
-     - ``u_ingest/u_skid.spare_valid_q`` through sched to ``u_cfg/pkt_count_q[14]``
-   * - ingest
-     - 1,446.3
-     - ``u_cfg/active_bank_q`` to ``u_ingest/marker_pending_q``
+   * - ingest, sched
+     - 1,382.4
+     - ``u_cfg/active_bank_q`` to ``u_ingest/u_skid.spare_data_q[0]``
+   * - cfg
+     - 1,408.8
+     - ``u_ingest/open_q`` to ``u_cfg/pkt_count_q[14]``
 
 Gate-level simulation
 ---------------------
@@ -1088,8 +1067,10 @@ original files.
 Results of release 1.2
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The checks below ran on the netlists of Unit runs of release 1.2 and the
-joined netlist of 1,689,945 cells, on the shared machine.
+The checks below ran on earlier netlists of release 1.2, whose cells are
+given in the table, and on their joined netlist of 1,689,945 cells, on the
+shared machine. The netlists of Unit runs of release 1.2 are not the ones
+checked here.
 
 ``make gls-reset`` (``GLS_JOBS=2``) ran beside a layout of track and took
 27.5 minutes, at most 3.2 GB. Twelve of the thirteen units and the glue
@@ -1570,9 +1551,9 @@ buffers, four threads).
 Blocks
 ~~~~~~
 
-A unit of up to 40,000 cells is laid out whole. ingest, sched, wr and cfg
-are all under 20,000, and track, new in release 1.2, has 26,280 with its
-track store macro (``fakeram7_256x256``), which is in the macro lists of
+A unit of up to 40,000 cells is laid out whole. ingest, sched and wr are
+under 10,000 cells, cfg has 21,448 and track, new in release 1.2, has 26,281
+with its track store macro (``fakeram7_256x256``), which is in the macro lists of
 every block. A larger unit is laid out as its largest submodule
 under about 25,000 cells, built with the parameters it has inside the unit
 and selected by a block name (``jac_dpe`` builds ``sdw_jac_dpe``). A
@@ -1588,11 +1569,11 @@ Jacobi array at N = 8 is laid out as its three PE types and its controller.
      - Cells after synthesis
    * - ``ingest``, ``sched``, ``wr``, ``cfg``
      - the units whole
-     - 2,390, 7,129, 5,849, 20,874
+     - 3,404, 9,232, 6,488, 21,448
    * - ``track``
      - ``sdw_track`` whole with its defaults (``TICK_CYCLES`` 400,
        ``SWEEP_LOG2`` 30), with the track store macro
-     - 26,280
+     - 26,281
    * - ``jac_dpe``
      - ``sdw_jac_dpe``, ``W`` 31 (diagonal PE of the array at N = 8)
      - 6,036
@@ -1607,7 +1588,7 @@ Jacobi array at N = 8 is laid out as its three PE types and its controller.
      - 532
    * - ``order_count``
      - ``sdw_order_count`` with its ``sdw_order_log2``
-     - 19,710
+     - 20,990
    * - ``order_log2``
      - ``sdw_order_log2`` with its defaults
      - 2,404
@@ -1636,8 +1617,8 @@ off-diagonal PE, the block takes 4'hF because it halves all four exchanged
 entries. The vector PE block is an off-diagonal one, as 12 of the 16 are.
 The cell counts of the submodule blocks come from their own synthesis
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk
-SDW_BLOCK=<block> synth``), and the cfg figure is that of the unit on the
-release 1.2 RTL.
+SDW_BLOCK=<block> synth``), and those of the whole units and of
+``order_count`` are from the current RTL (see Unit runs of release 1.2).
 
 The submodule of each large unit was chosen from the synthesis of its
 candidates alone, as listed below. Most of the cells of every one of these
@@ -1737,7 +1718,7 @@ layout of wr with a margin of 20 ps ended at 4 ps). ``order_log2`` ended at
 20.4 ps, ``jac_ope`` at 20.6 ps, ``search_zoom`` at 20.9 ps, ``jac_ctrl`` at 27.8 ps, ``drift_pick``
 at 20.6 ps, ``steer_sine`` at 22.8 ps, ``rvt_root2`` at 27.4 ps and cfg
 (before the dual banks) at 16.3 ps. ``order_count`` and ``ctx_lookup`` ended
-at 27.9 and 25.4 ps against 150 ps, and at 13.3 and 8.2 ps against their own
+at 27.9 and 25.4 ps against 150 ps, and at 13.5 and 8.2 ps against their own
 figures, where each output needs more hold delay at BC. The blocks routed before
 the change keep their figures with the margin of 20 ps and were not laid out
 again.
@@ -1754,9 +1735,10 @@ parentheses. The vector and diagonal PEs were laid out with a hold repair
 margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
-track at 310 ps, and every other block at 150 ps. ingest and sched were
-laid out again on the RTL of release 1.1 with the 35 ps margin, and cfg,
-track, wr and ``drift_pick`` on the RTL of release 1.2.
+track at 310 ps, and every other block at 150 ps. ingest, wr and
+``order_count`` were laid out on the current RTL (see Layouts on the current
+RTL), sched on the RTL of release 1.1 with the 35 ps margin, and cfg, track
+and ``drift_pick`` on earlier RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1773,15 +1755,15 @@ track, wr and ``drift_pick`` on the RTL of release 1.2.
      - Insertion BC
      - Command
    * - ingest
-     - 4,077
-     - 4,513
+     - 4,286 (3,404)
+     - 4,718
      - 0
-     - 449.1
-     - 83.2
-     - 1,182.9
-     - 23.3
-     - 107.2 to 127.9
-     - 58.5 to 74.2
+     - 351.9
+     - 77.5
+     - 1,152.2
+     - 25.6
+     - 111.7 to 126.6
+     - 62.2 to 73.2
      - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=2``
    * - sched
      - 12,052
@@ -1828,15 +1810,15 @@ track, wr and ``drift_pick`` on the RTL of release 1.2.
      - 52.9 to 66.8
      - ``make -C syn pnr PNR_BLOCKS=jac_dpe NUM_CORES=3``
    * - wr
-     - 8,336 (6,402)
-     - 8,821
+     - 7,878 (6,488)
+     - 8,359
      - 0
-     - 983.0
-     - 72.3
-     - 1,441.7
-     - 14.3
-     - 116.7 to 135.2
-     - 64.4 to 76.8
+     - 920.3
+     - 69.1
+     - 1,416.7
+     - 15.5
+     - 116.6 to 137.3
+     - 63.5 to 77.0
      - ``make -C syn pnr PNR_BLOCKS=wr NUM_CORES=2``
    * - order_log2
      - 2,557
@@ -1905,15 +1887,15 @@ track, wr and ``drift_pick`` on the RTL of release 1.2.
      - 56.7 to 69.8
      - ``make -C syn pnr PNR_BLOCKS=steer_sine NUM_CORES=2``
    * - order_count
-     - 20,458
-     - 20,925
+     - 21,753 (20,990)
+     - 22,245
      - 0
-     - 421.0
-     - 78.1
-     - 1,166.2
-     - 13.3
-     - 148.3 to 180.6
-     - 84.1 to 106.1
+     - 456.4
+     - 84.1
+     - 1,182.4
+     - 13.5
+     - 149.3 to 182.6
+     - 84.0 to 105.4
      - ``make -C syn pnr PNR_BLOCKS=order_count NUM_CORES=2``
    * - ctx_lookup
      - 19,195
@@ -1955,13 +1937,13 @@ hold at BC by up to 6.7 ps on eight of its output ports (see Layout of
 track). All but ``order_count``, ``ctx_lookup``, cfg and track keep their
 own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.6 ps at WC. The trees of
-``order_count`` (180.6 ps), ``ctx_lookup`` (228.4 ps) and cfg (309.8 ps)
+``order_count`` (182.6 ps), ``ctx_lookup`` (228.4 ps) and cfg (309.8 ps)
 are longer and have figures of their own (see Clock trees over the budget).
 
-ingest and sched changed with the dual-polarized arrays and the grant rule,
-and their rows are from layouts of the release 1.1 RTL. The rows of cfg, wr,
-track and ``drift_pick`` are from layouts of the release 1.2 RTL (see
-Layout of cfg on the release 1.2 RTL, Layout of wr on the release 1.2 RTL
+The rows of ingest, wr and ``order_count`` are from layouts of the current
+RTL (see Layouts on the current RTL). The row of sched is from a layout of
+the release 1.1 RTL, and those of cfg, track and ``drift_pick`` are from
+layouts of earlier release 1.2 RTL (see Layout of cfg on the release 1.2 RTL
 and Layout of track). The detailed routing of sched was stopped after 15 minutes in its second
 pass with two threads and resumed from the global route with
 ``NUM_CORES=6``, which finished it in 17 minutes.
@@ -1987,30 +1969,22 @@ PE, ``ctrl_ope_shift[3]`` to ``ope_all_val_q[121]`` in the off-diagonal PE,
 it ends at an output port with the 500 ps output delay
 (``red_carry_q[31]`` to ``value[23]`` and ``set_q[1]`` to ``lookup_solve``), and
 in ``drift_pick`` it runs between two flops (``weight_q[3]`` to ``g_term_s5[34]``). ingest has less
-setup slack after routing than after synthesis (449.1 ps against 1,167.1 ps
-on the release 1.1 RTL), because its ports are spread over a die made large
-for its pins. The worst paths named in this paragraph were read from the
-release 1.0 layouts and were not read again from the layouts of release 1.1,
-apart from those of cfg, which are from its layout on the release 1.2 RTL. Hold at
+setup slack after routing than after synthesis (351.9 ps against 1,093.4 ps),
+because its ports are spread over a die made large for its pins. The worst
+paths named in this paragraph were read from the release 1.0 layouts and
+were not read again from later layouts, apart from those of cfg, which are
+from its layout on the release 1.2 RTL. Hold at
 the fast corner is the tightest figure of every block. The worst hold path
 at BC runs from a flop to an output port in every block but ``ctx_lookup``
 and cfg, where it ends at an input of a memory macro (the chip enable of a
 tag macro and the write data of a calibration macro, see Hold repair).
 
-ingest was laid out before the constraints learned to skip a missing reset
-port. That change leaves the constraints of a block with ``rst_n`` as they
-were, but a new ``make pnr`` runs ingest again from synthesis, because the
-constraints file is newer than its netlist. Its figures above were taken by
-running ``syn/sta_route.tcl`` on the routed block again
-(``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SDW_BLOCK=ingest
-run RUN_SCRIPT=syn/sta_route.tcl``) after the cell count was added to it.
-
 Recovery and removal
 ~~~~~~~~~~~~~~~~~~~~
 
-The blocks below were laid out with ``rst_n`` timed as an input, one or two
-at a time with ``NUM_CORES=2``, and their recovery and removal slack is in
-ps. Run time and peak memory are from ``/usr/bin/time -v`` around the
+The blocks below were laid out with ``rst_n`` timed as an input, one to
+four at a time with ``NUM_CORES=2``, and their recovery and removal slack is
+in ps. Run time and peak memory are from ``/usr/bin/time -v`` around the
 command of Results, which also gives the other figures of each block.
 
 .. list-table::
@@ -2058,6 +2032,27 @@ command of Results, which also gives the other figures of each block.
      - 169.6
      - 41 minutes
      - 6.8 GB
+   * - ingest
+     - 1,789.9
+     - 66.5
+     - 1,811.1
+     - 113.8
+     - 11.8 minutes
+     - 3.5 GB
+   * - ``order_count``
+     - 1,654.1
+     - 77.3
+     - 1,725.5
+     - 135.4
+     - 30.1 minutes
+     - 6.0 GB
+   * - wr
+     - 1,495.6
+     - 51.3
+     - 1,659.4
+     - 105.4
+     - 15.3 minutes
+     - 3.5 GB
 
 Removal is tighter than recovery, and it is tightest at WC. There the clock
 tree and the library removal time are longest (117.9 ps and 37.0 ps at the
@@ -2074,7 +2069,7 @@ Clock trees over the budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The clock trees of ``order_count``, ``ctx_lookup``, cfg, track and sched
-come out longer than 150 ps, because they drive more flops. ``order_count`` has 1,400
+come out longer than 150 ps, because they drive more flops. ``order_count`` has 1,513
 flops and ``ctx_lookup`` 1,948 and its two tag macros, and the flow builds
 three levels below the root buffer for each. track has 3,157 flops and its
 store macro, and sched 1,785 flops with tracking, both with four clock
@@ -2128,11 +2123,11 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - Peak memory
    * - order_count
      - 190
-     - 148.3 to 180.6
-     - 84.1 to 106.1
-     - 540, 81
-     - 1 h 42 min
-     - 5.7 GB
+     - 149.3 to 182.6
+     - 84.0 to 105.4
+     - 597, 60
+     - 30.1 min
+     - 6.0 GB
    * - ctx_lookup
      - 245
      - 191.4 to 228.4
@@ -2162,17 +2157,16 @@ NUM_CORES=2``, and ``syn/pnr_report.py`` checks each against that figure.
      - 4 min 53 s
      - 0.56 GB
 
-``order_count`` passes every check at 190 ps. Its tree came out at 180.6 ps
-(184.8 ps before), and its worst hold path at BC is still ``quality[3]`` to
-its output port, now with 13.3 ps.
+``order_count`` passes every check at 190 ps, recovery and removal
+included. Its tree came out at 182.6 ps, and its worst hold slack at BC is
+13.5 ps.
 
 ``ctx_lookup`` passes every check at 245 ps, recovery and removal
 included. Its tree came out at 228.4 ps. Its worst hold path at BC runs from
 ``merged_count_q[49]`` to the output ``lookup_count[1]`` with 8.2 ps, and
 its worst setup path from the input ``cfg_ctx_epoch_zero`` to the output
 ``lookup_solve`` with 204.0 ps at WC. Its detailed routing took five passes
-(4,305 violations after the first), against 1 h 19 min for
-``order_count``.
+(4,305 violations after the first).
 
 cfg was laid out again with the dual banks, which give it four
 calibration macros (``fakeram_256x128``) and 4,576 flops. A first layout at
@@ -2196,9 +2190,10 @@ The routed tree of track, 270.1 ps at WC, is inside its figure of 310 ps and
 layout. The block still fails hold at BC on output ports by up to 6.7 ps
 (see Layout of track).
 
-sched did not reach a tree at its figure of 180 ps, because hold repair after
-clock tree synthesis stopped at the buffer limit of the resizer (see Layout
-of sched on the release 1.2 RTL).
+sched did not reach a tree at its figure of 180 ps with the hold side of its
+ports on ``io_clock``, because hold repair after clock tree synthesis
+stopped at the buffer limit of the resizer (see Layout of sched on the
+release 1.2 RTL).
 
 Layout of track
 ~~~~~~~~~~~~~~~
@@ -2289,8 +2284,13 @@ the inputs to the outputs and cut the hold buffers from 5,323 to 1,660.
 
 The counts of failing endpoints above come from a separate OpenSTA run on
 the routed block (``find_timing_paths`` at BC with the loading steps of
-``syn/sta_route.tcl``), which is not part of the project. The layout was
-not repeated, so track has no passing layout.
+``syn/sta_route.tcl``), which is not part of the project.
+
+On the current RTL track takes the job table with the ``spread_gain`` field
+of the job parameters, 16 bits more per slot, and ``config.mk`` times the
+hold side of its ports against one of its own flops (see Blocks laid out
+alone). track has not been laid out again on the current RTL, so it has no
+passing layout.
 
 Layout of sched on the release 1.2 RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2347,9 +2347,14 @@ endpoints named in the repair log are mostly output ports
 to meet at 180 ps than at 150 ps. Repair had inserted 2,712 buffers,
 which raised the cell area by 12.2%, and brought the worst path to 30.4 ps, 4.6 ps short
 of the margin, when it stopped. The flow wrote no clock tree report and no
-route, so the tree at 180 ps was not measured. The layout was not repeated,
-so sched has no layout on the release 1.2 RTL that passes
-``syn/pnr_report.py``. Its best figures are those of the first layout above.
+route, so the tree at 180 ps was not measured.
+
+On the current RTL sched takes the job table with the ``spread_gain`` field
+of the job parameters, 16 bits more per slot, and ``config.mk`` times the
+hold side of its ports against one of its own flops (see Blocks laid out
+alone). The layout of sched on the current RTL with that setting is not yet
+complete, so no layout of sched since release 1.1 passes
+``syn/pnr_report.py``.
 
 Layout of cfg on the release 1.2 RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2359,8 +2364,8 @@ on that RTL after ``make gls``, with the configuration of release 1.1 (45%
 utilization, its own figure of 430 ps and the hold reference flop
 ``abort_q``). The command was ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``,
 and a layout of track with three threads ran beside it. Synthesis gave the
-same 20,874 cells as the unit run (see Unit runs of release 1.2), with the
-four calibration macros and 4,036 port bits. The block passes every
+same 20,874 cells as its unit run on that RTL, with the four calibration
+macros and 4,036 port bits. The block passes every
 check of ``syn/pnr_report.py``.
 
 .. list-table::
@@ -2423,54 +2428,71 @@ minutes and at most 12.5 GB. Its first detailed routing was killed by the
 kernel's out-of-memory handler at 7.6 GB on the shared machine and was
 resumed from the global route with five threads.
 
-Layout of wr on the release 1.2 RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+On the current RTL cfg has the ``SPREAD_GAIN`` register and the changed
+``LOAD_BUSY`` (21,448 cells after synthesis), and it is laid out with a halo
+of 4 um round its macros (see Flow settings). The macro placer sets the
+calibration macros against the core edge. With the common 2 um halo the
+power grid stopped at floorplan with PDN-0179, on a 1.1 um channel on M2
+beside a calibration macro that it could not repair. With 3 um the block
+routed, but the final report stopped on PSM-0069, because 652 end caps of
+the rows beside a macro had no VSS connection. With 4 um the grid of the
+floorplan connects every end cap (``check_power_grid`` on the floorplan
+after the unplaced cells are removed). The layout of cfg on the current RTL
+with the 4 um halo is not yet complete.
 
-wr changed with tracking, and its first layout on the release 1.2 RTL was
-stopped in detailed routing at the end of a working session. It was laid out
-again from synthesis (6,402 cells) with the same configuration, ``make -C
-syn pnr PNR_BLOCKS=wr NUM_CORES=2``, beside a layout of sched. The run took
-28 minutes 27 seconds and at most 2.79 GB, the peak of its detailed routing,
-which took 19.1 minutes and went from 1,243 violations after the first pass
-to none after the fifth. Global routing took 3.5 minutes and every other
-step less than a minute.
+Layouts on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-wr passes every check of ``syn/pnr_report.py`` at 150 ps (row in Results).
-Its tree has 74 clock buffers for 1,229 flops, three on every flop's clock
-path, and was estimated at up to 155.6 ps after clock tree synthesis and
-147.9 ps after global routing. Routed, it spans 116.7 to 135.2 ps at WC.
-Hold repair met the 35 ps margin with 1,114 buffers on 1,105 endpoints after
-clock tree synthesis and 72 on 71 endpoints after global routing. The worst
-setup path at WC runs from the input ``cfg_wr_ring[67]`` to
-``drops_q[20]`` (983.0 ps), and the worst hold path at BC from
-``full_events_q[28]`` to the output ``wr_cfg_stat[93]`` (14.3 ps).
+ingest, ``order_count`` and wr were laid out from synthesis on the current
+RTL, with ``rst_n`` timed as an input, each with ``make -C syn pnr
+PNR_BLOCKS=<block> NUM_CORES=2`` and one to four layouts at a time on the
+shared machine. Each passes every check of ``syn/pnr_report.py``: every net
+routed, no routing violation, no negative setup, hold, recovery or removal
+slack at WC and BC, and a tree within its budget (rows in Results and
+Recovery and removal). The RTL they were run on differs from release 1.2 as
+follows:
 
-The layout of release 1.1 had 7,602 cells, 964.7 ps of setup slack at WC,
-13.5 ps of hold slack at BC and a tree of 112.2 to 132.7 ps at WC.
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - RTL
+     - Hold buffers (CTS, global route)
+   * - ingest
+     - The skid buffer has an input-ready flop of its own, which is low in
+       reset and until the first clock edge after it.
+     - 193, 4
+   * - ``order_count``
+     - The block holds the spread limit of the source count and has 32 more
+       input bits.
+     - 597, 60
+   * - wr
+     - The FIFO has the same ready flop, and wr takes the job table with the
+       ``spread_gain`` field of the job parameters, 16 bits more per slot.
+     - 642, 77
 
 Open checks
 ~~~~~~~~~~~
 
-Every block of ``PNR_BLOCKS`` of release 1.1 has been routed at least once,
-and cov is the only unit with no block, because no submodule of cov fits
-(see Blocks). ``make pnr`` has not been run over the whole list in one pass.
-Every block of release 1.1 passed the checks of ``syn/pnr_report.py`` of
-that time, before recovery and removal were added, in its last layout on
-that RTL, ``order_count``, ``ctx_lookup`` and cfg at their own figures.
-The rows of ingest and sched in Results are from the RTL of release 1.1.
-Those of cfg, wr, track, ``drift_pick``, ``order_log2``, ``jac_ctrl``,
-``search_zoom`` and ``ctx_lookup`` are from the RTL of release 1.2, and
-those of the other blocks, whose RTL has not changed since release 1.0,
-from that release.
+Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the
+only unit with no block, because no submodule of cov fits (see Blocks).
+``make pnr`` has not been run over the whole list in one pass. The rows of
+ingest, wr and ``order_count`` in Results are from the current RTL, that of
+sched from the RTL of release 1.1, those of cfg, track, ``drift_pick``,
+``order_log2``, ``jac_ctrl``, ``search_zoom`` and ``ctx_lookup`` from the
+RTL of release 1.2, and those of the other blocks, whose RTL has not changed
+since release 1.0, from that release.
 
 Recovery and removal are timed in the layouts of ``order_log2``,
-``jac_ctrl``, ``search_zoom``, ``drift_pick`` and ``ctx_lookup`` only (see
-Recovery and removal). The other blocks with ``rst_n`` have not been laid out since the
-false path on it was removed, so the release of their flops is not timed
-after routing, and the reset tree of ``sdw_top`` is not timed in any run.
+``jac_ctrl``, ``search_zoom``, ``drift_pick``, ``ctx_lookup``, ingest,
+``order_count`` and wr only (see Recovery and removal). The other blocks
+with ``rst_n`` have not been laid out since the false path on it was
+removed, so the release of their flops is not timed after routing, and
+``syn/pnr_report.py`` fails them. The reset tree of ``sdw_top`` is not timed
+in any run.
 
-sched, wr and cfg changed again with tracking, and track is new. On the
-release 1.2 RTL the blocks stand as follows:
+On the current RTL the blocks that changed since release 1.1 stand as
+follows:
 
 .. list-table::
    :header-rows: 1
@@ -2478,18 +2500,28 @@ release 1.2 RTL the blocks stand as follows:
    * - Block
      - Last layout
      - Result
-   * - track
-     - at its own figure of 310 ps
-     - routes with no violation and its tree fits, but hold at BC fails by
-       up to 6.7 ps on eight output ports (see Layout of track)
-   * - sched
-     - at its own figure of 180 ps
-     - stopped in hold repair after clock tree synthesis. The layout before,
-       at 150 ps, routes and meets timing but its tree of 174.6 ps is over
-       the budget (see Layout of sched on the release 1.2 RTL)
+   * - ingest
+     - current RTL, at 150 ps
+     - passes (see Layouts on the current RTL)
    * - wr
-     - at 150 ps
-     - passes (see Layout of wr on the release 1.2 RTL)
+     - current RTL, at 150 ps
+     - passes (see Layouts on the current RTL)
+   * - ``order_count``
+     - current RTL, at its own figure of 190 ps
+     - passes (see Layouts on the current RTL)
    * - cfg
-     - at its own figure of 430 ps
-     - passes (see Layout of cfg on the release 1.2 RTL)
+     - release 1.2 RTL, at its own figure of 430 ps, before recovery and
+       removal were timed
+     - the layout on the current RTL with the 4 um halo is not yet complete
+       (see Layout of cfg on the release 1.2 RTL)
+   * - sched
+     - release 1.2 RTL, at its own figure of 180 ps
+     - stopped in hold repair after clock tree synthesis. The layout on the
+       current RTL, with the hold side of its ports against one of its own
+       flops, is not yet complete (see Layout of sched on the release 1.2
+       RTL)
+   * - track
+     - release 1.2 RTL, at its own figure of 310 ps
+     - routes with no violation and its tree fits, but hold at BC fails by
+       up to 6.7 ps on eight output ports. Not laid out on the current RTL
+       (see Layout of track)
