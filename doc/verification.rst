@@ -4017,7 +4017,9 @@ copy equivalent by k-induction of depth 3 from reset, fails with the M40
 line planted instead, and carries the waiver. M40 and M44 are release 1.0
 statements whose alignment changed, so the difference shows them as added.
 The grant rule moved the lines of M23, M24, M25 and M41, and the table points
-at their lines again. ``make mutants`` ran in ``.ci/run`` on release 1.1
+at their lines again. A drawn line that has moved is found by its text, and a
+text that stands in several places is taken at the place nearest the drawn
+line number (M18, whose line moved by four with the spread limit). ``make mutants`` ran in ``.ci/run`` on release 1.1
 with 38 rows killed and 5 waived with their proofs.
 
 M20 was run again alone (``dv/mutants/run_mutants.py --only M20``) against

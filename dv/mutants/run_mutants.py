@@ -78,12 +78,17 @@ def read_names(path):
 
 
 def find_line(lines, number, old):
-    """Index of the drawn line, found by its text if it moved, or None."""
+    """Index of the drawn line, found by its text if it moved, or None.
+
+    A text that stands in several places is taken at the place nearest the
+    drawn line number, and a tie between two places finds nothing."""
     index = number - 1
     if 0 <= index < len(lines) and lines[index].strip() == old:
         return index
-    matches = [i for i, line in enumerate(lines) if line.strip() == old]
-    return matches[0] if len(matches) == 1 else None
+    matches = sorted((abs(i - index), i) for i, line in enumerate(lines) if line.strip() == old)
+    if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+        return None
+    return matches[0][1]
 
 
 def replace_line(copy, file_name, number, old, text):
