@@ -309,6 +309,12 @@ Accuracy
 Verification
 ------------
 
+- The first ``.ci/run`` of the current tree failed one target: row M18 of
+  the mutant table could not find its line, which the spread limit had
+  moved by four lines to a text that stands in four places. The runner now
+  takes such a text at the place nearest the drawn line number, and ``make
+  mutants`` then killed 50 rows and waived 6 with their proofs.
+
 - No mutant rows were drawn on the lines that the spread limit, the loader
   status, the input ready in reset and the checkers added, so the mutant
   table does not measure the tests of those lines. Each of the three RTL
@@ -698,59 +704,48 @@ Verification
 Implementation
 --------------
 
-- The release of reset is timed only in part. Recovery and removal are met
-  in the layouts of ``order_log2``, ``jac_ctrl``, ``search_zoom``,
-  ``drift_pick`` and ``ctx_lookup`` at both corners (52.9 ps of removal slack at WC is the least). The other blocks
-  with ``rst_n`` were laid out while the constraints made it a false path and
-  have not been laid out again, so their release into the clears is not
-  timed after routing, and their last layouts fail ``syn/pnr_report.py``,
-  which finds no recovery or removal line in them. The joined timing of
-  ``make synth`` leaves recovery and removal out, because the synchronizer
-  output reaches every unit on one net with no buffers before a layout of
-  the top, and no layout of the top is made. The reset tree of the top is
-  therefore not timed, and the units rely on the budget of their ``rst_n``
-  port (50 to 500 ps after the edge of ``io_clock``). Units and parts of
-  units with no layout (cov and most of order, drift, rvt, ctx, steer and
-  search) have their release timed only before placement.
-- track misses hold at BC in its layout. Its second layout, at its own
-  tree figure of 310 ps (``SDW_TREE_LATENCY_track``, set over the 300 ps
-  estimate after clock tree synthesis of the first layout, which was stopped
-  in detailed routing), routes with no violation and meets setup at both
-  corners (735.2 ps at WC, 1,356.6 ps at BC) and hold at WC (83.6 ps), but
-  hold at BC fails by 6.7 ps on output ports (``make -C syn pnr
-  PNR_BLOCKS=track NUM_CORES=3``, 1 h 56 min, 10.3 GB). Eight outputs fail
-  (seven bits of ``track_wr_result`` and ``track_search_ready``, the worst
-  from the flop of ``track_wr_result[190]``). The hold repair brought them
-  to its 35 ps margin on estimated parasitics, and the extracted layout lost
-  up to 41.7 ps, against 11 to 15 ps in other blocks, for a reason not yet
-  found. The ports are timed against the 310 ps figure at BC too, where the
-  tree is 128.8 to 160.5 ps, so each output needs about 85 ps after its
-  flop. Timing the hold side of the ports against one of the block's own
-  flops, as is done for cfg, would take the slow-corner figure out of this
-  check, and was not tried. This was the second attempt at the block, and
-  the miss stands with these figures.
-- sched misses its tree budget. Its first layout on the release 1.2 RTL, at
-  40% utilization for the pins that tracking added, routes with no violation
-  and meets setup and hold at both corners (848.8 ps setup at WC, 23.3 ps
-  hold at BC), but its routed tree reaches 174.6 ps at WC, over the 150 ps
-  budget, so it fails ``syn/pnr_report.py``, and its output hold at BC is
-  optimistic by up to 24.6 ps. Its second layout, at its own figure of 180 ps
-  (``SDW_TREE_LATENCY_sched``, kept in ``syn/config.mk``), stopped in the
-  hold repair after clock tree synthesis: the resizer reached its buffer
-  limit after 2,712 hold buffers with the output ``sched_all_desc[256]``
-  still short of its 35 ps margin (``make -C syn pnr PNR_BLOCKS=sched
-  NUM_CORES=2``). With 180 ps, 2,195 endpoints, mostly outputs of ``sched_all_desc`` and
-  ``sched_track_job``, were under the margin before repair, against 1,278
-  at 150 ps, although every hold path already met by 13.2 ps or more. The
-  hold reference of cfg could serve here too and was not tried. The last
-  layout that routed is therefore the first, and the miss stands with its
-  figures.
-- ``make synth`` on the final release 1.2 sources found every unit netlist
-  up to date and only joined and timed them. The unit netlists come from
-  ``make -C syn unit-<unit>`` runs on the same sources. ``make gls`` ran with
-  ``GLS_JOBS=6`` alone on the machine. With six steps at once its memory is
-  within 3.2 GB per process, but the two-job setting of the target was not
-  timed on the final netlist.
+- The layout sign-off of the current RTL is not complete. With ``rst_n``
+  timed as an input, ingest, wr, ``order_count``, ``order_log2``,
+  ``jac_ctrl``, ``search_zoom``, ``drift_pick`` and ``ctx_lookup`` pass every
+  check of ``syn/pnr_report.py``, recovery and removal included. cfg, sched
+  and track have not passed on the current RTL, so the release of their
+  flops is not timed after routing. The joined timing of ``make synth``
+  leaves recovery and removal out, because the synchronizer output reaches
+  every unit on one net with no buffers before a layout of the top, and no
+  layout of the top is made. The reset tree of the top is therefore not
+  timed, and the units rely on the budget of their ``rst_n`` port (50 to
+  500 ps after the edge of ``io_clock``). Units and parts of units with no
+  layout (cov and most of order, drift, rvt, ctx, steer and search) have
+  their release timed only before placement.
+- cfg has not been laid out on the current RTL. With the common 2 um macro
+  halo its power grid stopped at floorplan (PDN-0179, a 1.1 um channel on M2
+  beside a calibration macro set against the core edge), and with a 3 um
+  halo it routed but its final report stopped on PSM-0069, with 652 end caps
+  of the rows beside a macro not reaching VSS. At 4 um every end cap of the
+  floorplan reaches the grid, and that layout had not finished when these
+  figures were written. Its last passing layout is that of release 1.2
+  (setup 843.0 ps at WC, hold 7.4 ps at BC, tree 309.8 ps against 430 ps),
+  without the timed reset.
+- track has not been laid out on the current RTL. Its last layout, of
+  release 1.2 at its own tree figure of 310 ps, routes with no violation and
+  meets setup at both corners (735.2 ps at WC, 1,356.6 ps at BC) and hold at
+  WC (83.6 ps), but hold at BC fails by 6.7 ps on eight output ports, which
+  the hold repair had brought to its 35 ps margin on estimated parasitics.
+  ``syn/config.mk`` now times the hold side of its ports against one of its
+  own flops, as for cfg, which takes the slow-corner figure out of that
+  check, and no layout has run with it yet.
+- sched has not passed a layout on the current RTL. Its first layout of
+  release 1.2 routed and met timing, but its tree of 174.6 ps is over the
+  150 ps budget, and its second, at its own figure of 180 ps, stopped in the
+  hold repair at the buffer limit of the resizer with 2,195 endpoints,
+  mostly outputs of ``sched_all_desc``, under the margin. ``syn/config.mk``
+  now times the hold side of its ports against one of its own flops, and
+  that layout had not finished when these figures were written.
+- The gate-level checks of the current RTL ran as ``make gls-reset`` and
+  ``make gls-top`` on the netlists of one ``make synth`` run, with layouts
+  beside them, not as one ``make gls`` command. Only ``single_packet`` ran
+  on the joined netlist, and no case with the spread limit acting ran at
+  gate level.
 - sdw_steer synthesizes alone with 1,166 ps of setup slack at the slow
   corner before placement, but at 190,505 cells (21,699 um^2) it is
   still over the size at which units are laid out whole.

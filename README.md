@@ -173,15 +173,15 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max (release 1.1; not run again with the track unit) | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams. Angles not judged (an order that changes every sweep loses accuracy, known issues) | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
-| Coverage of `rtl/` over the 344 cases of `dv/tests.list` | lines 96.5% (1,876 of 1,944), branches 95.8% (1,922 of 2,006), all 104 cover points of the checkers hit, the 20 of the track unit and the abort of a dual job in drift or cov included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Coverage of `rtl/` over the 359 cases of `dv/tests.list` | lines 96.6% (1,885 of 1,952), branches 96.0% (1,977 of 2,060), all 105 cover points of the checkers hit, the lowering of a count by the spread limit included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 56 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added and 13 on the lines that tracking added | 50 killed, 6 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, four waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, 344 cases, on the idle development host | 12.9 minutes, 456 passed, 0 failed (coverage 12.7, formal 8.0, mutants 6.0 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 359 cases, with two layouts and a gate-level build running beside it | 14.1 minutes (coverage 14.1, mutants 7.5, formal 7.0 minutes); 471 passed and 1 failed, the mutant table, whose row M18 could not find its moved line. The runner now finds it and `make mutants` passed alone afterwards (see Known issues) | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes). Not measured again with the 19 cases added since (known issues); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps with recovery and removal from `rst_n` timed, least slack 797.9 ps (search), then drift 868.5 ps and order 894.8 ps; track 26,281 cells, 6,267 um^2, slack 1,204.5 ps | 2,500 ps | `make synth` (each unit's run) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,693,403 cells, 252,195 um^2, worst slack 963.3 ps (order), no failing path, every unit passed; recovery and removal are timed in the unit runs and not in the joined timing (36.4 minutes from no netlist, at most 4.9 GB, with layouts beside it) | 2,500 ps | `make synth` |
-| Release 1.2 gate-level netlists (1,689,177 cells joined, with the resynthesized cov): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, as one command with no layout beside it | passed in 43.7 minutes, no process over 3.2 GB: reset 14 passed, 0 failed (16.8 minutes); single_packet wrote the record and the context write-back equal to the model with a latency of 5,573 cycles as in the RTL run (27.0 minutes) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls GLS_JOBS=6 GLS_MEMORY=16` |
+| Gate-level netlists of the current RTL (`make synth`, 1,693,403 cells joined): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, with two layouts beside it | reset 14 passed, 0 failed (21.6 minutes, at most 3.2 GB); single_packet wrote the record and the context write-back equal to the model with a latency of 5,580 cycles as in the RTL run (25.5 minutes, at most 3.0 GB) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls-reset GLS_JOBS=2`, then `make gls-top GLS_JOBS=3` |
 | Release 1.2 unit netlists before cov's ready took drift's valid | the cov netlist failed the reset run with unknown payloads (`cov_drift_ready` unknown while no beat was offered), which led to the change; the other units and the glue passed | every control output known after reset | `make gls-reset GLS_JOBS=2` |
 | Angle tracking at gate level: the 26 top-level tracking cases of `dv/tests.list` and single_packet with the release 1.2 netlists of ctx, track, sched, cfg and wr (the units that tracking touches) in the RTL of the other units, in Verilator | all 27 passed, every output file byte for byte that of the RTL run of the same case, latencies as in RTL (track_basic 11,203, track_walk_rtl 11,186 cycles max); four of the cases passed again from three other random initial states | every record equal to the model | `make gls-units GLS_UNITS="ctx track sched cfg wr" GLS_CASE="<cases>"`, then `python3 dv/gls/run_gls.py --build <gls-units build> --case <case>` on the same binary |
 | Top single_packet with the resynthesized cov netlist (255,871 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,573 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS=cov GLS_JOBS=2` |
@@ -191,8 +191,8 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Release 1.0: top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Release 1.0: top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | every net routed, no routing violation and no negative slack at WC and BC in all 14 blocks in their last layouts. cfg and wr were laid out on the release 1.2 RTL: cfg with its four calibration macros at its own 430 ps tree figure (tree 269.9 to 309.8 ps, setup 843.0 ps at WC, hold 7.4 ps at BC), wr at 150 ps (setup 983.0 ps at WC, hold 14.3 ps at BC). ingest and the whole-turn choice of drift, which tracking did not change, are from the release 1.1 RTL: ingest 449.1 ps setup at WC and 23.3 ps hold at BC, the whole-turn choice 901.9 and 22.8 ps. The source count of order passes at its own 190 ps (tree 180.6 ps) and the tag lookup of ctx at its own 245 ps (tree 228.4 ps). Recovery and removal of the reset are timed only in the layouts of the log2 of order, the Jacobi controller, the zoom of search, the whole-turn choice of drift and the tag lookup of ctx (least slack 52.9 ps, removal at WC), the others were laid out with `rst_n` a false path. `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block, cfg with `NUM_CORES=4` (Implementation, section Place and route) |
-| Layout of track (26,281 cells, the new block of release 1.2, laid out whole with its store macro) and of sched on the release 1.2 RTL | missed. track, laid out a second time at its own 310 ps tree figure, routes with no violation (31,745 cells, tree 220.1 to 270.1 ps at WC), setup 735.2 ps at WC and 1,356.6 ps at BC, hold 83.6 ps at WC, but hold at BC fails by 6.7 ps on output ports. sched: its first layout on the release 1.2 RTL (40% utilization for its new pins) routes with no violation, 848.8 ps setup at WC and 23.3 ps hold at BC, but its tree of 174.6 ps is over the 150 ps budget; its second, at its own 180 ps figure, stopped in the hold repair after clock tree synthesis at the buffer limit of the resizer. Both misses are listed in Known issues | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3`, `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2` |
+| Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | With `rst_n` timed as an input, on the current RTL: ingest, wr, the source count and log2 of order, the Jacobi controller, the zoom of search, the whole-turn choice of drift and the tag lookup of ctx route with no violation and pass setup, hold, recovery and removal at WC and BC with their trees inside budget (least setup 204.0 ps, ctx lookup at WC; least hold 8.2 ps, ctx lookup at BC; least removal 51.3 ps, wr at WC). The PEs, the sqrt 2 lane of rvt and the sine lookup of steer have no reset port and unchanged RTL, and their layouts of release 1.2 or earlier stand. cfg is not yet laid out on the current RTL (its power grid needed a wider macro halo, Known issues). `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
+| Layout of track and sched | not yet laid out on the current RTL with `rst_n` timed. Their last layouts, of release 1.2, missed: track routes clean at its own 310 ps tree figure but misses hold at BC by 6.7 ps on output ports, and sched's tree of 174.6 ps is over 150 ps. Both now time the hold side of their ports against one of their own flops (Known issues) | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3`, `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2` |
 
 The 8-core CI figure was taken on the idle development host, and the 2-core
 one on two of its cores while layouts ran on the others, before the last 19
