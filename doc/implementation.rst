@@ -1735,10 +1735,10 @@ parentheses. The vector and diagonal PEs were laid out with a hold repair
 margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
-track at 310 ps, and every other block at 150 ps. ingest, wr and
-``order_count`` were laid out on the current RTL (see Layouts on the current
-RTL), sched on the RTL of release 1.1 with the 35 ps margin, and cfg, track
-and ``drift_pick`` on earlier RTL of release 1.2.
+track and sched at 310 and 180 ps, and every other block at 150 ps. ingest,
+wr, sched and ``order_count`` were laid out on the current RTL (see Layouts
+on the current RTL and Layout of sched on the release 1.2 RTL), and cfg,
+track and ``drift_pick`` on earlier RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1766,15 +1766,15 @@ and ``drift_pick`` on earlier RTL of release 1.2.
      - 62.2 to 73.2
      - ``make -C syn pnr PNR_BLOCKS=ingest NUM_CORES=2``
    * - sched
-     - 12,052
-     - 12,309
+     - 15,930 (9,232)
+     - 16,292
      - 0
-     - 912.6
-     - 66.6
-     - 1,282.6
-     - 12.1
-     - 117.3 to 135.7
-     - 64.7 to 77.0
+     - 824.3
+     - 56.6
+     - 1,323.6
+     - 31.7
+     - 151.9 to 177.6
+     - 83.8 to 101.0
      - ``make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2``
    * - jac_ctrl
      - 866
@@ -2352,9 +2352,13 @@ route, so the tree at 180 ps was not measured.
 On the current RTL sched takes the job table with the ``spread_gain`` field
 of the job parameters, 16 bits more per slot, and ``config.mk`` times the
 hold side of its ports against one of its own flops (see Blocks laid out
-alone). The layout of sched on the current RTL with that setting is not yet
-complete, so no layout of sched since release 1.1 passes
-``syn/pnr_report.py``.
+alone). Laid out so at its own figure of 180 ps (``make -C syn pnr
+PNR_BLOCKS=sched NUM_CORES=2``, 39.1 minutes, at most 4.4 GB), sched
+passes every check of ``syn/pnr_report.py``: 15,930 cells, 16,292 routed
+nets and no routing violation, setup 824.3 ps at WC and 1,323.6 ps at BC,
+hold 56.6 ps at WC and 31.7 ps at BC, recovery 1,156.9 and 1,479.9 ps,
+removal 97.5 and 144.3 ps, and a tree of 151.9 to 177.6 ps at WC and 83.8 to
+101.0 ps at BC.
 
 Layout of cfg on the release 1.2 RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2477,17 +2481,17 @@ Open checks
 Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the
 only unit with no block, because no submodule of cov fits (see Blocks).
 ``make pnr`` has not been run over the whole list in one pass. The rows of
-ingest, wr and ``order_count`` in Results are from the current RTL, that of
-sched from the RTL of release 1.1, those of cfg, track, ``drift_pick``,
+ingest, wr, sched and ``order_count`` in Results are from the current RTL,
+those of cfg, track, ``drift_pick``,
 ``order_log2``, ``jac_ctrl``, ``search_zoom`` and ``ctx_lookup`` from the
 RTL of release 1.2, and those of the other blocks, whose RTL has not changed
 since release 1.0, from that release.
 
 Recovery and removal are timed in the layouts of ``order_log2``,
 ``jac_ctrl``, ``search_zoom``, ``drift_pick``, ``ctx_lookup``, ingest,
-``order_count`` and wr only (see Recovery and removal). The other blocks
-with ``rst_n`` have not been laid out since the false path on it was
-removed, so the release of their flops is not timed after routing, and
+``order_count``, wr and sched only (see Recovery and removal and Layout of
+sched on the release 1.2 RTL). cfg and track have not been laid out since
+the false path on ``rst_n`` was removed, so the release of their flops is not timed after routing, and
 ``syn/pnr_report.py`` fails them. The reset tree of ``sdw_top`` is not timed
 in any run.
 
@@ -2515,11 +2519,9 @@ follows:
      - the layout on the current RTL with the 4 um halo is not yet complete
        (see Layout of cfg on the release 1.2 RTL)
    * - sched
-     - release 1.2 RTL, at its own figure of 180 ps
-     - stopped in hold repair after clock tree synthesis. The layout on the
-       current RTL, with the hold side of its ports against one of its own
-       flops, is not yet complete (see Layout of sched on the release 1.2
-       RTL)
+     - current RTL, at its own figure of 180 ps, hold side of the ports
+       against one of its own flops
+     - passes (see Layout of sched on the release 1.2 RTL)
    * - track
      - release 1.2 RTL, at its own figure of 310 ps
      - routes with no violation and its tree fits, but hold at BC fails by

@@ -707,8 +707,8 @@ Implementation
 - The layout sign-off of the current RTL is not complete. With ``rst_n``
   timed as an input, ingest, wr, ``order_count``, ``order_log2``,
   ``jac_ctrl``, ``search_zoom``, ``drift_pick`` and ``ctx_lookup`` pass every
-  check of ``syn/pnr_report.py``, recovery and removal included. cfg, sched
-  and track have not passed on the current RTL, so the release of their
+  check of ``syn/pnr_report.py``, recovery and removal included, and so
+  does sched at its own 180 ps. cfg and track have not passed on the current RTL, so the release of their
   flops is not timed after routing. The joined timing of ``make synth``
   leaves recovery and removal out, because the synchronizer output reaches
   every unit on one net with no buffers before a layout of the top, and no
@@ -734,13 +734,6 @@ Implementation
   ``syn/config.mk`` now times the hold side of its ports against one of its
   own flops, as for cfg, which takes the slow-corner figure out of that
   check, and no layout has run with it yet.
-- sched has not passed a layout on the current RTL. Its first layout of
-  release 1.2 routed and met timing, but its tree of 174.6 ps is over the
-  150 ps budget, and its second, at its own figure of 180 ps, stopped in the
-  hold repair at the buffer limit of the resizer with 2,195 endpoints,
-  mostly outputs of ``sched_all_desc``, under the margin. ``syn/config.mk``
-  now times the hold side of its ports against one of its own flops, and
-  that layout had not finished when these figures were written.
 - The gate-level checks of the current RTL ran as ``make gls-reset`` and
   ``make gls-top`` on the netlists of one ``make synth`` run, with layouts
   beside them, not as one ``make gls`` command. Only ``single_packet`` ran
