@@ -309,12 +309,6 @@ Accuracy
 Verification
 ------------
 
-- The first ``.ci/run`` of the current tree failed one target: row M18 of
-  the mutant table could not find its line, which the spread limit had
-  moved by four lines to a text that stands in four places. The runner now
-  takes such a text at the place nearest the drawn line number, and ``make
-  mutants`` then killed 50 rows and waived 6 with their proofs.
-
 - No mutant rows were drawn on the lines that the spread limit, the loader
   status, the input ready in reset and the checkers added, so the mutant
   table does not measure the tests of those lines. Each of the three RTL

@@ -177,7 +177,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Mutant table, 56 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added and 13 on the lines that tracking added | 50 killed, 6 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, four waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, 359 cases, with two layouts and a gate-level build running beside it | 14.1 minutes (coverage 14.1, mutants 7.5, formal 7.0 minutes); 471 passed and 1 failed, the mutant table, whose row M18 could not find its moved line. The runner now finds it and `make mutants` passed alone afterwards (see Known issues) | under 30 minutes | `make ci` (by `bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 359 cases, with a layout of cfg running beside it | 9.6 minutes, 472 passed, 0 failed (coverage 9.6, formal 5.9, mutants 5.3 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
 | CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes). Not measured again with the 19 cases added since (known issues); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps with recovery and removal from `rst_n` timed, least slack 797.9 ps (search), then drift 868.5 ps and order 894.8 ps; track 26,281 cells, 6,267 um^2, slack 1,204.5 ps | 2,500 ps | `make synth` (each unit's run) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,693,403 cells, 252,195 um^2, worst slack 963.3 ps (order), no failing path, every unit passed; recovery and removal are timed in the unit runs and not in the joined timing (36.4 minutes from no netlist, at most 4.9 GB, with layouts beside it) | 2,500 ps | `make synth` |
