@@ -2267,9 +2267,9 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below are from the coverage run of ``.ci/run`` (``make
-coverage`` on 4 of 8 cores) on the release 1.2 design, over the 344 cases
-of ``dv/tests.list``, all of which passed. It took 12.7 minutes on the idle
-development host.
+coverage`` on 4 of 8 cores) on the current design, over the 359 cases of
+``dv/tests.list``, all of which passed. It took 9.6 minutes with a layout
+running on the same host.
 
 .. list-table::
    :header-rows: 1
@@ -2278,13 +2278,13 @@ development host.
      - Result
      - Target
    * - Line points of ``rtl/``
-     - 1,876 of 1,944 (96.5%)
+     - 1,885 of 1,952 (96.6%)
      - 90%
    * - Branch points of ``rtl/``
-     - 1,922 of 2,006 (95.8%)
+     - 1,977 of 2,060 (96.0%)
      - 90%
    * - Cover points
-     - 104 of 104 hit
+     - 105 of 105 hit
      - every point
 
 Every line point and every branch point of the lines added for the
