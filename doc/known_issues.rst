@@ -701,8 +701,8 @@ Implementation
 - The layout sign-off of the current RTL is not complete. With ``rst_n``
   timed as an input, ingest, wr, ``order_count``, ``order_log2``,
   ``jac_ctrl``, ``search_zoom``, ``drift_pick`` and ``ctx_lookup`` pass every
-  check of ``syn/pnr_report.py``, recovery and removal included, and so
-  does sched at its own 180 ps. cfg and track have not passed on the current RTL, so the release of their
+  check of ``syn/pnr_report.py``, recovery and removal included, and so do
+  sched and cfg at their own 180 and 430 ps. track has not passed on the current RTL, so the release of its
   flops is not timed after routing. The joined timing of ``make synth``
   leaves recovery and removal out, because the synchronizer output reaches
   every unit on one net with no buffers before a layout of the top, and no
@@ -711,15 +711,6 @@ Implementation
   500 ps after the edge of ``io_clock``). Units and parts of units with no
   layout (cov and most of order, drift, rvt, ctx, steer and search) have
   their release timed only before placement.
-- cfg has not been laid out on the current RTL. With the common 2 um macro
-  halo its power grid stopped at floorplan (PDN-0179, a 1.1 um channel on M2
-  beside a calibration macro set against the core edge), and with a 3 um
-  halo it routed but its final report stopped on PSM-0069, with 652 end caps
-  of the rows beside a macro not reaching VSS. At 4 um every end cap of the
-  floorplan reaches the grid, and that layout had not finished when these
-  figures were written. Its last passing layout is that of release 1.2
-  (setup 843.0 ps at WC, hold 7.4 ps at BC, tree 309.8 ps against 430 ps),
-  without the timed reset.
 - track has not been laid out on the current RTL. Its last layout, of
   release 1.2 at its own tree figure of 310 ps, routes with no violation and
   meets setup at both corners (735.2 ps at WC, 1,356.6 ps at BC) and hold at
