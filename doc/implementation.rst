@@ -2441,8 +2441,13 @@ beside a calibration macro that it could not repair. With 3 um the block
 routed, but the final report stopped on PSM-0069, because 652 end caps of
 the rows beside a macro had no VSS connection. With 4 um the grid of the
 floorplan connects every end cap (``check_power_grid`` on the floorplan
-after the unplaced cells are removed). The layout of cfg on the current RTL
-with the 4 um halo is not yet complete.
+after the unplaced cells are removed), and cfg passes every check of
+``syn/pnr_report.py`` on the current RTL (``make -C syn pnr PNR_BLOCKS=cfg
+NUM_CORES=3``, 61.1 minutes from the floorplan, at most 12.1 GB): 30,472
+cells, 31,020 routed nets and no routing violation, setup 977.1 ps at WC and
+1,306.7 ps at BC, hold 52.9 ps at WC and 19.8 ps at BC, recovery 1,120.2 and
+1,362.9 ps, removal 163.7 and 281.7 ps, and a tree of 242.2 to 321.9 ps at WC
+and 162.3 to 195.1 ps at BC against its figure of 430 ps.
 
 Layouts on the current RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2514,10 +2519,8 @@ follows:
      - current RTL, at its own figure of 190 ps
      - passes (see Layouts on the current RTL)
    * - cfg
-     - release 1.2 RTL, at its own figure of 430 ps, before recovery and
-       removal were timed
-     - the layout on the current RTL with the 4 um halo is not yet complete
-       (see Layout of cfg on the release 1.2 RTL)
+     - current RTL, at its own figure of 430 ps with the 4 um macro halo
+     - passes (see Layout of cfg on the release 1.2 RTL)
    * - sched
      - current RTL, at its own figure of 180 ps, hold side of the ports
        against one of its own flops
