@@ -1736,7 +1736,7 @@ margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
 track and sched at 310 and 180 ps, and every other block at 150 ps. ingest,
-wr, sched and ``order_count`` were laid out on the current RTL (see Layouts
+wr, sched, cfg and ``order_count`` were laid out on the current RTL (see Layouts
 on the current RTL and Layout of sched on the release 1.2 RTL), and cfg,
 track and ``drift_pick`` on earlier RTL of release 1.2.
 
@@ -1909,16 +1909,16 @@ track and ``drift_pick`` on earlier RTL of release 1.2.
      - 117.0 to 135.3
      - ``make -C syn pnr PNR_BLOCKS=ctx_lookup NUM_CORES=2``
    * - cfg
-     - 29,494 (20,874)
-     - 30,044
+     - 30,472 (21,448)
+     - 31,020
      - 0
-     - 843.0
-     - 55.4
-     - 1,256.6
-     - 7.4
-     - 269.9 to 309.8
-     - 161.0 to 186.5
-     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=4``
+     - 977.1
+     - 52.9
+     - 1,306.7
+     - 19.8
+     - 242.2 to 321.9
+     - 162.3 to 195.1
+     - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=3``
    * - track
      - 31,745 (26,281)
      - 32,960
@@ -2486,17 +2486,17 @@ Open checks
 Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the
 only unit with no block, because no submodule of cov fits (see Blocks).
 ``make pnr`` has not been run over the whole list in one pass. The rows of
-ingest, wr, sched and ``order_count`` in Results are from the current RTL,
-those of cfg, track, ``drift_pick``,
+ingest, wr, sched, cfg and ``order_count`` in Results are from the current
+RTL, those of track, ``drift_pick``,
 ``order_log2``, ``jac_ctrl``, ``search_zoom`` and ``ctx_lookup`` from the
 RTL of release 1.2, and those of the other blocks, whose RTL has not changed
 since release 1.0, from that release.
 
 Recovery and removal are timed in the layouts of ``order_log2``,
 ``jac_ctrl``, ``search_zoom``, ``drift_pick``, ``ctx_lookup``, ingest,
-``order_count``, wr and sched only (see Recovery and removal and Layout of
-sched on the release 1.2 RTL). cfg and track have not been laid out since
-the false path on ``rst_n`` was removed, so the release of their flops is not timed after routing, and
+``order_count``, wr, sched and cfg only (see Recovery and removal and the
+layout sections of sched and cfg). track has not been laid out since the
+false path on ``rst_n`` was removed, so the release of their flops is not timed after routing, and
 ``syn/pnr_report.py`` fails them. The reset tree of ``sdw_top`` is not timed
 in any run.
 
