@@ -1937,14 +1937,13 @@ hold at BC by up to 6.7 ps on eight of its output ports (see Layout of
 track). All but ``order_count``, ``ctx_lookup``, cfg and track keep their
 own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.6 ps at WC. The trees of
-``order_count`` (182.6 ps), ``ctx_lookup`` (228.4 ps) and cfg (309.8 ps)
-are longer and have figures of their own (see Clock trees over the budget).
+``order_count`` (182.6 ps), ``ctx_lookup`` (228.4 ps), sched (177.6 ps)
+and cfg (321.9 ps) are longer and have figures of their own (see Clock trees over the budget).
 
-The rows of ingest, wr and ``order_count`` are from layouts of the current
-RTL (see Layouts on the current RTL). The row of sched is from a layout of
-the release 1.1 RTL, and those of cfg, track and ``drift_pick`` are from
-layouts of earlier release 1.2 RTL (see Layout of cfg on the release 1.2 RTL
-and Layout of track). The detailed routing of sched was stopped after 15 minutes in its second
+The rows of ingest, wr, sched, cfg and ``order_count`` are from layouts of
+the current RTL (see Layouts on the current RTL and the layout sections of
+sched and cfg), and those of track and ``drift_pick`` are from layouts of
+earlier release 1.2 RTL (see Layout of track). The detailed routing of sched was stopped after 15 minutes in its second
 pass with two threads and resumed from the global route with
 ``NUM_CORES=6``, which finished it in 17 minutes.
 
