@@ -742,7 +742,8 @@ half-wavelengths. ``FORCE_ACC`` makes every job accumulate-only, and
      - The bank of the pending commit
    * - 12
      - ``LOAD_BUSY``
-     - The table loader is running
+     - The table loader is running, from the accepted start to the edge at
+       which the loaded bank leaves LOADING
    * - 13
      - ``LOAD_BANK``
      - The bank being or last loaded
@@ -961,7 +962,7 @@ When the last beat has returned, it becomes READY and ``LOAD_DONE`` is set,
 or on a failure it becomes FREE and ``LOAD_ERR`` is set. A start is refused
 with ``pslverr``, ``LOAD_ERR`` and cause 1 when:
 
-- the loader is already running (for either bank);
+- ``LOAD_BUSY`` is set (a load of either bank is running);
 - the bank is ACTIVE or DRAINING;
 - a commit of that bank is pending, whether the bank is LOADING or READY.
 
@@ -1094,12 +1095,10 @@ takes P and 256 * N_SNAP. The exact arithmetic is given in the context
 store's microarchitecture document.
 
 A tag's packets arrive on hopping channels, and a context merges them all.
-The search steers with the context's trace-weighted wavelength scale, and the
+The search steers with the context's trace-weighted wavelength scale. The
 source count discounts the eigenvalue that the range of the context's channel
-scales can add beside one source (``SPREAD_GAIN``). A context that spans
-channels 0 to 39 therefore counts a second source only when its eigenvalue
-is within about 22 dB of the first one's, as the order unit specification
-gives exactly.
+scales can add beside one source, with the gain in ``SPREAD_GAIN``, as the
+order unit specification (section Source count) gives.
 
 An abort finishes a context write-back that has started. Every context whose
 lookup was made and whose write-back had not started is invalidated, so the
