@@ -156,12 +156,12 @@ Spread limit. A context that holds packets of several channels sees one
 direction through steering vectors of several wavelengths. To first order
 this adds an eigenvalue of at most ``rho * lam(0)`` beside the source, with
 ``rho = K * spread^2``, where ``spread`` is the range of the context's channel
-scales and K is pi^2 / 4 times the largest eigenvalue of the mean of
-``p p^T`` over the element positions p in half-wavelengths (1.25 for the 4x4
-grid at half-wavelength spacing). Such an eigenvalue stands above the noise
-of a large merged count, and MDL or the threshold test would count it as a
-second source. When ``spread`` is 0 the count is D as above. Otherwise, with
-``SPREAD_GAIN`` the unsigned log2 of K with 8 fraction bits:
+scales and K is the gain of the array geometry. ``SPREAD_GAIN`` holds the
+unsigned log2 of K with 8 fraction bits, and the interface specification
+(section Register map) gives K for a geometry. Such an eigenvalue stands
+above the noise of a large merged count, and MDL or the threshold test would
+count it as a second source. When ``spread`` is 0 the count is D as above.
+Otherwise:
 
 - ``R = 2 * L(spread) - 28 * 2^12 + 16 * SPREAD_GAIN`` (signed);
 - ``F = max(Lam(0) + R, Lam(N-1)) + 2^12``, twice the larger of the spread
@@ -170,8 +170,9 @@ second source. When ``spread`` is 0 the count is D as above. Otherwise, with
 - D becomes ``min(D, 1 + m)``.
 
 The payload, the quality metrics and the signal eigenvectors below use this
-limited D. Since the eigenvalues are sorted, the i that pass are 1 to m. A second
-source whose eigenvalue lies below ``F`` is not counted in such a context.
+limited D. Since the eigenvalues are sorted, the i that pass are 1 to m. A
+second source whose eigenvalue lies below ``F`` is not counted in such a
+context.
 With the reset value of ``SPREAD_GAIN`` and contexts that span channels 0
 to 39 (a ``spread`` of 0.0315 at the 2480 MHz reference), F lies about
 22 dB below ``lam(0)``.
@@ -305,10 +306,10 @@ The metrics are signed log2 values with 8 fraction bits (``LOG2_W`` = 16).
 D in these formulas is the reported count, after the spread limit. The
 margin is computed the same way in every case, so it is zero or negative
 when the reported count is not the one MDL picks, which can happen in
-threshold mode and when the spread limit lowers the count. Kmax is at least 1, so the
-minimum always has a term. The values are log2 of the eigenvalue codes as
-jac delivers them, which carry the jac's residual gain and not the matrix
-exponent.
+threshold mode and when the spread limit lowers the count. Kmax is at least
+1, so the minimum always has a term. The values are log2 of the eigenvalue
+codes as jac delivers them, which carry the jac's residual gain and not the
+matrix exponent.
 
 Signal eigenvectors
 -------------------
@@ -367,7 +368,7 @@ entered the output buffer. The output buffer holds two payloads (a two-entry
 ``sdw_fifo``), so order can finish a job while search still holds the
 previous one. The payload is valid at most 100 cycles after the last beat is
 accepted, when the output buffer has room. The unit testbench measures 42
-cycles.
+cycles in both modes, with and without spread.
 
 The four MDL terms (k = 0 to 3) share one multiply lane and pass it one a
 cycle, so the count takes three cycles more than with a lane per term. The
@@ -375,15 +376,14 @@ signal eigenvectors are scaled by two shared multipliers, two entries a cycle
 over 24 cycles from the last beat, which ends before the source count does.
 Both serve the 100-cycle budget with a quarter of the multipliers or less.
 
-The spread limit adds one cycle. The log2 pipeline takes 22 feeds a job:
-the sixteen eigenvalues, the tail sums ``S(0)`` to ``S(3)``, ``spread`` and
-c. The floor F is formed and compared with ``Lam(1)`` to ``Lam(3)`` in the
-first four cycles after the last log2 result, beside the MDL lane.
-``min(D, 1 + m)`` is registered in the cycle after D is decided, and the
-metrics are picked with it in the next cycle, because they belong to the
-reported count. The unit testbench measures 42 cycles in both modes, with
-and without spread. The bound checker asserts that the count after the limit
-is never above D, and that it equals D when ``spread`` is 0.
+The log2 pipeline takes 22 feeds a job: the sixteen eigenvalues, the tail
+sums ``S(0)`` to ``S(3)``, ``spread`` and c. The floor F is formed and
+compared with ``Lam(1)`` to ``Lam(3)`` in the first four cycles after the
+last log2 result, beside the MDL lane. ``min(D, 1 + m)`` is registered in
+the cycle after D is decided, and the metrics are picked with it in the next
+cycle, because they belong to the reported count. The bound checker asserts
+that the count after the limit is never above D, and that it equals D when
+``spread`` is 0.
 
 ``sched_all_abort`` empties the output buffer and drops the job being
 collected or computed. Order accepts the first beat of a new job in the
@@ -394,7 +394,7 @@ Smoothing mode implementation
 -----------------------------
 
 The mode changes three things in the unit, and the cycle count of a job
-stays the same (42 cycles in the unit testbench, in both modes).
+stays the same.
 
 - ``n_eff`` is 8 when ``count >> 8`` is 0 or 1, and 9 from two snapshots
   on. Kmax follows from it as in the normal mode.
