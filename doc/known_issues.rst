@@ -93,24 +93,25 @@ Accuracy
 - The spread limit of the source count takes the range of the channel
   scales a context holds, which does not decay with the forgetting factor.
   A context that took one packet on a far channel long ago keeps the full
-  range, and in a context that spans channels 0 to 39 an eigenvalue less
-  than about 22 dB below the first is not counted as a source. A weak
-  second path is therefore lost sooner on a hopping tag than on one
-  channel. The trace-weighted variance of the scales would follow the
-  merge exactly, and was not built.
-- ``SPREAD_GAIN`` depends on the element positions, and its reset value
-  fits only the 4x4 grid at half-wavelength spacing. Software that loads
-  another geometry must set it, and the block does not check it against the
-  bank.
-- Two equal sources 25 degrees apart at 20 dB on tags that hop over 12
-  random data channels keep their count, but both sources fall within
-  1 degree in 299 of 346 merged records, against 309 for the same packets on
-  one channel (``make use-case-hop``), because the merged scale steers each
-  source only to first order. No target is set for hopping tags of two
+  range, and with it the floor below which an eigenvalue is not counted as
+  a source (order unit specification, section Source count). A weak second
+  path is therefore lost sooner on a hopping tag than on one channel. The
+  trace-weighted variance of the scales would follow the merge exactly, and
+  it is not built.
+- ``SPREAD_GAIN`` is a register and not part of the bank image, and its
+  reset value fits only the 4x4 grid at half-wavelength spacing. Software
+  that loads another geometry must set it, and the block does not check it
+  against the bank.
+- Two equal sources 25 degrees apart on tags that hop over random data
+  channels keep their count, but both fall within 1 degree of the truth in
+  fewer merged records than the same packets on one channel (``make
+  use-case-hop``, figures in the README), because the merged scale steers
+  each source only to first order. No target is set for hopping tags of two
   sources.
-- When the spread limit lowers a count, ``MDL_MARGIN`` of the record is 0 or
-  negative, as in threshold mode, since the quality metrics describe the
-  reported count.
+- A record whose count the spread limit lowered has an ``MDL_MARGIN`` of 0
+  or below, as a record of threshold mode can, because the quality metrics
+  describe the reported count (order unit specification, section Quality
+  metrics).
 
 - Use case 4 meets its 90% target by 5 packets. With the zoom 1 elevation
   factor of smoothing jobs of two or more sources (search specification,
@@ -207,7 +208,7 @@ Accuracy
   ``OFFSET_STEP`` is 2.0 to 5.3 LSB in single banks and 7.3 to 14.5 LSB in
   dual banks with a new order every sweep, against 0.3 to 0.5 and 0.5 to 0.7
   LSB with one order a packet. These figures come from the bit-true model on
-  samples of 192 packets.
+  samples of 192 packets, and no make target reproduces them.
 - One source in a smoothing bank was measured only on 120 use case 1 packets
   of full-length CTEs (``dv/accuracy/one_source_smoothing.py``). With the zoom
   1 factor limited to D of 2 or more, 118 are within 0.25 degree of
@@ -311,9 +312,9 @@ Verification
 
 - No mutant rows were drawn on the lines that the spread limit, the loader
   status, the input ready in reset and the checkers added, so the mutant
-  table does not measure the tests of those lines. Each of the three RTL
-  mends was shown to be caught by reverting it in a copy: the bound checker
-  and the test of each failed.
+  table does not measure the tests of those lines. Each of these three
+  repairs was reverted in a copy of the RTL, and its bound checker and its
+  test failed on the copy.
 - The ctx cases that forward a context from the merge buffer do not show
   that the forwarded merge happened, since ``sdw_ctx_cover`` has no cover
   point for it, and reset cases of ctx do not compare the write-back words,
