@@ -176,8 +176,8 @@ reset values of the six tracking registers, the bits a write keeps and a
 refused partial write, and ``ctrl random_mix`` writes random tracking values
 in every round. ``ctrl track_reset`` sets every tracking bit and every bit of
 ``SPREAD_GAIN``, resets the block with jobs in flight and then makes the same
-checks as ``reset_traffic``, and the same for ``SPREAD_GAIN`` (reset value
-0x01A0, 16 bits kept, a partial write refused), so a field that a reset does
+checks as ``reset_traffic``, and the same for ``SPREAD_GAIN`` (its reset
+value, 16 bits kept, a partial write refused), so a field that a reset does
 not clear shows. ``ctrl random_mix`` also writes a random ``SPREAD_GAIN`` in
 every round.
 
@@ -1014,8 +1014,8 @@ count's spread limit (order unit specification, section Source count) must
 not count as a second source. Each bank has its own scale table, and the
 packets are drawn with those scales. ``AGE_LIMIT`` is 0x3FFF_FFFF, the
 other parameters are at reset unless given, and each case runs three tags
-one after another. Each case first reads ``SPREAD_GAIN`` for its reset value
-0x01A0. The vector writer fails unless every checked model record is a
+one after another. Each case first reads ``SPREAD_GAIN`` for its reset
+value. The vector writer fails unless every checked model record is a
 solved merge with ``N_SRC`` 1 and peak 0 within 0.25 degree of the source,
 so a design that counts the spread as a source differs from the expected
 records.
@@ -1312,7 +1312,7 @@ with tracking off, and its records have beat 7 zero.
      - ``SPREAD_GAIN`` read after reset, written with each partial strobe,
        with four patterns, two random words and a walking one, then written
        and reset with a read placed two cycles after the release
-     - Reset value 0x01A0, partial strobes refused without a change, every
+     - The reset value, partial strobes refused without a change, every
        read-back equal to bits 15:0 of the write with bits 31:16 zero, and
        the reset value after the reset
    * - ``spread_gain_at_grant``
@@ -2185,9 +2185,10 @@ Cover points
 
 The cover points are SVA cover properties in ``rtl/check``, bound like the
 assertion checkers and listed in ``rtl/sdw_check.f``. The report counts the
-cover properties of every checker file there, 85 in nine files: the five
-cover checkers and the checkers of cfg, ingest, drift and cov, whose points
-are those of the dual mode (Cover points of the dual mode, below). A point is
+cover properties of every checker file there, 105 in eleven files: the six
+cover checkers, the checkers of cfg, ingest, drift and cov, whose points are
+those of the dual mode (Cover points of the dual mode, below), and
+``c_track_out_backpressure`` of ``sdw_track_chk``. A point is
 named by its checker and its label (``sdw_wr_cover.c_ring_drop``), because
 two checkers can use one label, and ``dv/coverage_shortfalls.list`` names
 points the same way. ``sdw_top_cover`` is bound to ``sdw_top`` and sees only
@@ -3201,12 +3202,10 @@ count, a pass that starts only on 16 distinct elements, and others).
        reset, inside a job's input, and for a single cycle. The next job's
        first beat is offered through each reset, except once where it is
        first offered in the cycle after the edge that leaves reset.
-       ``in_ready`` must be low in every cycle with ``rst_n`` low and until
-       the first rising edge after ``rst_n`` rises, at which the layout top
-       leaves reset (it has no synchronizer), no output beat may be
-       taken then, the offered beat must be taken within eight edges of the
-       release, and every job sent after a reset must give the model's
-       eigenpairs
+       ``in_ready`` and ``out_valid`` must follow the reset rule of the
+       layout top (Jacobi array specification, section Layout top), the
+       offered beat must be taken within eight edges of the release, and
+       every job sent after a reset must give the model's eigenpairs
 
 The unit runs below are those of the final design (``python3
 dv/run_tests.py --build build/test --jobs 2 --unit <unit>``). Every case of
@@ -4019,7 +4018,7 @@ statements whose alignment changed, so the difference shows them as added.
 The grant rule moved the lines of M23, M24, M25 and M41, and the table points
 at their lines again. A drawn line that has moved is found by its text, and a
 text that stands in several places is taken at the place nearest the drawn
-line number (M18, whose line moved by four with the spread limit). ``make mutants`` ran in ``.ci/run`` on release 1.1
+line number, as for M18. ``make mutants`` ran in ``.ci/run`` on release 1.1
 with 38 rows killed and 5 waived with their proofs.
 
 M20 was run again alone (``dv/mutants/run_mutants.py --only M20``) against
