@@ -652,15 +652,18 @@ ran cases through the bit-true model, the RTL and the flow scripts.
        up to 3.9 degrees off. Double-precision MDL of the same merge counts
        two as well.
      - wrong result
-     - Each context keeps the lowest and highest channel scale it holds, and
-       order lowers the count to one plus the eigenvalues that stand above
-       twice the larger of the spread term ``SPREAD_GAIN * spread^2 *
-       lam(0)`` and the smallest eigenvalue (order unit specification,
-       Source count). The merged scale still steers the search.
+     - Each context keeps the lowest and highest channel scale it holds
+       (``smin`` and ``smax``), and order limits the count by the eigenvalue
+       that their range can add, with the gain in the register
+       ``SPREAD_GAIN`` (order unit specification, section Source count). The
+       merged scale still steers the search.
      - top ``spread_settled_hop``, ``spread_alternating`` and
        ``spread_random_hops`` against the model, which also checks
-       ``N_SRC`` 1 and peak 0 within 0.25 degree; model self-test
-       ``test_spread.py``; order unit case ``spread_limit``
+       ``N_SRC`` 1 and peak 0 within 0.25 degree; top
+       ``spread_gain_register`` and ``spread_gain_at_grant``; ctx cases
+       ``spread_abort``, ``spread_wrap``, ``spread_age_out``,
+       ``spread_evict`` and ``spread_forwarding``; order unit case
+       ``spread_limit``; model self-test ``test_spread.py``
    * - ``BANK_STATUS`` read in the cycle after the loader's last edge
        returns ``LOAD_BUSY`` 0 with the bank still LOADING, because the
        loader clears its busy flag one edge before cfg moves the bank state.
