@@ -115,9 +115,9 @@ in `dv/coverage_shortfalls.list`, runs and is reported but does not fail the
 run. Each is also listed in Known issues.
 
 Targets outside CI: `make use-case-1`, `make use-case-1-rtl`,
-`make use-case-4`, `make use-case-4-rtl`, `make use-case-dual` and
-`make use-case-dual-rtl` (accuracy; `use-case-dual` takes `ORDER`, `SLOT`
-and `REF_POSITION`), `make track-stationary`, `make track-walk` and
+`make use-case-4`, `make use-case-4-rtl`, `make use-case-dual`,
+`make use-case-dual-rtl` and `make use-case-hop` (accuracy; `use-case-dual`
+takes `ORDER`, `SLOT` and `REF_POSITION`), `make track-stationary`, `make track-walk` and
 `make track-walk-pairs` (tracking accuracy in the bit-true model),
 `make use-case-3`
 (2,000 packets of 256 tags through the RTL), `make epoch-wrap` (65,536
