@@ -76,10 +76,10 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-# Give the four calibration macros of cfg a wider halo. The macro placer sets
-# them against the core edge, and at 2 um the power grid could not repair the
-# 1.1 um channel left on M2 (PDN-0179), while at 3 um the end caps of the
-# rows beside a macro got no VSS strap.
+# Give the four calibration macros of cfg a 4 um halo. The macro placer sets
+# them against the core edge, where a 2 um halo leaves a 1.1 um channel on M2
+# that the power grid can't repair (PDN-0179) and a 3 um halo leaves the end
+# caps of the rows beside a macro without a VSS strap.
 SDW_MACRO_HALO_cfg = 4 4
 export MACRO_PLACE_HALO = $(or $(SDW_MACRO_HALO_$(SDW_BLOCK)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
@@ -112,9 +112,10 @@ export SDW_TREE_LATENCY ?= $(SDW_TREE_LATENCY_$(SDW_BLOCK))
 # tree grew from 267 to 418 ps at WC with the two calibration macros of the
 # dual banks, as estimated after clock tree synthesis.
 SDW_HOLD_REFERENCE_cfg = 1
-# sched and track too, because at their own tree figures the hold repair of
-# sched stopped at the buffer limit of the resizer and eight output ports of
-# track missed hold at BC, both against io_clock at the slow-corner latency
+# Time the hold side of the ports of sched and track against their own flops
+# as well. Against io_clock at the slow-corner latency of their own trees,
+# hold repair of sched runs into the buffer limit of the resizer and output
+# ports of track miss hold at BC.
 SDW_HOLD_REFERENCE_sched = 1
 SDW_HOLD_REFERENCE_track = 1
 export SDW_HOLD_REFERENCE ?= $(SDW_HOLD_REFERENCE_$(SDW_BLOCK))

@@ -36,7 +36,7 @@ module sdw_fifo #(
   assign count_next = (push == pop) ? count_q : (push ? count_q + 1'b1 : count_q - 1'b1);
 
   // Advance pointers and occupancy
-  // The ready is registered from the next count, so that it is low in reset and rises only at the
+  // Register the ready from the next count, so that it is low in reset and rises only at the
   // first edge after the release.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

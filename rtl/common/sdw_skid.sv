@@ -31,8 +31,8 @@ module sdw_skid #(
   assign spare_valid_next = (take && main_valid_q && !give) ? 1'b1 : (give ? 1'b0 : spare_valid_q);
 
   // Track which registers hold data
-  // The ready is a register of its own rather than the inverse of spare_valid_q, so that it is
-  // low in reset and rises only at the first edge after the release.
+  // Register the ready from the next spare state, so that it is low in reset and rises only at
+  // the first edge after the release.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       main_valid_q  <= 1'b0;
