@@ -287,12 +287,12 @@ quotient of 2^17 or more saturates. Every job runs the divider, which takes
 The context also keeps the range of the channel scales it holds. A restart
 sets ``smin' = smax' = s``, and a merge sets ``smin' = min(smin_C, s)`` and
 ``smax' = max(smax_C, s)``. A job carries ``spread = smax' - smin'``
-(unsigned, Q2.14) to order, which limits the source count with it (see the
-source count of the order unit specification).
+(unsigned, Q2.14) to order, which limits the source count with it (order
+unit specification, section Source count).
 
 Steer uses the merged scale in place of the job's channel scale, because a
-context mixes packets from several channels. For a source at 60 degrees elevation, a
-context settled at 2402 MHz and one packet at 2480 MHz merged with
+context mixes packets from several channels. For a source at 60 degrees
+elevation, a context settled at 2402 MHz and one packet at 2480 MHz merged with
 ``FORGET_SHIFT`` = 3, a noise-free MUSIC search over the merged matrix finds
 60.0 degrees with the merged scale and 57.4 degrees with the scale of
 2480 MHz.
