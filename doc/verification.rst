@@ -1047,6 +1047,63 @@ inputs with its own seed and also checks the context's scale range over
 restarts and merges and the floor of the spread limit against its
 definition.
 
+The cases of ``vectors_top_spread_edges.py`` below take the spread limit to
+its edges. Each case sends six still tags (four in
+``spread_reset_after_restart``) in distinct sets, one packet of each in turn,
+1 ms apart at 40 dB with CTE length 20 and 1 us slots. Every other tag has a
+second path 21, 25 or 30 dB below the first and 25 to 30 degrees away. Its
+phase is drawn again for every snapshot group in a single bank and once a
+packet in a dual bank. The scales are (2402 + 2c) / 2480 unless given, so a
+context of channels 0 and 39 has a spread of 515 (0.0315). ``AGE_LIMIT`` is
+0x3FFF_FFFF unless given. The testbench compares every record and context
+write-back with the model. The vector writer counts every solve job again
+with the model's source count, without the limit (spread 0) and with other
+gains and ranges, and fails unless the case reaches the edges in the table.
+A count is lowered when D with the limit is smaller than D without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Edges the vector writer requires
+   * - ``spread_gain_edges``
+     - Four packets of each tag alternating between channels 0 and 39 at the
+       reset gain, then two after each write of ``SPREAD_GAIN`` 0, 1,
+       0xFFFF, 0x01A0 and 0, each read back. Then a bank with the scales
+       (11.47 + 2c) / 22.94 (0.5 to 3.9, a spread of 3.4) is committed, and
+       each tag sends three packets at 0xFFFF and three at 0.
+     - A count of two lowered at every gain. At gain 0 records counted
+       higher than at the reset gain, because 0 is a gain of one and does
+       not turn the limit off. At 0xFFFF a two-path record counted two at
+       gain 0 and one here, and every record with a spread counted
+       min(D, 1), also in the wide bank at both gains, which needs the full
+       width of R.
+   * - ``spread_smooth_dual``
+     - Six packets of each tag alternating between channels 0 and 39 in a
+       smoothing bank, then in a dual bank and then in a dual smoothing
+       bank. In the dual banks the second path is turned 90 degrees in
+       polarization.
+     - A count of two lowered in each bank, and every solve job in the
+       mode of its bank.
+   * - ``spread_threshold_mode``
+     - ``THRESH_MODE`` set, six packets of each tag alternating between
+       channels 0 and 39.
+     - A threshold count of two lowered.
+   * - ``spread_reset_after_restart``
+     - ``AGE_LIMIT`` 1,000,000. Six packets of each tag on channels 0, 13,
+       26 and 39 in turn, a commit of the same image to the other bank and
+       four packets on channel 20. Then six more packets across the band
+       and, after a gap of ``AGE_LIMIT`` + 1 us, four on channel 20.
+     - Counts lowered while the tags span the band. After each restart
+       ``CTX_RESTART`` in the first record of each tag, no job with a
+       spread, and a record whose count the range of 515 kept from before
+       the restart would change.
+
+``SPREAD_GAIN`` 1 sets the least significant bit only, and no eigenvalue
+of these cases lies within 1/256 of a log2 unit of the floor, so gains 0
+and 1 give the same records here.
+
 The cases of ``vectors_top_ports.py`` below check the interface rules at
 the ports, with expected records from the model.
 

@@ -464,6 +464,7 @@ from . import vectors_top_track  # noqa: E402
 from . import vectors_top_registers  # noqa: E402
 from . import vectors_top_track_edges  # noqa: E402
 from . import vectors_top_spread  # noqa: E402
+from . import vectors_top_spread_edges  # noqa: E402
 
 CASES.update(vectors_top_epochs.CASES)
 CASES.update(vectors_top_ports.CASES)
@@ -473,6 +474,7 @@ CASES.update(vectors_top_track.CASES)
 CASES.update(vectors_top_registers.CASES)
 CASES.update(vectors_top_track_edges.CASES)
 CASES.update(vectors_top_spread.CASES)
+CASES.update(vectors_top_spread_edges.CASES)
 write_script_case = write
 
 
@@ -493,5 +495,7 @@ def write(case, out_dir, seed):
         vectors_top_track_edges.write(case, out_dir, seed)
     elif case in vectors_top_spread.CASES:
         vectors_top_spread.write(case, out_dir, seed)
+    elif case in vectors_top_spread_edges.CASES:
+        vectors_top_spread_edges.write(case, out_dir, seed)
     else:
         write_script_case(case, out_dir, seed)
