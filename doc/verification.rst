@@ -561,6 +561,11 @@ The testbench reads these files from the case's vector folder:
        lie between the error records written and that number plus the
        drops. ``irq_handler 1`` starts the interrupt handler of the stress
        cases, and ``write_errors 1`` allows ``WRITE_ERR`` in the probe.
+       ``reset_watch 1`` extends the port check of reset to the power-up
+       reset and, after every release, requires the AXI4 manager to keep
+       every valid and ready low until a ``LOAD_CTRL`` start is performed,
+       ``s_axis_tready`` low in the first cycle after reset and high in the
+       second.
    * - ``cmd.txt``
      - The software sequence, one command a line, run in order.
 
@@ -647,6 +652,35 @@ The testbench reads these files from the case's vector folder:
      - Clear the count of read beats that the memory model returns, then
        require exactly N beats since the clear (544 for a single image and
        1,056 for a dual one)
+   * - ``read_error_beat N``
+     - Answer read beat N, counted from this command, with SLVERR. Beat 0 is
+       the control word of the next load.
+   * - ``load_poll BANK STATE CAUSE DELAY REFUSE RBANK STOP``
+     - Wait DELAY cycles, start a load of BANK and read ``BANK_STATUS`` back
+       to back from the next cycle on, each setup phase right after the last
+       access cycle, until three reads after the end of the load. From the
+       first read, BANK must be LOADING exactly while ``LOAD_BUSY`` is 1,
+       no bank may be LOADING with ``LOAD_BUSY`` 0, ``LOAD_BANK`` must be
+       BANK, and the other bank and bits 11:8 must keep their values.
+       ``LOAD_CAUSE`` must be 0 while loading, or 1 after a refused start.
+       The load must end with BANK in STATE and ``LOAD_CAUSE`` CAUSE, and
+       stay there. ``m_axi_rready`` in the first access cycle of each read
+       must equal ``LOAD_BUSY``, except that ``LOAD_BUSY`` may stay 1 with
+       ``m_axi_rready`` low once every requested beat has returned and no
+       burst follows. With REFUSE 0 or more, a start of RBANK is written
+       after REFUSE reads and must end with PSLVERR. With STOP 0 or more,
+       the poll ends after STOP reads with the load still running
+   * - ``reset_watch LOW AGAIN WRITE ADDR VALUE``
+     - Start a read of ADDR, or with WRITE 1 a write of VALUE, and assert
+       ``rst_n`` at the edge that begins its access phase for LOW cycles.
+       With AGAIN 1, release ``rst_n`` for one edge and assert it again for
+       LOW cycles, so the block never leaves reset in between. The transfer
+       is held through reset and must complete four cycles after the last
+       release without PSLVERR, a read with VALUE and a write read back as
+       VALUE
+   * - ``wait_bready``
+     - Wait for a cycle with ``m_axi_bready`` high and ``m_axi_bvalid`` low,
+       in which the writer waits for the response of its burst
    * - ``end``
      - End of the script. The testbench then waits for every expected record.
 
@@ -879,6 +913,15 @@ after the release, as the port specification's reset section describes.
        running, a record burst), each with an APB write or read, an IQ first
        beat and a stray B and R in the first cycle after reset, then set-up
        and packets under a new bank
+   * - ``ports_in_reset``
+     - Run with ``reset_watch 1``. The power-up reset, then three resets in
+       traffic, each with an APB transfer held through it (see
+       ``reset_watch``): inside a packet with jobs in flight and a write of
+       ``FORGET_SHIFT``, in a bank load with a read of ``FORGET_SHIFT``, and
+       while the writer waits for a write response with a write of
+       ``RING_WATERMARK``. The last two are asserted again one edge after
+       their release. Each is followed by set-up and packets under a new
+       bank
    * - ``epoch_wrap``
      - Outside CI (``make epoch-wrap``). Epoch 1, then 65,533 commits with no
        traffic, then epoch 0xFFFF with contexts of tags T and U. The flip to
@@ -956,6 +999,14 @@ after the release, as the port specification's reset section describes.
        write in the first cycle after reset completed four cycles after the
        release, the first beat waited in that cycle, and the stray B and R
        were not taken
+   * - ``ports_in_reset`` nominal
+     - 9
+     - 3 packets cut by the resets, which came with ``m_axi_rready`` high in
+       the load and ``m_axi_bready`` high for the awaited response. Every
+       ready and valid was low through the four resets, and the manager
+       channels stayed idle for 57 to 66 cycles after each release, up to
+       the next load start. The three held transfers completed four cycles
+       after the last release. Every record equals the model
 
 The delays of ``abort_drain`` are placed from the measured single-packet
 latency, not from the design's internal timing, so the replay reports how many
@@ -1333,6 +1384,28 @@ with tracking off, and its records have beat 7 zero.
      - No read shows ``LOAD_BUSY`` 0 with a bank LOADING. The reads end on
        READY (``LOAD_DONE`` set) or FREE with ``LOAD_CAUSE`` 2 (``LOAD_ERR``
        set), and stay there
+   * - ``load_status_poll``
+     - Three rounds with the memory ready 100%, 70% and 40% of the time and
+       the reads starting 0, 1 and 2 cycles after the start, each with
+       ``load_poll`` on these loads: bank A from FREE and again from READY
+       with ``LOAD_DONE`` still set, bank B failed by an error on the control
+       word and then on beat 300 with ``LOAD_ERR`` still set, bank A failed
+       on its last beat 543, bank B with a start of bank A written 8 reads
+       in, bank A with a start of bank A written 5 reads in and an error on
+       beat 400, and an image with sweep count 9 alone and with an error on
+       its control word. Then bank B is committed, a start of bank B is
+       written, bank A is loaded with bank B active, and a reset is asserted
+       20 reads into a load of the READY bank A, followed by loads of both
+       banks from FREE
+     - The checks of ``load_poll``. The final states and causes are READY
+       with 0, FREE with 2 for every bus error (also on a control word that
+       is itself invalid), READY with 1 after the refused start, and FREE
+       with 3 for the invalid sweep count. ``LOAD_DONE`` and ``LOAD_ERR``
+       read as the loads set them. The start of the active bank ends with
+       PSLVERR and leaves ``LOAD_BUSY`` 0, ``LOAD_BANK`` A and
+       ``LOAD_CAUSE`` 1 (``COMMIT_BANK`` is not checked, because it has no
+       meaning without a pending commit). After the reset ``BANK_STATUS``,
+       ``IRQ_STATUS`` and ``EPOCH`` read 0
    * - ``track_gain_edges``
      - Sections of a few walking tags, each packet restarting its context,
        with ``ALPHA`` and ``BETA`` both 0, both 0xFF (with ``TRACK_DT_MIN`` 0,
@@ -3203,10 +3276,21 @@ count, a pass that starts only on 16 distinct elements, and others).
        first offered in the cycle after the edge that leaves reset.
        ``in_ready`` must be low in every cycle with ``rst_n`` low and until
        the first rising edge after ``rst_n`` rises, at which the layout top
-       leaves reset (it has no synchronizer), no output beat may be
-       taken then, the offered beat must be taken within eight edges of the
+       leaves reset (it has no synchronizer), ``out_valid`` must be
+       low then and stay low until the next job's last input beat is taken, the offered beat must be taken within eight edges of the
        release, and every job sent after a reset must give the model's
        eigenpairs
+   * - ``jac8 reset_mid_matrix``
+     - Eight 8 x 8 jobs at 6 sweeps. A power-up reset, then resets after two
+       of the five input beats of job 1, at the edge that takes the fourth
+       eigenpair of job 3, after four of the five input beats of job 5, and
+       between clock edges while the first eigenpair of job 6 waits on a
+       held output. The first beat of the next job is offered through each
+       reset. ``in_ready`` and ``out_valid`` must be low in reset, and
+       ``out_valid`` must stay low from each reset until the last input beat
+       of the next job is taken, so nothing of a cut job comes out. Jobs 0,
+       2, 4 and 7 must give the model's eigenpairs, and so must the four
+       eigenpairs of job 3 taken before its reset
 
 The unit runs below are those of the final design (``python3
 dv/run_tests.py --build build/test --jobs 2 --unit <unit>``). Every case of

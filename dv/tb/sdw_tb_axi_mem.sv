@@ -70,6 +70,9 @@ module sdw_tb_axi_mem
   int unsigned           write_errors_to_inject;
   int unsigned           read_errors_to_inject;
   int unsigned           read_bursts_to_skip;
+  // Read beat, counted from the last clear, that is answered with SLVERR (-1 for none)
+  longint                read_error_beat = -1;
+  longint                read_beats_taken = 0;
   longint unsigned       cycle = 0;
   logic [AXI_ADDR_W-1:0] pending_addr;
 
@@ -297,6 +300,8 @@ module sdw_tb_axi_mem
       arready <= (read_random() % 100) < ready_percent;
 
       if (rvalid && rready) begin
+        if (read_error_beat >= 0 && read_beats_taken == read_error_beat) read_error_beat = -1;
+        read_beats_taken++;
         r_beat++;
         if (r_beat == r_burst.beats) r_active = 1'b0;
       end
@@ -318,7 +323,7 @@ module sdw_tb_axi_mem
         rvalid <= 1'b1;
         rid    <= r_burst.id;
         rdata  <= peek(r_burst.addr + AXI_ADDR_W'(8 * r_beat));
-        rresp  <= r_error ? RESP_SLVERR : RESP_OKAY;
+        rresp  <= (r_error || read_beats_taken == read_error_beat) ? RESP_SLVERR : RESP_OKAY;
         rlast  <= (r_beat + 1 == r_burst.beats);
       end else begin
         rvalid <= 1'b0;

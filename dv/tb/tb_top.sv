@@ -295,6 +295,7 @@ module tb_top;
 
   // Register probe and counter checks
   int unsigned        reset_count = 0;
+  logic               reset_watch_on = 1'b0;
   int unsigned        lost_to_reset = 0;
   longint unsigned    last_reset_cycle = 0;
   int unsigned        probe_period = 0;
@@ -410,6 +411,7 @@ module tb_top;
           "check_counters": check_counters = (value != 0);
           "write_errors": allow_write_errors = (value != 0);
           "irq_handler": irq_handler_on = (value != 0);
+          "reset_watch": reset_watch_on = (value != 0);
           default: $fatal(1, "TEST FAILED top: unknown expect key %s", key);
         endcase
       end
@@ -1126,12 +1128,52 @@ module tb_top;
   end
 
   always @(negedge clk) begin
-    if (tb_ready && reset_edges != 2'd2) begin
+    if ((tb_ready || reset_watch_on) && reset_edges != 2'd2) begin
       if (s_axis_tready !== 1'b0 || pready !== 1'b0 || m_axi_awvalid !== 1'b0 ||
           m_axi_wvalid !== 1'b0 || m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0 ||
           m_axi_bready !== 1'b0) begin
         $display("TEST FAILED top %s: a port handshakes in reset at cycle %0d", vec_dir, cycle);
         $fatal(1);
+      end
+    end
+  end
+
+  // Check the manager channels after each release until a load start is performed, and the IQ
+  // port in the first two cycles after reset
+  logic            manager_quiet = 1'b0;
+  longint unsigned quiet_cycles = 0;
+  int unsigned     quiet_windows = 0;
+
+  always @(negedge clk) begin
+    if (reset_watch_on) begin
+      if (reset_edges != 2'd2) begin
+        manager_quiet = 1'b1;
+        quiet_cycles  = 0;
+      end else if (manager_quiet) begin
+        if (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 || m_axi_bready !== 1'b0 ||
+            m_axi_arvalid !== 1'b0 || m_axi_rready !== 1'b0) begin
+          $display("TEST FAILED top %s: cycle %0d after reset (cycle %0d) has awvalid %b wvalid %b bready %b arvalid %b rready %b before any load start",
+                   vec_dir, quiet_cycles + 1, cycle, m_axi_awvalid, m_axi_wvalid, m_axi_bready,
+                   m_axi_arvalid, m_axi_rready);
+          $fatal(1);
+        end
+        if (quiet_cycles == 0 && s_axis_tready !== 1'b0) begin
+          $display("TEST FAILED top %s: s_axis_tready %b in the first cycle after reset (cycle %0d)", vec_dir,
+                   s_axis_tready, cycle);
+          $fatal(1);
+        end
+        if (quiet_cycles == 1 && s_axis_tready !== 1'b1) begin
+          $display("TEST FAILED top %s: s_axis_tready %b in the second cycle after reset (cycle %0d)", vec_dir,
+                   s_axis_tready, cycle);
+          $fatal(1);
+        end
+        quiet_cycles++;
+        if (psel && penable && pwrite && !pready && paddr == REG_LOAD_CTRL && pwdata[1]) begin
+          manager_quiet = 1'b0;
+          quiet_windows++;
+          $display("top: manager channels idle for %0d cycles after reset %0d, up to the load start in cycle %0d",
+                   quiet_cycles, quiet_windows, cycle);
+        end
       end
     end
   end
@@ -1436,6 +1478,22 @@ module tb_top;
     if (tb_ready && m_axi_rvalid && m_axi_rready) last_read_beat_cycle = cycle;
   end
 
+  // Count the read beats requested and not yet returned
+  longint          read_outstanding = 0;
+  longint unsigned last_ar_cycle = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      read_outstanding = 0;
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        read_outstanding += longint'(m_axi_arlen) + 1;
+        last_ar_cycle = cycle;
+      end
+      if (m_axi_rvalid && m_axi_rready) read_outstanding--;
+    end
+  end
+
   task automatic load_watch(input logic bank, input longint unsigned lead_beats, input int unsigned delay,
                             input logic failing);
     logic [APB_DATA_W-1:0] data;
@@ -1536,6 +1594,282 @@ module tb_top;
              high, failing);
   endtask
 
+  // Read BANK_STATUS back to back from the edge after a load start to three reads past the end of
+  // the load. Every read must show the loader's bank LOADING exactly while LOAD_BUSY is 1, with
+  // m_axi_rready equal to LOAD_BUSY in its first access cycle. A start of REFUSE_BANK can be
+  // written after REFUSE_AT reads, and the poll can stop after STOP_AT reads with the load running.
+  task automatic load_poll(input logic bank, input logic [2:0] final_state, input logic [1:0] final_cause,
+                           input int unsigned delay, input int refuse_at, input logic refuse_bank,
+                           input int stop_at);
+    logic [APB_DATA_W-1:0] status_before;
+    logic [APB_DATA_W-1:0] data;
+    logic [2:0]            state;
+    logic [2:0]            other_state;
+    logic [2:0]            first_state;
+    logic [1:0]            cause;
+    logic                  busy;
+    logic                  error;
+    logic                  rready_seen;
+    logic                  refused;
+    logic                  ended;
+    int unsigned           kind;
+    int unsigned           reads;
+    int unsigned           loading_reads;
+    int unsigned           after_end;
+    int unsigned           rready_mismatches;
+    int unsigned           tail_reads;
+    longint                tail_outstanding;
+    longint unsigned       tail_last;
+    longint unsigned       tail_longest;
+    longint unsigned       access_at;
+    longint unsigned       start_at;
+    apb_read(REG_BANK_STATUS, status_before);
+    other_state = bank ? status_before[2:0] : status_before[6:4];
+    first_state = bank ? status_before[6:4] : status_before[2:0];
+    refused = 1'b0;
+    ended = 1'b0;
+    reads = 0;
+    loading_reads = 0;
+    after_end = 0;
+    rready_mismatches = 0;
+    tail_reads = 0;
+    tail_last = 0;
+    tail_longest = 0;
+
+    // Write the start, then read with each setup phase right after the last access cycle
+    apb_lock.get();
+    repeat (delay) @(posedge clk);
+    kind = 0;
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= REG_LOAD_CTRL;
+    pwdata  <= {30'd0, 1'b1, bank};
+    pstrb   <= 4'hF;
+    pprot   <= 3'b000;
+    forever begin
+      @(posedge clk);
+      penable <= 1'b1;
+      @(negedge clk);
+      rready_seen = m_axi_rready;
+      tail_outstanding = read_outstanding;
+      access_at = cycle;
+      while (!pready) @(negedge clk);
+      data  = prdata;
+      error = pslverr;
+
+      // Check the transfer
+      if (kind == 0) begin
+        start_at = access_at;
+        if (error) begin
+          $display("TEST FAILED top %s: load start of bank %0d refused, BANK_STATUS was %h", vec_dir, bank,
+                   status_before);
+          $fatal(1);
+        end
+      end else if (kind == 2) begin
+        if (!error) begin
+          $display("TEST FAILED top %s: start of bank %0d accepted in cycle %0d while the loader ran", vec_dir,
+                   refuse_bank, access_at);
+          $fatal(1);
+        end
+        refused = 1'b1;
+        $display("top: start of bank %0d refused with pslverr in cycle %0d, %0d reads into the load",
+                 refuse_bank, access_at, loading_reads);
+      end else begin
+        reads++;
+        busy  = data[12];
+        state = bank ? data[6:4] : data[2:0];
+        cause = data[15:14];
+        if (error || data[31:16] != 0 || data[3] || data[7]) begin
+          $display("TEST FAILED top %s: BANK_STATUS read in cycle %0d gave %h pslverr %0d", vec_dir, access_at,
+                   data, error);
+          $fatal(1);
+        end
+        if (!busy && (data[2:0] == 3'd1 || data[6:4] == 3'd1)) begin
+          $display("TEST FAILED top %s: BANK_STATUS %h in cycle %0d, LOAD_BUSY 0 with a bank LOADING", vec_dir,
+                   data, access_at);
+          $fatal(1);
+        end
+        if (busy && ((data[13] ? data[6:4] : data[2:0]) != 3'd1 || (data[13] ? data[2:0] : data[6:4]) == 3'd1)) begin
+          $display("TEST FAILED top %s: BANK_STATUS %h in cycle %0d, LOAD_BUSY 1 without the bank of LOAD_BANK alone LOADING",
+                   vec_dir, data, access_at);
+          $fatal(1);
+        end
+        if (busy && !rready_seen && tail_outstanding == 0) begin
+          tail_reads++;
+          tail_last = access_at;
+          if (access_at - last_read_beat_cycle > tail_longest) tail_longest = access_at - last_read_beat_cycle;
+        end else if (busy !== rready_seen) begin
+          rready_mismatches++;
+          $display("top: BANK_STATUS %h in cycle %0d, LOAD_BUSY %0b while m_axi_rready is %b, %0d cycles after the start, %0d read beats outstanding",
+                   data, access_at, busy, rready_seen, access_at - start_at, tail_outstanding);
+        end
+        if (data[13] != bank || (bank ? data[2:0] : data[6:4]) != other_state || data[11:8] != status_before[11:8]) begin
+          $display("TEST FAILED top %s: BANK_STATUS %h in cycle %0d during a load of bank %0d, %h before it",
+                   vec_dir, data, access_at, bank, status_before);
+          $fatal(1);
+        end
+
+        // Follow the bank from LOADING to its final state, which it must keep
+        if (!ended && state == 3'd1 && busy) begin
+          loading_reads++;
+          if (cause != (refused ? 2'd1 : 2'd0)) begin
+            $display("TEST FAILED top %s: BANK_STATUS %h in cycle %0d, LOAD_CAUSE %0d while loading, %0d wanted",
+                     vec_dir, data, access_at, cause, refused ? 1 : 0);
+            $fatal(1);
+          end
+        end else begin
+          if (loading_reads == 0) begin
+            $display("TEST FAILED top %s: BANK_STATUS %h in the first read after the start (cycle %0d), bank %0d not LOADING",
+                     vec_dir, data, access_at, bank);
+            $fatal(1);
+          end
+          if (!ended)
+            $display("top: bank %0d LOADING in %0d reads from cycle %0d, then BANK_STATUS %h in cycle %0d",
+                     bank, loading_reads, start_at, data, access_at);
+          ended = 1'b1;
+          if (state != final_state || busy || cause != final_cause) begin
+            $display("TEST FAILED top %s: BANK_STATUS %h in cycle %0d, bank %0d state %0d cause %0d busy %0b at the end, wanted state %0d cause %0d",
+                     vec_dir, data, access_at, bank, state, cause, busy, final_state, final_cause);
+            $fatal(1);
+          end
+          after_end++;
+        end
+        if (reads > 6000) begin
+          $display("TEST FAILED top %s: bank %0d did not end the load, BANK_STATUS %h", vec_dir, bank, data);
+          $fatal(1);
+        end
+      end
+
+      // Choose the next transfer
+      if (after_end == 4 || (stop_at >= 0 && !ended && loading_reads == stop_at)) break;
+      kind = (refuse_at >= 0 && !refused && !ended && loading_reads == refuse_at) ? 2 : 1;
+      if (refuse_at >= 0 && !refused && ended) begin
+        $display("TEST FAILED top %s: the load ended before the start placed after %0d reads", vec_dir,
+                 refuse_at);
+        $fatal(1);
+      end
+      @(posedge clk);
+      penable <= 1'b0;
+      pwrite  <= kind == 2;
+      paddr   <= kind == 2 ? REG_LOAD_CTRL : REG_BANK_STATUS;
+      pwdata  <= kind == 2 ? {30'd0, 1'b1, refuse_bank} : '0;
+      pstrb   <= kind == 2 ? 4'hF : 4'h0;
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+    if (tail_reads != 0 && last_ar_cycle > tail_last) begin
+      $display("TEST FAILED top %s: a read burst was requested in cycle %0d, after m_axi_rready fell in the load of bank %0d",
+               vec_dir, last_ar_cycle, bank);
+      $fatal(1);
+    end
+    if (tail_reads != 0)
+      $display("top: %0d reads with LOAD_BUSY 1 after the last read beat and m_axi_rready low, up to %0d cycles after that beat",
+               tail_reads, tail_longest);
+    if (rready_mismatches != 0) begin
+      $display("TEST FAILED top %s: %0d reads of BANK_STATUS in the load of bank %0d with LOAD_BUSY other than m_axi_rready",
+               vec_dir, rready_mismatches, bank);
+      $fatal(1);
+    end
+    if (stop_at >= 0)
+      $display("top: poll of bank %0d stopped after %0d reads with the load running, at cycle %0d", bank,
+               loading_reads, cycle);
+    else
+      $display("top: load of bank %0d from state %0d ended in state %0d with cause %0d, %0d reads, m_axi_rready equal to LOAD_BUSY up to the last read beat",
+               bank, first_state, final_state, final_cause, reads);
+  endtask
+
+  // Reset with a transfer in its access phase, optionally asserted again one edge after the release,
+  // so that the block never leaves reset in between. The transfer is held through reset and must
+  // complete four cycles after the last release.
+  task automatic reset_watch(input int unsigned low_cycles, input logic again, input logic write,
+                             input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value);
+    longint unsigned released;
+    longint unsigned done;
+    logic [APB_DATA_W-1:0] data;
+    apb_lock.get();
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= write ? value : '0;
+    pstrb   <= write ? 4'hF : 4'h0;
+    pprot   <= 3'b000;
+
+    // Assert reset at the edge that begins the access phase
+    @(posedge clk);
+    penable <= 1'b1;
+    rst_n   <= 1'b0;
+    source_flush = 1'b1;
+    reset_count++;
+    u_ctx_monitor.log_reset();
+    last_reset_cycle = cycle;
+    $fdisplay(event_fd, "reset %0d", cycle);
+    $display("top: reset at cycle %0d with a transfer in its access phase, arvalid %b rready %b awvalid %b wvalid %b bready %b, %0d packets granted, %0d records",
+             cycle, m_axi_arvalid, m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, packets_granted,
+             records_seen);
+    repeat (2) @(posedge clk);
+    records_expected -= packets_granted - records_seen - drops_total;
+    lost_to_reset += packets_granted - records_seen - drops_total;
+    packets_granted = records_seen + drops_total;
+    ring_slot_reset = records_seen;
+    error_records_reset = error_records;
+    drops_at_reset = drops_total;
+    seq_next = '0;
+    tail_shadow = '0;
+    irq_enable_shadow = '0;
+    watermark_shadow = '0;
+    watermark_masked = 1'b0;
+    repeat (low_cycles) @(posedge clk);
+    if (again) begin
+      rst_n <= 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b0;
+      $display("top: reset asserted again at cycle %0d, one edge after its release", cycle);
+      repeat (low_cycles) @(posedge clk);
+    end
+
+    // Release and let the held transfer complete
+    rst_n <= 1'b1;
+    @(negedge clk);
+    released = cycle;
+    while (!pready) begin
+      @(negedge clk);
+      if (cycle - released > 20) begin
+        $display("TEST FAILED top %s: the transfer held through reset did not complete", vec_dir);
+        $fatal(1);
+      end
+    end
+    done = cycle;
+    if (pslverr !== 1'b0 || (!write && prdata !== value)) begin
+      $display("TEST FAILED top %s: %s of %h held through reset gave %h pslverr %0d, expected %h", vec_dir,
+               write ? "write" : "read", addr, prdata, pslverr, value);
+      $fatal(1);
+    end
+    if (done - released != 4) begin
+      $display("TEST FAILED top %s: transfer held through reset completed %0d cycles after release, expected 4",
+               vec_dir, done - released);
+      $fatal(1);
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+    if (write) begin
+      apb_read(addr, data);
+      if (data !== value) begin
+        $display("TEST FAILED top %s: %h written through reset reads %h", vec_dir, addr, data);
+        $fatal(1);
+      end
+    end
+    $display("top: %s %h held through reset completed %0d cycles after release", write ? "write" : "read",
+             addr, done - released);
+  endtask
+
   // Allow refusals inside a packet only in the drift hold window after the packet before it, and
   // a wait for the grant only from packet grant_free + 1 of the group on
   task automatic hold_check(input longint unsigned beats, input longint unsigned window,
@@ -1618,6 +1952,7 @@ module tb_top;
     longint unsigned hold_limit;
     int unsigned     grant_free;
     int offset;
+    int stop_reads;
     int line_no;
     logic error;
     fd = $fopen({vec_dir, "/cmd.txt"}, "r");
@@ -1878,6 +2213,26 @@ module tb_top;
           if ($fscanf(fd, "%d %d %d", offset, window, mask) != 3)
             $fatal(1, "TEST FAILED top: load_offsets_check on line %0d needs two offsets and the outcome", line_no);
           load_offsets_check(offset, int'(window), mask[0]);
+        end
+        "load_poll": begin
+          if ($fscanf(fd, "%d %d %d %d %d %d %d", value, mask, count, window, offset, start, stop_reads) != 7)
+            $fatal(1, "TEST FAILED top: load_poll on line %0d needs bank, state, cause, delay, refusal, its bank and stop",
+                   line_no);
+          load_poll(value[0], mask[2:0], count[1:0], int'(window), offset, start[0], stop_reads);
+        end
+        "read_error_beat": begin
+          void'($fscanf(fd, "%d", count));
+          u_mem.read_beats_taken = 0;
+          u_mem.read_error_beat = longint'(count);
+        end
+        "wait_bready": begin
+          do @(negedge clk); while (!(m_axi_bready && !m_axi_bvalid));
+        end
+        "reset_watch": begin
+          if ($fscanf(fd, "%d %d %d %h %h", count, mask, offset, addr, value) != 5)
+            $fatal(1, "TEST FAILED top: reset_watch on line %0d needs low cycles, again, write, address and value",
+                   line_no);
+          reset_watch(int'(count), mask[0], offset != 0, APB_ADDR_W'(addr), value);
         end
         "commit_loop": begin
           void'($fscanf(fd, "%d", count));

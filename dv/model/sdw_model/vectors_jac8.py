@@ -4,7 +4,7 @@ Files written to the vector folder, one beat a line in hex:
 
     jac8_in.txt   eight 24-bit lanes of an input beat, lane 0 in the low bits
     jac8_out.txt  col, sweeps, eigval and the eight 24-bit vector entries of an output beat
-    jac8.txt      job count and the sweep count every job is sent with
+    jac8.txt      job count, the sweep count every job is sent with and the case name
 
 Every job is an 8 x 8 random PSD matrix solved by the model at one sweep
 count, so a job that follows a reset must decode to the same eigenpairs.
@@ -24,6 +24,8 @@ JOBS = 8
 CASES = {
     "layout_reset": "resets at power-up, with a job in the array, with output beats pending and inside a job's "
                     "input, a beat offered through each reset and one offered in the first cycle after it",
+    "reset_mid_matrix": "resets after two and after four of the five input beats of a matrix and while an "
+                        "eigenpair is taken, each followed by another matrix, nothing out of a cut matrix",
 }
 
 MANT_W = pack.param("MANT_W")
@@ -58,5 +60,5 @@ def write(case, out_dir, seed="nominal"):
     with open(os.path.join(out_dir, "jac8_out.txt"), "w") as handle:
         handle.write("\n".join(out_lines) + "\n")
     with open(os.path.join(out_dir, "jac8.txt"), "w") as handle:
-        handle.write("%d %d\n" % (JOBS, SWEEPS))
+        handle.write("%d %d %s\n" % (JOBS, SWEEPS, case))
     print("jac8 %s: %d jobs of %d beats at %d sweeps" % (case, JOBS, jac.input_beats(N), SWEEPS))

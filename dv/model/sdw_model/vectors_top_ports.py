@@ -1,5 +1,7 @@
 """Interface-rule cases of the top level"""
 
+import os
+
 from . import rng
 from .vectors_top import Bank, REG, Script
 from .vectors_top_epochs import CTRL_DRAIN, CTRL_ENABLE, STATUS_ABORT_BUSY, BankConfig, Plan, tag_pool
@@ -15,6 +17,8 @@ CASES = {
     "abort_at_grant": "aborts written a cycle before, in, a cycle after and two cycles after the cycle that takes a first beat",
     "commit_loading": "commits of a bank still loading under traffic, packets granted with the old bank during the load",
     "reset_ports": "three resets in traffic, each with an APB access, an IQ first beat and a stray B and R in the first cycle after",
+    "ports_in_reset": "every ready and valid low through power-up and three resets in traffic, two of them asserted "
+                      "again before the block leaves reset, up to the next load start",
     "epoch_wrap": "65,536 commits, with jobs of epoch 0xFFFF in flight at the wrap to epoch 0 (make epoch-wrap, outside CI)",
 }
 
@@ -422,6 +426,60 @@ def reset_ports(plan):
     plan.send()
 
 
+def ports_in_reset(plan):
+    """Each reset comes with an APB transfer in its access phase, which is held through it."""
+    tags = tag_pool(plan.generator, 6)
+    plan.setup({"FORGET_SHIFT": 4})
+    bank = BankConfig(plan.name, 1)
+    plan.first_bank(bank)
+    plan.enable()
+    for index in range(8):
+        plan.scenario_packet(bank, tags[index % 3])
+    plan.send()
+
+    # Reset inside a packet with jobs in flight
+    plan.wait_records(2)
+    plan.wait_sent(4)
+    plan.wait(int(plan.generator.integers(20, 60)))
+    plan.note(" reset inside a packet, a write held through it")
+    plan.cmds.append("reset_watch 5 0 1 %03x %x" % (REG["FORGET_SHIFT"], 6))
+    plan.read("BANK_STATUS", 0)
+    plan.setup({"FORGET_SHIFT": 5})
+    bank = BankConfig(plan.name, 2, like=bank)
+    plan.first_bank(bank)
+    plan.enable()
+    for index in range(6):
+        plan.scenario_packet(bank, tags[index % 3])
+    plan.send()
+
+    # Reset with a load running and jobs in flight, asserted again one edge after its release
+    plan.poll("REC_COUNT", 1, 0xFFFFFFFF)
+    bank_next = BankConfig(plan.name, 3, like=bank)
+    plan.start_load(1, bank_next)
+    plan.poll("BANK_STATUS", LOAD_BUSY, LOAD_BUSY)
+    plan.note(" reset in a load, asserted again before the block leaves reset, a read held through it")
+    plan.cmds.append("reset_watch 3 1 0 %03x %x" % (REG["FORGET_SHIFT"], 3))
+    plan.read("BANK_STATUS", 0)
+    plan.read("EPOCH", 0)
+    plan.setup()
+    plan.first_bank(bank_next, index=1)
+    plan.enable()
+    for index in range(6):
+        plan.scenario_packet(bank_next, tags[3 + index % 3])
+    plan.send()
+
+    # Reset while the writer waits for a write response, asserted again
+    plan.cmds.append("wait_bready")
+    plan.note(" reset with a write response awaited, asserted again, a write held through it")
+    plan.cmds.append("reset_watch 2 1 1 %03x %x" % (REG["RING_WATERMARK"], 0x40))
+    plan.setup()
+    plan.first_bank(bank_next, index=0)
+    plan.enable()
+    for index in range(2):
+        plan.scenario_packet(bank_next, tags[index])
+    plan.send()
+
+
 def epoch_wrap(plan, param=None):
     """Commits up to epoch 0xFFFF, then a wrap to 0 with jobs of 0xFFFF in flight.
 
@@ -490,13 +548,17 @@ def write(case, out_dir, seed):
     name = case + "_" + str(seed)
     plans = {"abort_no_grant": (abort_no_grant, 70), "abort_at_grant": (abort_at_grant, 80),
              "abort_lookup_edge": (abort_lookup_edge, 80), "commit_loading": (commit_loading, 25),
-             "reset_ports": (reset_ports, 80), "epoch_wrap": (epoch_wrap, 100)}
+             "reset_ports": (reset_ports, 80), "ports_in_reset": (ports_in_reset, 80),
+             "epoch_wrap": (epoch_wrap, 100)}
     if case in plans:
         writer, mem_ready = plans[case]
         plan = Plan(name)
         writer(plan)
         plan.files(out_dir, mem_ready=mem_ready, stream_ready=100,
                    watchdog=200_000_000 if case == "epoch_wrap" else None)
+        if case == "ports_in_reset":
+            with open(os.path.join(out_dir, "expect.txt"), "a") as handle:
+                handle.write("reset_watch 1\n")
         return
     script = PortScript(name)
     if case == "drained_irq":

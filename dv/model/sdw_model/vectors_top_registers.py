@@ -17,6 +17,9 @@ CASES = {
                             "channels, each packet's source count telling which value it took",
     "load_busy_edges": "BANK_STATUS read back to back across the end of completed and failed loads of both banks, "
                        "a read placed on every cycle around the last read beat",
+    "load_status_poll": "BANK_STATUS read back to back from each load start to its end, with errors on the "
+                        "first, a middle and the last beat, a bad control word, starts refused while busy and "
+                        "taken while LOAD_DONE or LOAD_ERR is set, and a reset in a load",
 }
 
 TRACK_REGISTERS = list(control.TRACK_FIELD)
@@ -473,6 +476,126 @@ def load_busy_edges(script):
     watched_load(script, 0, images[0], 1)
 
 
+# Loads polled from their start
+
+FREE = 0
+READY = 2
+ACTIVE = 3
+CAUSE_NONE = 0
+CAUSE_REFUSED = 1
+CAUSE_CONTROL = 3
+MIDDLE_BEAT = 300
+LAST_BEAT = SINGLE_WORDS - 1
+# Memory readiness of the three rounds, one per phase of the reads against the load
+POLL_READY = (100, 70, 40)
+# Reads into a load after which a refused start or a reset is placed
+REFUSE_READS = 8
+REFUSE_READS_SAME = 5
+STOP_READS = 20
+BAD_SWEEPS = 9
+COMMIT_DONE = 1 << 3
+# COMMIT_BANK keeps the bank of the last commit, and only a pending commit gives it a meaning
+BANK_COMMIT_BANK = 1 << 11
+
+
+def point(script, address):
+    script.write("LOAD_ADDR_LO", address & 0xFFFFFFF8)
+    script.write("LOAD_ADDR_HI", address >> 32)
+
+
+def load_poll(script, bank, state, cause, delay, refuse=None, stop=None, error_beat=None):
+    """One load polled from its start; the bank must end in ``state`` with LOAD_CAUSE ``cause``."""
+    if error_beat is not None:
+        script.cmds.append("read_error_beat %d" % error_beat)
+    refuse_at, refuse_bank = refuse if refuse else (-1, 0)
+    script.cmds.append("load_poll %d %d %d %d %d %d %d" % (bank, state, cause, delay, refuse_at, refuse_bank,
+                                                          -1 if stop is None else stop))
+
+
+def irq_load(script, value):
+    script.cmds.append("read %03x %x %x" % (REG["IRQ_STATUS"], value, IRQ_LOAD_DONE | IRQ_LOAD_ERR))
+
+
+def load_status_poll(script):
+    images = []
+    for bank_index in range(2):
+        bank = Bank(script.name, bank_index)
+        address = IMAGE_BASE + IMAGE_STRIDE * bank_index
+        for offset in range(0, len(bank.image), 8):
+            script.mem[address + offset] = int.from_bytes(bank.image[offset:offset + 8], "little")
+        images.append(address)
+
+    # The image of bank A with a sweep count outside 4 to 8
+    bad = IMAGE_BASE + IMAGE_STRIDE * 2
+    for offset in range(0, len(bank.image), 8):
+        script.mem[bad + offset] = script.mem[images[0] + offset]
+    script.mem[bad] = (script.mem[bad] & ~0xF) | BAD_SWEEPS
+
+    for delay, ready in enumerate(POLL_READY):
+        script.cmds.append("mem_ready %d" % ready)
+        script.cmds.append("note  round %d, memory ready %d%%, reads start %d cycles late" % (delay, ready, delay))
+        point(script, images[0])
+        load_poll(script, 0, READY, CAUSE_NONE, delay)
+        irq_load(script, IRQ_LOAD_DONE)
+        script.cmds.append("note  bank A loaded again while LOAD_DONE is set")
+        load_poll(script, 0, READY, CAUSE_NONE, delay)
+        irq_load(script, IRQ_LOAD_DONE)
+        script.write("IRQ_STATUS", IRQ_LOAD_DONE | IRQ_LOAD_ERR)
+
+        script.cmds.append("note  bank B fails on the control word, then on beat %d while LOAD_ERR is set"
+                           % MIDDLE_BEAT)
+        point(script, images[1])
+        load_poll(script, 1, FREE, CAUSE_BUS_ERROR, delay, error_beat=0)
+        irq_load(script, IRQ_LOAD_ERR)
+        load_poll(script, 1, FREE, CAUSE_BUS_ERROR, delay, error_beat=MIDDLE_BEAT)
+        script.cmds.append("note  bank A fails on its last beat %d" % LAST_BEAT)
+        point(script, images[0])
+        load_poll(script, 0, FREE, CAUSE_BUS_ERROR, delay, error_beat=LAST_BEAT)
+        irq_load(script, IRQ_LOAD_ERR)
+        script.write("IRQ_STATUS", IRQ_LOAD_DONE | IRQ_LOAD_ERR)
+
+        script.cmds.append("note  starts refused while the loader runs")
+        point(script, images[1])
+        load_poll(script, 1, READY, CAUSE_REFUSED, delay, refuse=(REFUSE_READS, 0))
+        irq_load(script, IRQ_LOAD_DONE | IRQ_LOAD_ERR)
+        script.write("IRQ_STATUS", IRQ_LOAD_DONE | IRQ_LOAD_ERR)
+        point(script, images[0])
+        load_poll(script, 0, FREE, CAUSE_BUS_ERROR, delay, refuse=(REFUSE_READS_SAME, 0), error_beat=400)
+        irq_load(script, IRQ_LOAD_ERR)
+
+        script.cmds.append("note  bad control word, alone and with an error on it")
+        point(script, bad)
+        load_poll(script, 0, FREE, CAUSE_CONTROL, delay)
+        load_poll(script, 0, FREE, CAUSE_BUS_ERROR, delay, error_beat=0)
+        irq_load(script, IRQ_LOAD_ERR)
+        script.write("IRQ_STATUS", IRQ_LOAD_DONE | IRQ_LOAD_ERR)
+
+    # A start of the active bank is refused with the loader idle, and the bank last loaded stays
+    script.cmds.append("note  start of the active bank refused with the loader idle")
+    script.write("COMMIT", 1)
+    script.cmds.append("poll %03x %x %x 20000" % (REG["BANK_STATUS"], 0x300, 0x700))
+    script.cmds.append("write_err %03x 3" % REG["LOAD_CTRL"])
+    want = FREE | (ACTIVE << 4) | 0x300 | (CAUSE_REFUSED << BANK_CAUSE_LSB)
+    script.cmds.append("read %03x %x %x" % (REG["BANK_STATUS"], want, 0xFFFFFFFF & ~BANK_COMMIT_BANK))
+    irq_load(script, IRQ_LOAD_ERR)
+    script.write("IRQ_STATUS", IRQ_LOAD_DONE | IRQ_LOAD_ERR | COMMIT_DONE)
+    script.cmds.append("note  bank A loaded with bank B active")
+    point(script, images[0])
+    load_poll(script, 0, READY, CAUSE_NONE, 0)
+
+    # Reset in a load, then loads of both banks from FREE
+    script.cmds.append("note  reset in a load of the READY bank A")
+    load_poll(script, 0, READY, CAUSE_NONE, 1, stop=STOP_READS)
+    script.cmds.append("reset 4 2 %03x 0" % REG["BANK_STATUS"])
+    script.cmds.append("read %03x 0 ffffffff" % REG["IRQ_STATUS"])
+    script.cmds.append("read %03x 0 ffffffff" % REG["EPOCH"])
+    point(script, images[1])
+    load_poll(script, 1, READY, CAUSE_NONE, 1)
+    point(script, images[0])
+    load_poll(script, 0, READY, CAUSE_NONE, 2)
+    irq_load(script, IRQ_LOAD_DONE)
+
+
 # SPREAD_GAIN
 
 SPREAD_GAIN_RESET = 0x01A0
@@ -591,6 +714,11 @@ def write(case, out_dir, seed):
     if case == "load_busy_edges":
         script = Script(case + "_" + str(seed))
         load_busy_edges(script)
+        script.files(out_dir)
+        return
+    if case == "load_status_poll":
+        script = Script(case + "_" + str(seed))
+        load_status_poll(script)
         script.files(out_dir)
         return
     if case != "track_registers":

@@ -52,7 +52,7 @@ module tb_jac8;
   eigpair_t exp_pairs[$];
 
   string vec_dir;
-  string case_name = "layout_reset";
+  string case_name = "jac8";
   int unsigned seed;
   int unsigned jobs;
   int unsigned sweeps;
@@ -71,6 +71,9 @@ module tb_jac8;
   int unsigned since_release = 0;
   int unsigned resets = 0;
   int unsigned refused_in_reset = 0;
+  // Set by a reset, cleared when the last input beat of the next matrix is taken
+  logic expect_quiet = 1'b0;
+  realtime reset_fall_time = -1;
 
   initial begin
     clk = 1'b0;
@@ -100,7 +103,7 @@ module tb_jac8;
     logic [N*EIGVEC_W-1:0] vec;
     fd = $fopen({vec_dir, "/jac8.txt"}, "r");
     if (fd == 0) fail("cannot open jac8.txt");
-    if ($fscanf(fd, "%d %d", jobs, sweeps) != 2) fail("unparsed jac8.txt");
+    if ($fscanf(fd, "%d %d %s", jobs, sweeps, case_name) != 3) fail("unparsed jac8.txt");
     $fclose(fd);
     fd = $fopen({vec_dir, "/jac8_in.txt"}, "r");
     if (fd == 0) fail("cannot open jac8_in.txt");
@@ -133,7 +136,9 @@ module tb_jac8;
     logic in_reset;
     eigpair_t want;
     in_reset = !rst_n || since_release < LEAVE_EDGE;
-    if (in_reset && in_ready !== 1'b0)
+    // Skip the falling edge at which the testbench itself asserts reset, because the order of the two
+    // processes in that time step is free
+    if (in_reset && in_ready !== 1'b0 && $realtime != reset_fall_time)
       fail($sformatf(
            "in_ready %b at cycle %0d, %s",
            in_ready,
@@ -145,6 +150,14 @@ module tb_jac8;
     if (in_reset && in_valid) refused_in_reset++;
     if (in_reset && out_valid === 1'b1 && out_ready)
       fail($sformatf("output beat taken in reset at cycle %0d", cycle));
+    if (in_reset && out_valid !== 1'b0 && $realtime != reset_fall_time && $realtime > 0)
+      fail($sformatf("out_valid %b in reset at cycle %0d", out_valid, cycle));
+    if (!in_reset && expect_quiet && out_valid !== 1'b0)
+      fail($sformatf(
+           "out_valid %b at cycle %0d, after a reset and before the next matrix was taken",
+           out_valid,
+           cycle
+           ));
     if (!in_reset && out_valid && out_ready) begin
       if (job_out >= jobs) fail($sformatf("output beat with no job sent, cycle %0d", cycle));
       want = exp_pairs[job_out*N+beat_out];
@@ -191,6 +204,7 @@ module tb_jac8;
       if (++waited > WAIT_LIMIT) fail($sformatf("job %0d beat %0d not taken", job, beat));
     end
     @(posedge clk);
+    if (beat == BEATS - 1) expect_quiet = 1'b0;
   endtask
 
   task automatic send_job(input int unsigned job, input int unsigned first = 0,
@@ -253,8 +267,79 @@ module tb_jac8;
     rst_n <= 1'b1;
 
     // Drop what was in flight; the next output belongs to the next job sent
-    job_out  = (next_job >= 0) ? next_job : job_out;
+    job_out = (next_job >= 0) ? next_job : job_out;
     beat_out = 0;
+    expect_quiet = 1'b1;
+  endtask
+
+  // Resets after two and four of a matrix's input beats and while eigenpairs come out
+  task automatic reset_mid_matrix();
+    // Power-up reset, then a whole job
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
+    in_valid <= 1'b0;
+    resets++;
+    $display("tb_jac8: power-up reset");
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    send_job(0);
+    wait_job(0);
+
+    // Cut job 1 after two of its five beats, job 2's first beat offered through the reset
+    send_job(1, 0, 1);
+    pulse_reset(3, 2, "two of job 1's five input beats taken");
+    first_beat_after_reset(2);
+    send_job(2, 1);
+    wait_job(2);
+
+    // Cut job 3 at the edge that takes its fourth eigenpair
+    ready_mode = 1;
+    send_job(3);
+    while (beat_out < 3) @(posedge clk);
+    do @(negedge clk); while (!out_valid);
+    pulse_reset(2, 4, "job 3 eigenpair 3 taken at the edge");
+    ready_mode = 0;
+    first_beat_after_reset(4);
+    send_job(4, 1);
+    wait_job(4);
+
+    // Cut job 5 after four of its five beats
+    send_job(5, 0, 3);
+    pulse_reset(4, 6, "four of job 5's five input beats taken");
+    first_beat_after_reset(6);
+    send_job(6, 1);
+
+    // Assert reset between edges while job 6's first eigenpair waits on a held output
+    ready_mode = 2;
+    do @(negedge clk); while (out_valid !== 1'b1);
+    reset_fall_time = $realtime;
+    rst_n = 1'b0;
+    in_valid  <= 1'b1;
+    in_lanes  <= in_lines[7*BEATS];
+    in_sweeps <= SWEEP_W'(sweeps);
+    resets++;
+    $display(
+        "tb_jac8: reset %0d at cycle %0d between edges, job 6 eigenpair 0 offered and not taken",
+        resets, cycle);
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    job_out = 7;
+    beat_out = 0;
+    expect_quiet = 1'b1;
+    ready_mode = 0;
+    first_beat_after_reset(7);
+    send_job(7, 1);
+    wait_job(7);
+
+    // Jobs 1, 3, 5 and 6 were cut, job 3 after three eigenpairs
+    if (jobs_matched != jobs - 4 || beats_checked < (jobs - 4) * N + 3)
+      fail($sformatf(
+           "%0d jobs and %0d eigenpairs matched, %0d and at least %0d expected",
+           jobs_matched,
+           beats_checked,
+           jobs - 4,
+           (jobs - 4) * N + 3
+           ));
   endtask
 
   initial begin
@@ -264,6 +349,15 @@ module tb_jac8;
     ready_state = seed | 1;
     drive_state = (seed * 7919) | 1;
     read_files();
+    if (case_name == "reset_mid_matrix") begin
+      reset_mid_matrix();
+      $display(
+          "tb_jac8: %0d resets, %0d cycles with a beat refused in reset, %0d jobs and %0d eigenpairs matched, no output from a cut matrix",
+          resets, refused_in_reset, jobs_matched, beats_checked);
+      $display("TEST PASSED jac8 %s", case_name);
+      $finish;
+    end
+    if (case_name != "layout_reset") fail("unknown case");
 
     // Power-up reset with job 0's first beat offered from the start
     rst_n = 1'b1;
