@@ -155,7 +155,9 @@ flops.
 
 Reads are issued only by the table loader and writes only by the ring writer.
 Reads are issued in order with ID 0, and the read data is expected in order.
-``m_axi_rready`` is high while a load runs and low otherwise.
+``m_axi_rready`` is high while the loader is busy. It rises at the edge that
+accepts a load start and falls two edges after the edge that takes the last
+read beat the load requested, one edge before ``LOAD_BUSY`` falls.
 At most one record write is outstanding at a time.
 
 IQ stream
@@ -739,7 +741,7 @@ half-wavelengths. ``FORCE_ACC`` makes every job accumulate-only, and
      - A commit is accepted and not yet done
    * - 11
      - ``COMMIT_BANK``
-     - The bank of the pending commit
+     - The bank of the pending or last accepted commit (0 after reset)
    * - 12
      - ``LOAD_BUSY``
      - The table loader is running, from the accepted start to the edge at
