@@ -2,11 +2,13 @@
 """Draw mutant lines for one unit and append them to the mutant table.
 
 Candidate lines are statement lines of the unit's RTL that at least one
-operator changes. Lines are drawn once with shuf from a named random source,
-half from control lines and half from datapath lines, and each line's
-operator is drawn the same way. With --new-since, only the lines that the
-change since a revision added are drawn, so a feature's new lines get rows of
-their own. Rows are only ever added.
+operator changes. A unit is found by its file names in rtl/units, and a shared
+block of rtl/common (skid, fifo) can be drawn as a unit of its own. Lines are
+drawn once with shuf from a named random source, half from control lines and
+half from datapath lines, and each line's operator is drawn the same way.
+With --new-since, only the lines that the change since a revision added are
+drawn, so a feature's new lines get rows of their own. Rows are only ever
+added.
 """
 
 import argparse
@@ -64,7 +66,10 @@ def drawn_lines():
 
 def candidates(unit, base=None, skip=frozenset()):
     rows = []
-    for path in sorted((ROOT / "rtl" / "units").glob(f"sdw_{unit}*.sv")):
+    # Look in the common folder too, so the shared buffers can be drawn by name
+    paths = [path for folder in ("units", "common")
+             for path in (ROOT / "rtl" / folder).glob(f"sdw_{unit}*.sv")]
+    for path in sorted(paths):
         added = added_lines(path, base) if base else None
         in_comment = False
         for number, line in enumerate(path.read_text().splitlines(), start=1):
