@@ -8,9 +8,9 @@ from .vectors_top_epochs import tag_pool
 from .vectors_top_track import BASIC_AGE_LIMIT, ROUND_US, WALK_CTRL, TrackScript, beat7
 
 CASES = {
-    "track_registers": "tracking register reset values, read-back with reserved bits, refused accesses beside them, "
-                       "VERSION, writes placed against grants and made with jobs in flight, the top bit of every "
-                       "field, exact thresholds, and reset values after a reset",
+    "track_registers": "tracking register reset values, read-back with reserved bits, refused accesses beside them "
+                       "and to every read-only register, VERSION, writes placed against grants and made with jobs "
+                       "in flight, the top bit of every field, exact thresholds, and reset values after a reset",
     "spread_gain_register": "SPREAD_GAIN reset value, read-back with reserved bits, partial strobes refused, "
                             "and its value after a reset",
     "spread_gain_at_grant": "SPREAD_GAIN writes placed on both sides of the grants of a tag whose context spans "
@@ -24,6 +24,11 @@ WORD = 0xFFFFFFFF
 PATTERNS = [WORD, 0, 0xA5A5A5A5, 0x5A5A5A5A]
 ALPHA_LSB = pack.param("TRACK_CTRL_ALPHA_LSB")
 BETA_LSB = pack.param("TRACK_CTRL_BETA_LSB")
+
+# Read-only registers that reset to 0 and stay 0 until the first load and packet. STATUS is refused as
+# well but not read back, because its bits follow the engine.
+READ_ONLY_ZERO = ["EPOCH", "RING_HEAD", "RING_FULL_EVENTS", "RING_STALL_CYCLES", "RING_DROPS", "BANK_STATUS",
+                  "PKT_COUNT", "REC_COUNT", "ERR_COUNT"]
 
 # Addresses beside the tracking registers that the map does not decode, and two not word aligned
 UNMAPPED = [0x08C, 0x0A8, 0x0AC, 0x091, 0x096]
@@ -203,9 +208,13 @@ def reset_values(script):
 
 
 def refused_accesses(script):
-    script.note("writes to ID and VERSION, accesses beside the tracking registers and partial strobes are refused")
+    script.note("writes to the read-only registers, accesses beside the tracking registers and partial strobes "
+                "are refused")
     script.write_error(REG["VERSION"], 0x00020003)
     script.write_error(REG["ID"], 0)
+    for name in READ_ONLY_ZERO:
+        script.write_error(REG[name], WORD)
+    script.write_error(REG["STATUS"], WORD)
     for address in UNMAPPED:
         script.write_error(address, WORD)
         script.read_error(address)
@@ -216,6 +225,8 @@ def refused_accesses(script):
             script.write_strobe(name, WORD if control.TRACK_RESET[name] == 0 else 0, strobe)
     script.read("VERSION", control.VERSION_VALUE)
     script.read("ID", control.ID_VALUE)
+    for name in READ_ONLY_ZERO:
+        script.read(name, 0)
     for name in TRACK_REGISTERS:
         script.read(name, control.TRACK_RESET[name])
 
