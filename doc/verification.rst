@@ -1277,7 +1277,9 @@ with tracking off, and its records have beat 7 zero.
      - As ``top stress``
    * - ``track_registers``
      - Reads of ``ID``, ``VERSION`` and the six tracking registers after
-       reset. Writes to ``ID`` and ``VERSION``, writes and reads of the
+       reset. Writes of all ones to every read-only register, each of which
+       must be refused, with every one but ``ID``, ``VERSION`` and
+       ``STATUS`` read back as 0 afterwards. Writes and reads of the
        unmapped words 0x08C, 0x0A8 and 0x0AC and of the unaligned addresses
        0x091 and 0x096, and tracking register writes with strobes other than
        1111. Every tracking register written with four patterns, two random
@@ -3816,12 +3818,17 @@ The stage has not been timed on an idle host.
 Mutants
 -------
 
-The mutant table ``dv/mutants/mutants.tsv`` holds 56 one-line faults of the
+The mutant table ``dv/mutants/mutants.tsv`` holds 67 one-line faults of the
 RTL: the 30 rows of release 1.0, 13 rows drawn on the lines that the
 dual-polarized feature added (M34 to M46, with ``--new-since`` and the source
-names ``dual`` and, for the grant rule of sched, ``dual-grant``) and 13 rows
+names ``dual`` and, for the grant rule of sched, ``dual-grant``), 13 rows
 drawn on the lines that tracking added (M47 to M59, with ``--new-since``),
-ten of them in track, two in sched and one in cfg. They are deliberate test
+ten of them in track, two in sched and one in cfg, and 11 rows drawn on the
+lines changed since release 1.2 (M60 to M70, with ``--new-since`` and the
+source name ``repairs``). Of these, two are in cfg, two in ctx, four in
+order, one in jac, and one each in the skid buffer and the FIFO of
+``rtl/common``, which are drawn and enabled as the units ``skid`` and
+``fifo``. They are deliberate test
 bugs, never part of the design: each is planted
 only in a copy of the RTL under the build folder. A row gives the unit, the
 kind (control or data), the file and line, the operator, the old and new text
@@ -3862,7 +3869,8 @@ may be waived without such a proof. A survivor that is neither killed nor
 waived is listed with its reason in ``known_survivors.list`` and in
 :doc:`known_issues`.
 
-M20 is proved with eqy on its ranking instance. M09, M13 and M26 are proved
+M20 and M65 are proved with eqy on the mutated instance (the ranking
+instance of search and the count instance of order). M09, M13 and M26 are proved
 with SymbiYosys property proofs from reset, which carry their waivers. eqy
 was tried for them from the reset state, with the mutated register and the
 state that decides when it is read left unmatched. For M26 the partition of
@@ -3991,6 +3999,33 @@ their waivers.
      - survives, proved equivalent for sched, waived
    * - M59 (cfg, ``TRACK_CTRL.ENABLE`` not cleared by reset)
      - ``ctrl track_reset``
+     - killed
+   * - M60 (cfg, ``LOAD_BUSY`` of the loader)
+     - ``top load_busy_edges``
+     - killed
+   * - M61 (cfg, ``BANK_STATUS`` read-only)
+     - ``top track_registers``
+     - killed
+   * - M62 (ctx)
+     - ``ctx spread_forwarding``
+     - killed
+   * - M63 (ctx)
+     - ``ctx random_stream``
+     - killed
+   * - M64, M66, M67 (order)
+     - ``order spread_limit``
+     - killed
+   * - M65 (order, larger floor on a tie)
+     - ``order spread_limit``
+     - survives, proved equivalent, waived
+   * - M68 (jac)
+     - ``jac last_beat_fields``
+     - killed
+   * - M69 (skid)
+     - ``ingest back_to_back``
+     - killed
+   * - M70 (fifo)
+     - ``cov back_to_back``
      - killed
 
 Of the 30 rows of release 1.0, 26 are killed and 4 are waived, each with its
@@ -4133,6 +4168,74 @@ reset because every unit resets together, is from reading ``sdw_track`` and
 is not part of the proof (:doc:`known_issues`). The proof fails with the
 track clear register held in reset planted instead, and is not decided with
 the M57 line planted (``formal/mutants`` gives the details).
+
+The 11 rows drawn since release 1.2 were run on their own with
+``python3 dv/mutants/run_mutants.py --build build/mutants --jobs 2`` and
+``--only`` for each of M60 to M70. The run took 2.5 minutes on the shared
+host, with the top, ctx and order copies shared and M63, M65, M68, M69 and
+M70 in copies of their own, and the M65 proof beside them. Ten rows are killed and M65 is waived. The table
+below gives the check that caught each one.
+
+.. list-table:: Rows drawn since release 1.2
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - Caught by
+   * - M60 (cfg)
+     - ``LOAD_BUSY`` and the start refusal see a running load only in the
+       loader's fail cycle
+     - ``a_load_busy_reported`` of ``sdw_cfg_chk`` (``LOAD_BUSY`` 0 with a
+       bank LOADING)
+   * - M61 (cfg)
+     - ``BANK_STATUS`` is writable
+     - The write of all ones to ``BANK_STATUS`` completes without
+       ``pslverr``
+   * - M62 (ctx)
+     - The scale range is loaded at step 0 of every state but ``M_PREP``,
+       and not in ``M_PREP``
+     - jac beat 17 differs from the model
+   * - M63 (ctx)
+     - The zero field above the scale range is widened, so the write-back
+       word loses the exponent
+     - The context monitor's check of write-back 0 against the sequential
+       merge
+   * - M64 (order)
+     - The spread term is loaded from every log2 result but that of the
+       spread
+     - Job 13 differs from the model
+   * - M65 (order)
+     - The larger floor is chosen with ``>=`` instead of ``>``
+     - Not caught, proved equivalent (below)
+   * - M66 (order)
+     - The spread limit is on only for a spread of 0
+     - Job 0 differs from the model
+   * - M67 (order)
+     - The count limit keeps its start value
+     - Job 0 differs from the model
+   * - M68 (jac)
+     - The spread of the eigen beats keeps its start value
+     - Job 0 beat 0 differs from the model
+   * - M69 (skid)
+     - A give sets the spare flag, so data is repeated and the input stalls
+     - Output beat 2 differs from the model
+   * - M70 (fifo)
+     - The FIFO pops on ``out_ready`` also when it is empty
+     - ``a_head_stable`` of ``sdw_fifo_chk``
+
+M61 survived ``top track_registers`` in the first run, because the case
+wrote no read-only register but ``ID`` and ``VERSION``. The case now writes
+all ones to every read-only register of the map, expects ``pslverr`` on
+each and reads each one but ``STATUS`` back as 0. It passes on the RTL and
+kills M61. M65 cannot be caught, because the comparison chooses between the
+two values it compares, so on a tie either choice gives the same floor. The
+eqy check of ``prove_equivalent.py M65`` proves the count instance of
+``sdw_order`` and its mutant copy equivalent in about 30 s, fails with the
+M66 line planted instead, and carries the waiver.
+
+With these runs the table has 60 rows killed and 7 waived, each waiver with
+its proof, and no survivor. The whole table has not been run in one
+``make mutants`` on this tree.
 
 Gate level
 ----------

@@ -52,6 +52,9 @@ EQUIVALENCE = {
              "rtl/units/sdw_search_pick.sv", "rtl/units/sdw_search_nms.sv", "rtl/units/sdw_search_mul.sv",
              "rtl/units/sdw_search_fold.sv", "rtl/units/sdw_search_dot.sv", "rtl/units/sdw_search_norm.sv",
              "rtl/units/sdw_search_square.sv", "rtl/units/sdw_search_cost.sv", "rtl/units/sdw_search.sv"]),
+    "M65": ("sdw_order", "sdw_order_count$sdw_order.u_count",
+            ["rtl/common/sdw_pkg.sv", "rtl/common/sdw_fifo.sv", "rtl/units/sdw_order_log2.sv",
+             "rtl/units/sdw_order_count.sv", "rtl/units/sdw_order.sv"]),
 }
 
 # Mutant: top module, design files, files read after the design, nets left unmatched, partition rules,
