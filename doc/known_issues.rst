@@ -310,11 +310,10 @@ Accuracy
 Verification
 ------------
 
-- No mutant rows were drawn on the lines that the spread limit, the loader
-  status, the input ready in reset and the checkers added, so the mutant
-  table does not measure the tests of those lines. Each of these three
-  repairs was reverted in a copy of the RTL, and its bound checker and its
-  test failed on the copy.
+- The mutant table draws only from ``rtl/units`` and ``rtl/common``, so no
+  row measures the tests of the bound checkers, such as the lines that the
+  spread limit, the loader status and the input ready in reset added to
+  ``rtl/check``.
 - The ctx cases that forward a context from the merge buffer do not show
   that the forwarded merge happened, since ``sdw_ctx_cover`` has no cover
   point for it, and reset cases of ctx do not compare the write-back words,
@@ -333,16 +332,17 @@ Verification
   stress plans built on it place images 16 KB apart, as
   ``vectors_top.Script`` does.
 
-- The two-core CI time of the current design was not measured. ``.ci/run``
-  took 12.9 minutes on the 8 idle cores of the development host with the 344
-  cases of release 1.2 (456 passed, 0 failed), but its two-core run
-  (``taskset -c 6,7 bash .ci/run``) was last timed with 325 cases, at 75.0
-  minutes on the loaded host, inside the 90-minute limit with little margin,
-  because ``make coverage`` ran on one core for 74.9 minutes. By the times of
-  their own runs the 19 cases added since then need about 8 more minutes of
-  one core, so a two-core run on a loaded host could come close to the
-  limit. Release 1.0
-  took 4.3 and 13.7 minutes on the idle host with 230 cases and 30 rows.
+- The two-core CI time was taken with 359 cases and 56 mutant rows
+  (``taskset -c 6,7 bash .ci/run``, fresh clone, empty HOME), before the
+  seven cases and 11 rows added since. It took 31.1 minutes while a layout,
+  a synthesis run and other work loaded the other cores (load average 6 to
+  10), with ``make coverage`` on one core for all of it. An earlier run with
+  325 cases on the same host took 75.0 minutes, with coverage at 74.9,
+  mutants at 22.5 and formal at 19.3 minutes against 31.1, 10.6 and 4.8 now.
+  The cause of the difference was not found, and the load of the other
+  cores is the likely one, so the two-core time depends on the host by that
+  much. Release 1.0 took 4.3 and 13.7 minutes on the idle host with 230
+  cases and 30 rows.
 
 - No search case reaches the 591 zoom points of the worst case in the
   search specification. In ``walk_worst`` and ``walk_worst_smooth`` every
@@ -455,23 +455,27 @@ Verification
 - ``ingest header_short`` and ``ingest too_short`` never stall the output
   with their CI seed (64 and 30 output beats), so these two cases check no
   output backpressure.
-- Six surviving mutants are waived (M09, M13, M20, M26, M39 and M58), each
-  with an equivalence proof in ``formal/mutants`` that ``make mutants`` runs.
-  The limit of two waivers is applied only to mutants without such a proof,
-  and no mutant is waived without one. Counted as the requirements word the
-  limit, at most two waived, the table has four waivers too many.
+- Seven surviving mutants are waived (M09, M13, M20, M26, M39, M58 and
+  M65), each with an equivalence proof in ``formal/mutants`` that ``make
+  mutants`` runs. The limit of two waivers is applied only to mutants
+  without such a proof, and no mutant is waived without one. Counted as the
+  requirements word the limit, at most two waived, the table has five
+  waivers too many.
 - The proof of M58 (the track view of the job table not cleared by a reset)
   covers ``sdw_sched`` only. It shows that the mutant differs only in
   ``sched_track_job`` of entries not granted since the reset. That track
   never reads such an entry is by reading ``sdw_track``, not by proof, and no
   test can show the difference at the block's ports.
-- 35 of the 56 rows of the mutant table are on control lines and 21 on
+- 42 of the 67 rows of the mutant table are on control lines and 25 on
   datapath lines, where half must be on control lines.
   ``dv/mutants/draw_mutants.py`` rounds the control share of each unit's
   draw up, so every unit drawn with an odd count took one control line more,
   and the three rows drawn in place of removed ones (M31, M32 and M33) were
   draws of one and took control lines. Of the 13 tracking rows, 6 are on
-  control lines and 7 on datapath lines.
+  control lines and 7 on datapath lines. Of the 11 rows on the lines changed
+  since release 1.2, 7 are on control lines, because the changed lines of
+  sdw_skid and sdw_fifo are all control lines, and a draw from a unit with
+  no line of one kind gives fewer rows than asked without a warning.
 - Mutant M20 (ranking of two coarse minima of equal cost in search)
   survives and is waived with its eqy proof. The search cases
   ``tied_minima`` and ``tied_coarse_minima`` give coarse minima of exactly equal cost at the

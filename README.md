@@ -174,11 +174,11 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams. Angles not judged (an order that changes every sweep loses accuracy, known issues) | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
 | Coverage of `rtl/` over the 359 cases of `dv/tests.list` | lines 96.6% (1,885 of 1,952), branches 96.0% (1,977 of 2,060), all 105 cover points of the checkers hit, the lowering of a count by the spread limit included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
-| Mutant table, 56 one-line faults across the units (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added and 13 on the lines that tracking added | 50 killed, 6 waived, each with a passing equivalence proof (M20 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, four waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
+| Mutant table, 67 one-line faults across the units and the common buffers (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added, 13 on the lines that tracking added and 11 on the lines changed since release 1.2 | 60 killed, 7 waived, each with a passing equivalence proof (M20 and M65 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, five waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
 | CI on 8 cores, fresh clone, empty HOME, 359 cases, with a layout of cfg running beside it | 9.6 minutes, 472 passed, 0 failed (coverage 9.6, formal 5.9, mutants 5.3 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 325 cases, with layouts and an 8-core CI run on the other cores | 75.0 minutes, 437 passed, 0 failed (coverage on one core 74.9, mutants 22.5, formal 19.3 minutes). Not measured again with the 19 cases added since (known issues); release 1.0 took 13.7 minutes there on an idle host with 230 cases | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 359 cases and 56 mutant rows, with a layout, a synthesis run and other work on the other cores | 31.1 minutes, 472 passed, 0 failed (coverage on one core 31.1, mutants 10.6, formal 4.8 minutes). Not measured again with the 7 cases and 11 rows added since (known issues) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps with recovery and removal from `rst_n` timed, least slack 797.9 ps (search), then drift 868.5 ps and order 894.8 ps; track 26,281 cells, 6,267 um^2, slack 1,204.5 ps | 2,500 ps | `make synth` (each unit's run) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,693,403 cells, 252,195 um^2, worst slack 963.3 ps (order), no failing path, every unit passed; recovery and removal are timed in the unit runs and not in the joined timing (36.4 minutes from no netlist, at most 4.9 GB, with layouts beside it) | 2,500 ps | `make synth` |
 | Gate-level netlists of the current RTL (`make synth`, 1,693,403 cells joined): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, with two layouts beside it | reset 14 passed, 0 failed (21.6 minutes, at most 3.2 GB); single_packet wrote the record and the context write-back equal to the model with a latency of 5,580 cycles as in the RTL run (25.5 minutes, at most 3.0 GB) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls-reset GLS_JOBS=2`, then `make gls-top GLS_JOBS=3` |
@@ -194,9 +194,8 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | With `rst_n` timed as an input, on the current RTL: ingest, wr, cfg (at its own 430 ps, tree 321.9 ps, 4 um macro halo), sched (below), the source count and log2 of order, the Jacobi controller, the zoom of search, the whole-turn choice of drift and the tag lookup of ctx route with no violation and pass setup, hold, recovery and removal at WC and BC with their trees inside budget (least setup 204.0 ps, ctx lookup at WC; least hold 8.2 ps, ctx lookup at BC; least removal 51.3 ps, wr at WC). The PEs, the sqrt 2 lane of rvt and the sine lookup of steer have no reset port and unchanged RTL, and their layouts of release 1.2 or earlier stand. `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
 | Layout of sched and track | sched passes on the current RTL at its own 180 ps tree figure with the hold side of its ports timed against one of its own flops: 15,930 cells, no routing violation, setup 824.3 ps and removal 97.5 ps at WC, hold 31.7 ps at BC, tree 151.9 to 177.6 ps at WC (39.1 minutes, 4.4 GB). track is not yet laid out on the current RTL. Its last layout, of release 1.2, routes clean at its own 310 ps figure but misses hold at BC by 6.7 ps on output ports, and it now times the hold side of its ports as sched does (Known issues) | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2`, `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3` |
 
-The 8-core CI figure was taken on the idle development host, and the 2-core
-one on two of its cores while layouts ran on the others, before the last 19
-cases were added. The misses and their causes are
+The 8-core CI figure was taken on the development host, and the 2-core one
+on two of its cores while other runs loaded the others. The misses and their causes are
 listed in Known issues, the figures of the synthesis runs in
 Implementation and those of the gate-level checks in Verification.
 
