@@ -184,9 +184,12 @@ epoch-wrap:
 # Randomized top-level stress over SEEDS named seeds, at most two at once (outside CI), then the totals.
 # TRACK=1 runs the tracked session of each seed (case track_stress_moving): random tracking registers,
 # rewritten like the parameters, tag directions that move, and runs of good packets of a few tags.
+# HOP=1 adds hopping channel scales to either session (cases stress_hop and track_stress_hop): a scale
+# table drawn for every bank, packets on random channels, tags of one or two sources and SPREAD_GAIN
+# rewritten like the parameters.
 SEEDS ?= 50
 STRESS_JOBS ?= 2
-STRESS_CASE = $(if $(filter 1,$(TRACK)),track_stress_moving,stress)
+STRESS_CASE = $(if $(filter 1,$(TRACK)),track_stress_$(if $(filter 1,$(HOP)),hop,moving),stress$(if $(filter 1,$(HOP)),_hop))
 stress:
 	@mkdir -p $(BUILD)/stress
 	@for n in $$(seq 1 $(SEEDS)); do printf "top $(STRESS_CASE) stress_walk_%03d\n" $$n; done \

@@ -1437,6 +1437,10 @@ with tracking off, and its records have beat 7 zero.
        direction for each tag with outliers and jumps, and six runs of good
        packets of a few tags. Replayed
      - As ``top stress``
+   * - ``track_stress_hop``
+     - The session of ``track_stress_moving`` on the same seed with hopping
+       channel scales (see Stress with hopping channel scales). Replayed
+     - As ``top stress``
 
 .. list-table:: Results of the tracking cases
    :header-rows: 1
@@ -1601,10 +1605,13 @@ to run the seeds ``stress_walk_001`` to ``stress_walk_200``, two at a time
 (``STRESS_JOBS``), in ``BUILD/stress``. The target is outside CI, and
 ``dv/tests.list`` runs three fixed seeds of it. With ``TRACK=1`` the target
 runs the tracked session of each seed instead (see Tracked stress below).
+With ``HOP=1`` it runs the session with hopping channel scales,
+``top stress_hop``, or ``top track_stress_hop`` with ``TRACK=1`` as well
+(see Stress with hopping channel scales below).
 After the seeds, ``dv/accuracy/stress_summary.py`` prints the totals of the
 passing seeds from their logs: records by status and by track state, records
-dropped, packets cut by a reset, the track updates and the longest latency
-with its seed, segment and packet. A seed whose log lacks one of these
+dropped, packets cut by a reset, the track updates, the counts of the spread
+limit and the longest latency with its seed, segment and packet. A seed whose log lacks one of these
 replay lines fails the target, as a failing seed does.
 
 Each seed draws its own setting:
@@ -2137,6 +2144,129 @@ the reciprocal of the rate update one higher, only ``stress_walk_006`` of
 the 40 seeds failed, so a fault in the lowest bit of the rate path can pass
 a tracked stress run. With the reciprocal doubled, ``stress_walk_001``
 failed.
+
+Stress with hopping channel scales
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plain and tracked sessions load every bank with the default scale table
+and leave ``SPREAD_GAIN`` at its reset value, so the spread limit seldom
+acts in them. In the plain session of ``stress_walk_001`` to
+``stress_walk_020``, 175 ``OK`` records came from a context with a channel
+spread and the limit lowered none of their counts. In the tracked session of
+``stress_walk_001`` to ``stress_walk_010`` it lowered 3 of 361. The case
+``top stress_hop``
+adds hopping channel scales to the plain session of the seed, and
+``top track_stress_hop`` adds them to the tracked one, so that the spread
+limit of the source count (order unit specification, section Source count)
+meets aborts, commits, evictions, resets and backpressure. Run them with
+
+.. code-block:: sh
+
+   make stress SEEDS=20 HOP=1
+   make stress SEEDS=10 HOP=1 TRACK=1
+
+on the seeds ``stress_walk_001`` onwards, in ``BUILD/stress`` as before.
+The additions draw from a generator of their own, so a session keeps the
+events, banks, tags and packet kinds of the seed's session without
+``HOP=1``, and only the samples of its packets and the register writes
+below change. The sessions without ``HOP=1`` draw what they drew before. The
+vector folders of ``mixed_walk``, ``stress_walk_010`` and
+``stress_walk_047`` of ``top stress``, ``stress_walk_010`` of
+``top track_stress``, both seeds of ``top track_stress_moving`` and the
+nominal seed of the three ``spread_`` cases were compared file by file with
+those of the earlier generator and are identical.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Range
+   * - Scale table
+     - (f0 + 2c) / fref for channel c, as in the ``spread_`` cases, with f0
+       uniform from 2398 to 2410 MHz and fref from 2402 to 2480 MHz, drawn
+       for every bank, single or dual
+   * - Channels
+     - Each packet on a random channel of 0 to 39, its samples drawn with
+       the bank's scale of that channel
+   * - Tag sources
+     - A direction for each tag, uniform on the cap of elevation 15 to 60
+       degrees, which the tracked session replaces by the tag's moving
+       direction. Each tag has a second source with probability 0.35, at
+       least 20 degrees from the first and 0, 3, 10, 20 or 30 dB weaker,
+       which stays where it was drawn. In the plain session a packet first
+       draws new sources for its tag with probability 0.04. A packet of two
+       paths in a smoothing bank keeps its two coherent paths and takes no
+       second source
+   * - ``SPREAD_GAIN``
+     - 0, 0x01A0 (the reset value), a random 16-bit value or 0xFFFF, each
+       with probability 0.25. It is written at a set-up with probability
+       0.6, at a random place among the writes of the ``parameters`` event
+       with probability 0.5, and in place of three in ten of the placed
+       writes of ``parameters_in_flight`` that are not tracking registers.
+       The replay applies every write like those of the other parameters
+   * - Reset read
+     - Three reads in ten placed against the end of a reset read
+       ``SPREAD_GAIN`` for 0x01A0 in place of ``ID`` or ``FORGET_SHIFT``
+
+The replay prints for every replayed case how the spread limit acted on the
+``OK`` records that equal the model: how many came from a context with a
+channel spread, how many had the count of MDL or the threshold test lowered
+by the limit, with the counts before and after and the ``SPREAD_GAIN`` of
+the job, and how many would get another count at ``SPREAD_GAIN`` 0, which
+the replay takes from the order model a second time. Note that a gain of 0
+does not turn the limit off, because the term ``2 * L(spread) - 28 * 2^12``
+remains. A ``SPREAD_GAIN`` of 0xFFFF limits every context with a spread to
+one source.
+
+.. list-table:: Stress runs with hopping channel scales
+   :header-rows: 1
+
+   * - Run
+     - Seeds
+     - Outcome
+   * - ``make stress SEEDS=20 HOP=1 STRESS_JOBS=2`` on the release 1.2
+       design
+     - ``stress_walk_001`` to ``stress_walk_020``
+     - Every seed passed. 1,946 packets in 76 reset segments, 767 of them
+       with two sources. ``SPREAD_GAIN`` was written at 44 set-ups, 17
+       ``parameters`` events and 18 times in flight, and read at 12 resets.
+       1,821 records equal the model (505 ``OK``, 6 ``NO_SOURCE``, 156
+       ``ACCUMULATED``, 284 ``ABORTED`` and 870 error records), and 25 were
+       dropped. Of the ``OK`` records, 180 came from a context with a
+       spread, and 35 had their count lowered by the limit (18 from 2 to 1,
+       16 from 3 to 1 and 1 from 3 to 2), 3 of them at the reset value of
+       ``SPREAD_GAIN``, 17 at 0xFFFF and 15 at a random value. The same 35
+       get another count at ``SPREAD_GAIN`` 0. 1,140 records were timed, at
+       most 10,833 cycles (``stress_walk_004``, segment 2, packet 103). The
+       run took 104 seconds on the shared host
+   * - ``make stress SEEDS=10 HOP=1 TRACK=1 STRESS_JOBS=2`` on the release
+       1.2 design
+     - ``stress_walk_001`` to ``stress_walk_010``
+     - Every seed passed. 1,582 packets in 41 reset segments, 453 of them
+       with two sources, and 60 track runs. ``SPREAD_GAIN`` was written at
+       26 set-ups, 7 ``parameters`` events and 5 times in flight, and read
+       at 10 resets. 1,497 records equal the model (684 ``OK``, 9
+       ``NO_SOURCE``, 66 ``ACCUMULATED``, 153 ``ABORTED`` and 585 error
+       records), and 17 were dropped. Of the ``OK`` records, 356 came from a
+       context with a spread, and 107 had their count lowered by the limit
+       (55 from 2 to 1, 50 from 3 to 1 and 2 from 3 to 2), 5 of them at the
+       reset value, 70 at 0xFFFF and 32 at a random value. The same 107 get
+       another count at ``SPREAD_GAIN`` 0. The records started 110 tracks,
+       updated 270, coasted 44 and restarted 203. 933 records were timed,
+       at most 10,936 cycles (``stress_walk_007``, segment 2, packet 74).
+       The run took 88 seconds
+   * - ``top stress_hop`` and ``top track_stress_hop`` on
+       ``stress_walk_004`` in ``dv/tests.list``
+     - ``stress_walk_004``
+     - Passed, in 10 and 18 seconds. 100 and 172 records equal the model, and
+       the limit lowered the count of 2 and 6 ``OK`` records. The seed was
+       picked from the two runs above as one that lowers a count in both
+       sessions and times most of its records
+
+The replay's sensitivity was tried once on the folder of ``top stress_hop``
+``stress_walk_001``, with every ``SPREAD_GAIN`` write taken out of its
+replay plan. The replay then failed with 2 records that differ from the
+model, so a design that ignored the register would fail that seed.
 
 Coverage
 --------

@@ -11,7 +11,7 @@ import sys
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
-from sdw_model import control, pack, top, track  # noqa: E402
+from sdw_model import control, order, pack, top, track  # noqa: E402
 from sdw_model.vectors_top import REGISTER_FIELD, matrix_words  # noqa: E402
 
 ST = pack.STATUS
@@ -129,6 +129,70 @@ class TrackCensus:
                 % (self.counts.get("started", 0), self.counts.get("updated", 0), self.counts.get("coasted", 0),
                    sum(count for _, count in restarts), ", ".join("%s %d" % item for item in restarts),
                    self.counts.get("disabled", 0)))
+
+
+SPREAD_GAIN_CLASS = {control.RESET_PARAM["spread_gain"]: "reset", 0: "0", 0xFFFF: "0xFFFF"}
+
+
+class SpreadCensus:
+    """Solve jobs whose source count the spread limit lowered, and those SPREAD_GAIN 0 would count otherwise.
+
+    The order model's count is taken a second time with SPREAD_GAIN 0 for
+    every job with a channel spread. A gain of 0 still limits the count, so
+    the limit itself is judged by the count before it.
+    """
+
+    def __init__(self):
+        self.ok = 0
+        self.spread = 0
+        self.lowered = {}
+        self.lowered_at = {"reset": 0, "0": 0, "0xFFFF": 0, "other": 0}
+        self.gain_zero = 0
+        self.last = None
+        source_count = order.source_count
+
+        def counted(*args, **options):
+            detail = source_count(*args, **options)
+            zero = detail
+            if options.get("spread"):
+                zero = source_count(*args, **dict(options, spread_gain=0))
+            self.last = (detail["d_test"], detail["d"], zero["d"])
+            return detail
+
+        order.source_count = counted
+
+    def watch(self, engine):
+        finish = engine._finish
+
+        def counted(job, solved):
+            self.last = None
+            finish(job, solved)
+            job["spread_counts"] = self.last
+
+        engine._finish = counted
+
+    def count(self, job):
+        if not job or job["stat"]["status"] != ST["ST_OK"] or job.get("spread_counts") is None:
+            return
+        self.ok += 1
+        if not job["spread"]:
+            return
+        self.spread += 1
+        before, after, zero = job["spread_counts"]
+        if after < before:
+            key = "%d to %d" % (before, after)
+            self.lowered[key] = self.lowered.get(key, 0) + 1
+            gain = job["desc"]["param"]["spread_gain"]
+            self.lowered_at[SPREAD_GAIN_CLASS.get(gain, "other")] += 1
+        if zero != after:
+            self.gain_zero += 1
+
+    def summary(self):
+        return ("%d OK records, %d with a channel spread, %d with the count lowered by the limit (%s; at "
+                "SPREAD_GAIN %s), %d with another count at SPREAD_GAIN 0"
+                % (self.ok, self.spread, sum(self.lowered.values()),
+                   ", ".join("%s %d" % item for item in sorted(self.lowered.items())) or "none",
+                   ", ".join("%s %d" % item for item in self.lowered_at.items()), self.gain_zero))
 
 
 def read_packets(path):
@@ -461,7 +525,7 @@ def check_interrupts(number, segment, plan, final, dropped, lost, log):
     return seen
 
 
-def check_segment(number, segment, plan, packets, memory, records, final, log, writebacks, census):
+def check_segment(number, segment, plan, packets, memory, records, final, log, writebacks, census, spread):
     """Replay one reset segment; returns counts of the record kinds seen."""
     grants, flips, writes = segment["grants"], segment["flips"], segment["records"]
     commits = plan["commits"]
@@ -493,6 +557,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
 
     engine = top.Engine(defer=True)
     census.watch(engine, number)
+    spread.watch(engine)
     job_of = {}
     for register, value in plan["param"].items():
         engine.set_param(**{REGISTER_FIELD[register]: value})
@@ -663,6 +728,7 @@ def check_segment(number, segment, plan, packets, memory, records, final, log, w
                         % (number, position, beat, words[beat], want[beat]))
         else:
             census.count(job_of.get(position))
+            spread.count(job_of.get(position))
     if mismatches:
         raise Failure("segment %d: %d records differ from the model" % (number, mismatches))
     counts["writebacks"] = check_writebacks(number, writebacks, engine, counts["lost"], log)
@@ -748,9 +814,10 @@ def main():
                   "dropped": 0, "timed": 0, "full": 0, "error": 0, "short": 0, "worst": 0}
         all_counts = []
         census = TrackCensus()
+        spread = SpreadCensus()
         for number, (segment, segment_plan) in enumerate(zip(segments, plan["segments"])):
             counts = check_segment(number, segment, segment_plan, packets, memory, records,
-                                   number == len(segments) - 1, log, writebacks[number], census)
+                                   number == len(segments) - 1, log, writebacks[number], census, spread)
             all_counts.append(counts)
             totals["records"] += counts["ok"] + sum(counts["aborted"].values())
             totals["lost"] += counts["lost"]
@@ -778,6 +845,7 @@ def main():
             by_track[state] = by_track.get(state, 0) + 1
         log("records by track state: %s" % ", ".join("%s %d" % item for item in sorted(by_track.items())))
         log("track updates of the records: %s" % census.summary())
+        log("spread limit: %s" % spread.summary())
         log("aborted records by context flags: %s" % (totals["aborted"] or "none"))
         log("%d restarts of a tag first seen under an older epoch, %d packets cut by reset, %d records dropped"
             % (totals["restart_after_flip"], cut, totals["dropped"]))

@@ -12,6 +12,8 @@ BY_TRACK = re.compile(r"^replay: records by track state: (.*)$")
 DROPPED = re.compile(r"^replay: \d+ restarts of a tag .*, (\d+) packets cut by reset, (\d+) records dropped$")
 TRACKS = re.compile(r"^replay: track updates of the records: (\d+) started, (\d+) updated, (\d+) coasted, "
                     r"(\d+) restarted \((.*)\), (\d+) solve records with tracking disabled$")
+SPREAD = re.compile(r"^replay: spread limit: (\d+) OK records, (\d+) with a channel spread, (\d+) with the count "
+                    r"lowered by the limit \((.*); at SPREAD_GAIN (.*)\), (\d+) with another count at SPREAD_GAIN 0$")
 TIMED = re.compile(r"^replay: latency: (\d+) records timed, at most (\d+) cycles against (\d+)")
 SEGMENT_WORST = re.compile(r"^replay: segment (\d+): latency of \d+ records within \d+ cycles "
                            r"\(at most (\d+), packet (\w+)\)")
@@ -53,6 +55,11 @@ def read_seed(path):
                               "coasted": int(match.group(3)), "restarted": int(match.group(4)),
                               "disabled": int(match.group(6))}
             seed["causes"] = pairs(match.group(5))
+        elif match := SPREAD.match(line):
+            seed["spread"] = {"ok": int(match.group(1)), "spread": int(match.group(2)),
+                              "lowered": int(match.group(3)), "gain_zero": int(match.group(6))}
+            seed["lowered"] = {} if match.group(4) == "none" else pairs(match.group(4))
+            seed["lowered_at"] = pairs(match.group(5))
         elif match := TIMED.match(line):
             seed["timed"], seed["limit"] = int(match.group(1)), int(match.group(3))
             seed["at_most"] = int(match.group(2))
@@ -61,7 +68,7 @@ def read_seed(path):
                 seed["worst"] = (int(match.group(2)), int(match.group(1)), match.group(3))
     if "records" not in seed:
         return None, "no REPLAY PASSED line"
-    missing = [key for key in ("status", "state", "dropped", "tracks", "timed") if key not in seed]
+    missing = [key for key in ("status", "state", "dropped", "tracks", "spread", "timed") if key not in seed]
     if missing:
         return seed, "missing %s" % ", ".join(missing)
     if seed["worst"][0] != seed["at_most"]:
@@ -77,7 +84,7 @@ def main():
 
     rows = [line.split() for line in pathlib.Path(args.list).read_text().splitlines() if line.strip()]
     log_dir = pathlib.Path(args.build) / "log"
-    status, state, tracks, causes = {}, {}, {}, {}
+    status, state, tracks, causes, spread, lowered, lowered_at = {}, {}, {}, {}, {}, {}, {}
     passed, failed, unparsed = 0, [], []
     records = dropped = cut = timed = 0
     worst = (0, None)
@@ -102,6 +109,9 @@ def main():
         add(state, seed["state"])
         add(tracks, seed["tracks"])
         add(causes, seed["causes"])
+        add(spread, seed["spread"])
+        add(lowered, seed["lowered"])
+        add(lowered_at, seed["lowered_at"])
         if seed["worst"][0] > worst[0]:
             worst = (seed["worst"][0], "%s segment %d packet %s" % ((seed_name,) + seed["worst"][1:]))
 
@@ -117,6 +127,11 @@ def main():
           % (tracks.get("started", 0), tracks.get("updated", 0), tracks.get("coasted", 0),
              tracks.get("restarted", 0), ", ".join("%s %d" % item for item in causes.items()),
              tracks.get("disabled", 0)))
+    print("stress summary: spread limit: %d OK records, %d with a channel spread, %d with the count lowered by "
+          "the limit (%s; at SPREAD_GAIN %s), %d with another count at SPREAD_GAIN 0"
+          % (spread.get("ok", 0), spread.get("spread", 0), spread.get("lowered", 0),
+             ", ".join("%s %d" % item for item in sorted(lowered.items())) or "none",
+             ", ".join("%s %d" % item for item in lowered_at.items()), spread.get("gain_zero", 0)))
     if passed:
         print("stress summary: %d records timed, at most %d cycles (%s) against %d" % (timed, worst[0], worst[1],
                                                                                       limit))

@@ -237,12 +237,13 @@ class Path:
 
 
 def synthesize(generator, wiring, paths, dev_addr, timestamp, channel=None, cte_len=20, slot_us=1, snr_db=20.0,
-               step=None, path_phases=None, ports=None):
+               step=None, path_phases=None, ports=None, scale=None):
     """The IQ beats of one packet and the port of each switched beat.
 
     Paths are one transmitter's tone, so their relative phases hold for the
     whole packet. Reference sample k is taken at k us and switched sample n
-    at 8 + (2n + 1) * slot_us us.
+    at 8 + (2n + 1) * slot_us us. ``scale`` replaces the channel's default
+    wavelength scale, for a bank with a scale table of its own.
     """
     scenario = control.scenario_module()
     if channel is None:
@@ -258,7 +259,8 @@ def synthesize(generator, wiring, paths, dev_addr, timestamp, channel=None, cte_
         path_phases[0] = 0.0
     powers = np.array([path.power for path in paths])
     amplitudes = np.sqrt(powers / powers.max())
-    scale = scenario.channel_scale(channel)
+    if scale is None:
+        scale = scenario.channel_scale(channel)
     steering = [scenario.steering(path.el, path.az, scale) for path in paths]
 
     def field(port):

@@ -29,24 +29,35 @@ PLANS = {
 }
 
 
-class SpreadBank:
+class ChannelScales:
+    """Wavelength scales (first + 2c) / reference of the 64 channel indices."""
+
+    def __init__(self, first_mhz, reference_mhz):
+        self.first_mhz = first_mhz
+        self.reference_mhz = reference_mhz
+
+    def scale(self, channel):
+        return (self.first_mhz + 2.0 * channel) / self.reference_mhz
+
+    def scale_words(self):
+        """The scale table of a bank image, in Q2.14."""
+        scenario = control.scenario_module()
+        return [scenario.to_fixed(self.scale(channel), scenario.SCALE_FRAC, 16) for channel in range(64)]
+
+
+class SpreadBank(ChannelScales):
     """A bank whose channel c has the wavelength scale (first + 2c) / reference."""
 
     def __init__(self, name, first_mhz, reference_mhz, smooth=False):
+        super().__init__(first_mhz, reference_mhz)
         scenario = control.scenario_module()
         generator = rng("top_spread_bank", name)
         self.switching = scenario.make_switching_map(generator)
         self.error = scenario.make_error(generator)
-        self.first_mhz = first_mhz
-        self.reference_mhz = reference_mhz
-        words = [scenario.to_fixed(self.scale(channel), scenario.SCALE_FRAC, 16) for channel in range(64)]
         self.image = scenario.bank_image(sweeps=8, fov_steps=30, ant_of_elem=self.switching[0],
                                          ref_ant=self.switching[1],
                                          cal_words=scenario.calibration_words(self.error), smooth=smooth,
-                                         scales=words)
-
-    def scale(self, channel):
-        return (self.first_mhz + 2.0 * channel) / self.reference_mhz
+                                         scales=self.scale_words())
 
 
 def tag_packets(case, generator):

@@ -2,23 +2,26 @@
 
 import math
 
-from . import control, ctx, rng
+from . import control, ctx, pack, rng
 from .vectors_top import HDR, IMAGE_BASE, PARAM_FIELD, REF, SW, REG, SETUP_PARAM, set_address
 from .vectors_top_dual import IMAGE_STRIDE, SWEEP_DUAL, Path, Wiring, random_jones, synthesize
 from .vectors_top_dual import bank_image as dual_bank_image
 from .vectors_top_epochs import (CTRL_DRAIN, CTRL_ENABLE, LOAD_BUSY, STATUS_ABORT_BUSY, STATUS_DRAINED,
                                  BankConfig, Plan)
+from .vectors_top_spread import ChannelScales, angle_between
 
 CASES = {
     "stress": "random mix of good and malformed packets on single and dual banks, commits, aborts, resets, "
               "drain, drop mode, error responses, parameter writes in flight and backpressure",
+    "stress_hop": "the session of top stress on the same seed with a scale table drawn for every bank, packets "
+                  "on random channels, tags of one or two sources and SPREAD_GAIN rewritten like the parameters",
 }
 
 N_REF = 8
 N_ELEM = 16
 ANT_MASK = 0x1F
 FLAG_MASK = HDR | REF | SW
-RESET_VALUE = {"ID": 0x53445741, "FORGET_SHIFT": 3}
+RESET_VALUE = {"ID": 0x53445741, "FORGET_SHIFT": 3, "SPREAD_GAIN": 0x01A0}
 CTRL_FORCE_ACC = 1 << 2
 CTRL_THRESH_MODE = 1 << 3
 CTRL_DROP_MODE = 1 << 4
@@ -96,6 +99,24 @@ JUMP_SHARE = 0.03
 TRACK_RUNS = 6
 TRACK_RUN_INTERVALS = [2_000, 5_000, 10_000, 30_000]
 
+# Hopping session: scale table (first + 2c) / reference of each bank in MHz,
+# channels of the packets, and SPREAD_GAIN values, one of them drawn at random
+HOP_FIRST_MHZ = (2398.0, 2410.0)
+HOP_REFERENCE_MHZ = (2402.0, 2480.0)
+HOP_CHANNELS = 40
+SPREAD_GAIN_VALUES = [0x0000, RESET_VALUE["SPREAD_GAIN"], None, 0xFFFF]
+SPREAD_AT_SETUP = 0.6
+SPREAD_IN_REWRITE = 0.5
+SPREAD_IN_FLIGHT = 0.3
+SPREAD_READ_AT_RESET = 0.3
+
+# Tag sources of a hopping session, the second one at least SECOND_APART degrees
+# from the first and weaker by one of the SECOND_POWER_DB steps
+TWO_SOURCE_SHARE = 0.35
+SECOND_APART = 20.0
+SECOND_POWER_DB = [0.0, -3.0, -10.0, -20.0, -30.0]
+HOP_JUMP_SHARE = 0.04
+
 
 def reflect(value, low, high):
     """Fold a value into [low, high] as a path that bounces between the limits."""
@@ -162,6 +183,76 @@ class TagPaths:
         names = sorted(values)
         name = names[int(self.generator.integers(len(names)))]
         return name, values[name]
+
+
+class HopBank:
+    """A stress bank with the scale table of its own drawn scales in place of the default one."""
+
+    def __init__(self, bank, scales):
+        self.bank = bank
+        self.scales = scales
+        image = bytearray(bank.image)
+        offset = pack.param("IMG_SCALE_OFS")
+        for channel, word in enumerate(scales.scale_words()):
+            image[offset + 2 * channel:offset + 2 * channel + 2] = (word & 0xFFFF).to_bytes(2, "little")
+        self.image = bytes(image)
+
+    def __getattr__(self, name):
+        return getattr(self.__dict__["bank"], name)
+
+    def scale(self, channel):
+        return self.scales.scale(channel)
+
+    def describe(self):
+        return "%s, scales (%.2f + 2c) / %.2f" % (self.bank.describe(), self.scales.first_mhz,
+                                                 self.scales.reference_mhz)
+
+
+class Hopping:
+    """Scale tables, channels, tag sources and SPREAD_GAIN values of a session with hopping channels.
+
+    Every draw comes from a generator of its own, so the session keeps the
+    events, banks and packet kinds of the seed's session without hopping.
+    """
+
+    def __init__(self, name, tags):
+        self.generator = rng("top_stress_hop", name)
+        self.sources = {tag: self.new_sources() for tag in tags}
+
+    def new_sources(self):
+        """First direction, and the second source (el, az, power) or None."""
+        generator = self.generator
+        scenario = control.scenario_module()
+        first = scenario.random_direction(generator, TAG_EL_RANGE)
+        if generator.random() >= TWO_SOURCE_SHARE:
+            return first, None
+        while True:
+            el, az = scenario.random_direction(generator, TAG_EL_RANGE)
+            if angle_between(el, az, *first) >= SECOND_APART:
+                break
+        power_db = float(generator.choice(SECOND_POWER_DB))
+        return first, (el, az, 10.0 ** (power_db / 10.0))
+
+    def bank(self, bank):
+        generator = self.generator
+        scales = ChannelScales(float(generator.uniform(*HOP_FIRST_MHZ)), float(generator.uniform(*HOP_REFERENCE_MHZ)))
+        return HopBank(bank, scales)
+
+    def channel(self):
+        return int(self.generator.integers(HOP_CHANNELS))
+
+    def direction(self, tag):
+        """The tag's first direction, after a jump to new sources now and then."""
+        if self.generator.random() < HOP_JUMP_SHARE:
+            self.sources[tag] = self.new_sources()
+        return self.sources[tag][0]
+
+    def second(self, tag):
+        return self.sources[tag][1]
+
+    def spread_gain(self):
+        value = SPREAD_GAIN_VALUES[int(self.generator.integers(len(SPREAD_GAIN_VALUES)))]
+        return int(self.generator.integers(1 << 16)) if value is None else value
 
 
 def with_beat(beats, position, tdata=None, tuser=None, tlast=None):
@@ -294,7 +385,7 @@ def malform(generator, beats, bank, kind, slot_us):
 class Stress:
     """One seed: the plan of the replay plus the traffic state of the generator."""
 
-    def __init__(self, name, tracking=False):
+    def __init__(self, name, tracking=False, hopping=False):
         self.plan = StressPlan(name)
         self.generator = rng("top_stress", name)
         self.name = name
@@ -324,6 +415,11 @@ class Stress:
         self.tags = [set_address(generator, sets[number % 2]) for number in range(10)]
         self.tags += [set_address(generator, target) for target in sets[2:]]
         self.paths = TagPaths(name, self.tags, self.now) if tracking else None
+        self.hop = Hopping(name, self.tags) if hopping else None
+        if self.hop is not None:
+            for tag in self.tags:
+                if self.hop.second(tag) is not None:
+                    self.count("tags of two sources at the start")
 
     def count(self, key):
         self.counts[key] = self.counts.get(key, 0) + 1
@@ -349,6 +445,8 @@ class Stress:
             self.count("%s smoothing banks" % ("dual" if dual else "single"))
         if self.bank is not None and not same_mode:
             self.count("banks of the other mode")
+        if self.hop is not None:
+            bank = self.hop.bank(bank)
         return bank
 
     def enable(self):
@@ -384,6 +482,9 @@ class Stress:
         param, _ = self.draw_parameters()
         if self.paths is not None:
             param.update(self.paths.registers(setup=True))
+        if self.hop is not None and self.hop.generator.random() < SPREAD_AT_SETUP:
+            param["SPREAD_GAIN"] = self.hop.spread_gain()
+            self.count("SPREAD_GAIN at set-up")
         self.ctrl_bits = 0
         self.plan.setup(param)
         size = 1 << self.plan.ring_log2
@@ -459,6 +560,8 @@ class Stress:
             el, az, motion = self.paths.direction(tag, stamp)
             direction = (el, az)
             self.count("tracked packets, %s" % motion)
+        elif self.hop is not None:
+            direction = self.hop.direction(tag)
         if dual:
             beats = self.dual_beats(tag, stamp, cte_len, slot_us, kind, direction)
             self.finish_packet(beats, gap_allowed, kind, slot_us, dual, snaps)
@@ -477,6 +580,15 @@ class Stress:
             options["sources"] = [scenario.Source(base_el + 15.0 * path, (base_az + 40.0 * path) % 360.0, 1.0)
                                   for path in range(2)]
             options["snr_db"] = 20.0
+
+        # Hop to a random channel under the bank's own scale, and add the tag's second source
+        if self.hop is not None:
+            channel = self.hop.channel()
+            options.update(channel=channel, scale=self.bank.scale(channel))
+            second = self.hop.second(tag)
+            if second is not None and len(options["sources"]) == 1:
+                options["sources"].append(scenario.Source(*second))
+                self.count("packets of two sources")
         cte = scenario.random_cte("top_stress_" + self.name, self.draws, **options)
         self.draws += 1
         self.finish_packet(list(cte.beats), gap_allowed, kind, slot_us, dual, snaps)
@@ -510,6 +622,16 @@ class Stress:
                 base_el, base_az = direction
             paths = [Path(base_el + 15.0 * path, (base_az + 40.0 * path) % 360.0, jones) for path in range(2)]
             options["snr_db"] = 20.0
+
+        # Hop to a random channel under the bank's own scale, and add the tag's second source
+        if self.hop is not None:
+            channel = self.hop.channel()
+            options.update(channel=channel, scale=self.bank.scale(channel))
+            second = self.hop.second(tag)
+            if second is not None and len(paths) == 1:
+                el, az, power = second
+                paths.append(Path(el, az, random_jones(self.hop.generator, wiring.ref_port[1], share), power))
+                self.count("packets of two sources")
         beats, _ = synthesize(draw, wiring, paths, tag, stamp & 0xFFFFFFFF, **options)
         return beats
 
@@ -633,7 +755,7 @@ class Stress:
         generator = self.generator
         plan = self.plan
         self.settle_commit()
-        register = "ID" if generator.random() < 0.5 else "FORGET_SHIFT"
+        register = self.reset_read("ID" if generator.random() < 0.5 else "FORGET_SHIFT")
         setup_offset = int(generator.integers(1, 3))
         if generator.random() < 0.4:
             # Reset while a bank loads
@@ -651,6 +773,13 @@ class Stress:
         plan.cmds.append("reset %d %d %03x %x" % (int(generator.integers(1, 8)), setup_offset, REG[register],
                                                    RESET_VALUE[register]))
         self.start_segment()
+
+    def reset_read(self, register):
+        """The register read against the end of a reset, SPREAD_GAIN now and then in a hopping session."""
+        if self.hop is not None and self.hop.generator.random() < SPREAD_READ_AT_RESET:
+            self.count("SPREAD_GAIN read at a reset")
+            return "SPREAD_GAIN"
+        return register
 
     def drain(self, first):
         plan = self.plan
@@ -684,7 +813,7 @@ class Stress:
         plan.note(" stress abort, then reset")
         plan.cmds.append("abort")
         plan.wait(int(generator.integers(0, 120)))
-        register = "ID" if generator.random() < 0.5 else "FORGET_SHIFT"
+        register = self.reset_read("ID" if generator.random() < 0.5 else "FORGET_SHIFT")
         plan.cmds.append("reset %d %d %03x %x" % (int(generator.integers(1, 8)), int(generator.integers(1, 3)),
                                                    REG[register], RESET_VALUE[register]))
         self.start_segment()
@@ -758,10 +887,16 @@ class Stress:
         age_limit = self.age_limit
         param, bits = self.draw_parameters()
         changed = {}
-        for register, value in param.items():
-            if self.generator.random() < 0.5:
-                plan.write(register, value)
-                changed[PARAM_FIELD[register]] = value
+        writes = [(register, value) for register, value in param.items() if self.generator.random() < 0.5]
+
+        # Put a SPREAD_GAIN write at a random place among the others
+        if self.hop is not None and self.hop.generator.random() < SPREAD_IN_REWRITE:
+            place = int(self.hop.generator.integers(len(writes) + 1))
+            writes.insert(place, ("SPREAD_GAIN", self.hop.spread_gain()))
+            self.count("SPREAD_GAIN changes")
+        for register, value in writes:
+            plan.write(register, value)
+            changed[PARAM_FIELD[register]] = value
         if "age_limit" not in changed:
             self.age_limit = age_limit
         if self.paths is not None:
@@ -810,6 +945,10 @@ class Stress:
                 register, value = self.paths.one_register()
                 changed = {control.TRACK_FIELD[register]: value}
                 self.count("tracking register writes in flight")
+            elif self.hop is not None and self.hop.generator.random() < SPREAD_IN_FLIGHT:
+                register, value = "SPREAD_GAIN", self.hop.spread_gain()
+                changed = {PARAM_FIELD[register]: value}
+                self.count("SPREAD_GAIN writes in flight")
             elif register == "CTRL":
                 self.ctrl_bits = bits
             elif register == "AGE_LIMIT":
@@ -998,9 +1137,9 @@ class Stress:
 
 
 def write(case, out_dir, seed):
-    if case != "stress":
+    if case not in CASES:
         raise KeyError(case)
-    write_run(Stress("stress_" + str(seed)), out_dir, seed)
+    write_run(Stress("stress_" + str(seed), hopping=case == "stress_hop"), out_dir, seed)
 
 
 def write_run(stress, out_dir, seed):

@@ -23,6 +23,8 @@ CASES = {
     "track_stress": "the session of top stress on the same seed with tracking on at every set-up",
     "track_stress_moving": "the session of top stress on the same seed with random tracking registers, rewritten "
                            "like the parameters, and a slowly moving direction for each tag with outliers and jumps",
+    "track_stress_hop": "the session of track_stress_moving on the same seed with the channel scales, channels, "
+                        "second sources and SPREAD_GAIN writes of top stress_hop",
     "epoch_wrap_track": "epoch_wrap with tracking on (make epoch-wrap TRACK=1, outside CI)",
 }
 
@@ -568,8 +570,8 @@ def track_stress(out_dir, seed):
     vectors_top_stress.write_run(stress, out_dir, seed)
 
 
-def track_stress_moving(out_dir, seed):
-    stress = vectors_top_stress.Stress("stress_" + str(seed), tracking=True)
+def track_stress_moving(out_dir, seed, hopping=False):
+    stress = vectors_top_stress.Stress("stress_" + str(seed), tracking=True, hopping=hopping)
     vectors_top_stress.write_run(stress, out_dir, seed)
 
 
@@ -580,8 +582,8 @@ def write(case, out_dir, seed):
     if case == "track_stress":
         track_stress(out_dir, seed)
         return
-    if case == "track_stress_moving":
-        track_stress_moving(out_dir, seed)
+    if case in ("track_stress_moving", "track_stress_hop"):
+        track_stress_moving(out_dir, seed, hopping=case == "track_stress_hop")
         return
     if case in ("track_epoch", "track_abort", "epoch_wrap_track"):
         plan = Plan(name)
