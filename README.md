@@ -164,6 +164,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Randomized stress, 200 seeds of about 100 packets mixing single and dual banks in three port orders, malformed packets, commits, failed loads, aborts, resets, drain, drop mode, write error responses, parameter writes placed against grants, rings of 1 to 1,024 records and ring, memory and IQ backpressure, with every interrupt source enabled | release 1.1: all 200 passed: 18,163 records (9,441 of dual banks) and 7,224 context write-backs equal to the model, 335 records dropped, every interrupt count as expected, 272,937 register probe reads, no hang. 11,177 records timed at 11,151 cycles at most (records waiting on a full ring in stall mode or a write error, and packets under three beats, are not timed) | every record equal, no hang, latency 14,000 | `make stress SEEDS=200` |
 | Randomized stress with tracking on the release 1.2 RTL, 40 seeds with random tracking registers rewritten against grants, a slowly moving direction for each tag with outliers and jumps, and runs of good packets of a few tags | all 40 passed: 6,098 records equal to the model, track fields included, 63 dropped. Of 2,688 `OK` records, 432 started a track, 1,199 updated one, 157 coasted and 681 restarted one (after misses, resets, commits, aborts, timeouts and evictions), and 219 had tracking disabled. 4,014 timed at 10,941 cycles at most | every record equal, no hang, latency 14,000 | `make stress SEEDS=40 TRACK=1` |
 | Randomized stress on the release 1.2 RTL (tracking off), the first 40 of those seeds | all 40 passed: 3,647 records equal to the model, 53 dropped, 2,331 timed at 10,893 cycles at most. The 200-seed run was not repeated | every record equal, no hang, latency 14,000 | `make stress SEEDS=40` |
+| Randomized stress with hopping channel scales, 20 plain and 10 tracked seeds: a scale table (f0 + 2c) / fref drawn per bank, packets on random channels, tags of one or two sources, `SPREAD_GAIN` (0, reset, random, 0xFFFF) rewritten like the parameters and in flight | all 30 passed: 1,821 and 1,497 records equal to the model, 25 and 17 dropped. The spread limit lowered the count of 35 of 505 and 107 of 684 `OK` records (3 and 5 of them at the reset `SPREAD_GAIN`). 1,140 and 933 timed at 10,833 and 10,936 cycles at most | every record equal, no hang, latency 14,000 | `make stress SEEDS=20 HOP=1`, `make stress SEEDS=10 HOP=1 TRACK=1` |
 | Epoch wrap from 0xFFFF to 0 (the 65,536th commit) with two jobs of epoch 0xFFFF in flight | both merged under 0xFFFF, the next jobs restarted under epoch 0, every record equal to the model; with tracking on, the two jobs of 0xFFFF updated their tracks and the epoch 0 packets started new ones (32.9 minutes with tracking, on the final release 1.2 RTL) | the interface specification's wrap order | `make epoch-wrap`, `make epoch-wrap TRACK=1` |
 | Use case 4, two equal coherent paths 25 degrees apart at 20 dB, smoothing mode, 500 packets, bit-true model | 91.0% (455) with both paths within 1 degree of MUSIC (release 1.0 run; single-bank packets of four snapshots take the unchanged path) | 90% | `make use-case-4` |
 | Use case 4 through the RTL, the same 500 packets | every source count and ranked peak equal to the model, 91.0% (455) within 1 degree on the RTL before the grant rule, latency 11,160 cycles max on the release 1.2 RTL (built before the same change in cov), where every source count and ranked peak again equals the model (score not taken again there) | 90%, bit-exact, 14,000 | `make use-case-4-rtl` |
