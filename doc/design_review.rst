@@ -662,8 +662,9 @@ ran cases through the bit-true model, the RTL and the flow scripts.
        ``N_SRC`` 1 and peak 0 within 0.25 degree; top
        ``spread_gain_register`` and ``spread_gain_at_grant``; ctx cases
        ``spread_abort``, ``spread_wrap``, ``spread_age_out``,
-       ``spread_evict`` and ``spread_forwarding``; order unit case
-       ``spread_limit``; model self-test ``test_spread.py``
+       ``spread_evict`` and ``spread_forwarding``; order unit cases
+       ``spread_limit`` and ``spread_edges``; model self-test
+       ``test_spread.py``
    * - ``BANK_STATUS`` read in the cycle after the loader's last edge
        returns ``LOAD_BUSY`` 0 with the bank still LOADING, because the
        loader clears its busy flag one edge before cfg moves the bank state.

@@ -17,9 +17,9 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 359 cases: 92 top-level cases and 267 unit
+exits cleanly. The list holds 367 cases: 98 top-level cases and 269 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 46, jac 13, the jac layout
-top 1, order 12, steer 5, search 43, track 33 and the control plane 19).
+top 2, order 13, steer 5, search 43, track 33 and the control plane 19).
 Cases listed in
 ``dv/known_failures.list`` still run. They are
 reported as known failures and do not fail the run, and each has a line in
@@ -1153,7 +1153,12 @@ A count is lowered when D with the limit is smaller than D without it.
 
 ``SPREAD_GAIN`` 1 sets the least significant bit only, and no eigenvalue
 of these cases lies within 1/256 of a log2 unit of the floor, so gains 0
-and 1 give the same records here.
+and 1 give the same records here. The order unit cases cover the floor
+itself. ``order spread_limit`` draws spreads and spectra at random, and
+``order spread_edges`` places eigenvalues exactly at the floor and one log2
+LSB to either side, separates gains 0 and 1 and a gain with and without bit
+15, and takes R to its largest value (order unit specification, section Test
+vectors).
 
 The cases of ``vectors_top_ports.py`` below check the interface rules at
 the ports, with expected records from the model.

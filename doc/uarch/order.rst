@@ -484,6 +484,32 @@ an extreme gain has a job of the last two kinds. The first job is
 the MDL case with count 0x4000, ``spread`` 516 and eigenvalues 2^28, 2^20
 and fourteen of 2^12, whose count of 1 gives a ``mdl_margin`` of -32768.
 
+``spread_edges`` builds every job from the floor F instead of drawing it.
+Slot 0 selects MDL, slot 1 the threshold mode with ``THRESHOLD`` 0x080 and
+slots 2 and 3 the threshold mode with 0x352 and 0x100. The slots set
+``SPREAD_GAIN`` to 0, 1, 0x8000 and 0xFFFF. The jobs cover these edges:
+
+- ``Lam(1)`` or ``Lam(2)`` exactly at F, one log2 LSB above it and one
+  below it, with F taken from the spread term (``spread`` 516) and from
+  ``Lam(N-1)`` at N = 16, at N = 8 and in the smoothing mode at N = 9.
+- ``Lam(1)`` 16 LSBs above the floor of gain 0, which gain 0 counts as two
+  sources and gain 1 as one.
+- Three sources at gain 0x8000, counted once at a ``spread`` of 1 and of 516,
+  and three times at gain 0.
+- Gain 0xFFFF with the largest ``spread`` (R = 1,064,944) and with the
+  smallest ``spread`` that gives R = 2^20, and gain 0x8000 with the smallest
+  that gives R = 2^19. Each keeps a count of 1, so R and F must hold 22
+  signed bits.
+- The largest ``spread`` at gain 0, whose log2 is 2^16 and needs 17 bits.
+- A ``spread`` of 0, which keeps a count of 3 at gain 0xFFFF.
+- ``min(D, 1 + m)`` with D = 3 and m = 3, with D = 1 and m = 1 at N = 4,
+  and with 1 + m the smaller in the jobs at F.
+
+The vector writer counts each job again with the model after a change that
+crosses its edge (the eigenvalue moved to the other side of F, the other
+gain, another ``spread``, or R, F or the log2 of the spread cut to fewer
+bits) and fails unless that count differs.
+
 The testbench cuts every fourth job with an abort or a reset at a random
 cycle and sends it again in full, so the expected files need no entries for
 aborted jobs. It also checks the 100-cycle limit, counted from the last beat

@@ -9,7 +9,9 @@ Files written to the vector folder, as the order specification lists them:
 Slots 0 and 1 select MDL, slot 2 the threshold mode with the reset THRESHOLD
 (0x352) and slot 3 the threshold mode with THRESHOLD 0x100.  In the
 ``spread_limit`` case slot 1 sets SPREAD_GAIN to 0xFFFF and slot 3 to 0, and
-slots 0 and 2 keep its reset value.  Realistic jobs
+slots 0 and 2 keep its reset value.  In the ``spread_edges`` case slot 1
+selects the threshold mode with THRESHOLD 0x080, and slots 0 to 3 set
+SPREAD_GAIN to 0, 1, 0x8000 and 0xFFFF.  Realistic jobs
 run a scenario covariance through the bit-true Jacobi array; synthetic jobs
 set eigenvalues and vectors directly to reach the corners.  The smoothing
 cases set the ``smooth`` bit of every input beat and take their realistic jobs
@@ -39,6 +41,7 @@ CASES = {
     "smooth_size": "smoothing mode, counts 0 to 255.99 (N = 8 below two snapshots, 9 from two) on two spectra",
     "smooth_lanes": "smoothing mode, three sources with every eigenvector entry non-zero, for the lane remap",
     "spread_limit": "random spreads and spectra that lower, keep and leave alone the count, SPREAD_GAIN 0 and 0xFFFF",
+    "spread_edges": "eigenvalues at the spread floor and one log2 LSB to either side, gain bits 0 and 15, widest R",
 }
 
 # Cases whose jobs are all in smoothing mode
@@ -46,6 +49,9 @@ SMOOTH_CASES = ("smooth_coherent", "smooth_size", "smooth_lanes")
 
 # SPREAD_GAIN by slot in the spread case
 SPREAD_GAINS = (0x01A0, 0xFFFF, 0x01A0, 0x0000)
+
+# SPREAD_GAIN by slot in the spread edge case
+EDGE_GAINS = (0x0000, 0x0001, 0x8000, 0xFFFF)
 
 
 def descs(case=None):
@@ -55,8 +61,12 @@ def descs(case=None):
             param = default_param()
         else:
             param = default_param(threshold_mode=1, threshold=0x352 if slot == 2 else 0x100)
+        if case == "spread_edges" and slot == 1:
+            param = default_param(threshold_mode=1, threshold=0x080)
         if case == "spread_limit":
             param["spread_gain"] = SPREAD_GAINS[slot]
+        if case == "spread_edges":
+            param["spread_gain"] = EDGE_GAINS[slot]
         table.append(default_desc(slot, 0, param))
     return table
 
@@ -112,11 +122,210 @@ def _spread_jobs(generator):
     return jobs
 
 
+EDGE_COUNT = 0x1000
+EDGE_TOP = 1 << 30
+EDGE_NOISE = 1 << 8
+EDGE_SPREAD = 516
+LAST_NOISE = 1 << 16
+LOG_ONE = 1 << 12
+
+
+def _lam_at(target):
+    """Smallest eigenvalue code whose log2 L is exactly target."""
+    low, high = 1, (1 << 31) - 1
+    while low < high:
+        middle = (low + high) // 2
+        if order.log2_fixed(middle) < target:
+            low = middle + 1
+        else:
+            high = middle
+    if order.log2_fixed(low) != target:
+        raise RuntimeError("spread_edges: no eigenvalue has log2 %d" % target)
+    return low
+
+
+def _wrap(value, bits):
+    """Two's-complement value of the low bits of value."""
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def _edge_detail(values, count, spread, slot, smooth=0, gain=None):
+    param = descs("spread_edges")[slot]["param"]
+    if gain is None:
+        gain = param["spread_gain"]
+    return order.source_count(values, count, param["src_threshold"], param["threshold"], smooth,
+                              spread=spread, spread_gain=gain)
+
+
+def _spread_term(spread, gain, log_spread=None):
+    """R of the order specification, optionally from a given L(spread)."""
+    if log_spread is None:
+        log_spread = order.log2_fixed(spread)
+    return 2 * log_spread - 28 * LOG_ONE + 16 * gain
+
+
+def _floor(values, count, spread, gain, smooth=0):
+    """F of the order specification for descending eigenvalue codes."""
+    size = order.effective_size(count, smooth)[0]
+    top = order.log2_fixed(max(values[0], 1))
+    last = order.log2_fixed(max(values[size - 1], 1))
+    return max(top + _spread_term(spread, gain), last) + LOG_ONE
+
+
+def _with(**change):
+    """Contrast: the model's count of the job with some inputs changed."""
+    def count(job, detail):
+        inputs = dict(job)
+        inputs.update(change)
+        return _edge_detail(**inputs)["d"]
+    return count
+
+
+def _with_floor(make_floor):
+    """Contrast: min(D, 1 + m) of the job against another floor."""
+    def count(job, detail):
+        floor = make_floor(job)
+        passing = sum(1 for i in range(1, detail["kmax"] + 1) if order.log2_fixed(detail["lam"][i]) > floor)
+        return min(detail["d_test"], 1 + passing)
+    return count
+
+
+def _faulty_floor(job, term_bits=None, floor_bits=None, last_index=None, spread_bits=None, term_only=False):
+    """F with one width or operand of the specification changed."""
+    values, gain = job["values"], EDGE_GAINS[job["slot"]]
+    size = order.effective_size(job["count"], job["smooth"])[0]
+    log_spread = order.log2_fixed(job["spread"])
+    if spread_bits is not None:
+        log_spread %= 1 << spread_bits
+    term = _spread_term(job["spread"], gain, log_spread)
+    if term_bits is not None:
+        term = _wrap(term, term_bits)
+    top = order.log2_fixed(max(values[0], 1))
+    last = order.log2_fixed(max(values[size - 1 if last_index is None else last_index], 1))
+    floor = (top + term if term_only else max(top + term, last)) + LOG_ONE
+    return floor if floor_bits is None else _wrap(floor, floor_bits)
+
+
+def _moved(values, index, target):
+    values = list(values)
+    values[index] = _lam_at(target)
+    return values
+
+
+def _spectrum(second, third=EDGE_NOISE, fourth=EDGE_NOISE):
+    return [EDGE_TOP, second, third, fourth] + [EDGE_NOISE] * 12
+
+
+def _edge_jobs(generator):
+    """List of (slot, jac result, count, scale, spread, smooth), each job at an edge of the spread limit."""
+    jobs = []
+
+    def add(aim, slot, values, spread, contrasts, count=EDGE_COUNT, smooth=0):
+        # Check that the job reaches its edge
+        if list(values) != sorted(values, reverse=True):
+            raise RuntimeError("spread_edges job %d (%s): eigenvalues out of order" % (len(jobs), aim))
+        job = {"values": list(values), "count": count, "spread": spread, "slot": slot, "smooth": smooth}
+        detail = _edge_detail(**job)
+        for name, contrast in contrasts:
+            other = contrast(job, detail)
+            if other == detail["d"]:
+                raise RuntimeError("spread_edges job %d (%s) misses its edge: %s also counts %d" % (
+                    len(jobs), aim, name, other))
+            print("order spread_edges: job %d slot %d spread %d %s, count %d of %d, %d with %s" % (
+                len(jobs), slot, spread, aim, detail["d"], detail["d_test"], other, name))
+        arrival = [int(x) for x in generator.permutation(values)]
+        jobs.append((slot, synthetic_job(arrival, generator), count, 16384, spread, smooth))
+
+    def at_floor(slot, values, index, offset, spread, count=EDGE_COUNT, smooth=0, contrasts=()):
+        # Place Lam(index) at F + offset and check the other side of F
+        gain = EDGE_GAINS[slot]
+        floor = _floor(values, count, spread, gain, smooth)
+        values = _moved(values, index, floor + offset)
+        if order.log2_fixed(values[index]) - _floor(values, count, spread, gain, smooth) != offset:
+            raise RuntimeError("spread_edges: Lam(%d) is not at F %+d" % (index, offset))
+        if offset > 0:
+            aim, side, other = "Lam(%d) at F + %d" % (index, offset), "Lam(%d) at F" % index, floor
+        elif offset < 0:
+            aim, side, other = "Lam(%d) at F - %d" % (index, -offset), "Lam(%d) at F + 1" % index, floor + 1
+        else:
+            aim, side, other = "Lam(%d) at F" % index, "Lam(%d) at F + 1" % index, floor + 1
+        add(aim, slot, values, spread, [(side, _with(values=_moved(values, index, other)))] + list(contrasts),
+            count, smooth)
+        return values
+
+    # Floor from the spread term at gain 0, D = 2 and 3
+    base = _spectrum(EDGE_NOISE)
+    strong = _spectrum(1 << 28)
+    for offset in (0, 1, -1):
+        at_floor(0, base, 1, offset, EDGE_SPREAD)
+    for offset in (0, 1, -1):
+        at_floor(0, strong, 2, offset, EDGE_SPREAD)
+
+    # Gains 0 and 1 on either side of one floor
+    floor_zero = _floor(base, EDGE_COUNT, EDGE_SPREAD, 0)
+    if _floor(base, EDGE_COUNT, EDGE_SPREAD, 1) != floor_zero + 16:
+        raise RuntimeError("spread_edges: the gain LSB does not move the floor by 16")
+    values = at_floor(1, base, 1, 0, EDGE_SPREAD, contrasts=[("gain 0", _with(gain=0))])
+    add("Lam(1) at F + 16 of gain 0", 0, values, EDGE_SPREAD, [("gain 1", _with(gain=1))])
+    at_floor(1, base, 1, 1, EDGE_SPREAD)
+
+    # Gain bit 15 against the same gain without it, smallest and typical spread
+    three = _spectrum(1 << 26, 1 << 24)
+    for spread in (1, EDGE_SPREAD):
+        add("three sources, gain bit 15", 2, three, spread, [("gain 0", _with(gain=0))])
+        add("three sources, gain 0", 0, three, spread, [("gain 0x8000", _with(gain=0x8000))])
+
+    # Floor from Lam(N-1) at N = 16, 8 and 9, where the log2 steps are fine
+    lam_last = [("the spread term alone", _with_floor(lambda job: _faulty_floor(job, term_only=True)))]
+    lam_fifteen = [("Lam(15) for Lam(N-1)", _with_floor(lambda job: _faulty_floor(job, last_index=15)))]
+    raised = [EDGE_TOP] + [LAST_NOISE] * 15
+    at_floor(0, raised, 1, 0, 1, count=0xFFFF, contrasts=lam_last)
+    at_floor(0, raised, 1, 1, 1, count=0xFFFF)
+    narrow = [EDGE_TOP] + [LAST_NOISE] * 7 + [4] * 8
+    at_floor(1, narrow, 1, 0, 1, count=0x400, contrasts=lam_fifteen)
+    at_floor(1, narrow, 1, 1, 1, count=0x400)
+    smoothed = [EDGE_TOP] + [LAST_NOISE] * 8 + [0] * 7
+    at_floor(0, smoothed, 1, 0, 1, count=0xFFFF, smooth=1, contrasts=lam_fifteen)
+    at_floor(0, smoothed, 1, 1, 1, count=0xFFFF, smooth=1)
+
+    # Spread 0 leaves the count alone
+    add("spread 0, gain 0xFFFF", 3, three, 0, [("spread 1", _with(spread=1))])
+    add("spread 0, gain 0", 0, _spectrum(1 << 20), 0, [("spread %d" % EDGE_SPREAD, _with(spread=EDGE_SPREAD))])
+
+    # Largest spread and gain, and the smallest spreads with R = 2^19 and 2^20
+    if order.log2_fixed((1 << 16) - 1) != 1 << 16:
+        raise RuntimeError("spread_edges: L of the largest spread is not 2^16")
+    add("largest spread and gain", 3, three, (1 << 16) - 1,
+        [("R in 21 bits", _with_floor(lambda job: _faulty_floor(job, term_bits=21))),
+         ("F in 21 bits", _with_floor(lambda job: _faulty_floor(job, floor_bits=21))),
+         ("spread 0", _with(spread=0))])
+    spread = next(value for value in range(1, 1 << 16) if _spread_term(value, 0xFFFF) >= 1 << 20)
+    if _spread_term(spread, 0xFFFF) != 1 << 20:
+        raise RuntimeError("spread_edges: no spread gives R = 2^20")
+    add("R = 2^20", 3, three, spread, [("R in 21 bits", _with_floor(lambda job: _faulty_floor(job, term_bits=21)))])
+    spread = next(value for value in range(1, 1 << 16) if _spread_term(value, 0x8000) >= 1 << 19)
+    if _spread_term(spread, 0x8000) != 1 << 19:
+        raise RuntimeError("spread_edges: no spread gives R = 2^19")
+    add("R = 2^19", 2, three, spread, [("R in 20 bits", _with_floor(lambda job: _faulty_floor(job, term_bits=20)))])
+    add("largest spread at gain 0", 0, strong, (1 << 16) - 1,
+        [("L(spread) in 16 bits", _with_floor(lambda job: _faulty_floor(job, spread_bits=16)))])
+
+    # min(D, 1 + m) with D the smaller
+    four = _spectrum(1 << 28, 1 << 27, 1 << 26)
+    add("D = 3, m = 3", 0, four, EDGE_SPREAD, [("1 + m", lambda job, detail: detail["limit"])])
+    small = [1 << 20, 1 << 14, 1 << 12, 1 << 12] + [1] * 12
+    add("D = 1, m = 1 at N = 4", 0, small, 1, [("1 + m", lambda job, detail: detail["limit"])], count=0x200)
+    return jobs
+
+
 def _jobs(case, generator):
-    """List of (slot, jac result, count, scale), or with the spread as a fifth entry."""
+    """List of (slot, jac result, count, scale), or with the spread and the smooth bit added."""
     jobs = []
     if case == "spread_limit":
         return _spread_jobs(generator)
+    if case == "spread_edges":
+        return _edge_jobs(generator)
     if case == "smooth_coherent":
         plan = [(2, 4), (3, 4), (2, 2), (3, 2), (2, 1), (3, 1), (1, 4), (3, 3)]
         for index, (n_paths, n_snap) in enumerate(plan):
@@ -199,10 +408,11 @@ def write(case, out_dir, seed="nominal"):
     table = descs(case)
     in_lines, out_lines = [], []
     effects = set()
-    for number, (slot, result, count, scale, *spread) in enumerate(_jobs(case, generator)):
-        spread = spread[0] if spread else 0
+    for number, (slot, result, count, scale, *extra) in enumerate(_jobs(case, generator)):
+        spread = extra[0] if extra else 0
+        smooth = extra[1] if len(extra) > 1 else int(case in SMOOTH_CASES)
         tag = {"slot": slot, "seq": number % 16}
-        beats = jac.output_payloads(result, 16, tag, count, scale, int(case in SMOOTH_CASES), spread)
+        beats = jac.output_payloads(result, 16, tag, count, scale, smooth, spread)
         param = table[slot]["param"]
         payload, detail = order.run(beats, param["src_threshold"], param["threshold"],
                                     spread_gain=param["spread_gain"])
