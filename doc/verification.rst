@@ -17,7 +17,7 @@ case of the vector generator and a seed name. The runner turns the seed name
 into a number, writes the case's vectors with
 ``dv/model/gen_vectors.py``, builds each testbench once and runs the cases in
 parallel. A case passes when the simulation prints its ``TEST PASSED`` line and
-exits cleanly. The list holds 367 cases: 98 top-level cases and 269 unit
+exits cleanly. The list holds 369 cases: 100 top-level cases and 269 unit
 cases (ingest 30, drift 32, cov 15, rvt 18, ctx 46, jac 13, the jac layout
 top 2, order 13, steer 5, search 43, track 33 and the control plane 19).
 Cases listed in
