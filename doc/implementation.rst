@@ -238,8 +238,8 @@ laid out again from synthesis.
      - 174.6 on the release 1.2 RTL, with the pins of the track unit
    * - track
      - 310
-     - 246.7 to 299.6 estimated after global routing, 303.2 estimated after
-       clock tree synthesis (not routed)
+     - 303.2 estimated after clock tree synthesis in a first layout, which
+       was not routed. The routed tree of the current RTL reaches 255.1
    * - every other block and ``make synth``
      - 150
      - 147.8 or less
@@ -1736,9 +1736,9 @@ margin of 20 ps, the others with 35 ps.
 ``order_count`` and ``ctx_lookup`` were laid out at their own figures of 190
 and 245 ps, cfg at 430 ps with the four calibration macros of the dual banks,
 track and sched at 310 and 180 ps, and every other block at 150 ps. ingest,
-wr, sched, cfg and ``order_count`` were laid out on the current RTL (see Layouts
-on the current RTL and Layout of sched on the release 1.2 RTL), and cfg,
-track and ``drift_pick`` on earlier RTL of release 1.2.
+wr, sched, cfg, track and ``order_count`` were laid out on the current RTL
+(see Layouts on the current RTL and the layout sections of sched, cfg and
+track), and ``drift_pick`` on the RTL of release 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -1920,30 +1920,28 @@ track and ``drift_pick`` on earlier RTL of release 1.2.
      - 162.3 to 195.1
      - ``make -C syn pnr PNR_BLOCKS=cfg NUM_CORES=3``
    * - track
-     - 31,745 (26,281)
-     - 32,960
+     - 30,051 (26,281)
+     - 31,262
      - 0
-     - 735.2
-     - 83.6
-     - 1,356.6
-     - -6.7
-     - 220.1 to 270.1
-     - 128.8 to 160.5
+     - 737.1
+     - 60.5
+     - 1,357.2
+     - 17.3
+     - 219.6 to 255.1
+     - 131.2 to 157.7
      - ``make -C syn pnr PNR_BLOCKS=track NUM_CORES=3``
 
-Every block in the table routes without a violation, and every block but
-track meets setup and hold at both corners against its budget. track fails
-hold at BC by up to 6.7 ps on eight of its output ports (see Layout of
-track). All but ``order_count``, ``ctx_lookup``, cfg and track keep their
+Every block in the table routes without a violation and meets setup and
+hold at both corners against its budget. All but ``order_count``, ``ctx_lookup``, cfg, track and sched keep their
 own clock tree inside 150 ps, and
 ``search_zoom`` comes closest with 147.6 ps at WC. The trees of
-``order_count`` (182.6 ps), ``ctx_lookup`` (228.4 ps), sched (177.6 ps)
-and cfg (321.9 ps) are longer and have figures of their own (see Clock trees over the budget).
+``order_count`` (182.6 ps), ``ctx_lookup`` (228.4 ps), sched (177.6 ps),
+track (255.1 ps) and cfg (321.9 ps) are longer and have figures of their own (see Clock trees over the budget).
 
-The rows of ingest, wr, sched, cfg and ``order_count`` are from layouts of
-the current RTL (see Layouts on the current RTL and the layout sections of
-sched and cfg), and those of track and ``drift_pick`` are from layouts of
-earlier release 1.2 RTL (see Layout of track). The detailed routing of sched was stopped after 15 minutes in its second
+The rows of ingest, wr, sched, cfg, track and ``order_count`` are from
+layouts of the current RTL (see Layouts on the current RTL and the layout
+sections of sched, cfg and track), and that of ``drift_pick`` from a layout
+of release 1.2, whose RTL of ``drift_pick`` is the current one. The detailed routing of sched was stopped after 15 minutes in its second
 pass with two threads and resumed from the global route with
 ``NUM_CORES=6``, which finished it in 17 minutes.
 
@@ -2052,17 +2050,23 @@ command of Results, which also gives the other figures of each block.
      - 105.4
      - 15.3 minutes
      - 3.5 GB
+   * - track
+     - 1,296.8
+     - 113.4
+     - 1,480.3
+     - 208.5
+     - 49.8 minutes (``NUM_CORES=3``)
+     - 10.2 GB
 
 Removal is tighter than recovery, and it is tightest at WC. There the clock
 tree and the library removal time are longest (117.9 ps and 37.0 ps at the
 worst flop of ``order_log2``), while ``rst_n`` arrives 50 ps after the edge
 of ``io_clock`` at both corners.
 
-Every other block of Results was laid out while ``rst_n`` was a false path,
-so its release was not timed, and it has no recovery or removal figure.
-``syn/pnr_report.py`` fails such a layout, because its summary has no line
-for these checks, and a new ``make pnr`` lays it out again from synthesis,
-because the constraints are newer than its netlist.
+sched and cfg give their figures in their own layout sections. The PEs,
+``rvt_root2`` and ``steer_sine`` have no reset port, so they have no
+recovery or removal check. ``syn/pnr_report.py`` fails a layout of a block
+with a reset port whose summary has no line for these checks.
 
 Clock trees over the budget
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2184,10 +2188,9 @@ first layout, in line with the 20% found in ``order_count`` and
 release 1.2 RTL, where the figure of 430 ps exceeds the routed tree by
 120.2 ps, which the top-level tree must give the flops of cfg.
 
-The routed tree of track, 270.1 ps at WC, is inside its figure of 310 ps and
-17% under the 327.0 ps estimated after clock tree synthesis of the same
-layout. The block still fails hold at BC on output ports by up to 6.7 ps
-(see Layout of track).
+The routed tree of track on the current RTL, 219.6 to 255.1 ps at WC, is
+inside its figure of 310 ps, which exceeds it by 54.9 ps (see Layout of
+track).
 
 sched did not reach a tree at its figure of 180 ps with the hold side of its
 ports on ``io_clock``, because hold repair after clock tree synthesis
@@ -2197,23 +2200,19 @@ release 1.2 RTL).
 Layout of track
 ~~~~~~~~~~~~~~~
 
-The first layout of track (``make -C syn pnr PNR_BLOCKS=track
-NUM_CORES=2``, from the sources of the first unit run with 26,280 cells) was
-made at the common ``tree_latency`` of 150 ps. It was stopped in its
-detailed routing after 1 hour 20 minutes, with 5,915 violations after the
-first pass and 9.7 GB held, so that ``make gls-top`` could run with no
-layout beside it. Its tree was estimated at up to 303.2 ps at WC after clock
-tree synthesis and at 246.7 to 299.6 ps after global routing, and hold
-repair had inserted 4,915 buffers on 2,524 endpoints after clock tree
-synthesis and 408 after global routing. ``config.mk`` therefore gives track
-its own figure of 310 ps (see Blocks laid out alone).
+track is laid out whole at its own ``tree_latency`` of 310 ps, with the hold
+side of its ports timed against one of its own flops (see Blocks laid out
+alone). The figure was set over the tree that clock tree synthesis estimated
+in a first layout at 150 ps (up to 303.2 ps at WC). Timed against
+``io_clock`` at that figure, a layout of release 1.2 missed hold at BC by up
+to 6.7 ps on eight output ports, because each output path then needs about
+85 ps of delay at BC, which is why the hold reference is set for track.
 
-track was laid out again from synthesis at 310 ps with ``make -C syn pnr
-PNR_BLOCKS=track NUM_CORES=3``, in its own work folder, beside a layout of
-cfg. The run took 1 hour 56 minutes and at most 10.3 GB, the peak of its
-detailed routing. The steps of the flow took the times below, from their
-logs (slack and latency in ps at WC, estimated on the parasitics of each
-step).
+The layout of the current RTL ran from synthesis with ``make -C syn pnr
+PNR_BLOCKS=track NUM_CORES=3``, in its own work folder on the shared machine.
+It took 49.8 minutes and at most 10.2 GB, the peak of its detailed routing.
+The steps took the times below, from their logs (area at each step from its
+log).
 
 .. list-table::
    :header-rows: 1
@@ -2223,73 +2222,68 @@ step).
      - Run time
      - Peak memory
    * - Synthesis
-     - 26,281 cells, 6,225 um^2 in the Yosys statistics
-     - 1.0 min
-     - 0.36 GB
+     - 26,281 cells, 6,226 um^2 in the Yosys statistics
+     - 0.5 min
+     - 0.20 GB
    * - Floorplan
-     - core of 13,826 um^2 at 45% utilization, the ``fakeram7_256x256``
-       macro of the track store placed by the flow
-     - 1.3 min
+     - 45% utilization, the ``fakeram7_256x256`` macro of the track store
+       placed by the flow
+     - 0.6 min
      - 0.45 GB
    * - Placement
      - 6,337 um^2, 46% of the core
-     - 7.3 min
-     - 0.77 GB
+     - 3.6 min
+     - 0.85 GB
    * - Clock tree synthesis
-     - 196 clock buffers for 3,157 flops and the macro, four buffers on
-       every flop's clock path, tree estimated at up to 327.0 ps. Hold
-       repair found 2,541 endpoints under its margin, inserted 962 buffers and
-       stopped at 14.9 ps, under its 35 ps margin, on
-       ``track_wr_result[132]``. 6,689 um^2
-     - 2.0 min
-     - 0.71 GB
+     - 196 clock buffers. Hold repair found 2,162 endpoints under its 35 ps
+       margin and inserted 1,884 buffers. 6,589 um^2
+     - 1.5 min
+     - 0.72 GB
    * - Global routing
-     - hold repair inserted 698 more buffers on 301 endpoints and met the
-       margin (35.0 ps). 6,741 um^2, setup slack 658.2 ps, tree estimated
-       at up to 293.8 ps
-     - 14.4 min
-     - 1.08 GB
+     - hold repair inserted 383 more buffers on 219 endpoints. 6,618 um^2
+     - 5.4 min
+     - 1.06 GB
    * - Detailed routing
-     - 5,421, 641, 390, 15 and 0 violations after its five passes, three
+     - 5,548, 586, 378, 10 and 0 violations after its five passes, three
        threads
-     - 1 h 26 min
-     - 10.3 GB
+     - 34.7 min
+     - 10.2 GB
    * - Fill and final report
-     - 31,745 cells, 32,960 routed nets
-     - 3.3 min
-     - 1.25 GB
+     - 30,051 cells, 31,262 routed nets
+     - 2.4 min
+     - 1.24 GB
 
-The block routes with no violation, its tree of 220.1 to 270.1 ps at WC and
-128.8 to 160.5 ps at BC is inside its figure, and setup has 735.2 ps of
-slack at WC, on the worst path of synthesis
-(``u_filter/u_mul/state_q[3]`` to ``u_filter/u_mul/prod_q[28]``). It fails
-``syn/pnr_report.py`` on hold at BC. Eight output ports fail, seven bits of
-``track_wr_result`` and ``track_search_ready``, the worst by 6.7 ps from the
-flop ``track_wr_result[190]`` to its port, and all 227 endpoints with less
-than 10 ps of hold slack at BC are output ports. Hold at WC has 83.6 ps
-(``in_result_q[73]`` to ``work_result_q[73]``).
+The block passes every check of ``syn/pnr_report.py``. Every net is routed
+with no violation, and the tree of 219.6 to 255.1 ps at WC and 131.2 to
+157.7 ps at BC is inside its figure. Slack in ps:
 
-The failing paths are those that hold repair after global routing had
-brought to 35 ps on the estimated parasitics, so the extracted layout has
-up to 41.7 ps less hold slack on them than the estimate, against the 11 to
-15 ps of the blocks in Hold repair and the 27.6 ps or more of cfg on the
-release 1.2 RTL. The cause of the larger gap was not
-examined. Each output path needs about 85 ps of delay after its flop at BC,
-because ``io_clock`` keeps the 310 ps of the slow corner there while the
-launching flop is clocked at 145 ps. On ``track_wr_result[190]`` this delay
-is made of five hold buffers and the output buffer.
-Against the first layout, the figure of 310 ps moved the hold repair from
-the inputs to the outputs and cut the hold buffers from 5,323 to 1,660.
+.. list-table::
+   :header-rows: 1
 
-The counts of failing endpoints above come from a separate OpenSTA run on
-the routed block (``find_timing_paths`` at BC with the loading steps of
-``syn/sta_route.tcl``), which is not part of the project.
+   * - Corner
+     - Setup
+     - Hold
+     - Recovery
+     - Removal
+   * - WC
+     - 737.1
+     - 60.5
+     - 1,296.8
+     - 113.4
+   * - BC
+     - 1,357.2
+     - 17.3
+     - 1,480.3
+     - 208.5
 
-On the current RTL track takes the job table with the ``spread_gain`` field
-of the job parameters, 16 bits more per slot, and ``config.mk`` times the
-hold side of its ports against one of its own flops (see Blocks laid out
-alone). track has not been laid out again on the current RTL, so it has no
-passing layout.
+The worst setup path runs from ``u_filter/axis_q[0]`` to
+``u_filter/rate_q[3][3]``, the worst hold path at BC from
+``work_timestamp_q[31]`` to the track store macro, and the worst hold path at
+WC from the input port ``search_track_result[10]`` to ``in_result_q[10]``.
+No output port is among the worst hold paths. The figure of 310 ps lies 55
+ps over the latest flop of the routed tree at WC, so the setup of the output
+ports is timed with the far flop up to 55 ps later than the top-level tree
+will place it, inside the 737.1 ps of setup slack.
 
 Layout of sched on the release 1.2 RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2485,19 +2479,18 @@ Open checks
 Every block of ``PNR_BLOCKS`` has been routed at least once, and cov is the
 only unit with no block, because no submodule of cov fits (see Blocks).
 ``make pnr`` has not been run over the whole list in one pass. The rows of
-ingest, wr, sched, cfg and ``order_count`` in Results are from the current
-RTL, those of track, ``drift_pick``,
-``order_log2``, ``jac_ctrl``, ``search_zoom`` and ``ctx_lookup`` from the
-RTL of release 1.2, and those of the other blocks, whose RTL has not changed
+ingest, wr, sched, cfg, track and ``order_count`` in Results are from the
+current RTL, those of ``drift_pick``, ``order_log2``, ``jac_ctrl``,
+``search_zoom`` and ``ctx_lookup`` from the RTL of release 1.2, which is
+theirs too, and those of the other blocks, whose RTL has not changed
 since release 1.0, from that release.
 
 Recovery and removal are timed in the layouts of ``order_log2``,
 ``jac_ctrl``, ``search_zoom``, ``drift_pick``, ``ctx_lookup``, ingest,
-``order_count``, wr, sched and cfg only (see Recovery and removal and the
-layout sections of sched and cfg). track has not been laid out since the
-false path on ``rst_n`` was removed, so the release of their flops is not timed after routing, and
-``syn/pnr_report.py`` fails them. The reset tree of ``sdw_top`` is not timed
-in any run.
+``order_count``, wr, sched, cfg and track (see Recovery and removal and the
+layout sections of sched, cfg and track), and it is met in each of them. The
+PEs, ``rvt_root2`` and ``steer_sine`` have no reset port. The reset tree of
+``sdw_top`` is not timed in any run.
 
 On the current RTL the blocks that changed since release 1.1 stand as
 follows:
@@ -2525,7 +2518,6 @@ follows:
        against one of its own flops
      - passes (see Layout of sched on the release 1.2 RTL)
    * - track
-     - release 1.2 RTL, at its own figure of 310 ps
-     - routes with no violation and its tree fits, but hold at BC fails by
-       up to 6.7 ps on eight output ports. Not laid out on the current RTL
-       (see Layout of track)
+     - current RTL, at its own figure of 310 ps, hold side of the ports
+       against one of its own flops
+     - passes (see Layout of track)

@@ -703,27 +703,23 @@ Verification
 Implementation
 --------------
 
-- The layout sign-off of the current RTL is not complete. With ``rst_n``
-  timed as an input, ingest, wr, ``order_count``, ``order_log2``,
-  ``jac_ctrl``, ``search_zoom``, ``drift_pick`` and ``ctx_lookup`` pass every
-  check of ``syn/pnr_report.py``, recovery and removal included, and so do
-  sched and cfg at their own 180 and 430 ps. track has not passed on the current RTL, so the release of its
-  flops is not timed after routing. The joined timing of ``make synth``
-  leaves recovery and removal out, because the synchronizer output reaches
-  every unit on one net with no buffers before a layout of the top, and no
-  layout of the top is made. The reset tree of the top is therefore not
-  timed, and the units rely on the budget of their ``rst_n`` port (50 to
-  500 ps after the edge of ``io_clock``). Units and parts of units with no
-  layout (cov and most of order, drift, rvt, ctx, steer and search) have
-  their release timed only before placement.
-- track has not been laid out on the current RTL. Its last layout, of
-  release 1.2 at its own tree figure of 310 ps, routes with no violation and
-  meets setup at both corners (735.2 ps at WC, 1,356.6 ps at BC) and hold at
-  WC (83.6 ps), but hold at BC fails by 6.7 ps on eight output ports, which
-  the hold repair had brought to its 35 ps margin on estimated parasitics.
-  ``syn/config.mk`` now times the hold side of its ports against one of its
-  own flops, as for cfg, which takes the slow-corner figure out of that
-  check, and no layout has run with it yet.
+- The release of reset is timed after routing only inside the laid-out
+  blocks. With ``rst_n`` timed as an input, every block of the layout list
+  that has a reset port passes recovery and removal at both corners
+  (Implementation, section Recovery and removal). The joined timing of
+  ``make synth`` leaves recovery and removal out, because the synchronizer
+  output reaches every unit on one net with no buffers before a layout of
+  the top, and no layout of the top is made. The reset tree of the top is
+  therefore not timed, and the units rely on the budget of their ``rst_n``
+  port (50 to 500 ps after the edge of ``io_clock``). Units and parts of
+  units with no layout (cov and most of order, drift, rvt, ctx, steer and
+  search) have their release timed only before placement.
+- The tree figures of cfg (430 ps) and track (310 ps) exceed their routed
+  trees by 108 and 55 ps at WC, because each was set from an estimate before
+  its tree was routed. Their output setup is timed with the far flop that
+  much later than the top-level tree would place it, inside their setup
+  slack of 977.1 and 737.1 ps, and the top-level tree must give their flops
+  the insertion delay of the figure.
 - The gate-level checks of the current RTL ran as ``make gls-reset`` and
   ``make gls-top`` on the netlists of one ``make synth`` run, with layouts
   beside them, not as one ``make gls`` command. Only ``single_packet`` ran
@@ -858,9 +854,7 @@ Implementation
   synthesis in a first layout at 300 ps, which did not finish routing. Laid
   out again at 430 ps, it passes every check with a routed tree of 279.3 to
   325.8 ps at WC (829.6 ps of setup slack at WC, 12.0 ps of hold slack at
-  BC). Its figure is 104 ps over its tree, because it had to be set before
-  the tree was known. An
-  earlier second layout of ``ctx_lookup`` with clock-tree clusters of at most
+  BC). An earlier second layout of ``ctx_lookup`` with clock-tree clusters of at most
   40 sinks within 60 um and BUFx12f and BUFx8 clock buffers
   (``CTS_CLUSTER_SIZE``, ``CTS_CLUSTER_DIAMETER`` and ``CTS_BUF_LIST``)
   brought its tree to 219.1 ps, still over 150 ps. Of the blocks inside the

@@ -99,8 +99,8 @@ export PLACE_DENSITY ?= 0.55
 # of constraint.sdc, a few ps over the tree of their last layout. The ports of
 # such a block are timed against its own figure, so hold repair after clock
 # tree synthesis meets the output hold of the real tree. The figures of cfg
-# and track are over the estimate after clock tree synthesis, because their
-# last layouts were not routed.
+# and track were set over the estimate after clock tree synthesis of a first
+# layout, before either tree had been routed.
 SDW_TREE_LATENCY_order_count = 190
 SDW_TREE_LATENCY_ctx_lookup = 245
 SDW_TREE_LATENCY_cfg = 430

@@ -192,8 +192,8 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Release 1.0: top single_packet with the netlists of ingest, drift, cov, rvt and ctx (570,258 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,577 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="ingest drift cov rvt ctx"` |
 | Release 1.0: top single_packet with the netlists of order, sched, cfg and wr (91,205 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,581 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS="order sched cfg wr"` |
 | Release 1.0: top single_packet with the netlists of steer and search (530,856 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,560 cycles against 5,577 in the RTL run, from the memory model's draw order, since made independent of the build (see known issues) | every record equal to the model | `make gls-units GLS_UNITS="steer search"` |
-| Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | With `rst_n` timed as an input, on the current RTL: ingest, wr, cfg (at its own 430 ps, tree 321.9 ps, 4 um macro halo), sched (below), the source count and log2 of order, the Jacobi controller, the zoom of search, the whole-turn choice of drift and the tag lookup of ctx route with no violation and pass setup, hold, recovery and removal at WC and BC with their trees inside budget (least setup 204.0 ps, ctx lookup at WC; least hold 8.2 ps, ctx lookup at BC; least removal 51.3 ps, wr at WC). The PEs, the sqrt 2 lane of rvt and the sine lookup of steer have no reset port and unchanged RTL, and their layouts of release 1.2 or earlier stand. `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
-| Layout of sched and track | sched passes on the current RTL at its own 180 ps tree figure with the hold side of its ports timed against one of its own flops: 15,930 cells, no routing violation, setup 824.3 ps and removal 97.5 ps at WC, hold 31.7 ps at BC, tree 151.9 to 177.6 ps at WC (39.1 minutes, 4.4 GB). track is not yet laid out on the current RTL. Its last layout, of release 1.2, routes clean at its own 310 ps figure but misses hold at BC by 6.7 ps on output ports, and it now times the hold side of its ports as sched does (Known issues) | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2`, `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3` |
+| Layout of ingest, wr, cfg, the Jacobi controller and three PE types, and one submodule each of order (source count and log2), drift, rvt, ctx, steer and search, each alone (`syn/pnr_report.py`) | With `rst_n` timed as an input, on the current RTL: ingest, wr, cfg (at its own 430 ps, tree 321.9 ps, 4 um macro halo), sched and track (below), the source count and log2 of order, the Jacobi controller, the zoom of search, the whole-turn choice of drift and the tag lookup of ctx route with no violation and pass setup, hold, recovery and removal at WC and BC with their trees inside budget (least setup 204.0 ps, ctx lookup at WC; least hold 8.2 ps, ctx lookup at BC; least removal 51.3 ps, wr at WC). The PEs, the sqrt 2 lane of rvt and the sine lookup of steer have no reset port and unchanged RTL, and their layouts of release 1.2 or earlier stand. `make pnr` was not run over the whole list in one pass | no negative slack, each block's tree inside its budget (150 ps, or its own figure in `syn/config.mk`) | `make -C syn pnr PNR_BLOCKS=<block> NUM_CORES=2` for each block (Implementation, section Place and route) |
+| Layout of sched and track | Each passes on the current RTL at its own tree figure with the hold side of its ports timed against one of its own flops. sched at 180 ps: 15,930 cells, no routing violation, setup 824.3 ps and removal 97.5 ps at WC, hold 31.7 ps at BC, tree 151.9 to 177.6 ps at WC (39.1 minutes, 4.4 GB). track at 310 ps: 30,051 cells, no routing violation, setup 737.1 ps and removal 113.4 ps at WC, hold 17.3 ps at BC, tree 219.6 to 255.1 ps at WC (49.8 minutes, 10.2 GB) | no negative slack, tree inside its budget | `make -C syn pnr PNR_BLOCKS=sched NUM_CORES=2`, `make -C syn pnr PNR_BLOCKS=track NUM_CORES=3` |
 
 The 8-core CI figure was taken on the development host, and the 2-core one
 on two of its cores while other runs loaded the others. The misses and their causes are
@@ -213,12 +213,8 @@ gives it. cov has no submodule that fits, because its CMAC array holds
 nearly all of it. Every block of the list has been routed. The source
 count of order, the tag lookup of ctx, cfg, track and sched have clock trees
 longer than 150 ps, so `syn/config.mk` gives each its own figure, against
-which its ports are timed and its tree is checked. Each block but track and
-sched passed at its figure in its last layout, cfg with its four calibration
-macros. The release of reset (recovery and removal at the clears) is timed
-only in the layouts of the log2 of order, the Jacobi controller, the zoom
-of search, the whole-turn choice of drift and the tag lookup of ctx, where it is met at both corners. The other blocks were laid out
-while `rst_n` was a false path and have not been laid out again, and the
-reset tree of the top is not timed in any run. `make pnr` has not been run
-over the whole list in one pass. Known
-issues gives the details.
+which its ports are timed and its tree is checked. Each block passed at its
+figure in its last layout, cfg with its four calibration macros, and every
+block with a reset port meets recovery and removal at both corners. The
+reset tree of the top is not timed in any run, and `make pnr` has not been
+run over the whole list in one pass. Known issues gives the details.
