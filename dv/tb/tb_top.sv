@@ -1197,24 +1197,29 @@ module tb_top;
     end
   end
 
-  // Reset in traffic, then one read placed against the end of reset
-  task automatic reset_and_read(input int unsigned low_cycles, input int unsigned setup_offset,
-                                input logic [APB_ADDR_W-1:0] addr,
-                                input logic [APB_DATA_W-1:0] expected);
-    longint unsigned released;
-    longint unsigned done;
-    apb_lock.get();
-    @(posedge clk);
-    rst_n <= 1'b0;
+  // Drive the setup phase of a full-word transfer
+  task automatic drive_setup(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                             input logic [APB_DATA_W-1:0] value);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= write ? value : '0;
+    pstrb   <= write ? 4'hF : 4'h0;
+    pprot   <= 3'b000;
+  endtask
+
+  // Log a reset asserted at this edge
+  task automatic log_reset_start();
     source_flush = 1'b1;
     reset_count++;
     u_ctx_monitor.log_reset();
     last_reset_cycle = cycle;
     $fdisplay(event_fd, "reset %0d", cycle);
-    $display("top: reset at cycle %0d, %0d packets granted, %0d records", cycle, packets_granted,
-             records_seen);
+  endtask
 
-    // Drop the packets whose records the reset lost
+  // Drop the packets whose records the reset lost
+  task automatic drop_lost_records();
     repeat (2) @(posedge clk);
     records_expected -= packets_granted - records_seen - drops_total;
     lost_to_reset += packets_granted - records_seen - drops_total;
@@ -1227,6 +1232,57 @@ module tb_top;
     irq_enable_shadow = '0;
     watermark_shadow = '0;
     watermark_masked = 1'b0;
+  endtask
+
+  // Assert reset at the next edge
+  task automatic enter_reset();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    log_reset_start();
+    $display("top: reset at cycle %0d, %0d packets granted, %0d records", cycle, packets_granted,
+             records_seen);
+    drop_lost_records();
+  endtask
+
+  // Check a transfer that completed after reset and end it
+  task automatic end_reset_transfer(input logic write, input logic [APB_ADDR_W-1:0] addr,
+                                    input logic [APB_DATA_W-1:0] value, input longint unsigned released,
+                                    input longint unsigned done, input string phase);
+    if (pslverr !== 1'b0 || (!write && prdata !== value)) begin
+      $display("TEST FAILED top %s: %s of %h %s gave %h pslverr %0d, expected %h", vec_dir,
+               write ? "write" : "read", addr, phase, prdata, pslverr, value);
+      $fatal(1);
+    end
+    if (done - released != 4) begin
+      $display("TEST FAILED top %s: transfer %s completed %0d cycles after release, expected 4",
+               vec_dir, phase, done - released);
+      $fatal(1);
+    end
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    apb_lock.put();
+  endtask
+
+  // Read back a register written across a reset
+  task automatic read_back(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
+                           input string phase);
+    logic [APB_DATA_W-1:0] data;
+    apb_read(addr, data);
+    if (data !== value) begin
+      $display("TEST FAILED top %s: %h written %s reads %h", vec_dir, addr, phase, data);
+      $fatal(1);
+    end
+  endtask
+
+  // Reset in traffic, then one read placed against the end of reset
+  task automatic reset_and_read(input int unsigned low_cycles, input int unsigned setup_offset,
+                                input logic [APB_ADDR_W-1:0] addr,
+                                input logic [APB_DATA_W-1:0] expected);
+    longint unsigned released;
+    longint unsigned done;
+    apb_lock.get();
+    enter_reset();
     repeat (low_cycles) @(posedge clk);
 
     // Release, then start the read with its setup phase at the chosen edge
@@ -1234,12 +1290,7 @@ module tb_top;
     @(negedge clk);
     released = cycle;
     repeat (setup_offset) @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= addr;
-    pwdata  <= '0;
-    pstrb   <= 4'h0;
+    drive_setup(1'b0, addr, '0);
     @(posedge clk);
     penable <= 1'b1;
     forever begin
@@ -1247,20 +1298,7 @@ module tb_top;
       if (pready) break;
     end
     done = cycle;
-    if (prdata !== expected || pslverr !== 1'b0) begin
-      $display("TEST FAILED top %s: read of %h after reset gave %h pslverr %0d, expected %h",
-               vec_dir, addr, prdata, pslverr, expected);
-      $fatal(1);
-    end
-    if (done - released != 4) begin
-      $display("TEST FAILED top %s: read after reset completed %0d cycles after release, expected 4",
-               vec_dir, done - released);
-      $fatal(1);
-    end
-    @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    apb_lock.put();
+    end_reset_transfer(1'b0, addr, expected, released, done, "after reset");
     $display("top: read %h after reset gave %h, %0d cycles after release", addr, expected,
              done - released);
   endtask
@@ -1271,29 +1309,8 @@ module tb_top;
                              input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value);
     longint unsigned released;
     longint unsigned done;
-    logic [APB_DATA_W-1:0] data;
     apb_lock.get();
-    @(posedge clk);
-    rst_n <= 1'b0;
-    source_flush = 1'b1;
-    reset_count++;
-    u_ctx_monitor.log_reset();
-    last_reset_cycle = cycle;
-    $fdisplay(event_fd, "reset %0d", cycle);
-    $display("top: reset at cycle %0d, %0d packets granted, %0d records", cycle, packets_granted,
-             records_seen);
-    repeat (2) @(posedge clk);
-    records_expected -= packets_granted - records_seen - drops_total;
-    lost_to_reset += packets_granted - records_seen - drops_total;
-    packets_granted = records_seen + drops_total;
-    ring_slot_reset = records_seen;
-    error_records_reset = error_records;
-    drops_at_reset = drops_total;
-    seq_next = '0;
-    tail_shadow = '0;
-    irq_enable_shadow = '0;
-    watermark_shadow = '0;
-    watermark_masked = 1'b0;
+    enter_reset();
     u_mem.stray_armed = 1'b1;
     repeat (low_cycles) @(posedge clk);
 
@@ -1302,13 +1319,7 @@ module tb_top;
     @(negedge clk);
     released = cycle;
     repeat (2) @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= write ? value : '0;
-    pstrb   <= write ? 4'hF : 4'h0;
-    pprot   <= 3'b000;
+    drive_setup(write, addr, value);
     @(negedge clk);
     if (!s_axis_tvalid || s_axis_tready !== 1'b0 || !m_axi_bvalid || !m_axi_rvalid) begin
       $display("TEST FAILED top %s: first cycle after reset has tvalid %b tready %b bvalid %b rvalid %b, wanted 1 0 1 1",
@@ -1324,20 +1335,7 @@ module tb_top;
     end
     while (!pready) @(negedge clk);
     done = cycle;
-    if (pslverr !== 1'b0 || (!write && prdata !== value)) begin
-      $display("TEST FAILED top %s: %s of %h after reset gave %h pslverr %0d, expected %h", vec_dir,
-               write ? "write" : "read", addr, prdata, pslverr, value);
-      $fatal(1);
-    end
-    if (done - released != 4) begin
-      $display("TEST FAILED top %s: transfer after reset completed %0d cycles after release, expected 4",
-               vec_dir, done - released);
-      $fatal(1);
-    end
-    @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    apb_lock.put();
+    end_reset_transfer(write, addr, value, released, done, "after reset");
     repeat (2) @(posedge clk);
     if (u_mem.stray_armed) begin
       $display("TEST FAILED top %s: the memory offered no stray response after reset", vec_dir);
@@ -1345,14 +1343,7 @@ module tb_top;
     end
 
     // Read a written register back
-    if (write) begin
-      apb_read(addr, data);
-      if (data !== value) begin
-        $display("TEST FAILED top %s: %h written in the first cycle after reset reads %h", vec_dir,
-                 addr, data);
-        $fatal(1);
-      end
-    end
+    if (write) read_back(addr, value, "in the first cycle after reset");
     $display("top: %s %h after reset completed %0d cycles after release, stray B and R left waiting",
              write ? "write" : "read", addr, done - released);
   endtask
@@ -1641,13 +1632,7 @@ module tb_top;
     repeat (delay) @(posedge clk);
     kind = 0;
     @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b1;
-    paddr   <= REG_LOAD_CTRL;
-    pwdata  <= {30'd0, 1'b1, bank};
-    pstrb   <= 4'hF;
-    pprot   <= 3'b000;
+    drive_setup(1'b1, REG_LOAD_CTRL, {30'd0, 1'b1, bank});
     forever begin
       @(posedge clk);
       penable <= 1'b1;
@@ -1789,41 +1774,19 @@ module tb_top;
                              input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value);
     longint unsigned released;
     longint unsigned done;
-    logic [APB_DATA_W-1:0] data;
     apb_lock.get();
     @(posedge clk);
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= write ? value : '0;
-    pstrb   <= write ? 4'hF : 4'h0;
-    pprot   <= 3'b000;
+    drive_setup(write, addr, value);
 
     // Assert reset at the edge that begins the access phase
     @(posedge clk);
     penable <= 1'b1;
     rst_n   <= 1'b0;
-    source_flush = 1'b1;
-    reset_count++;
-    u_ctx_monitor.log_reset();
-    last_reset_cycle = cycle;
-    $fdisplay(event_fd, "reset %0d", cycle);
+    log_reset_start();
     $display("top: reset at cycle %0d with a transfer in its access phase, arvalid %b rready %b awvalid %b wvalid %b bready %b, %0d packets granted, %0d records",
              cycle, m_axi_arvalid, m_axi_rready, m_axi_awvalid, m_axi_wvalid, m_axi_bready, packets_granted,
              records_seen);
-    repeat (2) @(posedge clk);
-    records_expected -= packets_granted - records_seen - drops_total;
-    lost_to_reset += packets_granted - records_seen - drops_total;
-    packets_granted = records_seen + drops_total;
-    ring_slot_reset = records_seen;
-    error_records_reset = error_records;
-    drops_at_reset = drops_total;
-    seq_next = '0;
-    tail_shadow = '0;
-    irq_enable_shadow = '0;
-    watermark_shadow = '0;
-    watermark_masked = 1'b0;
+    drop_lost_records();
     repeat (low_cycles) @(posedge clk);
     if (again) begin
       rst_n <= 1'b1;
@@ -1845,27 +1808,8 @@ module tb_top;
       end
     end
     done = cycle;
-    if (pslverr !== 1'b0 || (!write && prdata !== value)) begin
-      $display("TEST FAILED top %s: %s of %h held through reset gave %h pslverr %0d, expected %h", vec_dir,
-               write ? "write" : "read", addr, prdata, pslverr, value);
-      $fatal(1);
-    end
-    if (done - released != 4) begin
-      $display("TEST FAILED top %s: transfer held through reset completed %0d cycles after release, expected 4",
-               vec_dir, done - released);
-      $fatal(1);
-    end
-    @(posedge clk);
-    psel    <= 1'b0;
-    penable <= 1'b0;
-    apb_lock.put();
-    if (write) begin
-      apb_read(addr, data);
-      if (data !== value) begin
-        $display("TEST FAILED top %s: %h written through reset reads %h", vec_dir, addr, data);
-        $fatal(1);
-      end
-    end
+    end_reset_transfer(write, addr, value, released, done, "held through reset");
+    if (write) read_back(addr, value, "through reset");
     $display("top: %s %h held through reset completed %0d cycles after release", write ? "write" : "read",
              addr, done - released);
   endtask

@@ -165,6 +165,15 @@ class Plan:
         self.commit(index, address, bank)
         self.wait_epoch()
 
+    def restart(self, bank, tags, count, param=None, index=0):
+        """Set up after a reset, commit the first bank and send ``count`` packets, cycling through ``tags``."""
+        self.setup(param)
+        self.first_bank(bank, index=index)
+        self.enable()
+        for number in range(count):
+            self.scenario_packet(bank, tags[number % len(tags)])
+        self.send()
+
     # Packets
 
     def packet(self, beats, gap=0):
@@ -462,54 +471,47 @@ def failed_load_commit(plan):
 
 # Reset in traffic
 
-def reset_traffic(plan):
+def traffic_into_packet(plan, count):
+    """Send ``count`` packets of three tags on a first bank and wait until a packet is open with
+    jobs in flight. Returns the six tags of the case and the bank."""
     tags = tag_pool(plan.generator, 6)
-    plan.setup({"FORGET_SHIFT": 4})
     bank = BankConfig(plan.name, 1)
-    plan.first_bank(bank)
-    plan.enable()
-    for index in range(6):
-        plan.scenario_packet(bank, tags[index % 3])
-    plan.send()
-
-    # Reset inside a packet with jobs in flight, and read with the setup phase in the first cycle after it
+    plan.restart(bank, tags[:3], count, {"FORGET_SHIFT": 4})
     plan.wait_records(2)
     plan.wait_sent(4)
     plan.wait(int(plan.generator.integers(20, 60)))
-    plan.cmds.append("reset 6 2 %03x %x" % (REG["FORGET_SHIFT"], SETUP_PARAM["FORGET_SHIFT"]))
-    plan.setup({"FORGET_SHIFT": 5})
-    bank = BankConfig(plan.name, 2, like=bank)
-    plan.first_bank(bank)
-    plan.enable()
-    for index in range(4):
-        plan.scenario_packet(bank, tags[index % 3])
-    plan.send()
+    return tags, bank
 
-    # Reset during a bank load, and read with the access phase in the first cycle after it
-    plan.wait_records(4)
+
+def load_in_flight(plan, bank):
+    """Start a load of bank 1 like ``bank`` and wait until LOAD_BUSY is seen."""
     bank_next = BankConfig(plan.name, 3, like=bank)
     plan.start_load(1, bank_next)
     plan.poll("BANK_STATUS", LOAD_BUSY, LOAD_BUSY)
+    return bank_next
+
+
+def reset_traffic(plan):
+    tags, bank = traffic_into_packet(plan, 6)
+
+    # Reset inside a packet with jobs in flight, and read with the setup phase in the first cycle after it
+    plan.cmds.append("reset 6 2 %03x %x" % (REG["FORGET_SHIFT"], SETUP_PARAM["FORGET_SHIFT"]))
+    bank = BankConfig(plan.name, 2, like=bank)
+    plan.restart(bank, tags[:3], 4, {"FORGET_SHIFT": 5})
+
+    # Reset during a bank load, and read with the access phase in the first cycle after it
+    plan.wait_records(4)
+    bank_next = load_in_flight(plan, bank)
     plan.cmds.append("reset 3 1 %03x %x" % (REG["FORGET_SHIFT"], SETUP_PARAM["FORGET_SHIFT"]))
     plan.read("ID", ID_VALUE)
     plan.read("EPOCH", 0)
     plan.read("BANK_STATUS", 0)
-    plan.setup()
-    plan.first_bank(bank_next, index=1)
-    plan.enable()
-    for index in range(3):
-        plan.scenario_packet(bank_next, tags[3 + index])
-    plan.send()
+    plan.restart(bank_next, tags[3:], 3, index=1)
 
     # Reset in a record burst, so the memory must drop the burst
     plan.cmds.append("wait_aw")
     plan.cmds.append("reset 4 2 %03x %x" % (REG["ID"], ID_VALUE))
-    plan.setup()
-    plan.first_bank(bank_next, index=0)
-    plan.enable()
-    for index in range(2):
-        plan.scenario_packet(bank_next, tags[index])
-    plan.send()
+    plan.restart(bank_next, tags[:2], 2)
 
 
 # Smoothing

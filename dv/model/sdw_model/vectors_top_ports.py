@@ -4,7 +4,8 @@ import os
 
 from . import rng
 from .vectors_top import Bank, REG, Script
-from .vectors_top_epochs import CTRL_DRAIN, CTRL_ENABLE, STATUS_ABORT_BUSY, BankConfig, Plan, tag_pool
+from .vectors_top_epochs import (CTRL_DRAIN, CTRL_ENABLE, STATUS_ABORT_BUSY, BankConfig, Plan, load_in_flight,
+                                 tag_pool, traffic_into_packet)
 
 CASES = {
     "drained_irq": "the DRAINED interrupt after a drain with jobs in flight and from idle, with its W1C clear",
@@ -26,7 +27,6 @@ CASES = {
 LOOKUP_EDGE_STEPS = list(range(230, 290))
 LOOKUP_EDGE_DELAYS = LOOKUP_EDGE_STEPS + list(range(296, 400, 8))
 WRAP_LOOP_COMMITS = 65533
-LOAD_BUSY = 1 << 12
 
 CTRL_FORCE_ACC = 4
 IRQ_DRAINED = 1 << 5
@@ -378,106 +378,52 @@ def commit_loading(plan):
 def reset_ports(plan):
     """Each reset leaves packets released, so the source offers a first beat
     in the first cycle after it, while the memory offers a stray B and R."""
-    tags = tag_pool(plan.generator, 6)
-    plan.setup({"FORGET_SHIFT": 4})
-    bank = BankConfig(plan.name, 1)
-    plan.first_bank(bank)
-    plan.enable()
-    for index in range(10):
-        plan.scenario_packet(bank, tags[index % 3])
-    plan.send()
+    tags, bank = traffic_into_packet(plan, 10)
 
     # Reset with jobs in flight and a packet open, then a write in the first cycle after it
-    plan.wait_records(2)
-    plan.wait_sent(4)
-    plan.wait(int(plan.generator.integers(20, 60)))
     plan.cmds.append("reset_ports 6 1 %03x %x" % (REG["FORGET_SHIFT"], 6))
-    plan.setup({"FORGET_SHIFT": 5})
     bank = BankConfig(plan.name, 2, like=bank)
-    plan.first_bank(bank)
-    plan.enable()
-    for index in range(7):
-        plan.scenario_packet(bank, tags[index % 3])
-    plan.send()
+    plan.restart(bank, tags[:3], 7, {"FORGET_SHIFT": 5})
 
     # Reset with a load running and jobs in flight, then a read in the first cycle after it
     plan.poll("REC_COUNT", 1, 0xFFFFFFFF)
-    bank_next = BankConfig(plan.name, 3, like=bank)
-    plan.start_load(1, bank_next)
-    plan.poll("BANK_STATUS", LOAD_BUSY, LOAD_BUSY)
+    bank_next = load_in_flight(plan, bank)
     plan.cmds.append("reset_ports 3 0 %03x %x" % (REG["FORGET_SHIFT"], 3))
     plan.read("EPOCH", 0)
     plan.read("BANK_STATUS", 0)
-    plan.setup()
-    plan.first_bank(bank_next, index=1)
-    plan.enable()
-    for index in range(8):
-        plan.scenario_packet(bank_next, tags[3 + index % 3])
-    plan.send()
+    plan.restart(bank_next, tags[3:], 8, index=1)
 
     # Reset in a record burst, then a write in the first cycle after it
     plan.cmds.append("wait_aw")
     plan.cmds.append("reset_ports 4 1 %03x %x" % (REG["RING_WATERMARK"], 0x40))
-    plan.setup()
-    plan.first_bank(bank_next, index=0)
-    plan.enable()
-    for index in range(2):
-        plan.scenario_packet(bank_next, tags[index])
-    plan.send()
+    plan.restart(bank_next, tags[:2], 2)
 
 
 def ports_in_reset(plan):
     """Each reset comes with an APB transfer in its access phase, which is held through it."""
-    tags = tag_pool(plan.generator, 6)
-    plan.setup({"FORGET_SHIFT": 4})
-    bank = BankConfig(plan.name, 1)
-    plan.first_bank(bank)
-    plan.enable()
-    for index in range(8):
-        plan.scenario_packet(bank, tags[index % 3])
-    plan.send()
+    tags, bank = traffic_into_packet(plan, 8)
 
     # Reset inside a packet with jobs in flight
-    plan.wait_records(2)
-    plan.wait_sent(4)
-    plan.wait(int(plan.generator.integers(20, 60)))
     plan.note(" reset inside a packet, a write held through it")
     plan.cmds.append("reset_watch 5 0 1 %03x %x" % (REG["FORGET_SHIFT"], 6))
     plan.read("BANK_STATUS", 0)
-    plan.setup({"FORGET_SHIFT": 5})
     bank = BankConfig(plan.name, 2, like=bank)
-    plan.first_bank(bank)
-    plan.enable()
-    for index in range(6):
-        plan.scenario_packet(bank, tags[index % 3])
-    plan.send()
+    plan.restart(bank, tags[:3], 6, {"FORGET_SHIFT": 5})
 
     # Reset with a load running and jobs in flight, asserted again one edge after its release
     plan.poll("REC_COUNT", 1, 0xFFFFFFFF)
-    bank_next = BankConfig(plan.name, 3, like=bank)
-    plan.start_load(1, bank_next)
-    plan.poll("BANK_STATUS", LOAD_BUSY, LOAD_BUSY)
+    bank_next = load_in_flight(plan, bank)
     plan.note(" reset in a load, asserted again before the block leaves reset, a read held through it")
     plan.cmds.append("reset_watch 3 1 0 %03x %x" % (REG["FORGET_SHIFT"], 3))
     plan.read("BANK_STATUS", 0)
     plan.read("EPOCH", 0)
-    plan.setup()
-    plan.first_bank(bank_next, index=1)
-    plan.enable()
-    for index in range(6):
-        plan.scenario_packet(bank_next, tags[3 + index % 3])
-    plan.send()
+    plan.restart(bank_next, tags[3:], 6, index=1)
 
     # Reset while the writer waits for a write response, asserted again
     plan.cmds.append("wait_bready")
     plan.note(" reset with a write response awaited, asserted again, a write held through it")
     plan.cmds.append("reset_watch 2 1 1 %03x %x" % (REG["RING_WATERMARK"], 0x40))
-    plan.setup()
-    plan.first_bank(bank_next, index=0)
-    plan.enable()
-    for index in range(2):
-        plan.scenario_packet(bank_next, tags[index])
-    plan.send()
+    plan.restart(bank_next, tags[:2], 2)
 
 
 def epoch_wrap(plan, param=None):

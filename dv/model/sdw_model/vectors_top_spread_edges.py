@@ -85,14 +85,18 @@ class Tags:
         return len(self.paths[self.addresses.index(address)]) == 2
 
 
-def new_script(case, seed):
+def new_case(case, seed, tag_count, smooth=False):
+    """The script, generator, bank and tags that every case starts from."""
     script = Script(case + "_" + str(seed))
     script.engine = CountEngine(defer=True)
     script.ctx_monitor = True
     script.setup()
     script.write("AGE_LIMIT", AGE_LIMIT)
     script.engine.set_param(age_limit=AGE_LIMIT)
-    return script
+    generator = rng("top_spread_edges", case, seed)
+    bank = SpreadBank(script.name, 2402.0, 2480.0, smooth=smooth)
+    tags = Tags(case, generator, tag_count)
+    return script, generator, bank, tags
 
 
 def set_gain(script, value):
@@ -169,10 +173,7 @@ def summary(case, label, jobs):
 # Cases
 
 def spread_gain_edges(case, seed):
-    script = new_script(case, seed)
-    generator = rng("top_spread_edges", case, seed)
-    bank = SpreadBank(script.name, 2402.0, 2480.0)
-    tags = Tags(case, generator, 6)
+    script, generator, bank, tags = new_case(case, seed, 6)
     script.load_commit(0, bank)
     script.enable()
 
@@ -238,10 +239,7 @@ def check_gain_edges(case, script, info):
 
 
 def spread_threshold_mode(case, seed):
-    script = new_script(case, seed)
-    generator = rng("top_spread_edges", case, seed)
-    bank = SpreadBank(script.name, 2402.0, 2480.0)
-    tags = Tags(case, generator, 6)
+    script, generator, bank, tags = new_case(case, seed, 6)
     script.load_commit(0, bank)
     script.write("CTRL", CTRL_ENABLE | CTRL_THRESH_MODE)
     script.engine.set_param(src_threshold=1)
@@ -261,10 +259,7 @@ def check_threshold_mode(case, script, info):
 
 
 def spread_reset_after_restart(case, seed):
-    script = new_script(case, seed)
-    generator = rng("top_spread_edges", case, seed)
-    bank = SpreadBank(script.name, 2402.0, 2480.0)
-    tags = Tags(case, generator, 4)
+    script, generator, bank, tags = new_case(case, seed, 4)
     script.write("AGE_LIMIT", RESTART_AGE_LIMIT)
     script.engine.set_param(age_limit=RESTART_AGE_LIMIT)
     script.load_commit(0, bank)
@@ -319,10 +314,7 @@ def check_reset_after_restart(case, script, info):
 
 
 def spread_smooth_dual(case, seed):
-    script = new_script(case, seed)
-    generator = rng("top_spread_edges", case, seed)
-    bank = SpreadBank(script.name, 2402.0, 2480.0, smooth=True)
-    tags = Tags(case, generator, 6)
+    script, generator, bank, tags = new_case(case, seed, 6, smooth=True)
     script.load_commit(0, bank)
     script.enable()
     timestamp = hop_round(script, bank, tags, int(generator.integers(1 << 20)), 6)

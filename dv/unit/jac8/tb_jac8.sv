@@ -229,12 +229,21 @@ module tb_jac8;
     end
   endtask
 
+  // Offer the first beat of a job, or nothing for a negative job
+  task automatic offer_first_beat(input int job);
+    if (job >= 0) begin
+      in_valid  <= 1'b1;
+      in_lanes  <= in_lines[job*BEATS];
+      in_sweeps <= SWEEP_W'(sweeps);
+    end else begin
+      in_valid <= 1'b0;
+    end
+  endtask
+
   // Take the first beat of a job that is offered across the end of reset
   task automatic first_beat_after_reset(input int unsigned job);
     int unsigned waited = 0;
-    in_valid  <= 1'b1;
-    in_lanes  <= in_lines[job*BEATS];
-    in_sweeps <= SWEEP_W'(sweeps);
+    offer_first_beat(int'(job));
     forever begin
       @(negedge clk);
       if (in_ready && rst_n && since_release >= LEAVE_EDGE) break;
@@ -250,17 +259,30 @@ module tb_jac8;
     @(posedge clk);
   endtask
 
+  // Send a job whose first beat is offered across the end of reset and wait for its eigenpairs
+  task automatic resume_job(input int unsigned job);
+    first_beat_after_reset(job);
+    send_job(job, 1);
+    wait_job(job);
+  endtask
+
+  // Power-up reset, offering the first beat of a job throughout when asked
+  task automatic power_up_reset(input int unsigned low_cycles, input int next_job);
+    rst_n = 1'b1;
+    #0 rst_n = 1'b0;
+    offer_first_beat(next_job);
+    resets++;
+    if (next_job >= 0) $display("tb_jac8: power-up reset with a beat offered");
+    else $display("tb_jac8: power-up reset");
+    repeat (low_cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
   // Assert reset for some cycles, offering the first beat of a job throughout when asked
   task automatic pulse_reset(input int unsigned low_cycles, input int next_job, input string why);
     @(posedge clk);
     rst_n <= 1'b0;
-    if (next_job >= 0) begin
-      in_valid  <= 1'b1;
-      in_lanes  <= in_lines[next_job*BEATS];
-      in_sweeps <= SWEEP_W'(sweeps);
-    end else begin
-      in_valid <= 1'b0;
-    end
+    offer_first_beat(next_job);
     resets++;
     $display("tb_jac8: reset %0d at cycle %0d, %s", resets, cycle, why);
     repeat (low_cycles) @(posedge clk);
@@ -272,25 +294,38 @@ module tb_jac8;
     expect_quiet = 1'b1;
   endtask
 
+  // Check the matches after CUT jobs were cut by resets, three eigenpairs of a cut job taken
+  task automatic check_matched(input int unsigned cut);
+    if (jobs_matched != jobs - cut || beats_checked < (jobs - cut) * N + 3)
+      fail($sformatf(
+           "%0d jobs and %0d eigenpairs matched, %0d and at least %0d expected",
+           jobs_matched,
+           beats_checked,
+           jobs - cut,
+           (jobs - cut) * N + 3
+           ));
+  endtask
+
+  // Report the counts and pass
+  task automatic finish_case(input string tail);
+    $display(
+        "tb_jac8: %0d resets, %0d cycles with a beat refused in reset, %0d jobs and %0d eigenpairs matched%s",
+        resets, refused_in_reset, jobs_matched, beats_checked, tail);
+    $display("TEST PASSED jac8 %s", case_name);
+    $finish;
+  endtask
+
   // Resets after two and four of a matrix's input beats and while eigenpairs come out
   task automatic reset_mid_matrix();
     // Power-up reset, then a whole job
-    rst_n = 1'b1;
-    #0 rst_n = 1'b0;
-    in_valid <= 1'b0;
-    resets++;
-    $display("tb_jac8: power-up reset");
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
+    power_up_reset(4, -1);
     send_job(0);
     wait_job(0);
 
     // Cut job 1 after two of its five beats, job 2's first beat offered through the reset
     send_job(1, 0, 1);
     pulse_reset(3, 2, "two of job 1's five input beats taken");
-    first_beat_after_reset(2);
-    send_job(2, 1);
-    wait_job(2);
+    resume_job(2);
 
     // Cut job 3 at the edge that takes its fourth eigenpair
     ready_mode = 1;
@@ -299,9 +334,7 @@ module tb_jac8;
     do @(negedge clk); while (!out_valid);
     pulse_reset(2, 4, "job 3 eigenpair 3 taken at the edge");
     ready_mode = 0;
-    first_beat_after_reset(4);
-    send_job(4, 1);
-    wait_job(4);
+    resume_job(4);
 
     // Cut job 5 after four of its five beats
     send_job(5, 0, 3);
@@ -314,9 +347,7 @@ module tb_jac8;
     do @(negedge clk); while (out_valid !== 1'b1);
     reset_fall_time = $realtime;
     rst_n = 1'b0;
-    in_valid  <= 1'b1;
-    in_lanes  <= in_lines[7*BEATS];
-    in_sweeps <= SWEEP_W'(sweeps);
+    offer_first_beat(7);
     resets++;
     $display(
         "tb_jac8: reset %0d at cycle %0d between edges, job 6 eigenpair 0 offered and not taken",
@@ -327,19 +358,10 @@ module tb_jac8;
     beat_out = 0;
     expect_quiet = 1'b1;
     ready_mode = 0;
-    first_beat_after_reset(7);
-    send_job(7, 1);
-    wait_job(7);
+    resume_job(7);
 
     // Jobs 1, 3, 5 and 6 were cut, job 3 after three eigenpairs
-    if (jobs_matched != jobs - 4 || beats_checked < (jobs - 4) * N + 3)
-      fail($sformatf(
-           "%0d jobs and %0d eigenpairs matched, %0d and at least %0d expected",
-           jobs_matched,
-           beats_checked,
-           jobs - 4,
-           (jobs - 4) * N + 3
-           ));
+    check_matched(4);
   endtask
 
   initial begin
@@ -351,36 +373,20 @@ module tb_jac8;
     read_files();
     if (case_name == "reset_mid_matrix") begin
       reset_mid_matrix();
-      $display(
-          "tb_jac8: %0d resets, %0d cycles with a beat refused in reset, %0d jobs and %0d eigenpairs matched, no output from a cut matrix",
-          resets, refused_in_reset, jobs_matched, beats_checked);
-      $display("TEST PASSED jac8 %s", case_name);
-      $finish;
+      finish_case(", no output from a cut matrix");
     end
     if (case_name != "layout_reset") fail("unknown case");
 
     // Power-up reset with job 0's first beat offered from the start
-    rst_n = 1'b1;
-    #0 rst_n = 1'b0;
-    in_valid  <= 1'b1;
-    in_lanes  <= in_lines[0];
-    in_sweeps <= SWEEP_W'(sweeps);
-    resets++;
-    $display("tb_jac8: power-up reset with a beat offered");
-    repeat (6) @(posedge clk);
-    rst_n <= 1'b1;
-    first_beat_after_reset(0);
-    send_job(0, 1);
-    wait_job(0);
+    power_up_reset(6, 0);
+    resume_job(0);
 
     // Reset while job 1 is in the array, job 2's first beat offered through it
     send_job(1);
     delay = 40 + next_rand(drive_state) % 800;
     repeat (delay) @(posedge clk);
     pulse_reset(4, 2, $sformatf("job 1 in the array for %0d cycles", delay));
-    first_beat_after_reset(2);
-    send_job(2, 1);
-    wait_job(2);
+    resume_job(2);
 
     // Reset with job 3's eigenpairs pending on a held output, three of them taken
     ready_mode = 2;
@@ -394,9 +400,7 @@ module tb_jac8;
     ready_mode = 1;
     pulse_reset(3, 4, "job 3 eigenpairs pending, out_ready high through the reset");
     ready_mode = 0;
-    first_beat_after_reset(4);
-    send_job(4, 1);
-    wait_job(4);
+    resume_job(4);
 
     // Reset inside job 5's input with nothing offered, then its first beat offered
     // in the first cycle after reset
@@ -405,9 +409,7 @@ module tb_jac8;
     job_out = 5;
     while (!(rst_n && since_release == LEAVE_EDGE - 1)) @(negedge clk);
     @(posedge clk);
-    first_beat_after_reset(5);
-    send_job(5, 1);
-    wait_job(5);
+    resume_job(5);
 
     // One reset of a single cycle, then two jobs back to back
     pulse_reset(1, 6, "single cycle, job 6 offered");
@@ -417,19 +419,8 @@ module tb_jac8;
     wait_job(7);
 
     // Jobs 1 and 3 were cut by resets, job 3 after some of its eigenpairs
-    if (jobs_matched != jobs - 2 || beats_checked < (jobs - 2) * N + 3)
-      fail($sformatf(
-           "%0d jobs and %0d eigenpairs matched, %0d and at least %0d expected",
-           jobs_matched,
-           beats_checked,
-           jobs - 2,
-           (jobs - 2) * N + 3
-           ));
-    $display(
-        "tb_jac8: %0d resets, %0d cycles with a beat refused in reset, %0d jobs and %0d eigenpairs matched",
-        resets, refused_in_reset, jobs_matched, beats_checked);
-    $display("TEST PASSED jac8 %s", case_name);
-    $finish;
+    check_matched(2);
+    finish_case("");
   end
 
 endmodule
