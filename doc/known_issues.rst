@@ -334,7 +334,7 @@ Verification
 
 - The two-core CI time was taken with 359 cases and 56 mutant rows
   (``taskset -c 6,7 bash .ci/run``, fresh clone, empty HOME), before the
-  seven cases and 11 rows added since. It took 31.1 minutes while a layout,
+  10 cases and 11 rows added since. It took 31.1 minutes while a layout,
   a synthesis run and other work loaded the other cores (load average 6 to
   10), with ``make coverage`` on one core for all of it. An earlier run with
   325 cases on the same host took 75.0 minutes, with coverage at 74.9,

@@ -151,6 +151,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Still tags whose contexts merge packets of hopping channels, bit-true model: settled on channel 0 then one packet on channel 39 (24 tags, 40 dB), channels 0 and 39 alternating at `FORGET_SHIFT` 1, 2 and 3 (48 tags, 30 dB), 12 random data channels (16 tags, 25 to 35 dB) | `N_SRC` 1 and peak 0 within 0.25 degree of the truth in every merged record checked (24, 336 and 144 records), worst 0.037, 0.148 and 0.109 degree | `N_SRC` 1, 0.25 degree | `make use-case-hop` |
 | Two equal sources 25 degrees apart at 20 dB on 40 tags that hop over 12 random data channels (smoothing bank), against the same packets on one channel, bit-true model | 330 of 346 merged records count two sources both ways, both sources within 1 degree in 299 hopping and 309 on one channel | none, measured | `make use-case-hop` |
 | The same still-tag scenes through the RTL, three tags each | every record and context write-back equal to the model, `N_SRC` 1 and peak 0 within 0.25 degree in every merged record (worst 0.039, 0.084 and 0.128 degree) | every record equal | `make coverage` (top spread_settled_hop, spread_alternating, spread_random_hops) |
+| The spread limit at its edges: `SPREAD_GAIN` 0, 1, 0x8000 and 0xFFFF, eigenvalues exactly at the floor and one LSB either side, the floor from the smallest eigenvalue, the widest spread, hopping tags in smoothing, dual and threshold-mode banks, and the scale range restarted by a commit and an age-out | every record, context write-back and order result equal to the model, and each case's own check that the limit changes the count where it aims | every record equal | `make coverage` (top spread_gain_edges, spread_smooth_dual, spread_threshold_mode, spread_reset_after_restart, order spread_edges) |
 | Tracking, stationary tag at 10 dB, 200 packets, AGE_LIMIT 0, bit-true model | RMS error along the sphere from the 20th packet 0.172 degree for the track against 0.698 for peak 0, ratio 0.247 (seeds `still_tag_b` and `still_tag_c`: 0.096 and 0.031) | ratio 0.5 or less | `make track-stationary` |
 | Tracking, tag 2.5 m below the array walking 1.5 m/s under the zenith and across azimuth 0, a packet every 100 ms at 20 dB, AGE_LIMIT 500 us, ALPHA 128, BETA 48, gate 0x2000, bit-true model | 52 of 52 packets from the 10th within 2 degrees (worst 0.582 degree), largest step of the track 3.528 degrees at the zenith against 3.433 for the truth | 95% within 2 degrees, no jump | `make track-walk` |
 | The same walk with packets in pairs 600 us apart, TRACK_DT_MIN 10 ms | 113 of 113 within 2 degrees (worst 0.649 degree), largest step 3.262 degrees against 3.412 for the truth | 95% within 2 degrees, no jump | `make track-walk-pairs` |
@@ -174,12 +175,12 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | Dual-polarized arrays through the RTL, the 2,000 element-block packets | every record equal to the model, DUAL set in every record, latency 11,131 cycles max (release 1.1; not run again with the track unit) | every record equal, 14,000 | `make use-case-dual-rtl ORDER=blocks` |
 | IQ port, four packets of CTE length 20 back to back from idle with `s_axis_tvalid` always high | 167 and 69 cycles refused inside packets 2 and 3 (drift hold), and packets 3 and 4 wait 98 and 2,763 cycles for their grants under the grant rule | refusals inside a packet only in the drift hold of the interface specification, at most 200 cycles in a packet that starts within 180 cycles of the last beat before it | `make ci` (top iq_throughput) |
 | Dual port orders (element blocks, alternating feeds, a new random permutation every sweep), four-packet bursts then 12 packets 3,000 cycles apart | bursts refused 150 to 232 cycles inside the drift hold, no beat refused in the spaced streams. Angles not judged (an order that changes every sweep loses accuracy, known issues) | as the row above | `make ci` (top dual_map_blocks, dual_map_alternate, dual_map_random) |
-| Coverage of `rtl/` over the 359 cases of `dv/tests.list` | lines 96.6% (1,885 of 1,952), branches 96.0% (1,977 of 2,060), all 105 cover points of the checkers hit, the lowering of a count by the spread limit included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
+| Coverage of `rtl/` over the 369 cases of `dv/tests.list` | lines 96.6% (1,885 of 1,952), branches 96.0% (1,977 of 2,060), all 105 cover points of the checkers hit, the lowering of a count by the spread limit included | 90%, 90%, every point | `make coverage` (in `.ci/run`) |
 | Mutant table, 67 one-line faults across the units and the common buffers (deliberate test bugs, each planted in a copy), 13 of them drawn with shuf on the lines that the dual-polarized arrays and the grant rule added, 13 on the lines that tracking added and 11 on the lines changed since release 1.2 | 60 killed, 7 waived, each with a passing equivalence proof (M20 and M65 by eqy, M09, M13 and M26 by SymbiYosys property proofs from reset, M39 and M58 by SymbiYosys miters), none waived without a proof, five waivers over the limit as the requirements word it (see known issues) | every fault killed, at most two waived | `make mutants` (in `.ci/run`) |
 | Proofs: read-modify-write order of the context store at matrix sizes 4 and 16 (unbounded, k-induction with helper invariants), its pinning and abort rules (unbounded, PDR), one record per packet, one epoch per job, ring pointers and the grant rule (unbounded, k-induction with helper invariants), Jacobi completion (unbounded), the track unit's record stream (one output per result, in order, none after an abort, one store read-modify-write at a time, the 400- and 4-cycle limits; unbounded, k-induction with 24 helper invariants, the filter's values cut), and covers of the events of each property | every property proved, every cover reached, the third same-tag merge of the context store at step 94 and a track update at step 82 | each property proved at a stated depth, every cover reached | `make formal` |
 | Context store ordering models (Murphi, one set of two ways and three tags, two threads) | no violation and every cover hit, 2.7 million states in 110 to 121 s (job level), 2.7 million in 52 to 64 s (pipeline), 3.6 million in 84 to 90 s (pipeline with the ordered epoch wrap), run on release 1.0 and not again, since the context store did not change | each model within five minutes | `make model` |
-| CI on 8 cores, fresh clone, empty HOME, 359 cases, with a layout of cfg running beside it | 9.6 minutes, 472 passed, 0 failed (coverage 9.6, formal 5.9, mutants 5.3 minutes) | under 30 minutes | `make ci` (by `bash .ci/run`) |
-| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 359 cases and 56 mutant rows, with a layout, a synthesis run and other work on the other cores | 31.1 minutes, 472 passed, 0 failed (coverage on one core 31.1, mutants 10.6, formal 4.8 minutes). Not measured again with the 7 cases and 11 rows added since (known issues) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
+| CI on 8 cores, fresh clone, empty HOME, 369 cases and 67 mutant rows, with a gate-level run beside it | 9.2 minutes, 482 passed, 0 failed (coverage 9.2, mutants 5.3, formal 4.7 minutes) | under 30 minutes | `make ci` (by `.ci/run`) |
+| CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 359 cases and 56 mutant rows, with a layout, a synthesis run and other work on the other cores | 31.1 minutes, 472 passed, 0 failed (coverage on one core 31.1, mutants 10.6, formal 4.8 minutes). Not measured again with the 10 cases and 11 rows added since (known issues) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps with recovery and removal from `rst_n` timed, least slack 797.9 ps (search), then drift 868.5 ps and order 894.8 ps; track 26,281 cells, 6,267 um^2, slack 1,204.5 ps | 2,500 ps | `make synth` (each unit's run) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,693,403 cells, 252,195 um^2, worst slack 963.3 ps (order), no failing path, every unit passed; recovery and removal are timed in the unit runs and not in the joined timing (36.4 minutes from no netlist, at most 4.9 GB, with layouts beside it) | 2,500 ps | `make synth` |
 | Gate-level netlists of the current RTL (`make synth`, 1,693,403 cells joined): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, with two layouts beside it | reset 14 passed, 0 failed (21.6 minutes, at most 3.2 GB); single_packet wrote the record and the context write-back equal to the model with a latency of 5,580 cycles as in the RTL run (25.5 minutes, at most 3.0 GB) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls-reset GLS_JOBS=2`, then `make gls-top GLS_JOBS=3` |
