@@ -1269,6 +1269,57 @@ six steps ran at once and the build is bounded by the compiles of search
 model's record and context write-back with a latency of 5,573 cycles, as in
 the RTL run, in 167 s.
 
+Gate level of the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` on the current RTL gave 1,693,403 cells joined, with a worst
+slack of 963.3 ps (order) in the joined timing and 797.9 ps (search) in the
+unit runs, in 43.0 minutes at most 4.9 GB. ``make gls-reset GLS_JOBS=2``
+then passed for all thirteen unit netlists and the glue (14 passed, 0
+failed) in 14.2 minutes at most 3.2 GB, and ``make gls-top GLS_JOBS=2``
+built the testbench and ran ``single_packet`` in 25.8 minutes at most 3.0
+GB, with a latency of 5,580 cycles as in the RTL run. The cases below then
+ran on the same binary with ``python3 dv/gls/run_gls.py --build build/gls
+--case <case> --seed-name nominal``, two at a time. Each wrote the records
+and context write-backs of the model, byte for byte those of its RTL run,
+at the latencies of the RTL run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Records
+     - Latency max and mean (cycles)
+     - Run time (s)
+   * - ``spread_settled_hop``
+     - 27
+     - 11,041 and 10,063
+     - 1,391
+   * - ``spread_alternating``
+     - 24
+     - 11,057 and 9,961
+     - 1,084
+   * - ``spread_random_hops``
+     - 36
+     - 11,022 and 10,297
+     - 1,541
+   * - ``load_busy_edges``
+     - none
+     - none
+     - 263
+   * - ``spread_gain_at_grant``
+     - 10
+     - 8,254 and 5,845
+     - 851
+   * - ``track_basic``
+     - 43
+     - 11,205 and 9,930
+     - 1,907
+   * - ``track_walk_rtl``
+     - 20
+     - 11,192 and 10,712
+     - 856
+
 Angle tracking on the unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

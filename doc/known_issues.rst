@@ -721,10 +721,13 @@ Implementation
   slack of 977.1 and 737.1 ps, and the top-level tree must give their flops
   the insertion delay of the figure.
 - The gate-level checks of the current RTL ran as ``make gls-reset`` and
-  ``make gls-top`` on the netlists of one ``make synth`` run, with layouts
-  beside them, not as one ``make gls`` command. Only ``single_packet`` ran
-  on the joined netlist, and no case with the spread limit acting ran at
-  gate level.
+  ``make gls-top`` on the netlists of one ``make synth`` run, not as one
+  ``make gls`` command. Seven top cases besides ``single_packet`` ran on the
+  joined netlist, each started by hand with ``dv/gls/run_gls.py``, because
+  the whole netlist simulates at about 160 ns a second and a case of 20 to
+  40 records takes 15 to 32 minutes. The other top cases, the dual banks,
+  the epoch cases and the stress among them, did not run on the current
+  netlist.
 - sdw_steer synthesizes alone with 1,166 ps of setup slack at the slow
   corner before placement, but at 190,505 cells (21,699 um^2) it is
   still over the size at which units are laid out whole.

@@ -13,8 +13,9 @@ reported in record beat 7). Main also holds repairs made after release 1.2:
 a source count that discounts the spread of the channel scales a context
 holds (`SPREAD_GAIN`), `LOAD_BUSY` held until the bank leaves LOADING, input
 readies low in reset, and the release of reset timed in synthesis and
-layout. Their layout and gate-level sign-off is not complete (Known issues),
-so main is not yet a new release. Misses and unfinished runs are listed in
+layout. Every block they touched was laid out and synthesized again, and
+the new netlists pass the gate-level checks below. No feature was added, so
+main carries no new release name. Misses and unfinished runs are listed in
 Known issues.
 
 ```
@@ -183,7 +184,7 @@ Python needs NumPy, SciPy and pytest, which `.ci/run` installs.
 | CI on 2 cores of the 8-core host (`taskset`), fresh clone, empty HOME, 359 cases and 56 mutant rows, with a layout, a synthesis run and other work on the other cores | 31.1 minutes, 472 passed, 0 failed (coverage on one core 31.1, mutants 10.6, formal 4.8 minutes). Not measured again with the 10 cases and 11 rows added since (known issues) | under 90 minutes | `make ci` (by `taskset -c 6,7 bash .ci/run`) |
 | Unit synthesis at the slow corner (ASAP7 WC, before placement), with tracking | every unit meets 2,500 ps with recovery and removal from `rst_n` timed, least slack 797.9 ps (search), then drift 868.5 ps and order 894.8 ps; track 26,281 cells, 6,267 um^2, slack 1,204.5 ps | 2,500 ps | `make synth` (each unit's run) |
 | Full design, hierarchical synthesis with jac at N = 16 (ASAP7 WC, before placement), with tracking | 1,693,403 cells, 252,195 um^2, worst slack 963.3 ps (order), no failing path, every unit passed; recovery and removal are timed in the unit runs and not in the joined timing (36.4 minutes from no netlist, at most 4.9 GB, with layouts beside it) | 2,500 ps | `make synth` |
-| Gate-level netlists of the current RTL (`make synth`, 1,693,403 cells joined): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top single_packet on the joined netlist in Verilator, built unit by unit, with two layouts beside it | reset 14 passed, 0 failed (21.6 minutes, at most 3.2 GB); single_packet wrote the record and the context write-back equal to the model with a latency of 5,580 cycles as in the RTL run (25.5 minutes, at most 3.0 GB) | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls-reset GLS_JOBS=2`, then `make gls-top GLS_JOBS=3` |
+| Gate-level netlists of the current RTL (`make synth`, 1,693,403 cells joined): every unit netlist and the glue started from an unknown state in Icarus, with known and with unknown payload inputs, then top cases on the joined netlist in Verilator, built unit by unit: single_packet, the three still-tag hopping scenes, `SPREAD_GAIN` written against a grant, the loader status edges and two tracking cases | reset 14 passed, 0 failed (14.2 minutes, at most 3.2 GB); every case passed with its records and context write-backs equal to the model and byte for byte those of the RTL run, at the RTL latencies (single_packet 5,580, spread_settled_hop 11,041, spread_alternating 11,057, spread_random_hops 11,022, spread_gain_at_grant 8,254, track_basic 11,205, track_walk_rtl 11,192 cycles max). The build took 25.8 minutes at most 3.0 GB, and each case 4 to 32 minutes | every record equal to the model, every control output known in each of the 40 cycles after reset | `make gls-reset GLS_JOBS=2`, `make gls-top GLS_JOBS=2`, then `python3 dv/gls/run_gls.py --build build/gls --case <case> --seed-name nominal` for each further case |
 | Release 1.2 unit netlists before cov's ready took drift's valid | the cov netlist failed the reset run with unknown payloads (`cov_drift_ready` unknown while no beat was offered), which led to the change; the other units and the glue passed | every control output known after reset | `make gls-reset GLS_JOBS=2` |
 | Angle tracking at gate level: the 26 top-level tracking cases of `dv/tests.list` and single_packet with the release 1.2 netlists of ctx, track, sched, cfg and wr (the units that tracking touches) in the RTL of the other units, in Verilator | all 27 passed, every output file byte for byte that of the RTL run of the same case, latencies as in RTL (track_basic 11,203, track_walk_rtl 11,186 cycles max); four of the cases passed again from three other random initial states | every record equal to the model | `make gls-units GLS_UNITS="ctx track sched cfg wr" GLS_CASE="<cases>"`, then `python3 dv/gls/run_gls.py --build <gls-units build> --case <case>` on the same binary |
 | Top single_packet with the resynthesized cov netlist (255,871 cells) in the RTL of the other units | the record and the context write-back equal to the model, latency 5,573 cycles as in the RTL run | every record equal to the model | `make gls-units GLS_UNITS=cov GLS_JOBS=2` |
